@@ -1,0 +1,26 @@
+// bank hash: xor of BANK_W-bit fields of the word address
+function [BANK_W-1:0] sk_bank_of;
+  input [WORD_W-1:0] word;
+  integer k;
+  begin
+    sk_bank_of = {BANK_W{1'b0}};
+    for (k = 0; k < WORD_W; k = k + 1) begin
+      sk_bank_of[k%BANK_W] = sk_bank_of[k%BANK_W] ^ word[k];
+    end
+  end
+endfunction
+
+function [ROW_W-1:0] sk_row_of;
+  input [WORD_W-1:0] word;
+  begin
+    sk_row_of = word[WORD_W-1:BANK_W];
+  end
+endfunction
+
+// fold address {row, bank}
+function [WORD_W-1:0] sk_fold_of;
+  input [WORD_W-1:0] word;
+  begin
+    sk_fold_of = {sk_row_of(word), sk_bank_of(word)};
+  end
+endfunction

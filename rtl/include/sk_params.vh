@@ -1,0 +1,58 @@
+// derived geometry, included after the top parameter list
+/* verilator lint_off UNUSEDPARAM */
+localparam STRB_W     = DATA_W / 8;
+localparam BYTE_OFF_W = $clog2(STRB_W);
+localparam BANK_W     = (BANKS > 1) ? $clog2(BANKS) : 1;
+localparam ROW_W      = $clog2(ROWS);
+localparam WORD_W     = ROW_W + BANK_W;
+localparam FOLD_W     = WORD_W;
+localparam CUBE_BYTES = BANKS * ROWS * STRB_W;
+localparam CHECK_W    = GF_M * ECC_T;
+localparam STORED_W   = DATA_W + CHECK_W + 1;
+localparam SYN_W      = GF_M * ECC_T + 1;
+
+// requester numbering
+localparam NREQ       = 2 * PORTS + 2;
+localparam REQ_W      = $clog2(NREQ);
+localparam REQ_RD0    = 0;
+localparam REQ_WR0    = PORTS;
+localparam REQ_RMW    = 2 * PORTS;
+localparam REQ_SCRUB  = 2 * PORTS + 1;
+
+// lanes: one per port, then rmw and scrub
+localparam LANES      = PORTS + 2;
+localparam LANE_RMW   = PORTS;
+localparam LANE_SCRUB = PORTS + 1;
+
+// queue and table depths
+localparam AQ_DEPTH   = 16;
+localparam WIN_N      = 8;
+localparam WIN_W      = 3;
+localparam ROB_N      = 64;
+localparam ROB_W      = 6;
+localparam HAZ_N      = 16;
+localparam HAZ_W      = 4;
+localparam BTRK_N     = 16;
+localparam BTRK_W     = 4;
+
+// access tag carried from requester through bank to lane
+localparam TAG_W      = 8;
+
+// decoder outcome codes
+localparam DEC_CLEAN   = 3'd0;
+localparam DEC_CORR    = 3'd1;
+localparam DEC_UNCORR  = 3'd2;
+localparam DEC_ADDRERR = 3'd3;
+localparam DEC_POISON  = 3'd4;
+localparam DEC_LAT     = 11;
+localparam DEC_FAST_LAT = 1;
+
+// axi responses
+localparam RESP_OKAY   = 2'b00;
+localparam RESP_EXOKAY = 2'b01;
+localparam RESP_SLVERR = 2'b10;
+localparam RESP_DECERR = 2'b11;
+localparam BURST_FIXED = 2'b00;
+localparam BURST_INCR  = 2'b01;
+localparam BURST_WRAP  = 2'b10;
+/* verilator lint_on UNUSEDPARAM */
