@@ -1,0 +1,50 @@
+# Sakaraha-ECC build and test entry points
+include tools/tools.mk
+
+RTL    ?= rtl
+BUILD  ?= build
+SEED   ?= 1
+JOBS   ?= $(shell nproc)
+BUILDS := default w128 t3 b4 b32 p1 pnr4
+MODELS := dv/models/models.f
+
+.PHONY: all lint lint-verilator lint-slang test elab synth vectors tables model mutants mutants-run venv clean
+all: lint test elab
+
+# python environment with galois, made here and nowhere else
+VENV := $(BUILD)/venv
+venv: $(VENV)/.done
+$(VENV)/.done:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --no-cache-dir --quiet galois
+	touch $@
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  verilator --lint-only -Wall --top-module sk_ecc_top -F $(RTL)/build/$$b.f -F $(MODELS); \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint slang $$b"; \
+	  slang --quiet --top sk_ecc_top -F $(RTL)/build/$$b.f -F $(MODELS); \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_LINT) --top sk_ecc_top --blackbox sk_clock_gate $(ELAB_BLACKBOX) -f $(RTL)/build/default.f > $(BUILD)/elab/lint.log 2>&1 || { cat $(BUILD)/elab/lint.log; exit 1; }
+	@tail -n 5 $(BUILD)/elab/lint.log
+
+TEST_TARGETS :=
+include $(wildcard dv/*/area.mk) $(wildcard model/area.mk)
+
+test: $(TEST_TARGETS)
+
+mutants:
+	dv/mutants/mutants.py run --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

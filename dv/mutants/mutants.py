@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs) against the tests of each unit."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# fixed operator list: (name, kind, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", "control", r"==", "!="),
+    ("ne-to-eq", "control", r"!=", "=="),
+    ("and-to-or", "control", r"&&", "||"),
+    ("or-to-and", "control", r"\|\|", "&&"),
+    ("negate-if", "control", r"\bif \((.*)\)", r"if (!(\1))"),
+    ("lt-to-le", "control", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", "control", r">=", ">"),
+    ("true-to-false", "control", r"1'b1", "1'b0"),
+    ("false-to-true", "control", r"1'b0", "1'b1"),
+    ("xor-to-or", "data", r"(?<!\^)\^(?!\^)", "|"),
+    ("bitand-to-bitor", "data", r"(?<![&])&(?![&])", "|"),
+    ("plus-to-minus", "data", r"(?<!\+)\+(?![+:])", "-"),
+    ("drop-invert", "data", r"~(?=[A-Za-z_(])", ""),
+    ("index-shift", "data", r"\[(\w+) \+: ", r"[\1 + 1 +: "),
+]
+
+SKIP = re.compile(r"^\s*(//|/\*|\*|`|module|endmodule|input|output|inout|parameter|localparam|"
+                  r"wire|reg|integer|genvar|function|endfunction|task|endtask|begin|end\b|else\b|"
+                  r"generate|endgenerate|case|endcase|default|\))")
+
+
+def load():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as f:
+        return [r for r in csv.DictReader((l for l in f if not l.startswith("#")), delimiter="\t")]
+
+
+def save(rows):
+    with open(TABLE, "w") as f:
+        f.write("# deliberate test bugs: each row is one planted fault, applied only to a copy of rtl/\n")
+        w = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
+        w.writeheader()
+        for r in rows:
+            w.writerow({k: r[k] for k in FIELDS})
+
+
+def candidates(path):
+    out = []
+    with open(os.path.join(ROOT, path)) as f:
+        for n, text in enumerate(f, 1):
+            if SKIP.match(text) or not text.strip():
+                continue
+            code = text.split("//")[0]
+            ops = [op for op in OPERATORS if re.search(op[2], code)]
+            if ops:
+                out.append((n, text.rstrip("\n"), ops))
+    return out
+
+
+def draw(args):
+    rows = load()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = []
+    for path in args.files:
+        pool += [(path, n, t, ops) for n, t, ops in candidates(path) if (path, str(n)) not in taken]
+    lines = "\n".join(f"{i}" for i in range(len(pool)))
+    seed = subprocess.run(["bash", "-c", f"yes {args.seed} | head -c 65536"], capture_output=True).stdout
+    with open(os.path.join(ROOT, "build", "shuf.seed"), "wb") as f:
+        f.write(seed)
+    order = subprocess.run(["shuf", "--random-source", os.path.join(ROOT, "build", "shuf.seed")],
+                           input=lines, capture_output=True, text=True, check=True).stdout.split()
+    want = {"control": args.control, "data": args.count - args.control}
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for i in order:
+        if want["control"] + want["data"] == 0:
+            break
+        path, n, text, ops = pool[int(i)]
+        for kind in ("control", "data"):
+            fit = [op for op in ops if op[1] == kind]
+            if want[kind] and fit:
+                op = fit[n % len(fit)]
+                new = re.sub(op[2], op[3], text.split("//")[0].rstrip(), count=1)
+                rows.append(dict(id=str(next_id), unit=args.unit, file=path, line=str(n), kind=kind,
+                                 operator=op[0], old=text.strip(), new=new.strip(), test=args.test))
+                next_id += 1
+                want[kind] -= 1
+                break
+    save(rows)
+    print(f"table now has {len(rows)} rows")
+
+
+def run_one(row):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    rtl = os.path.join(work, "rtl")
+    shutil.copytree(os.path.join(ROOT, "rtl"), rtl)
+    target = os.path.join(work, row["file"])
+    with open(target) as f:
+        lines = f.readlines()
+    n = int(row["line"]) - 1
+    if n >= len(lines) or lines[n].strip() != row["old"]:
+        return row, "GONE"
+    indent = lines[n][: len(lines[n]) - len(lines[n].lstrip())]
+    lines[n] = indent + row["new"] + "\n"
+    with open(target, "w") as f:
+        f.writelines(lines)
+    env = dict(os.environ, LOG_DIR=os.path.join(work, "logs"))
+    p = subprocess.run(["make", "-s", f"RTL={rtl}", f"BUILD={os.path.join(work, 'build')}", row["test"]],
+                       cwd=ROOT, env=env, capture_output=True, text=True)
+    logs = p.stdout + p.stderr
+    logdir = env["LOG_DIR"]
+    if os.path.isdir(logdir):
+        for name in os.listdir(logdir):
+            with open(os.path.join(logdir, name), errors="replace") as f:
+                logs += f.read()
+    if p.returncode == 0:
+        return row, "SURVIVED"
+    if "SIM START" not in logs:
+        return row, "NOBUILD"
+    return row, "KILLED"
+
+
+def run(args):
+    rows = load()
+    if not rows:
+        print("no mutants drawn")
+        return 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    waived = set()
+    waiver = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+    if os.path.exists(waiver):
+        waived = {l.split("\t")[0] for l in open(waiver) if l.strip() and not l.startswith("#")}
+    bad = 0
+    for row, result in results:
+        state = result
+        if result == "SURVIVED" and row["id"] in waived:
+            state = "WAIVED"
+        print(f"TEST mutant-{row['id']} {'PASS' if state in ('KILLED', 'WAIVED') else 'FAIL'} "
+              f"{state} {row['unit']} {row['file']}:{row['line']} {row['operator']}")
+        bad += state not in ("KILLED", "WAIVED")
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        bad += 1
+    return 1 if bad else 0
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    sub = ap.add_subparsers(dest="cmd", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("unit")
+    d.add_argument("test")
+    d.add_argument("count", type=int)
+    d.add_argument("--control", type=int, required=True)
+    d.add_argument("--seed", default="sakaraha")
+    d.add_argument("files", nargs="+")
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=4)
+    args = ap.parse_args()
+    if args.cmd == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
