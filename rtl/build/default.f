@@ -1,0 +1,1 @@
+-F ../sk_ecc.f

@@ -1,0 +1,2 @@
+-F ../sk_ecc.f
+-GPORTS=1

@@ -1,0 +1,3 @@
+-F ../sk_ecc.f
+-GBANKS=4
+-GROWS=256

@@ -1,0 +1,2 @@
+-F ../sk_ecc.f
+-GECC_T=3

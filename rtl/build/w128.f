@@ -1,0 +1,2 @@
+-F ../sk_ecc.f
+-GDATA_W=128

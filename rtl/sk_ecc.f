@@ -1,0 +1,25 @@
++incdir+include
+sk_bch_enc.v
+sk_bch_dec.v
+sk_fifo.v
+sk_sync3.v
+sk_reset_sync.v
+sk_clock_gate.v
+sk_sram_1p.v
+sk_rf_1r1w.v
+sk_axi_addr.v
+sk_axi_rd.v
+sk_axi_wr.v
+sk_axi_port.v
+sk_xbar_win.v
+sk_xbar_wrr.v
+sk_xbar.v
+sk_bank.v
+sk_pwr.v
+sk_scrub.v
+sk_rob.v
+sk_rmw.v
+sk_errlog.v
+sk_regs.v
+sk_regs_shadow.v
+sk_ecc_top.v
