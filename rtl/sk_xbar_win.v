@@ -1,0 +1,399 @@
+module sk_xbar_win #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter PAY_W  = DATA_W + DATA_W / 8
+) (
+    clk,
+    rst_n,
+    win_push_valid,
+    win_push_ready,
+    win_push_word,
+    win_push_we,
+    win_push_partial,
+    win_push_payload,
+    win_push_tag,
+    lock_valid,
+    lock_word,
+    lock_alloc_valid,
+    lock_alloc_word,
+    bank_run,
+    win_req,
+    win_gnt,
+    win_acc_valid,
+    win_acc_bank,
+    win_acc_we,
+    win_acc_row,
+    win_acc_code,
+    win_acc_tag,
+    win_rmw_valid,
+    win_rmw_ready,
+    win_rmw_word,
+    win_rmw_data,
+    win_rmw_strb,
+    win_rmw_tag,
+    win_pend,
+    win_lock_wait
+);
+
+  `include "sk_params.vh"
+  /* verilator lint_off UNUSEDSIGNAL */
+  // sk_row_of is not called here
+  `include "sk_hash.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input clk;
+  input rst_n;
+
+  // push from the stream
+  input win_push_valid;
+  output win_push_ready;
+  input [WORD_W-1:0] win_push_word;
+  input win_push_we;
+  input win_push_partial;
+  input [PAY_W-1:0] win_push_payload;
+  input [TAG_W-1:0] win_push_tag;
+
+  // hazard table and bank state
+  input [HAZ_N-1:0] lock_valid;
+  input [HAZ_N*WORD_W-1:0] lock_word;
+  input lock_alloc_valid;
+  input [WORD_W-1:0] lock_alloc_word;
+  input [BANKS-1:0] bank_run;
+
+  // request and registered grant
+  output [BANKS-1:0] win_req;
+  input [BANKS-1:0] win_gnt;
+
+  // accepted access
+  output win_acc_valid;
+  output [BANK_W-1:0] win_acc_bank;
+  output win_acc_we;
+  output [ROW_W-1:0] win_acc_row;
+  output [STORED_W-1:0] win_acc_code;
+  output [TAG_W-1:0] win_acc_tag;
+
+  // partial word to the rmw intake
+  output win_rmw_valid;
+  input win_rmw_ready;
+  output [WORD_W-1:0] win_rmw_word;
+  output [DATA_W-1:0] win_rmw_data;
+  output [STRB_W-1:0] win_rmw_strb;
+  output [TAG_W-1:0] win_rmw_tag;
+
+  // pending banks and lock waits
+  output [BANKS-1:0] win_pend;
+  output [HAZ_N-1:0] win_lock_wait;
+
+  localparam PART_W = DATA_W + STRB_W;
+  localparam PAD_A = (PAY_W > STORED_W) ? PAY_W : STORED_W;
+  localparam PAD_W = (PAD_A > PART_W) ? PAD_A : PART_W;
+
+  integer                    i;
+  integer                    j;
+  integer                    h;
+
+  // entry state
+  reg     [       WIN_N-1:0] win_vld_q;
+  reg     [WIN_N*WORD_W-1:0] win_word_q;
+  reg     [WIN_N*BANK_W-1:0] win_bank_q;
+  reg     [ WIN_N*BANKS-1:0] win_boh_q;
+  reg     [       WIN_N-1:0] win_we_q;
+  reg     [       WIN_N-1:0] win_part_q;
+  reg     [ WIN_N*PAY_W-1:0] win_pay_q;
+  reg     [ WIN_N*TAG_W-1:0] win_tag_q;
+  // bit i*WIN_N+j: entry i is older than entry j
+  reg     [ WIN_N*WIN_N-1:0] win_older_q;
+
+  // registered eligibility
+  reg     [       WIN_N-1:0] win_elig_q;
+  reg     [       WIN_N-1:0] win_pelig_q;
+  reg     [       BANKS-1:0] win_ebank_q;
+  reg     [       WIN_N-1:0] win_reqd_q;
+  reg     [       HAZ_N-1:0] win_wait_q;
+
+  // push slot
+  reg     [       WIN_N-1:0] push_oh;
+  wire                       push_fire;
+  wire    [      BANK_W-1:0] push_bank;
+  reg     [       BANKS-1:0] push_boh;
+
+  // accept and handoff
+  reg     [       WIN_N-1:0] held;
+  reg     [       WIN_N-1:0] acc_oh;
+  reg     [       WIN_N-1:0] rmw_oh;
+  reg     [       WIN_N-1:0] keep;
+
+  // next state
+  reg     [       WIN_N-1:0] nxt_vld;
+  reg     [WIN_N*WORD_W-1:0] nxt_word;
+  reg     [ WIN_N*BANKS-1:0] nxt_boh;
+  reg     [       WIN_N-1:0] nxt_part;
+  reg     [ WIN_N*WIN_N-1:0] nxt_older;
+  reg     [       WIN_N-1:0] nxt_block;
+  reg     [       WIN_N-1:0] nxt_run;
+  reg     [ WIN_N*HAZ_N-1:0] nxt_lmatch;
+  reg     [       WIN_N-1:0] nxt_alloc;
+  reg     [       WIN_N-1:0] elig_d;
+  reg     [       WIN_N-1:0] pelig_d;
+  reg     [       BANKS-1:0] ebank_d;
+  reg     [       WIN_N-1:0] reqd_d;
+  reg     [       HAZ_N-1:0] wait_d;
+
+  // lock compare
+  reg     [ WIN_N*HAZ_N-1:0] cur_lmatch;
+  reg     [       HAZ_N-1:0] push_lmatch;
+  reg     [       WIN_N-1:0] cur_alloc;
+  wire                       push_alloc;
+
+  // output muxes
+  /* verilator lint_off UNUSEDSIGNAL */
+  // payload padding above the fields in use
+  reg     [       PAD_W-1:0] acc_pay;
+  reg     [       PAD_W-1:0] rmw_pay;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [      BANK_W-1:0] acc_bank;
+  reg     [       ROW_W-1:0] acc_row;
+  reg     [       TAG_W-1:0] acc_tag;
+  reg                        acc_we;
+  reg     [      WORD_W-1:0] rmw_word;
+  reg     [       TAG_W-1:0] rmw_tag;
+  reg     [       BANKS-1:0] pend;
+
+  // push into the lowest free entry
+  always @* begin
+    push_oh = {WIN_N{1'b0}};
+    for (i = WIN_N - 1; i >= 0; i = i - 1) begin
+      if (!win_vld_q[i]) begin
+        push_oh = {WIN_N{1'b0}};
+        push_oh[i] = 1'b1;
+      end
+    end
+  end
+
+  assign win_push_ready = ~&win_vld_q;
+  assign push_fire = win_push_valid & win_push_ready;
+  assign push_bank = sk_bank_of(win_push_word);
+
+  always @* begin
+    push_boh = {BANKS{1'b0}};
+    push_boh[push_bank] = 1'b1;
+  end
+
+  // oldest entry holding a grant
+  always @* begin
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      held[i] = win_reqd_q[i] & |(win_gnt & win_boh_q[i*BANKS+:BANKS]);
+    end
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      acc_oh[i] = held[i];
+      for (j = 0; j < WIN_N; j = j + 1) begin
+        if (j != i && held[j] && win_older_q[j*WIN_N+i]) acc_oh[i] = 1'b0;
+      end
+    end
+  end
+
+  // oldest partial entry with no older entry of its bank
+  always @* begin
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      rmw_oh[i] = win_pelig_q[i];
+      for (j = 0; j < WIN_N; j = j + 1) begin
+        if (j != i && win_pelig_q[j] && win_older_q[j*WIN_N+i]) rmw_oh[i] = 1'b0;
+      end
+    end
+  end
+
+  assign win_rmw_valid = |win_pelig_q;
+
+  always @* begin
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      keep[i] = win_vld_q[i] & ~acc_oh[i] & ~(rmw_oh[i] & win_rmw_ready);
+    end
+  end
+
+  // requests: every bank with an eligible entry that holds no grant
+  assign win_req = win_ebank_q & ~win_gnt;
+
+  // lock compare on the stored words and the pushed word
+  always @* begin
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      for (h = 0; h < HAZ_N; h = h + 1) begin
+        cur_lmatch[i*HAZ_N+h] = lock_valid[h] &
+            (win_word_q[i*WORD_W+:WORD_W] == lock_word[h*WORD_W+:WORD_W]);
+      end
+      cur_alloc[i] = lock_alloc_valid & (win_word_q[i*WORD_W+:WORD_W] == lock_alloc_word);
+    end
+    for (h = 0; h < HAZ_N; h = h + 1) begin
+      push_lmatch[h] = lock_valid[h] & (win_push_word == lock_word[h*WORD_W+:WORD_W]);
+    end
+  end
+
+  assign push_alloc = lock_alloc_valid & (win_push_word == lock_alloc_word);
+
+  // next window state
+  always @* begin
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (push_fire && push_oh[i]) begin
+        nxt_vld[i] = 1'b1;
+        nxt_word[i*WORD_W+:WORD_W] = win_push_word;
+        nxt_boh[i*BANKS+:BANKS] = push_boh;
+        nxt_part[i] = win_push_partial;
+        nxt_lmatch[i*HAZ_N+:HAZ_N] = push_lmatch;
+        nxt_alloc[i] = push_alloc;
+      end else begin
+        nxt_vld[i] = keep[i];
+        nxt_word[i*WORD_W+:WORD_W] = win_word_q[i*WORD_W+:WORD_W];
+        nxt_boh[i*BANKS+:BANKS] = win_boh_q[i*BANKS+:BANKS];
+        nxt_part[i] = win_part_q[i];
+        nxt_lmatch[i*HAZ_N+:HAZ_N] = cur_lmatch[i*HAZ_N+:HAZ_N];
+        nxt_alloc[i] = cur_alloc[i];
+      end
+    end
+
+    // the pushed entry is the youngest
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      for (j = 0; j < WIN_N; j = j + 1) begin
+        if (push_fire && push_oh[j]) nxt_older[i*WIN_N+j] = (i != j);
+        else if (push_fire && push_oh[i]) nxt_older[i*WIN_N+j] = 1'b0;
+        else nxt_older[i*WIN_N+j] = win_older_q[i*WIN_N+j];
+      end
+    end
+  end
+
+  // eligibility for the next cycle
+  always @* begin
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      nxt_block[i] = 1'b0;
+      for (j = 0; j < WIN_N; j = j + 1) begin
+        if (j != i && nxt_vld[j] && nxt_older[j*WIN_N+i] &&
+            |(nxt_boh[i*BANKS+:BANKS] & nxt_boh[j*BANKS+:BANKS]))
+          nxt_block[i] = 1'b1;
+      end
+      nxt_run[i] = |(nxt_boh[i*BANKS+:BANKS] & bank_run);
+      elig_d[i] = nxt_vld[i] & ~nxt_part[i] & ~nxt_block[i] & nxt_run[i] &
+          ~|nxt_lmatch[i*HAZ_N+:HAZ_N] & ~nxt_alloc[i];
+      pelig_d[i] = nxt_vld[i] & nxt_part[i] & ~nxt_block[i];
+      reqd_d[i] = keep[i] & win_elig_q[i] & ~|(win_gnt & win_boh_q[i*BANKS+:BANKS]);
+    end
+
+    ebank_d = {BANKS{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (elig_d[i]) ebank_d = ebank_d | nxt_boh[i*BANKS+:BANKS];
+    end
+
+    wait_d = {HAZ_N{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (nxt_vld[i] && !nxt_part[i] && !nxt_block[i] && nxt_run[i])
+        wait_d = wait_d | nxt_lmatch[i*HAZ_N+:HAZ_N];
+    end
+  end
+
+  // control registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_vld_q   <= {WIN_N{1'b0}};
+      win_part_q  <= {WIN_N{1'b0}};
+      win_we_q    <= {WIN_N{1'b0}};
+      win_bank_q  <= {WIN_N * BANK_W{1'b0}};
+      win_boh_q   <= {WIN_N * BANKS{1'b0}};
+      win_word_q  <= {WIN_N * WORD_W{1'b0}};
+      win_older_q <= {WIN_N * WIN_N{1'b0}};
+      win_elig_q  <= {WIN_N{1'b0}};
+      win_pelig_q <= {WIN_N{1'b0}};
+      win_ebank_q <= {BANKS{1'b0}};
+      win_reqd_q  <= {WIN_N{1'b0}};
+      win_wait_q  <= {HAZ_N{1'b0}};
+    end else begin
+      win_vld_q   <= nxt_vld;
+      win_part_q  <= nxt_part;
+      win_boh_q   <= nxt_boh;
+      win_word_q  <= nxt_word;
+      win_older_q <= nxt_older;
+      win_elig_q  <= elig_d;
+      win_pelig_q <= pelig_d;
+      win_ebank_q <= ebank_d;
+      win_reqd_q  <= reqd_d;
+      win_wait_q  <= wait_d;
+      for (i = 0; i < WIN_N; i = i + 1) begin
+        if (push_fire && push_oh[i]) begin
+          win_we_q[i] <= win_push_we;
+          win_bank_q[i*BANK_W+:BANK_W] <= push_bank;
+        end
+      end
+    end
+  end
+
+  // entry payload, no reset
+  always @(posedge clk) begin
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (push_fire && push_oh[i]) begin
+        win_pay_q[i*PAY_W+:PAY_W] <= win_push_payload;
+        win_tag_q[i*TAG_W+:TAG_W] <= win_push_tag;
+      end
+    end
+  end
+
+  // accepted access mux
+  always @* begin
+    acc_pay  = {PAD_W{1'b0}};
+    acc_bank = {BANK_W{1'b0}};
+    acc_row  = {ROW_W{1'b0}};
+    acc_tag  = {TAG_W{1'b0}};
+    acc_we   = 1'b0;
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (acc_oh[i]) begin
+        acc_pay[PAY_W-1:0] = acc_pay[PAY_W-1:0] | win_pay_q[i*PAY_W+:PAY_W];
+        acc_bank = acc_bank | win_bank_q[i*BANK_W+:BANK_W];
+        acc_row = acc_row | win_word_q[i*WORD_W+BANK_W+:ROW_W];
+        acc_tag = acc_tag | win_tag_q[i*TAG_W+:TAG_W];
+        acc_we = acc_we | win_we_q[i];
+      end
+    end
+  end
+
+  assign win_acc_valid = |held;
+  assign win_acc_bank  = acc_bank;
+  assign win_acc_we    = acc_we;
+  assign win_acc_row   = acc_row;
+  assign win_acc_code  = acc_pay[STORED_W-1:0];
+  assign win_acc_tag   = acc_tag;
+
+  // rmw offer mux
+  always @* begin
+    rmw_pay  = {PAD_W{1'b0}};
+    rmw_word = {WORD_W{1'b0}};
+    rmw_tag  = {TAG_W{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (rmw_oh[i]) begin
+        rmw_pay[PAY_W-1:0] = rmw_pay[PAY_W-1:0] | win_pay_q[i*PAY_W+:PAY_W];
+        rmw_word = rmw_word | win_word_q[i*WORD_W+:WORD_W];
+        rmw_tag = rmw_tag | win_tag_q[i*TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  assign win_rmw_word = rmw_word;
+  assign win_rmw_data = rmw_pay[DATA_W-1:0];
+  assign win_rmw_strb = rmw_pay[DATA_W+:STRB_W];
+  assign win_rmw_tag  = rmw_tag;
+
+  // pending banks
+  always @* begin
+    pend = {BANKS{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (win_vld_q[i]) pend = pend | win_boh_q[i*BANKS+:BANKS];
+    end
+  end
+
+  assign win_pend      = pend;
+  assign win_lock_wait = win_wait_q;
+
+endmodule
