@@ -1,0 +1,80 @@
+module sk_fifo #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 16
+) (
+    input clk,
+    input rst_n,
+
+    input              fifo_push,
+    input  [WIDTH-1:0] fifo_push_data,
+    output             fifo_full,
+
+    input              fifo_pop,
+    output [WIDTH-1:0] fifo_pop_data,
+    output             fifo_empty,
+
+    output [$clog2(DEPTH+1)-1:0] fifo_count
+);
+
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam CNT_W = $clog2(DEPTH + 1);
+  localparam integer LAST_IDX = DEPTH - 1;
+  localparam [PTR_W-1:0] PTR_LAST = LAST_IDX[PTR_W-1:0];
+  localparam [CNT_W-1:0] CNT_FULL = DEPTH;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+
+  reg [WIDTH-1:0] fifo_mem_q[0:DEPTH-1];
+  reg [PTR_W-1:0] fifo_wr_ptr_q;
+  reg [PTR_W-1:0] fifo_rd_ptr_q;
+  reg [CNT_W-1:0] fifo_count_q;
+  reg fifo_full_q;
+  reg fifo_empty_q;
+
+  wire fifo_push_ok = fifo_push && !fifo_full_q;
+  wire fifo_pop_ok = fifo_pop && !fifo_empty_q;
+
+  reg [CNT_W-1:0] fifo_count_d;
+
+  always @(*) begin
+    fifo_count_d = fifo_count_q;
+    if (fifo_push_ok && !fifo_pop_ok) begin
+      fifo_count_d = fifo_count_q + CNT_ONE;
+    end else if (fifo_pop_ok && !fifo_push_ok) begin
+      fifo_count_d = fifo_count_q - CNT_ONE;
+    end
+  end
+
+  // storage
+  always @(posedge clk) begin
+    if (fifo_push_ok) begin
+      fifo_mem_q[fifo_wr_ptr_q] <= fifo_push_data;
+    end
+  end
+
+  // pointers and flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_wr_ptr_q <= {PTR_W{1'b0}};
+      fifo_rd_ptr_q <= {PTR_W{1'b0}};
+      fifo_count_q  <= {CNT_W{1'b0}};
+      fifo_full_q   <= 1'b0;
+      fifo_empty_q  <= 1'b1;
+    end else begin
+      if (fifo_push_ok) begin
+        fifo_wr_ptr_q <= (fifo_wr_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : fifo_wr_ptr_q + 1'b1;
+      end
+      if (fifo_pop_ok) begin
+        fifo_rd_ptr_q <= (fifo_rd_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : fifo_rd_ptr_q + 1'b1;
+      end
+      fifo_count_q <= fifo_count_d;
+      fifo_full_q  <= fifo_count_d == CNT_FULL;
+      fifo_empty_q <= fifo_count_d == {CNT_W{1'b0}};
+    end
+  end
+
+  assign fifo_full = fifo_full_q;
+  assign fifo_empty = fifo_empty_q;
+  assign fifo_pop_data = fifo_mem_q[fifo_rd_ptr_q];
+  assign fifo_count = fifo_count_q;
+
+endmodule
