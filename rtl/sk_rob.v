@@ -111,9 +111,10 @@ module sk_rob #(
   wire rob_skid_valid;
   wire [SKID_W-1:0] rob_skid_data;
 
-  // allocation
-  wire rob_alloc_fire = rob_alloc_valid && rob_alloc_ready;
-  assign rob_alloc_ready = !rob_count_q[ROB_W];
+  // allocation, ready is a register so that it is low in reset
+  reg rob_alloc_ready_q;
+  wire rob_alloc_fire = rob_alloc_valid && rob_alloc_ready_q;
+  assign rob_alloc_ready = rob_alloc_ready_q;
   assign rob_alloc_slot  = rob_tail_q;
 
   // full-path outcome to response
@@ -199,11 +200,15 @@ module sk_rob #(
   );
 
   // pointers and occupancy
+  wire [CNT_W-1:0] rob_count_next =
+      rob_count_q + {{(CNT_W - 1) {1'b0}}, rob_alloc_fire} - {{(CNT_W - 1) {1'b0}}, rob_advance};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_head_q    <= {ROB_W{1'b0}};
       rob_tail_q    <= {ROB_W{1'b0}};
       rob_count_q   <= {CNT_W{1'b0}};
+      rob_alloc_ready_q <= 1'b0;
       rob_rd_pend_q <= 1'b0;
     end else begin
       if (rob_advance) begin
@@ -212,11 +217,8 @@ module sk_rob #(
       if (rob_alloc_fire) begin
         rob_tail_q <= rob_tail_q + 1'b1;
       end
-      if (rob_alloc_fire && !rob_advance) begin
-        rob_count_q <= rob_count_q + 1'b1;
-      end else if (rob_advance && !rob_alloc_fire) begin
-        rob_count_q <= rob_count_q - 1'b1;
-      end
+      rob_count_q <= rob_count_next;
+      rob_alloc_ready_q <= !rob_count_next[ROB_W];
       rob_rd_pend_q <= rob_rd_issue || (rob_rd_pend_q && !rob_advance);
     end
   end

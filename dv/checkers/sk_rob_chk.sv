@@ -202,8 +202,14 @@ module sk_rob_chk #(
   // allocation
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rob_count_q <= ROB_N);
-  a_alloc_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc_ready == (rob_count_q < ROB_N));
+  a_alloc_ready_full :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc_ready |-> rob_count_q < ROB_N);
+  a_alloc_ready_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && rob_count_q < ROB_N |-> rob_alloc_ready);
+  a_alloc_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !rob_alloc_ready);
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_alloc_fire |-> !rob_rdy_q[rob_alloc_slot]);
