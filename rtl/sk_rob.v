@@ -126,7 +126,7 @@ module sk_rob #(
   wire [ROB_W-1:0] rob_head_next = rob_head_q + 1'b1;
   wire rob_head_rdy = rob_rdy_q[rob_head_q];
   wire rob_head_zero = rob_zero_q[rob_head_q];
-  wire rob_head_fetch = rob_rdy_q[rob_head_q] && !rob_zero_q[rob_head_q];
+  wire rob_head_fetch = rob_head_rdy && !rob_head_zero;
   wire rob_next_fetch = rob_rdy_q[rob_head_next] && !rob_zero_q[rob_head_next];
   wire [1:0] rob_head_resp = rob_resp_q[rob_head_q];
 
