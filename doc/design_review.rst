@@ -1,0 +1,128 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and had only the
+requirements and the plan. A second review of the plan later added cases 14 to 17. Each finding
+was worked as a concrete case and the plan was changed as stated. The last column names the test
+or run that covers the fixed behaviour, and says so where it does not exist yet.
+
+.. list-table:: Findings
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Port 0 writes word X full and then partial with one ID. The full write waits on a busy bank
+       while the partial one locks X, merges and writes, and the older full write then lands on
+       top, so the partial bytes are lost with an OKAY B. The mirror case fails too.
+     - serious
+     - A partial word keeps its write-window slot, reaches the RMW intake only when no older entry
+       of its stream targets its bank, and leaves the window when its entry is allocated.
+     - top test ``rmw_same_id_order``; random shared-word traffic ``rmw_random``
+   * - 2
+     - A poison word takes one upset on a flipped bit and then decodes as corrected, handing out
+       known-bad data with OKAY.
+     - serious
+     - The poison pattern is ``ECC_T + 1`` check bits plus the parity bit, found by a galois search
+       so that no error of weight up to ``ECC_T`` aliases it and poison plus one upset is
+       uncorrectable. The decoder matches the poison syndrome exactly.
+     - ``make vectors`` (search check), codec bench, ``make formal-codec``
+   * - 3
+     - A data bit and the parity bit flip. The locator has degree 1 and even parity, so a
+       parity-agreement rule calls the word uncorrectable and the scrubber poisons it.
+     - serious
+     - A parity disagreement counts as one more error on the parity bit.
+     - codec bench (every parity-plus-one pattern), ``make formal-codec``
+   * - 4
+     - A partial write to a bank in retention locks X and waits. The exclusive exit pass cannot
+       take X and the entry cannot reach the bank, so B never returns.
+     - serious
+     - No RMW intake and no grant for a bank that is not running. The exit scrub pass writes back
+       directly under its exclusive access.
+     - ordering model; the top test waits for retention, which is not built
+   * - 5
+     - A patrol read finds an error and QREQn falls two cycles later. The bank drains and accepts,
+       and the write-back arrives for a stopped bank.
+     - serious
+     - On QREQn fall the bank stops granting and waits until its accesses have left the lanes and
+       any write-back is queued before applying the deny tests.
+     - ordering model; the top test waits for retention, which is not built
+   * - 6
+     - QREQn falls during the reset fill. The bank accepts with rows unfilled, and random power-up
+       words later read as data.
+     - serious
+     - Deny while the fill or exit pass is unfinished.
+     - top test ``qch_deny`` (every retention request is denied in this release)
+   * - 7
+     - Request, grant, accept and the 275-bit bank mux in one cycle need about 2.45 ns against
+       2.08 ns.
+     - serious
+     - Two-stage allocation with registered eligibility and a head bypass to the R register.
+     - top tests ``latency_clean`` and ``latency_corrected``; ``make synth-xbar`` and
+       ``make synth-codec``
+   * - 8
+     - With registered grants a requester asks again for the entry it was just granted, so a
+       contended bank does one access every two cycles.
+     - serious
+     - A requester leaves out entries that hold a registered grant.
+     - crossbar bench case ``no_dead_cycle``; top test ``throughput``
+   * - 9
+     - A stuck bit sends every word of one bank through the slow path, and each collision in the
+       lane stops the port's allocation for about six cycles.
+     - serious
+     - A skid as deep as the slow path and no allocation stop.
+     - top test ``stuck_bit_stream``
+   * - 10
+     - A block reset while a bank is in retention: the synchronizer resets QREQn to run, and the
+       fill clocks a retained macro.
+     - minor
+     - Banks leave reset stopped with QACCEPTn low and start only when QREQn is seen high.
+     - top test ``qch_reset_stopped``
+   * - 11
+     - An address fault on a full write lands the data in the wrong row, and the intended row reads
+       clean and stale after an OKAY B.
+     - minor
+     - Stated as a limit of address folding in the specification. The victim row reads as an
+       address error.
+     - the injection unit is not built; the fold-address test ``flip_fold`` covers the read side
+   * - 12
+     - The t = 3 codec cannot be proved at 16 + 4 bits over GF(2^5), which has only 31 positions.
+     - minor
+     - A t = 3 proof at 16 + 4 bits over GF(2^6).
+     - ``make formal-codec``
+   * - 13
+     - Sequential and strided runs that are not aligned do not visit every bank.
+     - minor
+     - The claim is made for aligned runs only.
+     - crossbar bench case ``hash_aligned``; top test ``hash_runs``
+   * - 14
+     - A stream of single-beat partial writes relocks a word the cycle after each release, and a
+       read of the word from another port, or the patrol, can lose every time.
+     - serious
+     - At release, the requesters that waited only on that lock are recorded, and the intake may
+       not lock the word again until each has had an access accepted at its bank.
+     - ordering model starvation check; RMW bench bar case; top test ``rmw_starve``
+   * - 15
+     - Decoded data waits in the reorder buffer and the hazard-table data array without check
+       bits, so a double upset there is returned or written as good data.
+     - serious
+     - Eight bits of interleaved parity in both arrays. A mismatch returns SLVERR with poison from
+       the reorder buffer, and writes poison with a SLVERR B from the hazard table.
+     - top test ``rob_parity``; RMW bench parity case
+   * - 16
+     - A two-bit strike on a poison word can leave it two errors from the original codeword, so
+       it decodes as corrected.
+     - serious
+     - The poison pattern and the SRAM column order are chosen together so that poison plus any
+       physically adjacent double upset decodes as uncorrectable.
+     - ``make vectors`` (adjacent-pair sweep), codec bench
+   * - 17
+     - Synthesis can merge the two copies of a configuration register, and the mismatch
+       comparator then folds to zero.
+     - serious
+     - The second copy lives in its own module kept whole through synthesis.
+     - the netlist test that flips one flop of a copy is part of ``make pnr``, which is not built
