@@ -1,0 +1,1148 @@
+`include "sk_tb_defs.svh"
+module sk_ecc_model #(
+    parameter int DATA_W = 256,
+    parameter int ECC_T  = 2,
+    parameter int GF_M   = 9,
+    parameter int BANKS  = 16,
+    parameter int ROWS   = 8192,
+    parameter int PORTS  = 4,
+    parameter int ID_W   = 6,
+    parameter int ADDR_W = 32
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [              63:0] cycle,
+    input logic [         PORTS-1:0] awvalid,
+    input logic [         PORTS-1:0] awready,
+    input logic [    PORTS*ID_W-1:0] awid,
+    input logic [  PORTS*ADDR_W-1:0] awaddr,
+    input logic [         PORTS*8-1:0] awlen,
+    input logic [         PORTS*3-1:0] awsize,
+    input logic [         PORTS*2-1:0] awburst,
+    input logic [         PORTS-1:0] wvalid,
+    input logic [         PORTS-1:0] wready,
+    input logic [  PORTS*DATA_W-1:0] wdata,
+    input logic [PORTS*DATA_W/8-1:0] wstrb,
+    input logic [         PORTS-1:0] wlast,
+    input logic [         PORTS-1:0] bvalid,
+    input logic [         PORTS-1:0] bready,
+    input logic [    PORTS*ID_W-1:0] bid,
+    input logic [         PORTS*2-1:0] bresp,
+    input logic [         PORTS-1:0] arvalid,
+    input logic [         PORTS-1:0] arready,
+    input logic [    PORTS*ID_W-1:0] arid,
+    input logic [  PORTS*ADDR_W-1:0] araddr,
+    input logic [         PORTS*8-1:0] arlen,
+    input logic [         PORTS*3-1:0] arsize,
+    input logic [         PORTS*2-1:0] arburst,
+    input logic [         PORTS-1:0] rvalid,
+    input logic [         PORTS-1:0] rready,
+    input logic [    PORTS*ID_W-1:0] rid,
+    input logic [  PORTS*DATA_W-1:0] rdata,
+    input logic [         PORTS*2-1:0] rresp,
+    input logic [         PORTS-1:0] rlast,
+    input logic [         PORTS-1:0] rpoison,
+    input logic                      psel,
+    input logic                      penable,
+    input logic                      pwrite,
+    input logic [              11:0] paddr,
+    input logic [              31:0] pwdata,
+    input logic [               3:0] pstrb,
+    input logic [               2:0] pprot,
+    input logic [              31:0] prdata,
+    input logic                      pready,
+    input logic                      pslverr,
+    input logic                      alarm_ce,
+    input logic                      alarm_ue,
+    input logic                      alarm_hard,
+    input logic                      alarm_cfg,
+    input logic                      irq
+);
+
+  // geometry from the specification
+  localparam int STRB_W     = DATA_W / 8;
+  localparam int OFF_W      = $clog2(STRB_W);
+  localparam int BANK_W     = $clog2(BANKS);
+  localparam int ROW_W      = $clog2(ROWS);
+  localparam int WORD_W     = ROW_W + BANK_W;
+  localparam int M_FOLD_W   = WORD_W;
+  localparam int M_STORED_W = DATA_W + GF_M * ECC_T + 1;
+  localparam longint CUBE_BYTES = longint'(BANKS) * ROWS * STRB_W;
+  localparam int NWORDS     = BANKS * ROWS;
+
+  // outcomes and their mask bits
+  localparam int OC_CLEAN = 0;
+  localparam int OC_CORR = 1;
+  localparam int OC_UE = 2;
+  localparam int OC_ADDR = 3;
+  localparam int OC_POISON = 4;
+  localparam logic [4:0] OM_ANY = 5'b11111;
+  localparam logic [4:0] OM_BAD = 5'b11100;
+
+  localparam logic [1:0] R_OKAY = 2'b00;
+  localparam logic [1:0] R_SLVERR = 2'b10;
+  localparam logic [1:0] R_DECERR = 2'b11;
+
+  `include "sk_axi_beats.svh"
+  `include "sk_gf.svh"
+`ifdef SK_HAVE_TABLES
+  `include "sk_bch_tables.vh"
+`endif
+
+  // ---------------------------------------------------------------------------------------------
+  // address map
+
+  function automatic int bank_of(input longint w);
+    int b;
+    b = 0;
+    for (int k = 0; k < WORD_W; k += BANK_W) b = b ^ int'((w >> k) & (BANKS - 1));
+    return b;
+  endfunction
+
+  function automatic int row_of(input longint w);
+    return int'(w >> BANK_W);
+  endfunction
+
+  function automatic logic [M_FOLD_W-1:0] fold_of(input longint w);
+    logic [M_FOLD_W-1:0] f;
+    f = M_FOLD_W'(row_of(w)) << BANK_W;
+    f[BANK_W-1:0] = bank_of(w);
+    return f;
+  endfunction
+
+  // word address of a bank and row
+  function automatic longint word_at(input int bank, input int row);
+    longint w;
+    w = longint'(row) << BANK_W;
+    return w | longint'(bank ^ bank_of(w));
+  endfunction
+
+  // generated tables
+  bit tables_warned = 0;
+
+  function automatic int col_of(input int i);
+`ifdef SK_HAVE_TABLES
+    return sk_col_of(GF_M, ECC_T, DATA_W, i);
+`else
+    if (!tables_warned) `SK_ERR(("model: sk_bch_tables.vh missing, column order unknown"));
+    tables_warned = 1;
+    return i;
+`endif
+  endfunction
+
+  function automatic logic [M_STORED_W-1:0] poison_pat();
+`ifdef SK_HAVE_TABLES
+    return M_STORED_W'(sk_poison_pattern(GF_M, ECC_T, DATA_W));
+`else
+    if (!tables_warned) `SK_ERR(("model: sk_bch_tables.vh missing, poison pattern unknown"));
+    tables_warned = 1;
+    return '0;
+`endif
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // word states: every value a read may see, by how many writes of each stream are applied
+
+  typedef struct packed {
+    logic [3:0][31:0]      pre;
+    logic                  poison;
+    logic [M_STORED_W-1:0] flips;
+    logic [M_FOLD_W-1:0]   fsrc;
+    logic [DATA_W-1:0]     val;
+  } st_t;
+
+  typedef struct packed {
+    longint                word;
+    int                    port;
+    int                    bseq;
+    logic [DATA_W-1:0]     data;
+    logic [STRB_W-1:0]     mask;
+    logic                  partial;
+    logic                  saw_ok;
+    logic                  saw_bad;
+    logic                  ev_set;
+    logic                  ev_multi;
+    logic                  ev_poison;
+    logic [M_STORED_W-1:0] ev_flips;
+    logic [M_FOLD_W-1:0]   ev_fsrc;
+  } wr_t;
+
+  st_t    sts[longint][$];
+  int     pw[longint][$];
+  longint pbase[longint];
+  longint nwr[longint];
+  wr_t    wrs[int];
+  int     wr_next;
+  bit     dirty[longint];
+  int     max_states = 4096;
+
+  function automatic st_t default_state(input longint w);
+    st_t s;
+    s = '0;
+    s.fsrc = fold_of(w);
+    return s;
+  endfunction
+
+  function automatic void touch(input longint w);
+    if (!sts.exists(w)) sts[w].push_back(default_state(w));
+  endfunction
+
+  function automatic longint key_of(input longint w, input int p);
+    return w * 4 + p;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old,
+                                              input logic [DATA_W-1:0] data,
+                                              input logic [STRB_W-1:0] mask);
+    logic [DATA_W-1:0] v;
+    v = old;
+    for (int b = 0; b < STRB_W; b++) if (mask[b]) v[b*8+:8] = data[b*8+:8];
+    return v;
+  endfunction
+
+  function automatic int popc_stored(input logic [M_STORED_W-1:0] v);
+    int n;
+    n = 0;
+    for (int i = 0; i < M_STORED_W; i++) n += v[i];
+    return n;
+  endfunction
+
+  function automatic int popc_fold(input logic [M_FOLD_W-1:0] v);
+    int n;
+    n = 0;
+    for (int i = 0; i < M_FOLD_W; i++) n += v[i];
+    return n;
+  endfunction
+
+  // single upset or two upsets in physically adjacent columns
+  function automatic bit single_or_adjacent(input logic [M_STORED_W-1:0] flips);
+    int n;
+    int c0;
+    int c1;
+    n = popc_stored(flips);
+    if (n == 1) return 1;
+    if (n != 2) return 0;
+    c0 = -1;
+    c1 = -1;
+    for (int i = 0; i < M_STORED_W; i++) begin
+      if (flips[i]) begin
+        if (c0 < 0) c0 = col_of(i);
+        else c1 = col_of(i);
+      end
+    end
+    return (c0 - c1 == 1) || (c1 - c0 == 1);
+  endfunction
+
+  // stored error vector of a state
+  function automatic logic [M_STORED_W-1:0] err_of(input st_t s);
+    return s.flips ^ (s.poison ? poison_pat() : '0);
+  endfunction
+
+  function automatic logic [M_SYN_W-1:0] syn_of(input st_t s, input longint w);
+    return gf_syndrome(err_of(s), s.fsrc ^ fold_of(w));
+  endfunction
+
+  // allowed decode outcomes of a state read at word w
+  function automatic logic [4:0] classify(input st_t s, input longint w);
+    logic [M_STORED_W-1:0] e;
+    logic [M_FOLD_W-1:0]   fd;
+    int                    weight;
+    e  = err_of(s);
+    fd = s.fsrc ^ fold_of(w);
+    weight = popc_stored(e) + popc_fold(fd);
+    if (weight == 0) return 5'b00001;
+    if (gf_syndrome(e, fd) == gf_syndrome(poison_pat(), '0)) return 5'b10000;
+    if (s.poison && fd == '0 && single_or_adjacent(s.flips)) return 5'b00100;
+    if (weight <= ECC_T) return (fd != '0) ? 5'b01000 : 5'b00010;
+    if (weight == ECC_T + 1) return 5'b01100;
+    return OM_ANY;
+  endfunction
+
+  function automatic bit is_bad(input logic [4:0] om);
+    return (om & 5'b00011) == '0;
+  endfunction
+
+  // apply write id to a state of word w
+  function automatic st_t apply(input st_t s, input int id, input longint w);
+    st_t ns;
+    wr_t x;
+    logic [4:0] om;
+    ns = s;
+    x  = wrs[id];
+    if (!x.partial) begin
+      ns.val = x.data;
+      ns.poison = 1'b0;
+    end else begin
+      om = classify(s, w);
+      if (is_bad(om)) begin
+        ns.val = merge(s.val ^ s.flips[DATA_W-1:0], x.data, x.mask);
+        ns.poison = 1'b1;
+        x.saw_bad = 1'b1;
+      end else begin
+        ns.val = merge(s.val, x.data, x.mask);
+        ns.poison = 1'b0;
+        x.saw_ok = 1'b1;
+        if (om == OM_ANY) x.saw_bad = 1'b1;
+      end
+      if (!x.ev_set) begin
+        x.ev_set    = 1'b1;
+        x.ev_flips  = s.flips;
+        x.ev_fsrc   = s.fsrc;
+        x.ev_poison = s.poison;
+      end else if (x.ev_flips != s.flips || x.ev_fsrc != s.fsrc || x.ev_poison != s.poison) begin
+        x.ev_multi = 1'b1;
+      end
+      wrs[id] = x;
+    end
+    ns.flips = '0;
+    ns.fsrc  = fold_of(w);
+    return ns;
+  endfunction
+
+  // close the state set of word w under every pending write
+  function automatic void expand(input longint w);
+    bit   seen[string];
+    st_t  work[$];
+    st_t  s;
+    st_t  ns;
+    string k;
+    for (int i = 0; i < sts[w].size(); i++) begin
+      seen[$sformatf("%h", sts[w][i])] = 1;
+      work.push_back(sts[w][i]);
+    end
+    while (work.size() != 0) begin
+      s = work.pop_front();
+      for (int q = 0; q < PORTS; q++) begin
+        longint key;
+        longint idx;
+        key = key_of(w, q);
+        if (!nwr.exists(key)) continue;
+        idx = s.pre[q];
+        if (idx < nwr[key]) begin
+          ns = apply(s, pw[key][idx-pbase[key]], w);
+          ns.pre[q] = idx + 1;
+          k = $sformatf("%h", ns);
+          if (!seen.exists(k)) begin
+            seen[k] = 1;
+            if (sts[w].size() >= max_states) begin
+              `SK_ERR(("model: word 0x%0h has more than %0d possible states", w, max_states));
+              return;
+            end
+            sts[w].push_back(ns);
+            work.push_back(ns);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic int add_write(input longint w, input int port, input int bseq,
+                                   input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] mask);
+    wr_t    x;
+    longint key;
+    int     id;
+    touch(w);
+    x = '0;
+    x.word = w;
+    x.port = port;
+    x.bseq = bseq;
+    x.data = data;
+    x.mask = mask;
+    x.partial = (mask != '1);
+    id = wr_next++;
+    wrs[id] = x;
+    key = key_of(w, port);
+    if (!nwr.exists(key)) nwr[key] = 0;
+    if (pw[key].size() == 0) pbase[key] = nwr[key];
+    pw[key].push_back(id);
+    nwr[key]++;
+    dirty[w] = 1;
+    expand(w);
+    return id;
+  endfunction
+
+  // per-port counts of accepted b responses, and the floor still seen by reads in flight
+  longint bcount[4];
+
+  typedef struct {
+    int     id;
+    longint addr;
+    int     len;
+    int     size;
+    int     burst;
+    bit     illegal;
+    bit     decerr;
+    longint bsnap[4];
+    int     beat;
+    longint acc_cycle;
+  } rd_t;
+
+  rd_t rd_q[4][$];
+
+  function automatic longint mand_index(input longint w, input int q, input longint bs);
+    longint key;
+    longint m;
+    key = key_of(w, q);
+    if (!nwr.exists(key)) return 0;
+    m = pbase.exists(key) ? pbase[key] : nwr[key];
+    for (int i = 0; i < pw[key].size(); i++) begin
+      if (wrs[pw[key][i]].bseq < bs) m = pbase[key] + i + 1;
+    end
+    return m;
+  endfunction
+
+  function automatic void gc(input longint w);
+    longint fl[4];
+    longint m[4];
+    st_t    keep[$];
+    for (int q = 0; q < 4; q++) fl[q] = bcount[q];
+    for (int p = 0; p < PORTS; p++)
+      for (int i = 0; i < rd_q[p].size(); i++)
+        for (int q = 0; q < 4; q++) if (rd_q[p][i].bsnap[q] < fl[q]) fl[q] = rd_q[p][i].bsnap[q];
+    for (int q = 0; q < PORTS; q++) m[q] = mand_index(w, q, fl[q]);
+    for (int i = 0; i < sts[w].size(); i++) begin
+      bit ok;
+      ok = 1;
+      for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < m[q]) ok = 0;
+      if (ok) keep.push_back(sts[w][i]);
+    end
+    if (keep.size() == 0) begin
+      `SK_ERR(("model: word 0x%0h lost every state", w));
+      return;
+    end
+    sts[w] = keep;
+    for (int q = 0; q < PORTS; q++) begin
+      longint key;
+      longint lo;
+      key = key_of(w, q);
+      if (!nwr.exists(key)) continue;
+      lo = sts[w][0].pre[q];
+      for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo) lo = sts[w][i].pre[q];
+      while (pw[key].size() != 0 && pbase[key] < lo) begin
+        wrs.delete(pw[key].pop_front());
+        pbase[key]++;
+      end
+    end
+    if (sts[w].size() == 1) begin
+      bit busy;
+      busy = 0;
+      for (int q = 0; q < PORTS; q++)
+        if (pw.exists(key_of(w, q)) && pw[key_of(w, q)].size() != 0) busy = 1;
+      if (!busy) dirty.delete(w);
+    end
+  endfunction
+
+  function automatic void gc_all();
+    longint ws[$];
+    foreach (dirty[w]) ws.push_back(w);
+    foreach (ws[i]) gc(ws[i]);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // error events, counters, captures and alarms
+
+  typedef struct packed {
+    int                 bank;
+    logic [M_FOLD_W-1:0] fold;
+    logic [M_SYN_W-1:0] syn;
+    logic [4:0]         om;
+    int                 source;
+  } ev_t;
+
+  int          ce_count[32];
+  int          ue_count;
+  int          addr_count;
+  int          poison_count;
+  int          amb_count;
+  bit          first_valid;
+  ev_t         first_ev;
+  bit          last_valid;
+  ev_t         last_ev;
+  logic [4:0]  status;
+  bit          uncertain;
+  string       uncertain_why;
+  int          events;
+
+  // registers
+  logic        cfg_lock;
+  logic [31:0] r_wrr0;
+  logic [31:0] r_wrr1;
+  logic [15:0] r_ce_thresh;
+  logic [23:0] r_scrub_period;
+  logic [15:0] r_scrub_backlog;
+  logic [31:0] r_exit_mode;
+  logic [15:0] r_irq_spacing;
+  logic [4:0]  r_irq_enable;
+  logic [31:0] bank_run_expect;
+  bit          bank_run_known;
+
+  int          apb_checks;
+  int          beats_checked;
+  int          b_checked;
+
+  function automatic void reg_reset();
+    cfg_lock        = 0;
+    r_wrr0          = 32'h11111111;
+    r_wrr1          = 32'h00000011;
+    r_ce_thresh     = 16'h0010;
+    r_scrub_period  = '0;
+    r_scrub_backlog = 16'h0004;
+    r_exit_mode     = '0;
+    r_irq_spacing   = '0;
+    r_irq_enable    = '0;
+    status          = '0;
+    for (int b = 0; b < 32; b++) ce_count[b] = 0;
+    ue_count        = 0;
+    addr_count      = 0;
+    poison_count    = 0;
+    amb_count       = 0;
+    first_valid     = 0;
+    last_valid      = 0;
+    first_ev        = '0;
+    last_ev         = '0;
+    uncertain       = 0;
+    events          = 0;
+  endfunction
+
+  function automatic void sat_inc(ref int c);
+    if (c < 16'hffff) c++;
+  endfunction
+
+  function automatic void make_uncertain(input string why);
+    if (!uncertain) $display("model: counters and captures no longer predicted: %s", why);
+    uncertain = 1;
+    uncertain_why = why;
+  endfunction
+
+  // record one decode event, due: cycle by which its alarm must be high
+  function automatic void event_in(input ev_t e, input longint due);
+    events++;
+    case (e.om)
+      5'b00010: begin
+        sat_inc(ce_count[e.bank]);
+        if (r_ce_thresh != 0 && ce_count[e.bank] == r_ce_thresh && !status[0]) begin
+          status[0] = 1'b1;
+          tb.u_safety.expect_by(0, due, "correctable count reached CE_THRESH");
+        end
+      end
+      5'b00100: sat_inc(ue_count);
+      5'b01000: sat_inc(addr_count);
+      5'b10000: sat_inc(poison_count);
+      5'b01100: amb_count++;
+      default: make_uncertain("an event of unpredictable outcome");
+    endcase
+    if ((e.om & 5'b01100) != 0 && (e.om & 5'b10011) == 0) begin
+      if (!status[1]) tb.u_safety.expect_by(1, due, "uncorrectable or address error");
+      status[1] = 1'b1;
+    end
+    if (first_valid) status[4] = 1'b1;
+    else begin
+      first_valid = 1;
+      first_ev = e;
+    end
+    last_valid = 1;
+    last_ev = e;
+  endfunction
+
+  function automatic ev_t make_event(input st_t s, input longint w, input int source,
+                                     input logic [4:0] om);
+    ev_t e;
+    e.bank   = bank_of(w);
+    e.fold   = fold_of(w);
+    e.syn    = syn_of(s, w);
+    e.om     = om;
+    e.source = source;
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // write bursts
+
+  typedef struct {
+    int     id;
+    longint addr;
+    int     len;
+    int     size;
+    int     burst;
+    bit     illegal;
+    bit     decerr;
+    int     bseq;
+    int     beat;
+    bit     draining;
+    bit     framing;
+    bit     wdone;
+    longint gword;
+    logic [DATA_W-1:0] gdata;
+    logic [STRB_W-1:0] gmask;
+    bit     gopen;
+  } wb_t;
+
+  wb_t wb_q[4][$];
+  int  bwids[longint][$];
+  int  w_ptr[4];
+  int  aw_seq[4];
+  longint r_present[4];
+  longint b_present[4];
+  logic [PORTS-1:0] rv_q;
+  logic [PORTS-1:0] rh_q;
+  logic [PORTS-1:0] bv_q;
+  logic [PORTS-1:0] bh_q;
+
+  function automatic bit in_cube(input longint a);
+    return a < CUBE_BYTES;
+  endfunction
+
+  function automatic void close_group(input int p, input int i);
+    if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr)
+      bwids[longint'(p) * 64'h1_0000_0000 + wb_q[p][i].bseq].push_back(add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq,
+                                          wb_q[p][i].gdata, wb_q[p][i].gmask));
+    wb_q[p][i].gopen = 0;
+    wb_q[p][i].gmask = '0;
+    wb_q[p][i].gdata = '0;
+  endfunction
+
+  function automatic void w_beat(input int p, input logic [DATA_W-1:0] d,
+                                 input logic [STRB_W-1:0] s, input bit last);
+    int i;
+    int n;
+    longint a;
+    longint wd;
+    logic [STRB_W-1:0] lanes;
+    i = w_ptr[p];
+    if (i >= wb_q[p].size()) begin
+      `SK_ERR(("model: port %0d w beat with no accepted aw", p));
+      return;
+    end
+    n = wb_q[p][i].beat;
+    wb_q[p][i].beat++;
+    if (wb_q[p][i].draining) begin
+      if (last) begin
+        wb_q[p][i].wdone = 1;
+        w_ptr[p]++;
+      end
+      return;
+    end
+    a  = axb_addr(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
+    wd = a >> OFF_W;
+    lanes = axb_lanes(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
+    if (wb_q[p][i].gopen && wb_q[p][i].gword != wd) close_group(p, i);
+    wb_q[p][i].gopen = 1;
+    wb_q[p][i].gword = wd;
+    for (int b = 0; b < STRB_W; b++) begin
+      if (s[b] && lanes[b]) begin
+        wb_q[p][i].gmask[b] = 1'b1;
+        wb_q[p][i].gdata[b*8+:8] = d[b*8+:8];
+      end
+    end
+    // the group ends where the next beat leaves the word or the burst ends
+    if (n == wb_q[p][i].len || last ||
+        (axb_addr(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n + 1)
+         >> OFF_W) != wd)
+      close_group(p, i);
+    if (last && n < wb_q[p][i].len) begin
+      wb_q[p][i].framing = 1;
+      wb_q[p][i].wdone = 1;
+      w_ptr[p]++;
+    end else if (n == wb_q[p][i].len) begin
+      if (last) begin
+        wb_q[p][i].wdone = 1;
+        w_ptr[p]++;
+      end else begin
+        wb_q[p][i].framing = 1;
+        wb_q[p][i].draining = 1;
+      end
+    end
+  endfunction
+
+  function automatic void b_resp(input int p, input int id, input logic [1:0] resp);
+    wb_t       x;
+    bit        may_ok;
+    bit        may_slv;
+    int        wids[$];
+    longint    bk;
+    if (wb_q[p].size() == 0) begin
+      `SK_ERR(("model: port %0d b with no write outstanding", p));
+      return;
+    end
+    x = wb_q[p].pop_front();
+    if (w_ptr[p] > 0) w_ptr[p]--;
+    bk = longint'(p) * 64'h1_0000_0000 + x.bseq;
+    if (bwids.exists(bk)) begin
+      wids = bwids[bk];
+      bwids.delete(bk);
+    end
+    b_checked++;
+    if (!x.wdone) `SK_ERR(("model: port %0d b for id %0h before its last w beat", p, x.id));
+    if (id != x.id) `SK_ERR(("model: port %0d bid %0h, expected %0h (aw order)", p, id, x.id));
+    may_ok  = 1;
+    may_slv = 0;
+    if (x.decerr) begin
+      if (resp != R_DECERR)
+        `SK_ERR(("model: port %0d bresp %0d for a burst at 0x%0h outside the cube, expected DECERR",
+               p, resp, x.addr));
+    end else if (x.illegal || x.framing) begin
+      if (resp != R_SLVERR)
+        `SK_ERR(("model: port %0d bresp %0d for an %s burst at 0x%0h, expected SLVERR", p, resp,
+               x.illegal ? "illegal" : "ill-framed", x.addr));
+    end else begin
+      foreach (wids[k]) begin
+        wr_t w;
+        w = wrs[wids[k]];
+        if (w.partial && w.saw_bad) may_slv = 1;
+        if (w.partial && w.saw_bad && !w.saw_ok) may_ok = 0;
+      end
+      if (!((resp == R_OKAY && may_ok) || (resp == R_SLVERR && may_slv)))
+        `SK_ERR(("model: port %0d bresp %0d for id %0h at 0x%0h, expected %s", p, resp, x.id, x.addr,
+               may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
+    end
+    // read-modify-write decode events of the burst
+    foreach (wids[k]) begin
+      wr_t w;
+      st_t s;
+      logic [4:0] om;
+      w = wrs[wids[k]];
+      if (!w.partial || !w.ev_set) continue;
+      if (w.ev_multi) begin
+        make_uncertain("a partial write that may have met different stored errors");
+        continue;
+      end
+      s = '0;
+      s.flips  = w.ev_flips;
+      s.fsrc   = w.ev_fsrc;
+      s.poison = w.ev_poison;
+      om = classify(s, w.word);
+      if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3);
+    end
+    bcount[p]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // read beats
+
+  function automatic void r_beat(input int p, input int id, input logic [DATA_W-1:0] d,
+                                 input logic [1:0] resp, input bit last, input bit poison);
+    rd_t    x;
+    int     n;
+    longint a;
+    longint w;
+    bit     matched;
+    bit     ev_have;
+    ev_t    ev;
+    if (rd_q[p].size() == 0) begin
+      `SK_ERR(("model: port %0d r beat with no read outstanding", p));
+      return;
+    end
+    x = rd_q[p][0];
+    n = x.beat;
+    rd_q[p][0].beat++;
+    beats_checked++;
+    if (id != x.id) `SK_ERR(("model: port %0d rid %0h, expected %0h (ar order)", p, id, x.id));
+    if (last != (n == x.len))
+      `SK_ERR(("model: port %0d rlast %0d on beat %0d of %0d", p, last, n, x.len + 1));
+    if (x.decerr || x.illegal) begin
+      if (resp != (x.decerr ? R_DECERR : R_SLVERR) || poison || d != '0)
+        `SK_ERR(("model: port %0d beat %0d of %s read at 0x%0h: resp %0d poison %0d data %0s",
+               p, n, x.decerr ? "outside" : "illegal", x.addr, resp, poison,
+               d == '0 ? "zero" : "nonzero"));
+    end else begin
+      st_t cand[$];
+      a = axb_addr(x.addr, x.len, x.size, x.burst, n);
+      w = a >> OFF_W;
+      touch(w);
+      for (int i = 0; i < sts[w].size(); i++) begin
+        bit ok;
+        ok = 1;
+        for (int q = 0; q < PORTS; q++)
+          if (sts[w][i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
+        if (ok) cand.push_back(sts[w][i]);
+      end
+      matched = 0;
+      ev_have = 0;
+      foreach (cand[i]) begin
+        logic [4:0] om;
+        bit hit;
+        logic [4:0] eom;
+        om = classify(cand[i], w);
+        hit = 0;
+        if (resp == R_OKAY && !poison) begin
+          if (om == OM_ANY) hit = 1;
+          else if ((om & 5'b00011) != 0 && d == cand[i].val) hit = 1;
+          eom = om & 5'b00011;
+        end else if (resp == R_SLVERR && poison) begin
+          hit = (om & OM_BAD) != 0;
+          eom = om & OM_BAD;
+        end
+        if (hit) begin
+          ev_t e;
+          e = make_event(cand[i], w, p, (eom == OM_ANY) ? OM_ANY : eom);
+          if (!matched) begin
+            ev = e;
+            ev_have = (eom != 5'b00001);
+          end else if (e != ev) begin
+            if (ev_have || eom != 5'b00001) make_uncertain("a read that matched several states");
+          end
+          matched = 1;
+        end
+      end
+      if (!matched) begin
+        string exp;
+        exp = "";
+        foreach (cand[i]) begin
+          logic [4:0] om;
+          om = classify(cand[i], w);
+          exp = {exp, $sformatf(" [outcomes %b data %h]", om, cand[i].val)};
+          if (i >= 3) break;
+        end
+        `SK_ERR(("model: port %0d read id %0h beat %0d word 0x%0h (bank %0d row %0d): resp %0d poison %0d data %h; expected one of%s",
+               p, id, n, w, bank_of(w), row_of(w), resp, poison, d, exp));
+      end else if (ev_have) begin
+        event_in(ev, r_present[p] + 3);
+      end
+    end
+    if (last) begin
+      void'(rd_q[p].pop_front());
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // monitor
+
+  function automatic void reset_all();
+    sts.delete();
+    pw.delete();
+    pbase.delete();
+    nwr.delete();
+    wrs.delete();
+    dirty.delete();
+    bwids.delete();
+    wr_next = 0;
+    for (int p = 0; p < 4; p++) begin
+      rd_q[p].delete();
+      wb_q[p].delete();
+      w_ptr[p]  = 0;
+      aw_seq[p] = 0;
+      bcount[p] = 0;
+      r_present[p] = 0;
+      b_present[p] = 0;
+    end
+    reg_reset();
+  endfunction
+
+  // every codeword of the model's encoder has a zero syndrome
+  function automatic void self_check();
+    for (int k = 0; k < 8; k++) begin
+      logic [DATA_W-1:0]   d;
+      logic [M_FOLD_W-1:0] f;
+      for (int b = 0; b < DATA_W; b += 32) d[b+:32] = $urandom();
+      for (int b = 0; b < M_FOLD_W; b++) f[b] = $urandom_range(1);
+      if (gf_syndrome(gf_encode(d, f), f) != '0)
+        $fatal(1, "model: encoder word of data %h fold %h has a nonzero syndrome", d, f);
+    end
+  endfunction
+
+  initial begin
+    gf_init();
+    self_check();
+    reset_all();
+    bank_run_known = 0;
+    bank_run_expect = '0;
+    apb_checks = 0;
+    beats_checked = 0;
+    b_checked = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_all();
+      rv_q <= '0;
+      rh_q <= '0;
+      bv_q <= '0;
+      bh_q <= '0;
+    end else begin
+      // presentation cycles of r and b beats
+      for (int p = 0; p < PORTS; p++) begin
+        if (rvalid[p] && (!rv_q[p] || rh_q[p])) r_present[p] = cycle;
+        if (bvalid[p] && (!bv_q[p] || bh_q[p])) b_present[p] = cycle;
+      end
+      rv_q <= rvalid;
+      rh_q <= rvalid & rready;
+      bv_q <= bvalid;
+      bh_q <= bvalid & bready;
+
+      // ar before b, so a read takes the b count of earlier cycles
+      for (int p = 0; p < PORTS; p++) begin
+        if (arvalid[p] && arready[p]) begin
+          rd_t x;
+          x.id    = arid[p*ID_W+:ID_W];
+          x.addr  = araddr[p*ADDR_W+:ADDR_W];
+          x.len   = arlen[p*8+:8];
+          x.size  = arsize[p*3+:3];
+          x.burst = arburst[p*2+:2];
+          x.decerr  = !in_cube(x.addr);
+          x.illegal = axb_illegal(x.addr, x.len, x.size, x.burst);
+          for (int q = 0; q < 4; q++) x.bsnap[q] = bcount[q];
+          x.beat = 0;
+          x.acc_cycle = cycle;
+          rd_q[p].push_back(x);
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (awvalid[p] && awready[p]) begin
+          wb_t x;
+          x.id    = awid[p*ID_W+:ID_W];
+          x.addr  = awaddr[p*ADDR_W+:ADDR_W];
+          x.len   = awlen[p*8+:8];
+          x.size  = awsize[p*3+:3];
+          x.burst = awburst[p*2+:2];
+          x.decerr  = !in_cube(x.addr);
+          x.illegal = axb_illegal(x.addr, x.len, x.size, x.burst);
+          x.bseq  = aw_seq[p]++;
+          x.beat  = 0;
+          x.draining = 0;
+          x.framing = 0;
+          x.wdone = 0;
+          x.gopen = 0;
+          x.gmask = '0;
+          x.gdata = '0;
+          x.gword = 0;
+          wb_q[p].push_back(x);
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (wvalid[p] && wready[p])
+          w_beat(p, wdata[p*DATA_W+:DATA_W], wstrb[p*STRB_W+:STRB_W], wlast[p]);
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (bvalid[p] && bready[p]) b_resp(p, bid[p*ID_W+:ID_W], bresp[p*2+:2]);
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (rvalid[p] && rready[p])
+          r_beat(p, rid[p*ID_W+:ID_W], rdata[p*DATA_W+:DATA_W], rresp[p*2+:2], rlast[p],
+                 rpoison[p]);
+      end
+      if ((bvalid & bready) != 0 || (rvalid & rready & rlast) != 0) gc_all();
+
+      if (psel && penable && pready) apb_xfer();
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // registers
+
+  function automatic bit quiet();
+    for (int p = 0; p < PORTS; p++) if (rd_q[p].size() != 0 || wb_q[p].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit is_config(input logic [11:0] a);
+    case (a)
+      12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit is_mapped(input logic [11:0] a);
+    if (is_config(a)) return 1;
+    case (a)
+      12'h000, 12'h004, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050, 12'h060, 12'h064, 12'h068,
+      12'h06c, 12'h070, 12'h074, 12'h078, 12'h300:
+      return 1;
+      default: ;
+    endcase
+    if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && a[1:0] == 2'b00) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] strobed(input logic [31:0] old, input logic [31:0] data,
+                                          input logic [3:0] strb);
+    logic [31:0] v;
+    v = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) v[b*8+:8] = data[b*8+:8];
+    return v;
+  endfunction
+
+  function automatic logic [31:0] info_of(input ev_t e, input logic [2:0] code);
+    return {1'b1, 23'h0, 4'(e.source), 1'b0, code};
+  endfunction
+
+  function automatic logic [4:0] alarm_levels();
+    logic [4:0] a;
+    a[3:0] = status[3:0];
+    a[4] = |(status & r_irq_enable);
+    return a;
+  endfunction
+
+  // compare one capture register read
+  function automatic void check_capture(input logic [11:0] a, input logic [31:0] v);
+    bit   valid;
+    ev_t  e;
+    valid = (a < 12'h070) ? first_valid : last_valid;
+    e     = (a < 12'h070) ? first_ev : last_ev;
+    if (uncertain || !quiet()) return;
+    case (a[3:0])
+      4'h0: if (valid && v != 32'(e.fold))
+          `SK_ERR(("model: capture address 0x%03h read 0x%0h, expected 0x%0h", a, v, e.fold));
+      4'h4: if (valid && v != 32'(e.syn))
+          `SK_ERR(("model: capture syndrome 0x%03h read 0x%0h, expected 0x%0h", a, v, e.syn));
+      4'h8: begin
+        if (v[31] != valid) `SK_ERR(("model: capture 0x%03h valid %0d, expected %0d", a, v[31], valid));
+        if (valid) begin
+          if (v[2:0] > 4 || !e.om[v[2:0]])
+            `SK_ERR(("model: capture 0x%03h outcome %0d, expected one of %b", a, v[2:0], e.om));
+          if (v[7:4] != e.source)
+            `SK_ERR(("model: capture 0x%03h source %0d, expected %0d", a, v[7:4], e.source));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void apb_xfer();
+    logic [11:0] a;
+    logic        exp_err;
+    logic [31:0] exp;
+    bit          chk;
+    a = paddr;
+    apb_checks++;
+    exp_err = !is_mapped(a);
+    if (pwrite && is_config(a) && (cfg_lock || !pprot[0])) exp_err = 1;
+    if (pslverr !== exp_err)
+      `SK_ERR(("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
+             a, pprot, pslverr, exp_err));
+    if (exp_err) return;
+    if (pwrite) begin
+      case (a)
+        12'h008: if (pstrb[0] && pwdata[0]) cfg_lock = 1;
+        12'h010: r_wrr0 = strobed(r_wrr0, pwdata, pstrb);
+        12'h014: r_wrr1 = strobed(r_wrr1, pwdata, pstrb);
+        12'h018: r_ce_thresh = 16'(strobed({16'h0, r_ce_thresh}, pwdata, pstrb));
+        12'h01c: r_scrub_period = 24'(strobed({8'h0, r_scrub_period}, pwdata, pstrb));
+        12'h020: r_scrub_backlog = 16'(strobed({16'h0, r_scrub_backlog}, pwdata, pstrb));
+        12'h024: r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) & ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
+        12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
+        12'h02c: r_irq_enable = 5'(strobed({27'h0, r_irq_enable}, pwdata, pstrb));
+        12'h040: if (pstrb[0]) status = status & ~pwdata[4:0];
+        12'h048: ue_count = 0;
+        12'h04c: addr_count = 0;
+        12'h050: poison_count = 0;
+        12'h06c: begin
+          if (pstrb[0] && pwdata[0]) first_valid = 0;
+          if (pstrb[0] && pwdata[1]) last_valid = 0;
+        end
+        default: if (a >= 12'h100 && a < 12'h100 + 4 * BANKS) ce_count[(a - 12'h100) >> 2] = 0;
+      endcase
+      if (a == 12'h048 || a == 12'h04c) amb_count = 0;
+      return;
+    end
+    chk = 1;
+    exp = '0;
+    case (a)
+      12'h000: exp = 32'h534B4543;
+      12'h004: exp = {16'(DATA_W), 4'(ECC_T), 4'(PORTS), 8'(BANKS)};
+      12'h008: exp = {31'h0, cfg_lock};
+      12'h010: exp = r_wrr0;
+      12'h014: exp = r_wrr1;
+      12'h018: exp = {16'h0, r_ce_thresh};
+      12'h01c: exp = {8'h0, r_scrub_period};
+      12'h020: exp = {16'h0, r_scrub_backlog};
+      12'h024: exp = r_exit_mode;
+      12'h028: exp = {16'h0, r_irq_spacing};
+      12'h02c: exp = {27'h0, r_irq_enable};
+      12'h040: begin
+        exp = {27'h0, status};
+        chk = quiet() && !uncertain;
+      end
+      12'h044: begin
+        exp = {27'h0, alarm_levels()};
+        chk = quiet() && !uncertain;
+      end
+      12'h048, 12'h04c: begin
+        chk = 0;
+        if (quiet() && !uncertain) begin
+          int v;
+          int lo;
+          v  = (a == 12'h048) ? ue_count : addr_count;
+          if (prdata[31:16] != 0 || prdata[15:0] < v || prdata[15:0] > v + amb_count)
+            `SK_ERR(("model: %s read %0d, expected %0d to %0d", a == 12'h048 ? "UE_COUNT" : "ADDR_COUNT",
+                   prdata, v, v + amb_count));
+        end
+      end
+      12'h050: begin
+        exp = {16'h0, 16'(poison_count)};
+        chk = quiet() && !uncertain;
+      end
+      12'h060, 12'h064, 12'h068, 12'h070, 12'h074, 12'h078: begin
+        chk = 0;
+        check_capture(a, prdata);
+      end
+      12'h06c: chk = 0;
+      12'h300: begin
+        exp = bank_run_expect;
+        chk = bank_run_known;
+      end
+      default: begin
+        exp = {16'h0, 16'(ce_count[(a-12'h100)>>2])};
+        chk = quiet() && !uncertain;
+      end
+    endcase
+    if (chk && prdata !== exp)
+      `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
+  endfunction
+
+  // ue and addr counters read together
+  function automatic void check_ue_sum(input int ue, input int ad);
+    if (uncertain) return;
+    if (ue < ue_count || ad < addr_count || ue + ad != ue_count + addr_count + amb_count)
+      `SK_ERR(("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
+             ad, ue_count, addr_count, amb_count));
+  endfunction
+
+  // alarm pins against the prediction, when nothing is in flight
+  function automatic void check_alarms();
+    logic [4:0] lv;
+    lv = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+    if (uncertain) return;
+    if (lv !== alarm_levels())
+      `SK_ERR(("model: alarms {irq, cfg, hard, ue, ce} = %b, expected %b", lv, alarm_levels()));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // backdoor bookkeeping for tests, the tb changes the macro
+
+  function automatic bit word_quiet(input longint w);
+    touch(w);
+    return sts[w].size() == 1 && !dirty.exists(w);
+  endfunction
+
+  function automatic void flip_stored(input longint w, input int i);
+    touch(w);
+    if (!word_quiet(w)) `SK_ERR(("model: backdoor flip on word 0x%0h with writes in flight", w));
+    sts[w][0].flips[i] = ~sts[w][0].flips[i];
+  endfunction
+
+  // the stored codeword of word src copied over word dst
+  function automatic void copy_stored(input longint src, input longint dst);
+    st_t s;
+    touch(src);
+    touch(dst);
+    if (!word_quiet(src) || !word_quiet(dst))
+      `SK_ERR(("model: backdoor copy 0x%0h to 0x%0h with writes in flight", src, dst));
+    s = sts[src][0];
+    s.pre = sts[dst][0].pre;
+    sts[dst][0] = s;
+  endfunction
+
+  // expected stored word of a quiet word in logical bit order
+  function automatic logic [M_STORED_W-1:0] stored_of(input longint w);
+    st_t s;
+    touch(w);
+    s = sts[w][0];
+    return gf_encode(s.val, s.fsrc) ^ err_of(s);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] value_of(input longint w);
+    touch(w);
+    return sts[w][0].val;
+  endfunction
+
+endmodule

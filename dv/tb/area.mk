@@ -1,0 +1,62 @@
+# top-level testbench: make test-top, test-top-poppy, test-top-verilator,
+# test-top-poppy-NAME, test-top-verilator-NAME (NAME from dv/tb/tests.list)
+
+TB_LIST    := dv/tb/tests.list
+TB_OUT     := $(BUILD)/tb
+TB_SRC     := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/bfm/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.svh)
+TB_TABLES  := $(if $(wildcard $(RTL)/include/sk_bch_tables.vh),+define+SK_HAVE_TABLES)
+TB_RTL     ?= -F $(RTL)/build/default.f -F $(MODELS)
+TB_DEFS    ?=
+TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_DEFS)
+TB_TESTS   := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$1}')
+
+# builds of the testbench, ROWS shrunk where the full cube makes a test slow
+TB_ARGS_full  :=
+TB_ARGS_small := -GROWS=256
+TB_ARGS_w128  := -GDATA_W=128 -GROWS=512
+TB_ARGS_t3    := -GECC_T=3 -GROWS=256
+TB_ARGS_b4    := -GBANKS=4 -GROWS=1024
+TB_ARGS_b32   := -GBANKS=32 -GROWS=128
+TB_ARGS_p1    := -GPORTS=1 -GROWS=256 +define+SK_ONE_PORT
+
+tb_field = $(word $(2),$(shell awk '$$1 == "$(1)" {print; exit}' $(TB_LIST)))
+tb_build = $(call tb_field,$(1),2)
+tb_seed  = $(call tb_field,$(1),3)
+tb_plus  = $(wordlist 4,99,$(shell awk '$$1 == "$(1)" {print; exit}' $(TB_LIST)))
+
+TB_VL_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb -Wno-fatal -Wno-lint \
+               -Wno-style -Wno-TIMESCALEMOD --x-initial unique --x-assign unique
+TB_VL_RUN   := +verilator+rand+reset+2 +verilator+error+limit+1000
+
+.PHONY: test-top test-top-poppy test-top-verilator
+TEST_TARGETS += test-top
+
+test-top: test-top-poppy test-top-verilator
+
+# every test runs, then the counts decide
+test-top-poppy test-top-verilator:
+	@pass=0; fail=0; \
+	for t in $(TB_TESTS); do \
+	  if $(MAKE) --no-print-directory $@-$$t; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$@: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+test-top-poppy-%:
+	@mkdir -p $(TB_OUT)/poppy
+	@LOG_DIR=$(abspath $(TB_OUT))/poppy dv/run_test.sh top-$* -- \
+	  $(SIM) $(TB_FILES) --top tb $(TB_ARGS_$(call tb_build,$*)) \
+	  $(SIM_RAND) --seed $(SEED) +TEST=$* +SEED=$(SEED) $(call tb_plus,$*)
+
+test-top-poppy-%: SEED = $(call tb_seed,$*)
+
+test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
+	@LOG_DIR=$(abspath $(TB_OUT))/verilator dv/run_test.sh top-vl-$* -- \
+	  $< +TEST=$* +SEED=$(call tb_seed,$*) +verilator+seed+$(call tb_seed,$*) $(TB_VL_RUN) \
+	  $(call tb_plus,$*)
+
+.SECONDEXPANSION:
+$(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(wildcard $(RTL)/*.v $(RTL)/include/*.vh $(RTL)/build/*.f) $$(wildcard dv/models/*)
+	@mkdir -p $(TB_OUT)/vl-$*
+	verilator $(TB_VL_FLAGS) -Mdir $(TB_OUT)/vl-$* -o Vtb $(TB_ARGS_$*) $(TB_FILES) \
+	  > $(TB_OUT)/vl-$*/build.log 2>&1 || { tail -n 40 $(TB_OUT)/vl-$*/build.log; exit 1; }

@@ -1,0 +1,333 @@
+// common steps of the tests, included in tb
+
+localparam logic [11:0] REG_ID = 12'h000;
+localparam logic [11:0] REG_GEOMETRY = 12'h004;
+localparam logic [11:0] REG_CTRL = 12'h008;
+localparam logic [11:0] REG_WRR0 = 12'h010;
+localparam logic [11:0] REG_WRR1 = 12'h014;
+localparam logic [11:0] REG_CE_THRESH = 12'h018;
+localparam logic [11:0] REG_SCRUB_PERIOD = 12'h01c;
+localparam logic [11:0] REG_SCRUB_BACKLOG = 12'h020;
+localparam logic [11:0] REG_EXIT_MODE = 12'h024;
+localparam logic [11:0] REG_IRQ_SPACING = 12'h028;
+localparam logic [11:0] REG_IRQ_ENABLE = 12'h02c;
+localparam logic [11:0] REG_STATUS = 12'h040;
+localparam logic [11:0] REG_ALARM = 12'h044;
+localparam logic [11:0] REG_UE_COUNT = 12'h048;
+localparam logic [11:0] REG_ADDR_COUNT = 12'h04c;
+localparam logic [11:0] REG_POISON_COUNT = 12'h050;
+localparam logic [11:0] REG_FIRST_ADDR = 12'h060;
+localparam logic [11:0] REG_FIRST_SYN = 12'h064;
+localparam logic [11:0] REG_FIRST_INFO = 12'h068;
+localparam logic [11:0] REG_CAPTURE_CLEAR = 12'h06c;
+localparam logic [11:0] REG_LAST_ADDR = 12'h070;
+localparam logic [11:0] REG_LAST_SYN = 12'h074;
+localparam logic [11:0] REG_LAST_INFO = 12'h078;
+localparam logic [11:0] REG_CE_COUNT0 = 12'h100;
+localparam logic [11:0] REG_BANK_RUN = 12'h300;
+
+localparam logic [1:0] B_FIXED = 2'b00;
+localparam logic [1:0] B_INCR = 2'b01;
+localparam logic [1:0] B_WRAP = 2'b10;
+localparam int MAX_SIZE = $clog2(STRB_W);
+
+typedef logic [DATA_W-1:0] data_q_t[$];
+typedef logic [STRB_W-1:0] strb_q_t[$];
+
+function automatic longint byte_of(input longint w);
+  return w << OFF_W;
+endfunction
+
+function automatic logic [DATA_W-1:0] rand_data();
+  logic [DATA_W-1:0] d;
+  for (int k = 0; k < DATA_W; k += 32) d[k+:32] = $urandom();
+  return d;
+endfunction
+
+task automatic apb_wr(input logic [11:0] a, input logic [31:0] d, input logic [3:0] strb = 4'hf,
+                      input logic [2:0] prot = 3'b001);
+  logic err;
+  u_apb.write(a, d, err, strb, prot);
+endtask
+
+task automatic apb_rd(input logic [11:0] a, output logic [31:0] d, input logic [2:0] prot = 3'b001);
+  logic err;
+  u_apb.read(a, d, err, prot);
+endtask
+
+task automatic set_all_reqn(input bit v);
+  qreqn_set = v ? '1 : '0;
+endtask
+
+// q-channel controller: request retention, wait for accept or deny
+task automatic q_request_stop(input int b, output bit accepted, output bit denied,
+                              input int limit = 1000);
+  int n;
+  @(posedge clk);
+  qreqn_set[b] <= 1'b0;
+  n = 0;
+  accepted = 1'b0;
+  denied = 1'b0;
+  while (n < limit) begin
+    @(posedge clk);
+    n++;
+    if (q_acceptn[b] === 1'b0) begin
+      accepted = 1'b1;
+      break;
+    end
+    if (q_deny[b] === 1'b1) begin
+      denied = 1'b1;
+      break;
+    end
+  end
+  if (!accepted && !denied) `SK_ERR(("qch bank %0d: no accept or deny in %0d cycles", b, limit));
+endtask
+
+// release and wait for qacceptn high and qdeny low
+task automatic q_request_run(input int b, input int limit = 1000);
+  int n;
+  @(posedge clk);
+  qreqn_set[b] <= 1'b1;
+  n = 0;
+  do begin
+    @(posedge clk);
+    n++;
+  end while (n < limit && !(q_acceptn[b] === 1'b1 && q_deny[b] === 1'b0));
+  if (!(q_acceptn[b] === 1'b1 && q_deny[b] === 1'b0))
+    `SK_ERR(("qch bank %0d: not back in run %0d cycles after qreqn rose", b, limit));
+endtask
+
+task automatic reset_dut(input int cycles = 8);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (cycles) @(negedge clk);
+  rst_n = 1'b1;
+endtask
+
+// banks of mask come up within the fill time
+task automatic wait_running(input logic [31:0] mask);
+  logic [31:0] v;
+  int          limit;
+  longint      t0;
+  t0 = cycle;
+  limit = ROWS + 200;
+  u_model.bank_run_known = 0;
+  do begin
+    apb_rd(REG_BANK_RUN, v);
+  end while ((v & mask) != mask && cycle - t0 < limit);
+  if ((v & mask) != mask)
+    `SK_ERR(("tb: BANK_RUN 0x%0h after %0d cycles, expected 0x%0h (fill of %0d rows)", v, cycle - t0,
+             mask, ROWS));
+  u_model.bank_run_expect = mask;
+  u_model.bank_run_known = 1;
+endtask
+
+function automatic logic [31:0] all_banks();
+  return (BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1);
+endfunction
+
+// reset with every bank allowed to run, wait for the fill
+task automatic start_all();
+  set_all_reqn(1'b1);
+  reset_dut();
+  wait_running(all_banks());
+endtask
+
+task automatic set_backpressure(input int valid_pct, input int rready_pct, input int bready_pct);
+  for (int p = 0; p < PORTS; p++) begin
+    case (p)
+      0: begin g_axi[0].u_bfm.valid_pct = valid_pct; g_axi[0].u_bfm.rready_pct = rready_pct; g_axi[0].u_bfm.bready_pct = bready_pct; end
+`ifndef SK_ONE_PORT
+      1: begin g_axi[1].u_bfm.valid_pct = valid_pct; g_axi[1].u_bfm.rready_pct = rready_pct; g_axi[1].u_bfm.bready_pct = bready_pct; end
+      2: begin g_axi[2].u_bfm.valid_pct = valid_pct; g_axi[2].u_bfm.rready_pct = rready_pct; g_axi[2].u_bfm.bready_pct = bready_pct; end
+      3: begin g_axi[3].u_bfm.valid_pct = valid_pct; g_axi[3].u_bfm.rready_pct = rready_pct; g_axi[3].u_bfm.bready_pct = bready_pct; end
+`endif
+      default: ;
+    endcase
+  end
+endtask
+
+// per-port access by index
+task automatic axi_write(input int p, input int id, input longint addr, input int len,
+                         input int size, input int burst, input bit lock, input data_q_t data,
+                         input strb_q_t strb, input int wlast_at = -1);
+  case (p)
+    0: g_axi[0].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
+`ifndef SK_ONE_PORT
+    1: g_axi[1].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
+    2: g_axi[2].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
+    3: g_axi[3].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
+`endif
+    default: `SK_ERR(("tb: no port %0d", p));
+  endcase
+endtask
+
+task automatic axi_read(input int p, input int id, input longint addr, input int len,
+                        input int size, input int burst, input bit lock = 0);
+  case (p)
+    0: g_axi[0].u_bfm.read(id, addr, len, size, burst, lock);
+`ifndef SK_ONE_PORT
+    1: g_axi[1].u_bfm.read(id, addr, len, size, burst, lock);
+    2: g_axi[2].u_bfm.read(id, addr, len, size, burst, lock);
+    3: g_axi[3].u_bfm.read(id, addr, len, size, burst, lock);
+`endif
+    default: `SK_ERR(("tb: no port %0d", p));
+  endcase
+endtask
+
+task automatic axi_rand_write(input int p, input int id, input longint lo, input longint hi);
+  case (p)
+    0: g_axi[0].u_bfm.rand_write(id, lo, hi);
+`ifndef SK_ONE_PORT
+    1: g_axi[1].u_bfm.rand_write(id, lo, hi);
+    2: g_axi[2].u_bfm.rand_write(id, lo, hi);
+    3: g_axi[3].u_bfm.rand_write(id, lo, hi);
+`endif
+    default: ;
+  endcase
+endtask
+
+task automatic axi_rand_read(input int p, input int id, input longint lo, input longint hi);
+  case (p)
+    0: g_axi[0].u_bfm.rand_read(id, lo, hi);
+`ifndef SK_ONE_PORT
+    1: g_axi[1].u_bfm.rand_read(id, lo, hi);
+    2: g_axi[2].u_bfm.rand_read(id, lo, hi);
+    3: g_axi[3].u_bfm.rand_read(id, lo, hi);
+`endif
+    default: ;
+  endcase
+endtask
+
+task automatic set_rand_knobs(input int max_len, input int partial_pct, input int zero_pct);
+  for (int p = 0; p < PORTS; p++) begin
+    case (p)
+      0: begin g_axi[0].u_bfm.max_len = max_len; g_axi[0].u_bfm.partial_pct = partial_pct; g_axi[0].u_bfm.zero_strb_pct = zero_pct; end
+`ifndef SK_ONE_PORT
+      1: begin g_axi[1].u_bfm.max_len = max_len; g_axi[1].u_bfm.partial_pct = partial_pct; g_axi[1].u_bfm.zero_strb_pct = zero_pct; end
+      2: begin g_axi[2].u_bfm.max_len = max_len; g_axi[2].u_bfm.partial_pct = partial_pct; g_axi[2].u_bfm.zero_strb_pct = zero_pct; end
+      3: begin g_axi[3].u_bfm.max_len = max_len; g_axi[3].u_bfm.partial_pct = partial_pct; g_axi[3].u_bfm.zero_strb_pct = zero_pct; end
+`endif
+      default: ;
+    endcase
+  end
+endtask
+
+function automatic int pending(input int p);
+  case (p)
+    0: return g_axi[0].u_bfm.aw_q.size() + g_axi[0].u_bfm.ar_q.size() + (g_axi[0].u_bfm.aw_pushed - g_axi[0].u_bfm.b_done) + (g_axi[0].u_bfm.ar_pushed - g_axi[0].u_bfm.rlast_done);
+`ifndef SK_ONE_PORT
+    1: return g_axi[1].u_bfm.aw_q.size() + g_axi[1].u_bfm.ar_q.size() + (g_axi[1].u_bfm.aw_pushed - g_axi[1].u_bfm.b_done) + (g_axi[1].u_bfm.ar_pushed - g_axi[1].u_bfm.rlast_done);
+    2: return g_axi[2].u_bfm.aw_q.size() + g_axi[2].u_bfm.ar_q.size() + (g_axi[2].u_bfm.aw_pushed - g_axi[2].u_bfm.b_done) + (g_axi[2].u_bfm.ar_pushed - g_axi[2].u_bfm.rlast_done);
+    3: return g_axi[3].u_bfm.aw_q.size() + g_axi[3].u_bfm.ar_q.size() + (g_axi[3].u_bfm.aw_pushed - g_axi[3].u_bfm.b_done) + (g_axi[3].u_bfm.ar_pushed - g_axi[3].u_bfm.rlast_done);
+`endif
+    default: return 0;
+  endcase
+endfunction
+
+// simple word accesses
+task automatic write_word(input int p, input int id, input longint w, input logic [DATA_W-1:0] d);
+  data_q_t dq;
+  strb_q_t sq;
+  dq.push_back(d);
+  sq.push_back('1);
+  axi_write(p, id, byte_of(w), 0, MAX_SIZE, B_INCR, 0, dq, sq);
+endtask
+
+task automatic write_partial(input int p, input int id, input longint w,
+                             input logic [DATA_W-1:0] d, input logic [STRB_W-1:0] s);
+  data_q_t dq;
+  strb_q_t sq;
+  dq.push_back(d);
+  sq.push_back(s);
+  axi_write(p, id, byte_of(w), 0, MAX_SIZE, B_INCR, 0, dq, sq);
+endtask
+
+task automatic read_word(input int p, input int id, input longint w);
+  axi_read(p, id, byte_of(w), 0, MAX_SIZE, B_INCR);
+endtask
+
+// wait until every port is idle and the model has nothing in flight
+task automatic quiesce(input int limit = 200000);
+  longint t0;
+  t0 = cycle;
+  while (cycle - t0 < limit) begin
+    bit busy;
+    busy = 0;
+    for (int p = 0; p < PORTS; p++) if (pending(p) != 0) busy = 1;
+    if (!busy && u_model.quiet()) break;
+    @(posedge clk);
+  end
+  for (int p = 0; p < PORTS; p++)
+    if (pending(p) != 0) `SK_ERR(("tb: port %0d still has %0d transfers after %0d cycles", p, pending(p), limit));
+  if (!u_model.quiet()) `SK_ERR(("tb: model still expects responses after %0d cycles", limit));
+  repeat (8) @(posedge clk);
+  u_model.gc_all();
+endtask
+
+// read every counter, capture and alarm register, the model checks each read
+task automatic check_log();
+  logic [31:0] ue;
+  logic [31:0] ad;
+  logic [31:0] v;
+  apb_rd(REG_UE_COUNT, ue);
+  apb_rd(REG_ADDR_COUNT, ad);
+  u_model.check_ue_sum(ue, ad);
+  apb_rd(REG_POISON_COUNT, v);
+  for (int b = 0; b < BANKS; b++) apb_rd(REG_CE_COUNT0 + 4 * b, v);
+  apb_rd(REG_STATUS, v);
+  apb_rd(REG_ALARM, v);
+  apb_rd(REG_FIRST_ADDR, v);
+  apb_rd(REG_FIRST_SYN, v);
+  apb_rd(REG_FIRST_INFO, v);
+  apb_rd(REG_LAST_ADDR, v);
+  apb_rd(REG_LAST_SYN, v);
+  apb_rd(REG_LAST_INFO, v);
+  u_model.check_alarms();
+endtask
+
+task automatic finish_test();
+  quiesce();
+  if (u_model.beats_checked == 0 && u_model.apb_checks == 0)
+    `SK_ERR(("tb: the test checked nothing"));
+  if (n_err == 0)
+    $display("PASS %s: %s (%0d r beats, %0d b, %0d apb accesses checked, %0d cycles)", test_name,
+             summary, u_model.beats_checked, u_model.b_checked, u_model.apb_checks, cycle);
+  else
+    $display("FAIL %s: %0d errors; %s (%0d r beats, %0d b checked, %0d cycles)", test_name, n_err,
+             summary, u_model.beats_checked, u_model.b_checked, cycle);
+  $finish;
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke": t_smoke();
+    "random": t_random();
+    "bursts": t_bursts();
+    "narrow": t_narrow();
+    "wrap_top": t_wrap_top();
+    "decerr": t_decerr();
+    "exclusive": t_exclusive();
+    "zero_strobe": t_zero_strobe();
+    "illegal": t_illegal();
+    "reset_traffic": t_reset_traffic();
+    "shared_partial": t_shared_partial();
+    "read_after_b": t_read_after_b();
+    "rmw_full_table": t_rmw_full_table();
+    "same_id_order": t_same_id_order();
+    "flips": t_flips();
+    "fold_fault": t_fold_fault();
+    "partial_bad": t_partial_bad();
+    "codeword": t_codeword();
+    "hash": t_hash();
+    "apb_regs": t_apb_regs();
+    "qch_hold": t_qch_hold();
+    "qch_deny": t_qch_deny();
+    "latency": t_latency();
+    "throughput": t_throughput();
+    "stuck_bit": t_stuck_bit();
+    default:
+    if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
+    else `SK_ERR(("tb: unknown test %s", name));
+  endcase
+endtask

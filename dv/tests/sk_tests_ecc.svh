@@ -1,0 +1,245 @@
+// stored errors through the macro backdoor: correction, detection, poison, address faults
+
+localparam int STORED_CHECK0 = DATA_W;
+localparam int STORED_PARITY = DATA_W + GF_M * ECC_T;
+
+// distinct random logical stored bits
+function automatic void pick_bits(input int k, output int bits[$]);
+  bits.delete();
+  while (bits.size() < k) begin
+    int i;
+    bit dup;
+    i = $urandom_range(STORED_W - 1);
+    dup = 0;
+    foreach (bits[j]) if (bits[j] == i) dup = 1;
+    if (!dup) bits.push_back(i);
+  end
+endfunction
+
+task automatic read_one(input int p, input longint w);
+  read_word(p, 0, w);
+  quiesce();
+endtask
+
+// 1 and 2 bit flips corrected, 3 bits detected, alarms and the log against the model
+task automatic t_flips();
+  int     bits[$];
+  longint w;
+  int     nw;
+  logic [31:0] v;
+  start_all();
+  apb_wr(REG_CE_THRESH, 5);
+  apb_wr(REG_IRQ_ENABLE, 5'h13);
+  nw = 0;
+  // written and never-written words, every kind of stored bit
+  for (int k = 0; k < 24; k++) begin
+    w = $urandom_range(NWORDS - 1);
+    if (k % 2) begin
+      write_word(k % PORTS, 1, w, rand_data());
+      quiesce();
+    end
+    case (k % 6)
+      0: bits = '{$urandom_range(DATA_W - 1)};
+      1: bits = '{STORED_CHECK0 + $urandom_range(GF_M * ECC_T - 1)};
+      2: bits = '{STORED_PARITY};
+      3: bits = '{$urandom_range(DATA_W - 1), STORED_PARITY};
+      4: pick_bits(2, bits);
+      default: pick_bits(ECC_T, bits);
+    endcase
+    foreach (bits[i]) flip_word_bit(w, bits[i]);
+    read_one(k % PORTS, w);
+    read_one((k + 1) % PORTS, w);
+    nw++;
+  end
+  check_log();
+  // t + 1 bits: slverr with poison, either uncorrectable or address error
+  for (int k = 0; k < 8; k++) begin
+    w = $urandom_range(NWORDS - 1);
+    if (k % 2) begin
+      write_word(k % PORTS, 1, w, rand_data());
+      quiesce();
+    end
+    pick_bits(ECC_T + 1, bits);
+    foreach (bits[i]) flip_word_bit(w, bits[i]);
+    read_one(k % PORTS, w);
+    nw++;
+  end
+  check_log();
+  // status is write-one-to-clear, counters clear on write, captures clear
+  apb_wr(REG_STATUS, 32'h1);
+  apb_rd(REG_STATUS, v);
+  apb_rd(REG_ALARM, v);
+  apb_wr(REG_STATUS, 32'h1f);
+  apb_wr(REG_UE_COUNT, 0);
+  apb_wr(REG_ADDR_COUNT, 0);
+  apb_wr(REG_CE_COUNT0 + 4 * u_model.bank_of(w), 0);
+  apb_wr(REG_CAPTURE_CLEAR, 32'h3);
+  check_log();
+  // one more event after the clears
+  w = 5;
+  flip_word_bit(w, 3);
+  read_one(0, w);
+  check_log();
+  summary = $sformatf("%0d words with 1 to %0d stored errors read on every port", nw, ECC_T + 1);
+endtask
+
+// a row's codeword copied into another row of the same or another bank: address error
+task automatic t_fold_fault();
+  logic [STORED_W-1:0] cw;
+  int n;
+  start_all();
+  n = 0;
+  for (int k = 0; k < 12; k++) begin
+    int     bank;
+    int     row;
+    int     drow;
+    int     dbank;
+    longint src;
+    longint dst;
+    bank = $urandom_range(BANKS - 1);
+    row  = $urandom_range(ROWS - 1);
+    case (k % 4)
+      0: begin dbank = bank; drow = row ^ (1 << $urandom_range(ROW_W - 1)); end
+      1: begin dbank = bank; drow = row ^ 3; end
+      2: begin dbank = bank ^ 1; drow = row; end
+      default: begin dbank = bank; drow = row ^ 7; end
+    endcase
+    src = u_model.word_at(bank, row);
+    dst = u_model.word_at(dbank, drow % ROWS);
+    write_word(k % PORTS, 1, src, rand_data());
+    write_word(k % PORTS, 1, dst, rand_data());
+    quiesce();
+    bd_peek(bank, row, cw);
+    bd_poke(dbank, drow % ROWS, cw);
+    u_model.copy_stored(src, dst);
+    read_one(k % PORTS, dst);
+    read_one(k % PORTS, src);
+    n++;
+  end
+  check_log();
+  summary = $sformatf("%0d codewords copied into another row: address errors", n);
+endtask
+
+// partial writes over corrected, uncorrectable and poison words
+task automatic t_partial_bad();
+  int     bits[$];
+  longint w;
+  logic [STRB_W-1:0] s;
+  start_all();
+  for (int b = 0; b < STRB_W; b++) s[b] = (b % 3 == 0);
+  for (int k = 0; k < 6; k++) begin
+    w = 1000 % NWORDS + 17 * k;
+    write_word(0, 1, w, rand_data());
+    quiesce();
+    // corrected: merged into the corrected data, logged by the read-modify-write lane
+    pick_bits(1 + k % ECC_T, bits);
+    foreach (bits[i]) flip_word_bit(w, bits[i]);
+    write_partial(k % PORTS, 2, w, rand_data(), s);
+    quiesce();
+    read_one(k % PORTS, w);
+    check_log();
+    // uncorrectable: written as poison, b slverr
+    pick_bits(ECC_T + 1, bits);
+    foreach (bits[i]) flip_word_bit(w, bits[i]);
+    write_partial(k % PORTS, 3, w, rand_data(), s);
+    quiesce();
+    read_one((k + 1) % PORTS, w);
+    check_log();
+    // poison stays poison under another partial write
+    write_partial(k % PORTS, 4, w, rand_data(), ~s);
+    quiesce();
+    read_one(k % PORTS, w);
+    // poison plus one upset reads uncorrectable
+    if (k % 2) begin
+      int u;
+      u = $urandom_range(STORED_W - 1);
+      flip_word_bit(w, u);
+      read_one(k % PORTS, w);
+      flip_word_bit(w, u);
+    end
+    check_log();
+    // a full write clears it
+    write_word((k + 2) % PORTS, 5, w, rand_data());
+    quiesce();
+    read_one(k % PORTS, w);
+    check_log();
+  end
+  summary = "partial writes over corrected, uncorrectable and poison words";
+endtask
+
+// stored words in the macro against the model's encoder and the column order
+task automatic t_codeword();
+  logic [STORED_W-1:0] ph;
+  logic [STORED_W-1:0] exp;
+  int n;
+  start_all();
+  n = 0;
+  // zero fill
+  for (int k = 0; k < 32; k++) begin
+    longint w;
+    w = $urandom_range(NWORDS - 1);
+    bd_peek(u_model.bank_of(w), u_model.row_of(w), ph);
+    exp = u_model.stored_of(w);
+    if (phys_to_logical(ph) !== exp)
+      `SK_ERR(("codeword: fill word 0x%0h stored %h, expected %h", w, phys_to_logical(ph), exp));
+    n++;
+  end
+  // written words
+  for (int k = 0; k < 32; k++) begin
+    longint w;
+    w = $urandom_range(NWORDS - 1);
+    write_word(k % PORTS, 0, w, rand_data());
+    quiesce();
+    bd_peek(u_model.bank_of(w), u_model.row_of(w), ph);
+    exp = u_model.stored_of(w);
+    if (phys_to_logical(ph) !== exp)
+      `SK_ERR(("codeword: word 0x%0h stored %h, expected %h", w, phys_to_logical(ph), exp));
+    n++;
+  end
+  summary = $sformatf("%0d stored codewords equal the specification's encoding", n);
+endtask
+
+// aligned sequential and strided runs put exactly one word in each bank
+task automatic t_hash();
+  logic [STORED_W-1:0] ph;
+  int runs;
+  start_all();
+  runs = 0;
+  for (int s = 0; s <= 4; s++) begin
+    longint base;
+    longint stride;
+    int     hits[32];
+    logic [DATA_W-1:0] mark;
+    stride = longint'(1) << s;
+    base = ($urandom_range(NWORDS / (BANKS * stride) - 1)) * BANKS * stride;
+    mark = rand_data();
+    mark[31:0] = 32'h5a5a0000 + s;
+    for (int k = 0; k < BANKS; k++) begin
+      logic [DATA_W-1:0] d;
+      d = mark;
+      d[47:32] = k;
+      write_word(k % PORTS, 0, base + k * stride, d);
+    end
+    quiesce();
+    for (int b = 0; b < 32; b++) hits[b] = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        logic [STORED_W-1:0] lg;
+        bd_peek(b, r, ph);
+        lg = phys_to_logical(ph);
+        if (lg[31:0] == mark[31:0] && lg[DATA_W-1:48] == mark[DATA_W-1:48]) begin
+          hits[b]++;
+          if (u_model.bank_of(base + lg[47:32] * stride) != b ||
+              u_model.row_of(base + lg[47:32] * stride) != r)
+            `SK_ERR(("hash: word %0d of the run found in bank %0d row %0d", lg[47:32], b, r));
+        end
+      end
+    end
+    for (int b = 0; b < BANKS; b++)
+      if (hits[b] != 1)
+        `SK_ERR(("hash: stride %0d run at word 0x%0h puts %0d words in bank %0d", stride, base,
+                 hits[b], b));
+    runs++;
+  end
+  summary = $sformatf("%0d aligned runs (strides 1 to 16) hold one word in every bank", runs);
+endtask

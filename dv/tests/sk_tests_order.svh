@@ -1,0 +1,175 @@
+// ordering tests: shared words, read after b, hazard table, same-id order
+
+// partial and narrow writes from every port on a few shared words, with full writes and reads
+task automatic t_shared_partial();
+  longint words[8];
+  int     n;
+  if (!$value$plusargs("N=%d", n)) n = 120;
+  start_all();
+  set_backpressure(90, 80, 80);
+  for (int i = 0; i < 8; i++) words[i] = (i < 4) ? u_model.word_at(3, i) : 40 + i;
+  for (int p = 0; p < PORTS; p++) begin
+    fork
+      automatic int pp = p;
+      begin
+        for (int i = 0; i < n; i++) begin
+          longint w;
+          int     kind;
+          while (pending(pp) > 4) @(posedge clk);
+          w = words[$urandom_range(7)];
+          kind = $urandom_range(9);
+          if (kind < 4) begin
+            // partial: this port's own byte lanes, some of them
+            logic [STRB_W-1:0] s;
+            for (int b = 0; b < STRB_W; b++) s[b] = (b % PORTS == pp) && $urandom_range(1);
+            write_partial(pp, $urandom_range(3), w, rand_data(), s);
+          end else if (kind < 6) begin
+            // narrow beats inside the word
+            data_q_t dq;
+            strb_q_t sq;
+            int size;
+            int len;
+            longint a;
+            size = $urandom_range(MAX_SIZE - 1);
+            len = (STRB_W >> size) - 1;
+            if (len > 7) len = 7;
+            a = byte_of(w);
+            for (int k = 0; k <= len; k++) begin
+              dq.push_back(rand_data());
+              sq.push_back(g_axi[0].u_bfm.axb_lanes(a, len, size, B_INCR, k));
+            end
+            axi_write(pp, $urandom_range(3), a, len, size, B_INCR, 0, dq, sq);
+          end else if (kind < 7) begin
+            write_word(pp, $urandom_range(3), w, rand_data());
+          end else begin
+            read_word(pp, $urandom_range(3), w);
+          end
+        end
+      end
+    join_none
+  end
+  wait fork;
+  quiesce();
+  for (int p = 0; p < PORTS; p++) for (int i = 0; i < 8; i++) read_word(p, 0, words[i]);
+  quiesce();
+  check_log();
+  summary = $sformatf("%0d partial, narrow and full writes and reads a port on 8 shared words", n);
+endtask
+
+// a read issued the cycle after a b on another port sees the write
+task automatic t_read_after_b();
+  int n;
+  if (!$value$plusargs("N=%d", n)) n = 200;
+  start_all();
+  for (int i = 0; i < n; i++) begin
+    int     pw;
+    int     pr;
+    int     b0;
+    longint w;
+    logic [STRB_W-1:0] s;
+    pw = $urandom_range(PORTS - 1);
+    pr = (pw + 1 + $urandom_range(PORTS - 1)) % PORTS;
+    if (PORTS == 1) pr = 0;
+    w = $urandom_range(63);
+    // background traffic on the same bank from the other ports
+    for (int p = 0; p < PORTS; p++)
+      if (p != pw && p != pr) read_word(p, 5, u_model.word_at(u_model.bank_of(w), $urandom_range(15)));
+    case (pw)
+      0: b0 = g_axi[0].u_bfm.b_done;
+`ifndef SK_ONE_PORT
+      1: b0 = g_axi[1].u_bfm.b_done;
+      2: b0 = g_axi[2].u_bfm.b_done;
+      3: b0 = g_axi[3].u_bfm.b_done;
+`endif
+      default: b0 = 0;
+    endcase
+    s = '1;
+    if ($urandom_range(1)) for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
+    if (s == '0) s[0] = 1'b1;
+    write_partial(pw, 1, w, rand_data(), s);
+    forever begin
+      int bd;
+      @(posedge clk);
+      case (pw)
+        0: bd = g_axi[0].u_bfm.b_done;
+`ifndef SK_ONE_PORT
+        1: bd = g_axi[1].u_bfm.b_done;
+        2: bd = g_axi[2].u_bfm.b_done;
+        3: bd = g_axi[3].u_bfm.b_done;
+`endif
+        default: bd = 0;
+      endcase
+      if (bd != b0) break;
+    end
+    read_word(pr, 2, w);
+    quiesce();
+  end
+  check_log();
+  summary = $sformatf("%0d writes, each read on another port right after its b", n);
+endtask
+
+// many partial writes to one bank at once fill the hazard table
+task automatic t_rmw_full_table();
+  int bank;
+  start_all();
+  bank = 6 % BANKS;
+  for (int round = 0; round < 3; round++) begin
+    for (int k = 0; k < 48; k++) begin
+      logic [STRB_W-1:0] s;
+      for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
+      s[0] = 1'b1;
+      s[STRB_W-1] = 1'b0;
+      write_partial(k % PORTS, k % 4, u_model.word_at(bank, k), rand_data(), s);
+    end
+    // reads and full writes to the same words meet them
+    for (int k = 0; k < 16; k++) begin
+      read_word((k + 1) % PORTS, 7, u_model.word_at(bank, k));
+      if (round == 1) write_word((k + 2) % PORTS, 8, u_model.word_at(bank, k + 16), rand_data());
+    end
+    quiesce();
+    for (int k = 0; k < 48; k++) read_word(k % PORTS, 9, u_model.word_at(bank, k));
+    quiesce();
+  end
+  check_log();
+  summary = "48 partial writes to one bank from every port, three rounds";
+endtask
+
+// same id: full then partial and partial then full to one word, bank busy (design review finding 1)
+task automatic t_same_id_order();
+  int bank;
+  start_all();
+  bank = 2 % BANKS;
+  for (int round = 0; round < 8; round++) begin
+    longint x;
+    logic [STRB_W-1:0] s;
+    x = u_model.word_at(bank, 100 % ROWS + round);
+    for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
+    s[1] = 1'b1;
+    s[0] = 1'b0;
+    // contention: the other ports load the bank, half the rounds with partial writes
+    for (int p = 1; p < PORTS; p++) begin
+      for (int k = 0; k < 10; k++) begin
+        longint o;
+        o = u_model.word_at(bank, (200 + 16 * p + k) % ROWS);
+        if (round % 2) write_partial(p, 3, o, rand_data(), s);
+        else begin
+          read_word(p, 3, o);
+          write_word(p, 4, o, rand_data());
+        end
+      end
+    end
+    if (round % 4 < 2) begin
+      write_word(0, 2, x, rand_data());
+      write_partial(0, 2, x, rand_data(), s);
+    end else begin
+      write_partial(0, 2, x, rand_data(), s);
+      write_word(0, 2, x, rand_data());
+    end
+    quiesce();
+    read_word(0, 2, x);
+    if (PORTS > 1) read_word(1, 2, x);
+    quiesce();
+  end
+  check_log();
+  summary = "same-id full-then-partial and partial-then-full to one word under contention";
+endtask

@@ -1,0 +1,157 @@
+// measured tests: latency and throughput against the stated targets
+
+localparam int LAT_CLEAN_MAX = 12;
+localparam int LAT_CORR_MAX = 22;
+localparam real TPUT_SHARE = 0.85;
+
+// cycles from the ar handshake of a lone read to its first rvalid
+task automatic measure_read(input int p, input longint w, output int lat);
+  longint t0;
+  longint t1;
+  t0 = -1;
+  t1 = -1;
+  read_word(p, 0, w);
+  while (t1 < 0 && (t0 < 0 || cycle - t0 < 200)) begin
+    @(posedge clk);
+    if (t0 < 0 && s_axi_arvalid[p] && s_axi_arready[p]) t0 = cycle;
+    if (t0 >= 0 && s_axi_rvalid[p]) t1 = cycle;
+  end
+  lat = (t0 >= 0 && t1 >= 0) ? int'(t1 - t0) : 9999;
+  quiesce();
+endtask
+
+task automatic t_latency();
+  int lat;
+  int worst_clean;
+  int worst_corr;
+  start_all();
+  set_backpressure(100, 100, 100);
+  worst_clean = 0;
+  worst_corr = 0;
+  for (int k = 0; k < 2 * BANKS; k++) begin
+    longint w;
+    w = u_model.word_at(k % BANKS, k);
+    write_word(k % PORTS, 0, w, rand_data());
+    quiesce();
+    measure_read(k % PORTS, w, lat);
+    if (lat > worst_clean) worst_clean = lat;
+    flip_word_bit(w, $urandom_range(DATA_W - 1));
+    measure_read(k % PORTS, w, lat);
+    if (lat > worst_corr) worst_corr = lat;
+  end
+  $display("latency: clean %0d cycles (bound %0d), corrected %0d cycles (bound %0d)", worst_clean,
+           LAT_CLEAN_MAX, worst_corr, LAT_CORR_MAX);
+  if (worst_clean > LAT_CLEAN_MAX)
+    `SK_ERR(("latency: clean read took %0d cycles, bound %0d", worst_clean, LAT_CLEAN_MAX));
+  if (worst_corr > LAT_CORR_MAX)
+    `SK_ERR(("latency: corrected read took %0d cycles, bound %0d", worst_corr, LAT_CORR_MAX));
+  check_log();
+  summary = $sformatf("unloaded AR to first R: clean %0d (bound %0d), corrected %0d (bound %0d)",
+                      worst_clean, LAT_CLEAN_MAX, worst_corr, LAT_CORR_MAX);
+endtask
+
+// beats moved on every r and w channel between the first and last handshake
+longint tp_beats;
+longint tp_first;
+longint tp_last;
+bit     tp_on;
+
+always @(posedge clk) begin
+  if (tp_on) begin
+    int n;
+    n = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      n += (s_axi_rvalid[p] && s_axi_rready[p]);
+      n += (s_axi_wvalid[p] && s_axi_wready[p]);
+    end
+    if (n != 0) begin
+      if (tp_first < 0) tp_first = cycle;
+      tp_last = cycle;
+      tp_beats += n;
+    end
+  end
+end
+
+task automatic tp_start();
+  tp_beats = 0;
+  tp_first = -1;
+  tp_last = -1;
+  tp_on = 1;
+endtask
+
+function automatic real tp_stop(input int channels);
+  tp_on = 0;
+  if (tp_first < 0) return 0.0;
+  return real'(tp_beats) / (real'(tp_last - tp_first + 1) * channels);
+endfunction
+
+// every port writes 16-beat range lines and reads chirp-strided 16-beat bursts at once
+task automatic t_throughput();
+  int     lines;
+  real    share;
+  longint region;
+  if (!$value$plusargs("N=%d", lines)) lines = 96;
+  start_all();
+  set_backpressure(100, 100, 100);
+  region = CUBE_BYTES / PORTS;
+  tp_start();
+  for (int p = 0; p < PORTS; p++) begin
+    for (int k = 0; k < lines; k++) begin
+      data_q_t dq;
+      strb_q_t sq;
+      longint chirp;
+      for (int n = 0; n < 16; n++) begin
+        dq.push_back(rand_data());
+        sq.push_back('1);
+      end
+      // range line k of this port's region
+      axi_write(p, k % 16, p * region + byte_of((longint'(k) * 16) % (region / STRB_W)), 15,
+                MAX_SIZE, B_INCR, 0, dq, sq);
+      // line k of the next region at a power-of-two chirp stride
+      chirp = (longint'(k) * 128) % (region / STRB_W);
+      axi_read(p, k % 16, ((p + 1) % PORTS) * region + byte_of(chirp), 15, MAX_SIZE, B_INCR);
+    end
+  end
+  quiesce();
+  share = tp_stop(2 * PORTS);
+  $display("throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle (bound %.2f); the patrol scrubber is not built, so no scrubbing runs",
+           tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, TPUT_SHARE);
+  if (share < TPUT_SHARE)
+    `SK_ERR(("throughput: %.3f of port bandwidth, bound %.2f", share, TPUT_SHARE));
+  check_log();
+  summary = $sformatf("%.3f of %0d x %0d bytes a cycle delivered (bound %.2f), scrubber not built",
+                      share, 2 * PORTS, STRB_W, TPUT_SHARE);
+endtask
+
+// streaming reads with a stuck bit in one bank: every word of that bank corrected
+task automatic t_stuck_bit();
+  int  bank;
+  int  bitpos;
+  int  bursts;
+  real clean_share;
+  real stuck_share;
+  if (!$value$plusargs("N=%d", bursts)) bursts = 64;
+  start_all();
+  set_backpressure(100, 100, 100);
+  bank = 5 % BANKS;
+  bitpos = 77 % DATA_W;
+  for (int pass = 0; pass < 2; pass++) begin
+    if (pass == 1) begin
+      for (int r = 0; r < ROWS; r++) flip_word_bit(u_model.word_at(bank, r), bitpos);
+    end
+    tp_start();
+    for (int p = 0; p < PORTS; p++)
+      for (int k = 0; k < bursts; k++)
+        axi_read(p, k % 8, byte_of(((p * bursts + k) * 16) % NWORDS), 15, MAX_SIZE, B_INCR);
+    quiesce();
+    if (pass == 0) clean_share = tp_stop(PORTS);
+    else stuck_share = tp_stop(PORTS);
+  end
+  $display("stuck bit: bank %0d bit %0d, read share %.3f with it and %.3f without (bound %.2f of %0d ports)",
+           bank, bitpos, stuck_share, clean_share, TPUT_SHARE, PORTS);
+  if (stuck_share < TPUT_SHARE)
+    `SK_ERR(("stuck bit: streaming read share %.3f, bound %.2f", stuck_share, TPUT_SHARE));
+  check_log();
+  summary = $sformatf("streaming read with a stuck bit in bank %0d: %.3f (clean %.3f, bound %.2f)",
+                      bank, stuck_share, clean_share, TPUT_SHARE);
+endtask

@@ -1,0 +1,131 @@
+// apb registers and q-channels
+
+task automatic t_apb_regs();
+  logic [11:0] cfg[$];
+  logic [11:0] ro[$];
+  logic [11:0] unmapped[$];
+  logic [31:0] v;
+  start_all();
+  cfg = '{REG_WRR0, REG_WRR1, REG_CE_THRESH, REG_SCRUB_PERIOD, REG_SCRUB_BACKLOG, REG_EXIT_MODE,
+          REG_IRQ_SPACING, REG_IRQ_ENABLE};
+  ro = '{REG_ID, REG_GEOMETRY, REG_ALARM, REG_FIRST_ADDR, REG_FIRST_SYN, REG_FIRST_INFO,
+         REG_LAST_ADDR, REG_LAST_SYN, REG_LAST_INFO, REG_BANK_RUN};
+  unmapped = '{12'h00c, 12'h030, 12'h03c, 12'h054, 12'h07c, 12'h080, 12'h0fc,
+               12'(12'h100 + 4 * BANKS), 12'h2fc, 12'h304, 12'hffc};
+  // reset values of everything mapped
+  foreach (cfg[i]) apb_rd(cfg[i], v);
+  foreach (ro[i]) apb_rd(ro[i], v);
+  apb_rd(REG_CTRL, v);
+  apb_rd(REG_STATUS, v);
+  check_log();
+  // unprivileged reads are served
+  foreach (cfg[i]) apb_rd(cfg[i], v, 3'b000);
+  // writes with every strobe pattern
+  for (int k = 0; k < 4; k++) begin
+    foreach (cfg[i]) apb_wr(cfg[i], $urandom(), 4'($urandom_range(15)));
+    foreach (cfg[i]) apb_rd(cfg[i], v);
+  end
+  // unprivileged writes refused
+  foreach (cfg[i]) apb_wr(cfg[i], $urandom(), 4'hf, 3'b010);
+  foreach (cfg[i]) apb_rd(cfg[i], v);
+  // read-only writes ignored
+  foreach (ro[i]) apb_wr(ro[i], $urandom());
+  foreach (ro[i]) apb_rd(ro[i], v);
+  // unmapped offsets refused
+  foreach (unmapped[i]) begin
+    apb_wr(unmapped[i], $urandom());
+    apb_rd(unmapped[i], v);
+  end
+  // counters clear on write
+  apb_wr(REG_UE_COUNT, 32'hffff);
+  apb_wr(REG_POISON_COUNT, 32'hffff);
+  apb_wr(REG_CE_COUNT0, 32'h1);
+  check_log();
+  // lock: configuration frozen until reset
+  apb_wr(REG_CTRL, 32'h0);
+  apb_rd(REG_CTRL, v);
+  apb_wr(REG_CTRL, 32'h1);
+  apb_rd(REG_CTRL, v);
+  foreach (cfg[i]) apb_wr(cfg[i], $urandom());
+  apb_wr(REG_CTRL, 32'h0);
+  foreach (cfg[i]) apb_rd(cfg[i], v);
+  apb_rd(REG_CTRL, v);
+  // status and counters stay writable under the lock
+  apb_wr(REG_STATUS, 32'h1f);
+  apb_wr(REG_CAPTURE_CLEAR, 32'h3);
+  check_log();
+  reset_dut();
+  wait_running(all_banks());
+  apb_rd(REG_CTRL, v);
+  foreach (cfg[i]) apb_rd(cfg[i], v);
+  summary = "reset values, strobes, privilege, read-only, unmapped, counters and lock";
+endtask
+
+// a bank held in retention from reset stays stopped and its requests wait
+task automatic t_qch_hold();
+  int     bank;
+  longint w;
+  int     r0;
+  bit     seen_active;
+  bank = 5 % BANKS;
+  set_all_reqn(1'b1);
+  qreqn_set[bank] = 1'b0;
+  reset_dut();
+  wait_running(all_banks() & ~(32'h1 << bank));
+  if (q_acceptn[bank] !== 1'b0) `SK_ERR(("qch: bank %0d held low left reset with qacceptn high", bank));
+  w = u_model.word_at(bank, 3);
+  write_word(0, 1, w, rand_data());
+  read_word(PORTS - 1, 2, u_model.word_at(bank, 4));
+  read_word(PORTS - 1, 3, w);
+  // other banks keep serving
+  read_word(0, 4, u_model.word_at((bank + 1) % BANKS, 4));
+  seen_active = 0;
+  r0 = u_model.beats_checked;
+  repeat (400) begin
+    @(posedge clk);
+    if (q_active[bank] === 1'b1) seen_active = 1;
+  end
+  if (!seen_active) `SK_ERR(("qch: qactive of stopped bank %0d never rose with requests waiting", bank));
+  if (q_acceptn[bank] !== 1'b0) `SK_ERR(("qch: stopped bank %0d raised qacceptn", bank));
+  if (pending(PORTS - 1) == 0) `SK_ERR(("qch: reads of stopped bank %0d completed", bank));
+  // release: fill, then the waiting requests are served
+  q_request_run(bank);
+  u_model.bank_run_known = 0;
+  quiesce(ROWS + 2000);
+  wait_running(all_banks());
+  if (q_active !== '0) `SK_ERR(("qch: qactive 0x%0h with nothing waiting", q_active));
+  read_word(0, 5, w);
+  quiesce();
+  check_log();
+  summary = $sformatf("bank %0d held stopped after reset, qactive, then released", bank);
+endtask
+
+// retention requests on running and filling banks are denied
+task automatic t_qch_deny();
+  bit acc;
+  bit den;
+  int bank;
+  // a filling bank
+  set_all_reqn(1'b1);
+  reset_dut();
+  repeat (12) @(posedge clk);
+  bank = 1 % BANKS;
+  q_request_stop(bank, acc, den);
+  if (acc || !den) `SK_ERR(("qch: filling bank %0d accepted %0d denied %0d, expected a deny", bank, acc, den));
+  q_request_run(bank);
+  wait_running(all_banks());
+  // running banks, with traffic before and after
+  for (int k = 0; k < 4; k++) begin
+    bank = (3 + 5 * k) % BANKS;
+    for (int p = 0; p < PORTS; p++) write_word(p, 1, u_model.word_at(bank, p + 8 * k), rand_data());
+    q_request_stop(bank, acc, den);
+    if (acc || !den) `SK_ERR(("qch: running bank %0d accepted %0d denied %0d, expected a deny", bank, acc, den));
+    quiesce();
+    for (int p = 0; p < PORTS; p++) read_word(p, 2, u_model.word_at(bank, p + 8 * k));
+    q_request_run(bank);
+    quiesce();
+  end
+  wait_running(all_banks());
+  check_log();
+  summary = "retention requests on filling and running banks denied";
+endtask
