@@ -1,0 +1,111 @@
+module sk_sram_backdoor #(
+    parameter ROWS  = 2048,
+    parameter WIDTH = 275
+) ();
+
+  // must match the tiling of sk_sram_1p
+  localparam TILE_ROWS = 2048;
+  localparam TILE_BITS = 39;
+  localparam WIDE_BITS = 256;
+  localparam NARROW_BITS = 32;
+  localparam WIDE_ROWS = 256;
+  localparam COLS = (WIDTH + TILE_BITS - 1) / TILE_BITS;
+  localparam DEPTH = (ROWS > TILE_ROWS) ? ROWS / TILE_ROWS : 1;
+  localparam PAD_W = (ROWS == WIDE_ROWS) ? WIDE_BITS + NARROW_BITS : COLS * TILE_BITS;
+  localparam MACROS = (ROWS == WIDE_ROWS) ? ((WIDTH > WIDE_BITS) ? 2 : 1) : COLS * DEPTH;
+
+  // A task cannot select a generate instance by a run-time index, so each macro has its own
+  // process that serves a broadcast request. The caller waits for all of them in the same
+  // time step, which keeps the tasks free of simulation time.
+  /* verilator lint_off MULTIDRIVENPROC */
+  // every macro process counts itself done
+  int               req_seq;
+  int               req_done;
+  int               req_row;
+  bit               req_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // pad columns are never returned
+  logic [PAD_W-1:0] req_wdata;
+  logic [PAD_W-1:0] req_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (ROWS == WIDE_ROWS) begin : g_bd_wide
+      int seen_lo;
+      always begin
+        wait (req_seq != seen_lo);
+        seen_lo = req_seq;
+        if (req_write) g_wide.u_macro_lo.bd_poke(req_row, req_wdata[WIDE_BITS-1:0]);
+        else g_wide.u_macro_lo.bd_peek(req_row, req_rdata[WIDE_BITS-1:0]);
+        req_done = req_done + 1;
+      end
+
+      if (WIDTH > WIDE_BITS) begin : g_bd_hi
+        int seen_hi;
+        always begin
+          wait (req_seq != seen_hi);
+          seen_hi = req_seq;
+          if (req_write) g_wide.g_hi.u_macro_hi.bd_poke(req_row, req_wdata[WIDE_BITS+:NARROW_BITS]);
+          else g_wide.g_hi.u_macro_hi.bd_peek(req_row, req_rdata[WIDE_BITS+:NARROW_BITS]);
+          req_done = req_done + 1;
+        end
+      end
+    end else begin : g_bd_tiled
+      for (genvar dep = 0; dep < DEPTH; dep++) begin : g_bd_dep
+        for (genvar col = 0; col < COLS; col++) begin : g_bd_col
+          int seen;
+          always begin
+            wait (req_seq != seen);
+            seen = req_seq;
+            if (req_row / TILE_ROWS == dep) begin
+              if (req_write) begin
+                g_tiled.g_dep[dep].g_col[col].u_macro.bd_poke(req_row % TILE_ROWS,
+                                                              req_wdata[col*TILE_BITS+:TILE_BITS]);
+              end else begin
+                g_tiled.g_dep[dep].g_col[col].u_macro.bd_peek(req_row % TILE_ROWS,
+                                                              req_rdata[col*TILE_BITS+:TILE_BITS]);
+              end
+            end
+            req_done = req_done + 1;
+          end
+        end
+      end
+    end
+  endgenerate
+  /* verilator lint_on MULTIDRIVENPROC */
+
+  task automatic run(input integer row, input bit write);
+    if (row < 0 || row >= ROWS) $error("%m: row %0d outside 0 to %0d", row, ROWS - 1);
+    req_row   = row;
+    req_write = write;
+    req_done  = 0;
+    req_seq   = req_seq + 1;
+    wait (req_done == MACROS);
+  endtask
+
+  // whole word in physical columns
+  task automatic peek(input integer row, output logic [WIDTH-1:0] word);
+    run(row, 1'b0);
+    word = req_rdata[WIDTH-1:0];
+  endtask
+
+  task automatic poke(input integer row, input logic [WIDTH-1:0] word);
+    req_wdata = {PAD_W{1'b0}};
+    req_wdata[WIDTH-1:0] = word;
+    run(row, 1'b1);
+  endtask
+
+  task automatic flip_bit(input integer row, input integer col);
+    logic [WIDTH-1:0] word;
+    if (col < 0 || col >= WIDTH) $error("%m: column %0d outside 0 to %0d", col, WIDTH - 1);
+    peek(row, word);
+    word[col] = ~word[col];
+    poke(row, word);
+  endtask
+
+endmodule
+
+bind sk_sram_1p sk_sram_backdoor #(
+    .ROWS (ROWS),
+    .WIDTH(WIDTH)
+) u_backdoor ();
