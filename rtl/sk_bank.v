@@ -1,0 +1,199 @@
+module sk_bank #(
+    parameter DATA_W   = 256,
+    parameter ECC_T    = 2,
+    parameter GF_M     = 9,
+    parameter BANKS    = 16,
+    parameter ROWS     = 33554432 / (BANKS * DATA_W),
+    parameter PORTS    = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
+    parameter ID_W     = 6,
+    parameter ADDR_W   = 32,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter BANK_IDX = 0
+) (
+    clk,
+    rst_n,
+    bk_in_valid,
+    bk_in_we,
+    bk_in_row,
+    bk_in_code,
+    bk_in_src,
+    bk_in_tag,
+    fill_valid,
+    fill_row,
+    bk_addr_flip_en,
+    bk_addr_flip,
+    bk_clk_en,
+    bk_out_valid,
+    bk_out_src,
+    bk_out_tag,
+    bk_out_code,
+    bk_out_row
+);
+
+  `include "sk_params.vh"
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the hash functions are not called here
+  `include "sk_hash.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  `include "sk_bch_tables.vh"
+
+  input clk;
+  input rst_n;
+
+  // access from the crossbar, registered here
+  input bk_in_valid;
+  input bk_in_we;
+  input [ROW_W-1:0] bk_in_row;
+  input [STORED_W-1:0] bk_in_code;
+  input [REQ_W-1:0] bk_in_src;
+  input [TAG_W-1:0] bk_in_tag;
+
+  // zero fill
+  input fill_valid;
+  input [ROW_W-1:0] fill_row;
+
+  // address fault point
+  input bk_addr_flip_en;
+  input [ROW_W-1:0] bk_addr_flip;
+
+  // macro clock enable from power control
+  input bk_clk_en;
+
+  // bank output register, reads only
+  output reg bk_out_valid;
+  output reg [REQ_W-1:0] bk_out_src;
+  output reg [TAG_W-1:0] bk_out_tag;
+  output reg [STORED_W-1:0] bk_out_code;
+  output reg [ROW_W-1:0] bk_out_row;
+
+  localparam [BANK_W-1:0] BANK_NUM = BANK_IDX;
+
+  // zero codeword of the fill row
+  wire [STORED_W-1:0] fill_code;
+
+  sk_bch_enc #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_fill_enc (
+      .enc_data  ({DATA_W{1'b0}}),
+      .enc_fold  ({fill_row, BANK_NUM}),
+      .enc_poison(1'b0),
+      .enc_code  (fill_code)
+  );
+
+  // input register, the fill has priority
+  reg                 acc_valid_s4;
+  reg                 acc_we_s4;
+  reg  [   ROW_W-1:0] acc_addr_s4;
+  reg  [   ROW_W-1:0] acc_row_s4;
+  reg  [STORED_W-1:0] acc_code_s4;
+  reg  [   REQ_W-1:0] acc_src_s4;
+  reg  [   TAG_W-1:0] acc_tag_s4;
+
+  wire [   ROW_W-1:0] in_flip = bk_addr_flip_en ? bk_addr_flip : {ROW_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_s4 <= 1'b0;
+      acc_we_s4    <= 1'b0;
+    end else begin
+      acc_valid_s4 <= fill_valid || bk_in_valid;
+      acc_we_s4    <= fill_valid || bk_in_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_valid) begin
+      acc_addr_s4 <= fill_row;
+      acc_row_s4  <= fill_row;
+      acc_code_s4 <= fill_code;
+    end else if (bk_in_valid) begin
+      acc_addr_s4 <= bk_in_row ^ in_flip;
+      acc_row_s4  <= bk_in_row;
+      acc_code_s4 <= bk_in_code;
+      acc_src_s4  <= bk_in_src;
+      acc_tag_s4  <= bk_in_tag;
+    end
+  end
+
+  // physical column order
+  wire [STORED_W-1:0] sram_wdata;
+  wire [STORED_W-1:0] sram_rdata;
+  wire [STORED_W-1:0] rd_code;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < STORED_W; bit_index = bit_index + 1) begin : g_col
+      localparam integer COL = sk_col_of(GF_M, ECC_T, DATA_W, bit_index);
+      assign sram_wdata[COL]    = acc_code_s4[bit_index];
+      assign rd_code[bit_index] = sram_rdata[COL];
+    end
+  endgenerate
+
+  // macro
+  wire sram_clk;
+
+  sk_clock_gate u_cg (
+      .clk    (clk),
+      .en     (bk_clk_en),
+      .test_en(1'b0),
+      .gclk   (sram_clk)
+  );
+
+  sk_sram_1p #(
+      .ROWS (ROWS),
+      .WIDTH(STORED_W)
+  ) u_sram (
+      .clk  (sram_clk),
+      .ce   (acc_valid_s4),
+      .we   (acc_we_s4),
+      .addr (acc_addr_s4),
+      .wdata(sram_wdata),
+      .rdata(sram_rdata)
+  );
+
+  // read in the macro
+  reg             rd_valid_s5;
+  reg [REQ_W-1:0] rd_src_s5;
+  reg [TAG_W-1:0] rd_tag_s5;
+  reg [ROW_W-1:0] rd_row_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_s5 <= 1'b0;
+    end else begin
+      rd_valid_s5 <= acc_valid_s4 && !acc_we_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (acc_valid_s4 && !acc_we_s4) begin
+      rd_src_s5 <= acc_src_s4;
+      rd_tag_s5 <= acc_tag_s4;
+      rd_row_s5 <= acc_row_s4;
+    end
+  end
+
+  // output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bk_out_valid <= 1'b0;
+    end else begin
+      bk_out_valid <= rd_valid_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_valid_s5) begin
+      bk_out_src  <= rd_src_s5;
+      bk_out_tag  <= rd_tag_s5;
+      bk_out_code <= rd_code;
+      bk_out_row  <= rd_row_s5;
+    end
+  end
+
+endmodule
