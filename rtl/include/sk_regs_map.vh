@@ -1,0 +1,86 @@
+// register map, included after sk_params.vh
+/* verilator lint_off UNUSEDPARAM */
+
+// word offsets (byte offset / 4)
+localparam RG_IDX_W = 10;
+localparam RG_ID = 10'h000;
+localparam RG_GEOMETRY = 10'h001;
+localparam RG_CTRL = 10'h002;
+localparam RG_WRR_WEIGHT0 = 10'h004;
+localparam RG_WRR_WEIGHT1 = 10'h005;
+localparam RG_CE_THRESH = 10'h006;
+localparam RG_SCRUB_PERIOD = 10'h007;
+localparam RG_SCRUB_BACKLOG = 10'h008;
+localparam RG_EXIT_MODE = 10'h009;
+localparam RG_IRQ_SPACING = 10'h00A;
+localparam RG_IRQ_ENABLE = 10'h00B;
+localparam RG_STATUS = 10'h010;
+localparam RG_ALARM = 10'h011;
+localparam RG_UE_COUNT = 10'h012;
+localparam RG_ADDR_COUNT = 10'h013;
+localparam RG_POISON_COUNT = 10'h014;
+localparam RG_FIRST_ADDR = 10'h018;
+localparam RG_FIRST_SYN = 10'h019;
+localparam RG_FIRST_INFO = 10'h01A;
+localparam RG_CAPTURE_CLEAR = 10'h01B;
+localparam RG_LAST_ADDR = 10'h01C;
+localparam RG_LAST_SYN = 10'h01D;
+localparam RG_LAST_INFO = 10'h01E;
+localparam RG_CE_COUNT = 10'h040;
+localparam RG_BANK_RUN = 10'h0C0;
+
+// configuration write enables, one per register
+localparam CFG_N = 9;
+localparam CFG_CTRL = 0;
+localparam CFG_WEIGHT0 = 1;
+localparam CFG_WEIGHT1 = 2;
+localparam CFG_THRESH = 3;
+localparam CFG_PERIOD = 4;
+localparam CFG_BACKLOG = 5;
+localparam CFG_EXIT = 6;
+localparam CFG_SPACING = 7;
+localparam CFG_IRQ_EN = 8;
+
+// field widths
+localparam RG_DATA_W = 32;
+localparam RG_STRB_W = 4;
+localparam RG_WEIGHT_W = 4;
+localparam RG_WEIGHT_VIEW_W = 64;
+localparam RG_THRESH_W = 16;
+localparam RG_PERIOD_W = 24;
+localparam RG_BACKLOG_W = 16;
+localparam RG_SPACING_W = 16;
+localparam RG_COUNT_W = 16;
+localparam RG_KIND_W = 3;
+localparam RG_SRC_W = 4;
+
+// reset values
+localparam [31:0] RG_ID_VALUE = 32'h534B4543;
+localparam [3:0] RG_WEIGHT_RST = 4'h1;
+localparam [15:0] RG_THRESH_RST = 16'h0010;
+localparam [23:0] RG_PERIOD_RST = 24'h000000;
+localparam [15:0] RG_BACKLOG_RST = 16'h0004;
+localparam [15:0] RG_SPACING_RST = 16'h0000;
+
+// status and alarm bits
+localparam ST_W = 5;
+localparam ST_CE = 0;
+localparam ST_UE = 1;
+localparam ST_HARD = 2;
+localparam ST_CFG = 3;
+localparam ST_OVF = 4;
+/* verilator lint_on UNUSEDPARAM */
+
+// byte-masked write of a 32-bit register
+function [31:0] rg_merge;
+  input [31:0] old_value;
+  input [31:0] wdata;
+  input [3:0] wstrb;
+  integer k;
+  begin
+    rg_merge = old_value;
+    for (k = 0; k < 4; k = k + 1) begin
+      if (wstrb[k]) rg_merge[k*8+:8] = wdata[k*8+:8];
+    end
+  end
+endfunction

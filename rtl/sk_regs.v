@@ -1,0 +1,539 @@
+module sk_regs #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    // top parameter set, not every one is used here
+    /* verilator lint_off UNUSEDPARAM */
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    cfg_weight,
+    cfg_ce_thresh,
+    cfg_scrub_period,
+    cfg_scrub_backlog,
+    cfg_exit_mode,
+    cfg_irq_spacing,
+    cfg_irq_enable,
+    cfg_mismatch,
+    bank_run,
+    el_status_w1c,
+    el_status_w1c_mask,
+    el_ce_clr,
+    el_ue_clr,
+    el_addr_clr,
+    el_poison_clr,
+    el_first_clr,
+    el_last_clr,
+    el_ce_count,
+    el_ue_count,
+    el_addr_count,
+    el_poison_count,
+    el_first_valid,
+    el_first_kind,
+    el_first_src,
+    el_first_addr,
+    el_first_syn,
+    el_last_valid,
+    el_last_kind,
+    el_last_src,
+    el_last_addr,
+    el_last_syn,
+    el_status,
+    alarm_ce,
+    alarm_ue,
+    alarm_hard,
+    alarm_cfg,
+    irq
+);
+
+  `include "sk_params.vh"
+  `include "sk_regs_map.vh"
+
+  localparam WEIGHT_BITS = NREQ * RG_WEIGHT_W;
+  // build parameters always fit their GEOMETRY fields
+  /* verilator lint_off WIDTHTRUNC */
+  localparam [15:0] GEO_DATA_W = DATA_W;
+  localparam [3:0] GEO_ECC_T = ECC_T;
+  localparam [3:0] GEO_PORTS = PORTS;
+  localparam [7:0] GEO_BANKS = BANKS;
+  /* verilator lint_on WIDTHTRUNC */
+
+  input clk;
+  input rst_n;
+
+  // apb4
+  input apb_psel;
+  input apb_penable;
+  input apb_pwrite;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // byte offset bits [1:0] are ignored, PPROT[2:1] carry no rule
+  input [11:0] apb_paddr;
+  input [RG_DATA_W-1:0] apb_pwdata;
+  input [RG_STRB_W-1:0] apb_pstrb;
+  input [2:0] apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output [RG_DATA_W-1:0] apb_prdata;
+  output apb_pready;
+  output apb_pslverr;
+
+  // configuration, copy A
+  output [WEIGHT_BITS-1:0] cfg_weight;
+  output [RG_THRESH_W-1:0] cfg_ce_thresh;
+  output [RG_PERIOD_W-1:0] cfg_scrub_period;
+  output [RG_BACKLOG_W-1:0] cfg_scrub_backlog;
+  output [BANKS-1:0] cfg_exit_mode;
+  output [RG_SPACING_W-1:0] cfg_irq_spacing;
+  output [ST_W-1:0] cfg_irq_enable;
+  output cfg_mismatch;
+
+  input [BANKS-1:0] bank_run;
+
+  // error log controls
+  output el_status_w1c;
+  output [ST_W-1:0] el_status_w1c_mask;
+  output [BANKS-1:0] el_ce_clr;
+  output el_ue_clr;
+  output el_addr_clr;
+  output el_poison_clr;
+  output el_first_clr;
+  output el_last_clr;
+
+  // error log read-back
+  input [BANKS*RG_COUNT_W-1:0] el_ce_count;
+  input [RG_COUNT_W-1:0] el_ue_count;
+  input [RG_COUNT_W-1:0] el_addr_count;
+  input [RG_COUNT_W-1:0] el_poison_count;
+  input el_first_valid;
+  input [RG_KIND_W-1:0] el_first_kind;
+  input [RG_SRC_W-1:0] el_first_src;
+  input [FOLD_W-1:0] el_first_addr;
+  input [SYN_W-1:0] el_first_syn;
+  input el_last_valid;
+  input [RG_KIND_W-1:0] el_last_kind;
+  input [RG_SRC_W-1:0] el_last_src;
+  input [FOLD_W-1:0] el_last_addr;
+  input [SYN_W-1:0] el_last_syn;
+  input [ST_W-1:0] el_status;
+  input alarm_ce;
+  input alarm_ue;
+  input alarm_hard;
+  input alarm_cfg;
+  input irq;
+
+  // register classes of one offset
+  localparam CL_NONE = 2'd0;
+  localparam CL_RO = 2'd1;
+  localparam CL_CTL = 2'd2;
+  localparam CL_CFG = 2'd3;
+
+  // control write selects
+  localparam CS_N = 6;
+  localparam CS_STATUS = 0;
+  localparam CS_UE = 1;
+  localparam CS_ADDR = 2;
+  localparam CS_POISON = 3;
+  localparam CS_CAPTURE = 4;
+  localparam CS_CE = 5;
+
+  wire [RG_IDX_W-1:0] rg_idx;
+  wire rg_capture;
+  wire rg_access;
+  wire rg_write;
+
+  // decode of the setup phase
+  reg [1:0] rg_class;
+  reg [CFG_N-1:0] rg_cfg_sel;
+  reg [CS_N-1:0] rg_ctl_sel;
+  reg [RG_DATA_W-1:0] rg_rdata;
+  wire rg_ce_hit;
+  wire [BANK_W-1:0] rg_ce_bank;
+  wire rg_err;
+
+  // registered decode, used in the access phase
+  reg rg_up_q;
+  reg rg_err_q;
+  reg [CFG_N-1:0] rg_cfg_sel_q;
+  reg [CS_N-1:0] rg_ctl_sel_q;
+  reg [BANK_W-1:0] rg_ce_bank_q;
+  reg [RG_DATA_W-1:0] rg_rdata_q;
+
+  // configuration copy A
+  reg rg_lock_q;
+  reg [WEIGHT_BITS-1:0] rg_weight_q;
+  reg [RG_THRESH_W-1:0] rg_thresh_q;
+  reg [RG_PERIOD_W-1:0] rg_period_q;
+  reg [RG_BACKLOG_W-1:0] rg_backlog_q;
+  reg [BANKS-1:0] rg_exit_q;
+  reg [RG_SPACING_W-1:0] rg_spacing_q;
+  reg [ST_W-1:0] rg_irq_en_q;
+
+  // register views and byte merges
+  reg [RG_WEIGHT_VIEW_W-1:0] rg_weight_view;
+  reg [RG_DATA_W-1:0] rg_thresh_view;
+  reg [RG_DATA_W-1:0] rg_period_view;
+  reg [RG_DATA_W-1:0] rg_backlog_view;
+  reg [RG_DATA_W-1:0] rg_exit_view;
+  reg [RG_DATA_W-1:0] rg_spacing_view;
+  reg [RG_DATA_W-1:0] rg_irq_en_view;
+  reg [RG_DATA_W-1:0] rg_bank_run_view;
+  reg [RG_DATA_W-1:0] rg_first_addr_view;
+  reg [RG_DATA_W-1:0] rg_first_syn_view;
+  reg [RG_DATA_W-1:0] rg_last_addr_view;
+  reg [RG_DATA_W-1:0] rg_last_syn_view;
+  // reserved bits above each field are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [RG_WEIGHT_VIEW_W-1:0] rg_weight_next;
+  wire [RG_DATA_W-1:0] rg_weight0_next;
+  wire [RG_DATA_W-1:0] rg_weight1_next;
+  wire [RG_DATA_W-1:0] rg_thresh_next;
+  wire [RG_DATA_W-1:0] rg_period_next;
+  wire [RG_DATA_W-1:0] rg_backlog_next;
+  wire [RG_DATA_W-1:0] rg_exit_next;
+  wire [RG_DATA_W-1:0] rg_spacing_next;
+  wire [RG_DATA_W-1:0] rg_irq_en_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CFG_N-1:0] rg_cfg_we;
+
+  // copy B and the comparison
+  wire sh_lock;
+  wire [WEIGHT_BITS-1:0] sh_weight;
+  wire [RG_THRESH_W-1:0] sh_ce_thresh;
+  wire [RG_PERIOD_W-1:0] sh_scrub_period;
+  wire [RG_BACKLOG_W-1:0] sh_scrub_backlog;
+  wire [BANKS-1:0] sh_exit_mode;
+  wire [RG_SPACING_W-1:0] sh_irq_spacing;
+  wire [ST_W-1:0] sh_irq_enable;
+  wire rg_differ;
+  reg rg_mismatch_q;
+
+  integer r;
+
+  // apb phases
+  assign rg_idx = apb_paddr[11:2];
+  assign rg_capture = apb_psel && !apb_pready;
+  assign rg_access = apb_psel && apb_penable && rg_up_q;
+  assign rg_write = rg_access && apb_pwrite && !rg_err_q;
+
+  // CE_COUNT[b] at 0x100 + 4b
+  assign rg_ce_hit = (rg_idx[RG_IDX_W-1:6] == RG_CE_COUNT[RG_IDX_W-1:6]) &&
+      ({26'd0, rg_idx[5:0]} < BANKS);
+  assign rg_ce_bank = rg_idx[BANK_W-1:0];
+
+  // views of stored fields as 32-bit registers
+  always @* begin
+    rg_weight_view = {RG_WEIGHT_VIEW_W{1'b0}};
+    rg_thresh_view = {RG_DATA_W{1'b0}};
+    rg_period_view = {RG_DATA_W{1'b0}};
+    rg_backlog_view = {RG_DATA_W{1'b0}};
+    rg_exit_view = {RG_DATA_W{1'b0}};
+    rg_spacing_view = {RG_DATA_W{1'b0}};
+    rg_irq_en_view = {RG_DATA_W{1'b0}};
+    rg_bank_run_view = {RG_DATA_W{1'b0}};
+    rg_first_addr_view = {RG_DATA_W{1'b0}};
+    rg_first_syn_view = {RG_DATA_W{1'b0}};
+    rg_last_addr_view = {RG_DATA_W{1'b0}};
+    rg_last_syn_view = {RG_DATA_W{1'b0}};
+    rg_weight_view[WEIGHT_BITS-1:0] = rg_weight_q;
+    rg_thresh_view[RG_THRESH_W-1:0] = rg_thresh_q;
+    rg_period_view[RG_PERIOD_W-1:0] = rg_period_q;
+    rg_backlog_view[RG_BACKLOG_W-1:0] = rg_backlog_q;
+    rg_exit_view[BANKS-1:0] = rg_exit_q;
+    rg_spacing_view[RG_SPACING_W-1:0] = rg_spacing_q;
+    rg_irq_en_view[ST_W-1:0] = rg_irq_en_q;
+    rg_bank_run_view[BANKS-1:0] = bank_run;
+    rg_first_addr_view[FOLD_W-1:0] = el_first_addr;
+    rg_first_syn_view[SYN_W-1:0] = el_first_syn;
+    rg_last_addr_view[FOLD_W-1:0] = el_last_addr;
+    rg_last_syn_view[SYN_W-1:0] = el_last_syn;
+  end
+
+  // offset decode and read data
+  always @* begin
+    rg_class   = CL_NONE;
+    rg_cfg_sel = {CFG_N{1'b0}};
+    rg_ctl_sel = {CS_N{1'b0}};
+    rg_rdata   = {RG_DATA_W{1'b0}};
+    case (rg_idx)
+      RG_ID: begin
+        rg_class = CL_RO;
+        rg_rdata = RG_ID_VALUE;
+      end
+      RG_GEOMETRY: begin
+        rg_class = CL_RO;
+        rg_rdata = {GEO_DATA_W, GEO_ECC_T, GEO_PORTS, GEO_BANKS};
+      end
+      RG_CTRL: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_CTRL] = 1'b1;
+        rg_rdata[0] = rg_lock_q;
+      end
+      RG_WRR_WEIGHT0: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_WEIGHT0] = 1'b1;
+        rg_rdata = rg_weight_view[31:0];
+      end
+      RG_WRR_WEIGHT1: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_WEIGHT1] = 1'b1;
+        rg_rdata = rg_weight_view[63:32];
+      end
+      RG_CE_THRESH: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_THRESH] = 1'b1;
+        rg_rdata = rg_thresh_view;
+      end
+      RG_SCRUB_PERIOD: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_PERIOD] = 1'b1;
+        rg_rdata = rg_period_view;
+      end
+      RG_SCRUB_BACKLOG: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_BACKLOG] = 1'b1;
+        rg_rdata = rg_backlog_view;
+      end
+      RG_EXIT_MODE: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_EXIT] = 1'b1;
+        rg_rdata = rg_exit_view;
+      end
+      RG_IRQ_SPACING: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_SPACING] = 1'b1;
+        rg_rdata = rg_spacing_view;
+      end
+      RG_IRQ_ENABLE: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_IRQ_EN] = 1'b1;
+        rg_rdata = rg_irq_en_view;
+      end
+      RG_STATUS: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_STATUS] = 1'b1;
+        rg_rdata[ST_W-1:0] = el_status;
+      end
+      RG_ALARM: begin
+        rg_class = CL_RO;
+        rg_rdata[ST_W-1:0] = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+      end
+      RG_UE_COUNT: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_UE] = 1'b1;
+        rg_rdata[RG_COUNT_W-1:0] = el_ue_count;
+      end
+      RG_ADDR_COUNT: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_ADDR] = 1'b1;
+        rg_rdata[RG_COUNT_W-1:0] = el_addr_count;
+      end
+      RG_POISON_COUNT: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_POISON] = 1'b1;
+        rg_rdata[RG_COUNT_W-1:0] = el_poison_count;
+      end
+      RG_FIRST_ADDR: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_first_addr_view;
+      end
+      RG_FIRST_SYN: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_first_syn_view;
+      end
+      RG_FIRST_INFO: begin
+        rg_class = CL_RO;
+        rg_rdata = {el_first_valid, 23'd0, el_first_src, 1'b0, el_first_kind};
+      end
+      RG_CAPTURE_CLEAR: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_CAPTURE] = 1'b1;
+      end
+      RG_LAST_ADDR: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_last_addr_view;
+      end
+      RG_LAST_SYN: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_last_syn_view;
+      end
+      RG_LAST_INFO: begin
+        rg_class = CL_RO;
+        rg_rdata = {el_last_valid, 23'd0, el_last_src, 1'b0, el_last_kind};
+      end
+      RG_BANK_RUN: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_bank_run_view;
+      end
+      default: begin
+        if (rg_ce_hit) begin
+          rg_class = CL_CTL;
+          rg_ctl_sel[CS_CE] = 1'b1;
+          rg_rdata[RG_COUNT_W-1:0] = el_ce_count[rg_ce_bank*RG_COUNT_W+:RG_COUNT_W];
+        end
+      end
+    endcase
+  end
+
+  // refusals: unmapped, locked configuration, unprivileged write
+  assign rg_err = (rg_class == CL_NONE) ||
+      (apb_pwrite && rg_class == CL_CFG && rg_lock_q) ||
+      (apb_pwrite && (rg_class == CL_CFG || rg_class == CL_CTL) && !apb_pprot[0]);
+
+  // The decode is captured in the setup phase, so the access phase only gates it. PREADY stays
+  // low until the first edge after reset, and an access phase that is then already running
+  // captures its decode in that cycle and completes in the next.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_up_q      <= 1'b0;
+      rg_err_q     <= 1'b0;
+      rg_cfg_sel_q <= {CFG_N{1'b0}};
+      rg_ctl_sel_q <= {CS_N{1'b0}};
+      rg_ce_bank_q <= {BANK_W{1'b0}};
+      rg_rdata_q   <= {RG_DATA_W{1'b0}};
+    end else begin
+      rg_up_q <= 1'b1;
+      if (rg_capture) begin
+        rg_err_q     <= rg_err;
+        rg_cfg_sel_q <= rg_cfg_sel;
+        rg_ctl_sel_q <= rg_ctl_sel;
+        rg_ce_bank_q <= rg_ce_bank;
+        rg_rdata_q   <= rg_rdata;
+      end
+    end
+  end
+
+  assign apb_pready = rg_access;
+  assign apb_pslverr = rg_access && rg_err_q;
+  assign apb_prdata = rg_rdata_q;
+
+  // configuration writes, copy A
+  assign rg_cfg_we = rg_write ? rg_cfg_sel_q : {CFG_N{1'b0}};
+
+  assign rg_weight0_next = rg_merge(rg_weight_view[31:0], apb_pwdata, apb_pstrb);
+  assign rg_weight1_next = rg_merge(rg_weight_view[63:32], apb_pwdata, apb_pstrb);
+  assign rg_thresh_next = rg_merge(rg_thresh_view, apb_pwdata, apb_pstrb);
+  assign rg_period_next = rg_merge(rg_period_view, apb_pwdata, apb_pstrb);
+  assign rg_backlog_next = rg_merge(rg_backlog_view, apb_pwdata, apb_pstrb);
+  assign rg_exit_next = rg_merge(rg_exit_view, apb_pwdata, apb_pstrb);
+  assign rg_spacing_next = rg_merge(rg_spacing_view, apb_pwdata, apb_pstrb);
+  assign rg_irq_en_next = rg_merge(rg_irq_en_view, apb_pwdata, apb_pstrb);
+
+  always @* begin
+    rg_weight_next = rg_weight_view;
+    if (rg_cfg_we[CFG_WEIGHT0]) rg_weight_next[31:0] = rg_weight0_next;
+    if (rg_cfg_we[CFG_WEIGHT1]) rg_weight_next[63:32] = rg_weight1_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_lock_q    <= 1'b0;
+      rg_thresh_q  <= RG_THRESH_RST;
+      rg_period_q  <= RG_PERIOD_RST;
+      rg_backlog_q <= RG_BACKLOG_RST;
+      rg_exit_q    <= {BANKS{1'b0}};
+      rg_spacing_q <= RG_SPACING_RST;
+      rg_irq_en_q  <= {ST_W{1'b0}};
+    end else begin
+      if (rg_cfg_we[CFG_CTRL] && apb_pstrb[0] && apb_pwdata[0]) rg_lock_q <= 1'b1;
+      if (rg_cfg_we[CFG_THRESH]) rg_thresh_q <= rg_thresh_next[RG_THRESH_W-1:0];
+      if (rg_cfg_we[CFG_PERIOD]) rg_period_q <= rg_period_next[RG_PERIOD_W-1:0];
+      if (rg_cfg_we[CFG_BACKLOG]) rg_backlog_q <= rg_backlog_next[RG_BACKLOG_W-1:0];
+      if (rg_cfg_we[CFG_EXIT]) rg_exit_q <= rg_exit_next[BANKS-1:0];
+      if (rg_cfg_we[CFG_SPACING]) rg_spacing_q <= rg_spacing_next[RG_SPACING_W-1:0];
+      if (rg_cfg_we[CFG_IRQ_EN]) rg_irq_en_q <= rg_irq_en_next[ST_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (r = 0; r < NREQ; r = r + 1) begin
+        rg_weight_q[r*RG_WEIGHT_W+:RG_WEIGHT_W] <= RG_WEIGHT_RST;
+      end
+    end else if (rg_cfg_we[CFG_WEIGHT0] || rg_cfg_we[CFG_WEIGHT1]) begin
+      rg_weight_q <= rg_weight_next[WEIGHT_BITS-1:0];
+    end
+  end
+
+  // configuration copy B
+  (* keep_hierarchy = "yes" *)
+  sk_regs_shadow #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_shadow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sh_cfg_we       (rg_cfg_we),
+      .sh_wdata        (apb_pwdata),
+      .sh_wstrb        (apb_pstrb),
+      .sh_lock         (sh_lock),
+      .sh_weight       (sh_weight),
+      .sh_ce_thresh    (sh_ce_thresh),
+      .sh_scrub_period (sh_scrub_period),
+      .sh_scrub_backlog(sh_scrub_backlog),
+      .sh_exit_mode    (sh_exit_mode),
+      .sh_irq_spacing  (sh_irq_spacing),
+      .sh_irq_enable   (sh_irq_enable)
+  );
+
+  // copies compared every cycle
+  assign rg_differ = (rg_lock_q != sh_lock) || (rg_weight_q != sh_weight) ||
+      (rg_thresh_q != sh_ce_thresh) || (rg_period_q != sh_scrub_period) ||
+      (rg_backlog_q != sh_scrub_backlog) || (rg_exit_q != sh_exit_mode) ||
+      (rg_spacing_q != sh_irq_spacing) || (rg_irq_en_q != sh_irq_enable);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_mismatch_q <= 1'b0;
+    end else begin
+      rg_mismatch_q <= rg_differ;
+    end
+  end
+
+  assign cfg_mismatch       = rg_mismatch_q;
+  assign cfg_weight         = rg_weight_q;
+  assign cfg_ce_thresh      = rg_thresh_q;
+  assign cfg_scrub_period   = rg_period_q;
+  assign cfg_scrub_backlog  = rg_backlog_q;
+  assign cfg_exit_mode      = rg_exit_q;
+  assign cfg_irq_spacing    = rg_spacing_q;
+  assign cfg_irq_enable     = rg_irq_en_q;
+
+  // error log controls, in the access phase of an accepted write
+  assign el_status_w1c      = rg_write && rg_ctl_sel_q[CS_STATUS] && apb_pstrb[0];
+  assign el_status_w1c_mask = apb_pwdata[ST_W-1:0];
+  assign el_ue_clr          = rg_write && rg_ctl_sel_q[CS_UE] && (|apb_pstrb);
+  assign el_addr_clr        = rg_write && rg_ctl_sel_q[CS_ADDR] && (|apb_pstrb);
+  assign el_poison_clr      = rg_write && rg_ctl_sel_q[CS_POISON] && (|apb_pstrb);
+  assign el_first_clr       = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[0];
+  assign el_last_clr        = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[1];
+
+  generate
+    genvar gb;
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_ce_clr
+      assign el_ce_clr[gb] = rg_write && rg_ctl_sel_q[CS_CE] && (rg_ce_bank_q == gb) &&
+          (|apb_pstrb);
+    end
+  endgenerate
+
+endmodule
