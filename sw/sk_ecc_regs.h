@@ -1,0 +1,124 @@
+#ifndef SK_ECC_REGS_H
+#define SK_ECC_REGS_H
+
+/* register offsets */
+#define SK_ECC_ID                   0x000u
+#define SK_ECC_GEOMETRY             0x004u
+#define SK_ECC_CTRL                 0x008u
+#define SK_ECC_WRR_WEIGHT0          0x010u
+#define SK_ECC_WRR_WEIGHT1          0x014u
+#define SK_ECC_CE_THRESH            0x018u
+#define SK_ECC_SCRUB_PERIOD         0x01Cu
+#define SK_ECC_SCRUB_BACKLOG        0x020u
+#define SK_ECC_EXIT_MODE            0x024u
+#define SK_ECC_IRQ_SPACING          0x028u
+#define SK_ECC_IRQ_ENABLE           0x02Cu
+#define SK_ECC_STATUS               0x040u
+#define SK_ECC_ALARM                0x044u
+#define SK_ECC_UE_COUNT             0x048u
+#define SK_ECC_ADDR_COUNT           0x04Cu
+#define SK_ECC_POISON_COUNT         0x050u
+#define SK_ECC_FIRST_ADDR           0x060u
+#define SK_ECC_FIRST_SYN            0x064u
+#define SK_ECC_FIRST_INFO           0x068u
+#define SK_ECC_CAPTURE_CLEAR        0x06Cu
+#define SK_ECC_LAST_ADDR            0x070u
+#define SK_ECC_LAST_SYN             0x074u
+#define SK_ECC_LAST_INFO            0x078u
+#define SK_ECC_CE_COUNT(b)          (0x100u + 4u * (unsigned)(b))
+#define SK_ECC_BANK_RUN             0x300u
+
+/* reset values */
+#define SK_ECC_ID_RESET             0x534B4543u
+#define SK_ECC_CTRL_RESET           0x00000000u
+#define SK_ECC_WRR_WEIGHT0_RESET    0x11111111u
+#define SK_ECC_WRR_WEIGHT1_RESET    0x00000011u
+#define SK_ECC_CE_THRESH_RESET      0x00000010u
+#define SK_ECC_SCRUB_PERIOD_RESET   0x00000000u
+#define SK_ECC_SCRUB_BACKLOG_RESET  0x00000004u
+#define SK_ECC_EXIT_MODE_RESET      0x00000000u
+#define SK_ECC_IRQ_SPACING_RESET    0x00000000u
+#define SK_ECC_IRQ_ENABLE_RESET     0x00000000u
+#define SK_ECC_STATUS_RESET         0x00000000u
+#define SK_ECC_ALARM_RESET          0x00000000u
+#define SK_ECC_UE_COUNT_RESET       0x00000000u
+#define SK_ECC_ADDR_COUNT_RESET     0x00000000u
+#define SK_ECC_POISON_COUNT_RESET   0x00000000u
+#define SK_ECC_FIRST_ADDR_RESET     0x00000000u
+#define SK_ECC_FIRST_SYN_RESET      0x00000000u
+#define SK_ECC_FIRST_INFO_RESET     0x00000000u
+#define SK_ECC_LAST_ADDR_RESET      0x00000000u
+#define SK_ECC_LAST_SYN_RESET       0x00000000u
+#define SK_ECC_LAST_INFO_RESET      0x00000000u
+#define SK_ECC_CE_COUNT_RESET       0x00000000u
+#define SK_ECC_BANK_RUN_RESET       0x00000000u
+
+/* ID */
+#define SK_ECC_ID_VALUE             0x534B4543u
+
+/* GEOMETRY */
+#define SK_ECC_GEOMETRY_BANKS_SHIFT   0
+#define SK_ECC_GEOMETRY_BANKS_MASK    0x000000FFu
+#define SK_ECC_GEOMETRY_PORTS_SHIFT   8
+#define SK_ECC_GEOMETRY_PORTS_MASK    0x00000F00u
+#define SK_ECC_GEOMETRY_ECC_T_SHIFT   12
+#define SK_ECC_GEOMETRY_ECC_T_MASK    0x0000F000u
+#define SK_ECC_GEOMETRY_DATA_W_SHIFT  16
+#define SK_ECC_GEOMETRY_DATA_W_MASK   0xFFFF0000u
+
+/* CTRL */
+#define SK_ECC_CTRL_CFG_LOCK        0x00000001u
+
+/* WRR_WEIGHT0 holds requesters 0 to 7, WRR_WEIGHT1 requesters 8 to 15 */
+#define SK_ECC_WRR_WEIGHT_REG(r)    (((unsigned)(r) < 8u) ? SK_ECC_WRR_WEIGHT0 : SK_ECC_WRR_WEIGHT1)
+#define SK_ECC_WRR_WEIGHT_SHIFT(r)  (4u * ((unsigned)(r) & 7u))
+#define SK_ECC_WRR_WEIGHT_MASK(r)   (0xFu << SK_ECC_WRR_WEIGHT_SHIFT(r))
+
+/* CE_THRESH, SCRUB_PERIOD, SCRUB_BACKLOG, IRQ_SPACING */
+#define SK_ECC_CE_THRESH_MASK       0x0000FFFFu
+#define SK_ECC_SCRUB_PERIOD_MASK    0x00FFFFFFu
+#define SK_ECC_SCRUB_BACKLOG_MASK   0x0000FFFFu
+#define SK_ECC_IRQ_SPACING_MASK     0x0000FFFFu
+
+/* EXIT_MODE: bit b selects the exit pass of bank b */
+#define SK_ECC_EXIT_MODE_BANK(b)    (1u << (unsigned)(b))
+#define SK_ECC_EXIT_MODE_SCRUB      0u
+#define SK_ECC_EXIT_MODE_ZERO_FILL  1u
+
+/* STATUS and IRQ_ENABLE bits */
+#define SK_ECC_STATUS_CE_THRESH     0x00000001u
+#define SK_ECC_STATUS_UE            0x00000002u
+#define SK_ECC_STATUS_HARD_FAULT    0x00000004u
+#define SK_ECC_STATUS_CFG_MISMATCH  0x00000008u
+#define SK_ECC_STATUS_OVERFLOW      0x00000010u
+#define SK_ECC_IRQ_ENABLE_MASK      0x0000001Fu
+
+/* ALARM */
+#define SK_ECC_ALARM_CE             0x00000001u
+#define SK_ECC_ALARM_UE             0x00000002u
+#define SK_ECC_ALARM_HARD           0x00000004u
+#define SK_ECC_ALARM_CFG            0x00000008u
+#define SK_ECC_ALARM_IRQ            0x00000010u
+
+/* event counters */
+#define SK_ECC_COUNT_MASK           0x0000FFFFu
+
+/* FIRST_INFO and LAST_INFO */
+#define SK_ECC_INFO_OUTCOME_SHIFT   0
+#define SK_ECC_INFO_OUTCOME_MASK    0x00000007u
+#define SK_ECC_INFO_SOURCE_SHIFT    4
+#define SK_ECC_INFO_SOURCE_MASK     0x000000F0u
+#define SK_ECC_INFO_VALID           0x80000000u
+
+/* outcome codes */
+#define SK_ECC_OUTCOME_CLEAN        0u
+#define SK_ECC_OUTCOME_CORRECTED    1u
+#define SK_ECC_OUTCOME_UNCORR       2u
+#define SK_ECC_OUTCOME_ADDR_ERROR   3u
+#define SK_ECC_OUTCOME_POISON       4u
+
+/* CAPTURE_CLEAR */
+#define SK_ECC_CAPTURE_CLEAR_FIRST  0x00000001u
+#define SK_ECC_CAPTURE_CLEAR_LAST   0x00000002u
+
+#endif
