@@ -1,0 +1,134 @@
+module sk_scrub #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    fill_start,
+    fill_valid,
+    fill_row,
+    fill_done,
+    bank_run,
+    sc_req,
+    sc_gnt,
+    sc_acc_valid,
+    sc_acc_bank,
+    sc_acc_we,
+    sc_acc_row,
+    sc_acc_code,
+    sc_acc_tag,
+    sc_ln_valid,
+    sc_ln_status,
+    sc_ln_fold,
+    sc_ln_tag,
+    sc_wb_valid,
+    sc_wb_ready,
+    sc_wb_word,
+    scrub_urgent,
+    cfg_scrub_period,
+    cfg_scrub_backlog,
+    cfg_exit_mode
+);
+
+  `include "sk_params.vh"
+
+  input clk;
+  input rst_n;
+
+  // zero fill, one row counter per bank
+  input [BANKS-1:0] fill_start;
+  output [BANKS-1:0] fill_valid;
+  output [BANKS*ROW_W-1:0] fill_row;
+  output [BANKS-1:0] fill_done;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // patrol ports, present and inactive because the patrol is not built in this release
+  input [BANKS-1:0] bank_run;
+
+  // crossbar requester
+  output [BANKS-1:0] sc_req;
+  input [BANKS-1:0] sc_gnt;
+  output sc_acc_valid;
+  output [BANK_W-1:0] sc_acc_bank;
+  output sc_acc_we;
+  output [ROW_W-1:0] sc_acc_row;
+  output [STORED_W-1:0] sc_acc_code;
+  output [TAG_W-1:0] sc_acc_tag;
+
+  // scrub lane, full decoder output
+  input sc_ln_valid;
+  input [2:0] sc_ln_status;
+  input [FOLD_W-1:0] sc_ln_fold;
+  input [TAG_W-1:0] sc_ln_tag;
+
+  // write-back requests to the rmw intake
+  output sc_wb_valid;
+  input sc_wb_ready;
+  output [WORD_W-1:0] sc_wb_word;
+
+  // guaranteed slot
+  output scrub_urgent;
+
+  // configuration
+  input [23:0] cfg_scrub_period;
+  input [15:0] cfg_scrub_backlog;
+  input [BANKS-1:0] cfg_exit_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
+
+  // fill counters
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_fill
+      reg              active_q;
+      reg              done_q;
+      reg  [ROW_W-1:0] row_q;
+
+      wire             last_row = active_q && row_q == LAST_ROW;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          active_q <= 1'b0;
+          done_q   <= 1'b0;
+          row_q    <= {ROW_W{1'b0}};
+        end else begin
+          done_q <= last_row;
+          if (fill_start[bank]) begin
+            active_q <= 1'b1;
+            row_q    <= {ROW_W{1'b0}};
+          end else if (active_q) begin
+            active_q <= !last_row;
+            row_q    <= row_q + 1'b1;
+          end
+        end
+      end
+
+      assign fill_valid[bank]            = active_q;
+      assign fill_row[bank*ROW_W+:ROW_W] = row_q;
+      assign fill_done[bank]             = done_q;
+    end
+  endgenerate
+
+  // patrol tied off
+  assign sc_req       = {BANKS{1'b0}};
+  assign sc_acc_valid = 1'b0;
+  assign sc_acc_bank  = {BANK_W{1'b0}};
+  assign sc_acc_we    = 1'b0;
+  assign sc_acc_row   = {ROW_W{1'b0}};
+  assign sc_acc_code  = {STORED_W{1'b0}};
+  assign sc_acc_tag   = {TAG_W{1'b0}};
+  assign sc_wb_valid  = 1'b0;
+  assign sc_wb_word   = {WORD_W{1'b0}};
+  assign scrub_urgent = 1'b0;
+
+endmodule
