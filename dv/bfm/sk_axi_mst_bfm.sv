@@ -43,186 +43,21 @@ module sk_axi_mst_bfm #(
 
   localparam int STRB_W = DATA_W / 8;
 
-  `include "sk_axi_beats.svh"
-
-  typedef struct packed {
-    logic [ID_W-1:0]   id;
-    logic [ADDR_W-1:0] addr;
-    logic [7:0]        len;
-    logic [2:0]        size;
-    logic [1:0]        burst;
-    logic              lock;
-  } ax_t;
-
-  typedef struct packed {
-    logic [DATA_W-1:0] data;
-    logic [STRB_W-1:0] strb;
-    logic              last;
-  } w_t;
-
-  // request queues
-  ax_t aw_q[$];
-  ax_t ar_q[$];
-  w_t  w_q[$];
-
-  // knobs, percent
-  int  valid_pct  = 100;
-  int  rready_pct = 100;
-  int  bready_pct = 100;
-
-  // progress
-  int  aw_done;
-  int  w_done;
-  int  ar_done;
-  int  b_done;
-  int  r_done;
-  int  rlast_done;
-  int  aw_pushed;
-  int  ar_pushed;
-
-  // burst with a complete w sequence, last beat marked at wlast_at (-1 by length)
-  task automatic write(input int id, input longint addr, input int len, input int size,
-                       input int burst, input bit lock, input logic [DATA_W-1:0] data[$],
-                       input logic [STRB_W-1:0] strb[$], input int wlast_at = -1);
-    ax_t a;
-    w_t  w;
-    int  nbeats;
-    a.id    = id;
-    a.addr  = addr;
-    a.len   = len;
-    a.size  = size;
-    a.burst = burst;
-    a.lock  = lock;
-    aw_q.push_back(a);
-    aw_pushed++;
-    nbeats = data.size();
-    for (int n = 0; n < nbeats; n++) begin
-      w.data = data[n];
-      w.strb = strb[n];
-      w.last = (wlast_at < 0) ? (n == nbeats - 1) : (n == wlast_at);
-      w_q.push_back(w);
-    end
-  endtask
-
-  task automatic read(input int id, input longint addr, input int len, input int size,
-                      input int burst, input bit lock);
-    ax_t a;
-    a.id    = id;
-    a.addr  = addr;
-    a.len   = len;
-    a.size  = size;
-    a.burst = burst;
-    a.lock  = lock;
-    ar_q.push_back(a);
-    ar_pushed++;
-  endtask
-
-  function automatic bit idle();
-    return aw_q.size() == 0 && w_q.size() == 0 && ar_q.size() == 0 && !awvalid && !wvalid
-        && !arvalid && b_done == aw_done && rlast_done == ar_done;
-  endfunction
-
-  task automatic wait_idle(input int limit = 200000);
-    int n;
-    n = 0;
-    while (!idle() && n < limit) begin
-      @(posedge clk);
-      n++;
-    end
-    if (!idle())
-      `SK_ERR(("axi port %0d: not idle after %0d cycles (b %0d/%0d, rlast %0d/%0d, w left %0d)",
-             PORT, limit, b_done, aw_done, rlast_done, ar_done, w_q.size()));
-  endtask
-
+  // requests, counters and knobs live in tb arrays indexed by port, so a test can reach
+  // any port with a run-time index
   function automatic void flush();
-    aw_q.delete();
-    ar_q.delete();
-    w_q.delete();
-    aw_done    = 0;
-    w_done     = 0;
-    ar_done    = 0;
-    b_done     = 0;
-    r_done     = 0;
-    rlast_done = 0;
-    aw_pushed  = 0;
-    ar_pushed  = 0;
+    tb.q_aw[PORT].delete();
+    tb.q_ar[PORT].delete();
+    tb.q_w[PORT].delete();
+    tb.c_aw_done[PORT]    = 0;
+    tb.c_w_done[PORT]     = 0;
+    tb.c_ar_done[PORT]    = 0;
+    tb.c_b_done[PORT]     = 0;
+    tb.c_r_done[PORT]     = 0;
+    tb.c_rlast_done[PORT] = 0;
+    tb.c_aw_pushed[PORT]  = 0;
+    tb.c_ar_pushed[PORT]  = 0;
   endfunction
-
-  // random legal burst inside [lo, hi), hi a multiple of 4 KiB or of the span
-  int max_len = 255;
-  int partial_pct = 0;
-  int zero_strb_pct = 0;
-
-  task automatic rand_burst(input longint lo, input longint hi, output longint addr,
-                            output int len, output int size, output int burst);
-    longint nbytes;
-    longint span;
-    longint base;
-    int     tries;
-    burst = $urandom_range(2);
-    size  = $urandom_range($clog2(STRB_W));
-    nbytes = axb_bytes(size);
-    tries = 0;
-    do begin
-      tries++;
-      case (burst)
-        0: len = $urandom_range((max_len < 15) ? max_len : 15);
-        1: len = $urandom_range(max_len);
-        default: begin
-          int k;
-          k   = $urandom_range(3);
-          len = (2 << k) - 1;
-        end
-      endcase
-      span = nbytes * (len + 1);
-      if (span > hi - lo) continue;
-      addr = lo + ($urandom() % ((hi - lo) / nbytes)) * nbytes;
-      if (burst == 1 && $urandom_range(3) == 0) addr = addr + $urandom_range(nbytes - 1);
-      if (burst == 2) begin
-        base = (addr / span) * span;
-        if (base < lo || base + span > hi) continue;
-      end else if (burst == 1) begin
-        base = (addr / nbytes) * nbytes;
-        if (base + span > hi) continue;
-        if ((addr / 4096) != ((base + span - 1) / 4096)) continue;
-      end else begin
-        if (addr + nbytes > hi) continue;
-      end
-      return;
-    end while (tries < 1000);
-    burst = 1;
-    len   = 0;
-    size  = 0;
-    addr  = lo;
-  endtask
-
-  task automatic rand_write(input int id, input longint lo, input longint hi);
-    longint addr;
-    int len, size, burst;
-    logic [DATA_W-1:0] data[$];
-    logic [STRB_W-1:0] strb[$];
-    rand_burst(lo, hi, addr, len, size, burst);
-    for (int n = 0; n <= len; n++) begin
-      logic [DATA_W-1:0] d;
-      logic [STRB_W-1:0] s;
-      for (int k = 0; k < DATA_W; k += 32) d[k+:32] = $urandom();
-      s = axb_lanes(addr, len, size, burst, n);
-      if (chance(partial_pct)) begin
-        for (int k = 0; k < STRB_W; k++) if ($urandom_range(1) == 0) s[k] = 1'b0;
-      end
-      if (chance(zero_strb_pct)) s = '0;
-      data.push_back(d);
-      strb.push_back(s);
-    end
-    write(id, addr, len, size, burst, $urandom_range(7) == 0, data, strb);
-  endtask
-
-  task automatic rand_read(input int id, input longint lo, input longint hi);
-    longint addr;
-    int len, size, burst;
-    rand_burst(lo, hi, addr, len, size, burst);
-    read(id, addr, len, size, burst, $urandom_range(7) == 0);
-  endtask
 
   function automatic bit chance(input int pct);
     return ($urandom_range(99) < pct);
@@ -238,7 +73,6 @@ module sk_axi_mst_bfm #(
     {awid, awaddr, awlen, awsize, awburst, awlock} = '0;
     {arid, araddr, arlen, arsize, arburst, arlock} = '0;
     {wdata, wstrb, wlast} = '0;
-    flush();
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -251,58 +85,52 @@ module sk_axi_mst_bfm #(
       flush();
     end else begin
       // no response without a request
-      if (bvalid && bready && b_done >= aw_done)
+      if (bvalid && bready && tb.c_b_done[PORT] >= tb.c_aw_done[PORT])
         `SK_ERR(("axi port %0d: b without an accepted aw", PORT));
-      if (rvalid && rready && rlast && rlast_done >= ar_done)
+      if (rvalid && rready && rlast && tb.c_rlast_done[PORT] >= tb.c_ar_done[PORT])
         `SK_ERR(("axi port %0d: rlast without an accepted ar", PORT));
 
       // aw
-      if (awvalid && awready) aw_done++;
+      if (awvalid && awready) tb.c_aw_done[PORT]++;
       if (!awvalid || awready) begin
-        if (aw_q.size() != 0 && chance(valid_pct)) begin
-          ax_t a;
-          a = aw_q.pop_front();
+        if (tb.q_aw[PORT].size() != 0 && chance(tb.k_valid_pct[PORT])) begin
           awvalid <= 1'b1;
-          {awid, awaddr, awlen, awsize, awburst, awlock} <= a;
+          {awid, awaddr, awlen, awsize, awburst, awlock} <= tb.q_aw[PORT].pop_front();
         end else begin
           awvalid <= 1'b0;
         end
       end
 
       // w
-      if (wvalid && wready) w_done++;
+      if (wvalid && wready) tb.c_w_done[PORT]++;
       if (!wvalid || wready) begin
-        if (w_q.size() != 0 && chance(valid_pct)) begin
-          w_t w;
-          w = w_q.pop_front();
+        if (tb.q_w[PORT].size() != 0 && chance(tb.k_valid_pct[PORT])) begin
           wvalid <= 1'b1;
-          {wdata, wstrb, wlast} <= w;
+          {wdata, wstrb, wlast} <= tb.q_w[PORT].pop_front();
         end else begin
           wvalid <= 1'b0;
         end
       end
 
       // ar
-      if (arvalid && arready) ar_done++;
+      if (arvalid && arready) tb.c_ar_done[PORT]++;
       if (!arvalid || arready) begin
-        if (ar_q.size() != 0 && chance(valid_pct)) begin
-          ax_t a;
-          a = ar_q.pop_front();
+        if (tb.q_ar[PORT].size() != 0 && chance(tb.k_valid_pct[PORT])) begin
           arvalid <= 1'b1;
-          {arid, araddr, arlen, arsize, arburst, arlock} <= a;
+          {arid, araddr, arlen, arsize, arburst, arlock} <= tb.q_ar[PORT].pop_front();
         end else begin
           arvalid <= 1'b0;
         end
       end
 
       // responses
-      if (bvalid && bready) b_done++;
+      if (bvalid && bready) tb.c_b_done[PORT]++;
       if (rvalid && rready) begin
-        r_done++;
-        if (rlast) rlast_done++;
+        tb.c_r_done[PORT]++;
+        if (rlast) tb.c_rlast_done[PORT]++;
       end
-      rready <= chance(rready_pct);
-      bready <= chance(bready_pct);
+      rready <= chance(tb.k_rready_pct[PORT]);
+      bready <= chance(tb.k_bready_pct[PORT]);
     end
   end
 

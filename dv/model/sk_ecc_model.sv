@@ -353,7 +353,7 @@ module sk_ecc_model #(
     wrs[id] = x;
     key = key_of(w, port);
     if (!nwr.exists(key)) nwr[key] = 0;
-    if (pw[key].size() == 0) pbase[key] = nwr[key];
+    if (!pw.exists(key) || pw[key].size() == 0) pbase[key] = nwr[key];
     pw[key].push_back(id);
     nwr[key]++;
     dirty[w] = 1;

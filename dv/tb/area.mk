@@ -17,7 +17,7 @@ TB_ARGS_w128  := -GDATA_W=128 -GROWS=512
 TB_ARGS_t3    := -GECC_T=3 -GROWS=256
 TB_ARGS_b4    := -GBANKS=4 -GROWS=1024
 TB_ARGS_b32   := -GBANKS=32 -GROWS=128
-TB_ARGS_p1    := -GPORTS=1 -GROWS=256 +define+SK_ONE_PORT
+TB_ARGS_p1    := -GPORTS=1 -GROWS=256
 
 tb_field = $(word $(2),$(shell awk '$$1 == "$(1)" {print; exit}' $(TB_LIST)))
 tb_build = $(call tb_field,$(1),2)
@@ -25,7 +25,8 @@ tb_seed  = $(call tb_field,$(1),3)
 tb_plus  = $(wordlist 4,99,$(shell awk '$$1 == "$(1)" {print; exit}' $(TB_LIST)))
 
 TB_VL_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb -Wno-fatal -Wno-lint \
-               -Wno-style -Wno-TIMESCALEMOD --x-initial unique --x-assign unique
+               -Wno-style -Wno-TIMESCALEMOD --x-initial unique --x-assign unique \
+               --unroll-count 4 --unroll-stmts 64
 TB_VL_RUN   := +verilator+rand+reset+2 +verilator+error+limit+1000
 
 .PHONY: test-top test-top-poppy test-top-verilator

@@ -44,15 +44,26 @@ function automatic logic [DATA_W-1:0] rand_data();
   return d;
 endfunction
 
+task automatic apb_xfer(input bit write, input logic [11:0] a, input logic [31:0] d,
+                        input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rd);
+  apb_q_write = write;
+  apb_q_addr  = a;
+  apb_q_wdata = d;
+  apb_q_strb  = strb;
+  apb_q_prot  = prot;
+  apb_req_seq++;
+  wait (apb_done_seq == apb_req_seq);
+  rd = apb_q_rdata;
+endtask
+
 task automatic apb_wr(input logic [11:0] a, input logic [31:0] d, input logic [3:0] strb = 4'hf,
                       input logic [2:0] prot = 3'b001);
-  logic err;
-  u_apb.write(a, d, err, strb, prot);
+  logic [31:0] unused;
+  apb_xfer(1'b1, a, d, strb, prot, unused);
 endtask
 
 task automatic apb_rd(input logic [11:0] a, output logic [31:0] d, input logic [2:0] prot = 3'b001);
-  logic err;
-  u_apb.read(a, d, err, prot);
+  apb_xfer(1'b0, a, 32'h0, 4'h0, prot, d);
 endtask
 
 task automatic set_all_reqn(input bit v);
@@ -135,120 +146,185 @@ endtask
 
 task automatic set_backpressure(input int valid_pct, input int rready_pct, input int bready_pct);
   for (int p = 0; p < PORTS; p++) begin
-    case (p)
-      0: begin g_axi[0].u_bfm.valid_pct = valid_pct; g_axi[0].u_bfm.rready_pct = rready_pct; g_axi[0].u_bfm.bready_pct = bready_pct; end
-`ifndef SK_ONE_PORT
-      1: begin g_axi[1].u_bfm.valid_pct = valid_pct; g_axi[1].u_bfm.rready_pct = rready_pct; g_axi[1].u_bfm.bready_pct = bready_pct; end
-      2: begin g_axi[2].u_bfm.valid_pct = valid_pct; g_axi[2].u_bfm.rready_pct = rready_pct; g_axi[2].u_bfm.bready_pct = bready_pct; end
-      3: begin g_axi[3].u_bfm.valid_pct = valid_pct; g_axi[3].u_bfm.rready_pct = rready_pct; g_axi[3].u_bfm.bready_pct = bready_pct; end
-`endif
-      default: ;
-    endcase
+    k_valid_pct[p]  = valid_pct;
+    k_rready_pct[p] = rready_pct;
+    k_bready_pct[p] = bready_pct;
   end
-endtask
-
-// per-port access by index
-task automatic axi_write(input int p, input int id, input longint addr, input int len,
-                         input int size, input int burst, input bit lock, input data_q_t data,
-                         input strb_q_t strb, input int wlast_at = -1);
-  case (p)
-    0: g_axi[0].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
-`ifndef SK_ONE_PORT
-    1: g_axi[1].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
-    2: g_axi[2].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
-    3: g_axi[3].u_bfm.write(id, addr, len, size, burst, lock, data, strb, wlast_at);
-`endif
-    default: `SK_ERR(("tb: no port %0d", p));
-  endcase
-endtask
-
-task automatic axi_read(input int p, input int id, input longint addr, input int len,
-                        input int size, input int burst, input bit lock = 0);
-  case (p)
-    0: g_axi[0].u_bfm.read(id, addr, len, size, burst, lock);
-`ifndef SK_ONE_PORT
-    1: g_axi[1].u_bfm.read(id, addr, len, size, burst, lock);
-    2: g_axi[2].u_bfm.read(id, addr, len, size, burst, lock);
-    3: g_axi[3].u_bfm.read(id, addr, len, size, burst, lock);
-`endif
-    default: `SK_ERR(("tb: no port %0d", p));
-  endcase
-endtask
-
-task automatic axi_rand_write(input int p, input int id, input longint lo, input longint hi);
-  case (p)
-    0: g_axi[0].u_bfm.rand_write(id, lo, hi);
-`ifndef SK_ONE_PORT
-    1: g_axi[1].u_bfm.rand_write(id, lo, hi);
-    2: g_axi[2].u_bfm.rand_write(id, lo, hi);
-    3: g_axi[3].u_bfm.rand_write(id, lo, hi);
-`endif
-    default: ;
-  endcase
-endtask
-
-task automatic axi_rand_read(input int p, input int id, input longint lo, input longint hi);
-  case (p)
-    0: g_axi[0].u_bfm.rand_read(id, lo, hi);
-`ifndef SK_ONE_PORT
-    1: g_axi[1].u_bfm.rand_read(id, lo, hi);
-    2: g_axi[2].u_bfm.rand_read(id, lo, hi);
-    3: g_axi[3].u_bfm.rand_read(id, lo, hi);
-`endif
-    default: ;
-  endcase
 endtask
 
 task automatic set_rand_knobs(input int max_len, input int partial_pct, input int zero_pct);
-  for (int p = 0; p < PORTS; p++) begin
-    case (p)
-      0: begin g_axi[0].u_bfm.max_len = max_len; g_axi[0].u_bfm.partial_pct = partial_pct; g_axi[0].u_bfm.zero_strb_pct = zero_pct; end
-`ifndef SK_ONE_PORT
-      1: begin g_axi[1].u_bfm.max_len = max_len; g_axi[1].u_bfm.partial_pct = partial_pct; g_axi[1].u_bfm.zero_strb_pct = zero_pct; end
-      2: begin g_axi[2].u_bfm.max_len = max_len; g_axi[2].u_bfm.partial_pct = partial_pct; g_axi[2].u_bfm.zero_strb_pct = zero_pct; end
-      3: begin g_axi[3].u_bfm.max_len = max_len; g_axi[3].u_bfm.partial_pct = partial_pct; g_axi[3].u_bfm.zero_strb_pct = zero_pct; end
-`endif
-      default: ;
-    endcase
-  end
+  k_max_len = max_len;
+  k_partial_pct = partial_pct;
+  k_zero_strb_pct = zero_pct;
 endtask
 
+// a burst with its w beats, wlast on beat wlast_at (-1: on the last one given)
+function automatic void axi_write(input int p, input int id, input longint addr, input int len,
+                                  input int size, input int burst, input bit lock,
+                                  input data_q_t data, input strb_q_t strb, input int wlast_at = -1);
+  ax_t    a;
+  wbeat_t w;
+  a.id    = id;
+  a.addr  = addr;
+  a.len   = len;
+  a.size  = size;
+  a.burst = burst;
+  a.lock  = lock;
+  q_aw[p].push_back(a);
+  c_aw_pushed[p]++;
+  for (int n = 0; n < data.size(); n++) begin
+    w.data = data[n];
+    w.strb = strb[n];
+    w.last = (wlast_at < 0) ? (n == data.size() - 1) : (n == wlast_at);
+    q_w[p].push_back(w);
+  end
+endfunction
+
+function automatic void axi_read(input int p, input int id, input longint addr, input int len,
+                                 input int size, input int burst, input bit lock = 0);
+  ax_t a;
+  a.id    = id;
+  a.addr  = addr;
+  a.len   = len;
+  a.size  = size;
+  a.burst = burst;
+  a.lock  = lock;
+  q_ar[p].push_back(a);
+  c_ar_pushed[p]++;
+endfunction
+
+function automatic bit chance(input int pct);
+  return ($urandom_range(99) < pct);
+endfunction
+
+// random legal burst inside [lo, hi)
+function automatic void rand_burst(input longint lo, input longint hi, output longint addr,
+                                   output int len, output int size, output int burst);
+  longint nbytes;
+  longint span;
+  longint base;
+  burst  = $urandom_range(2);
+  size   = $urandom_range(MAX_SIZE);
+  nbytes = longint'(1) << size;
+  for (int tries = 0; tries < 1000; tries++) begin
+    case (burst)
+      0: len = $urandom_range((k_max_len < 15) ? k_max_len : 15);
+      1: len = $urandom_range(k_max_len);
+      default: len = (2 << $urandom_range(3)) - 1;
+    endcase
+    span = nbytes * (len + 1);
+    if (span > hi - lo) continue;
+    addr = lo + ($urandom() % ((hi - lo) / nbytes)) * nbytes;
+    if (burst == 1 && $urandom_range(3) == 0) addr = addr + $urandom_range(nbytes - 1);
+    if (burst == 2) begin
+      base = (addr / span) * span;
+      if (base < lo || base + span > hi) continue;
+    end else if (burst == 1) begin
+      base = (addr / nbytes) * nbytes;
+      if (base + span > hi) continue;
+      if ((addr / 4096) != ((base + span - 1) / 4096)) continue;
+    end else begin
+      if (addr + nbytes > hi) continue;
+    end
+    return;
+  end
+  burst = 1;
+  len   = 0;
+  size  = 0;
+  addr  = lo;
+endfunction
+
+function automatic void axi_rand_write(input int p, input int id, input longint lo, input longint hi);
+  longint  addr;
+  int      len;
+  int      size;
+  int      burst;
+  data_q_t dq;
+  strb_q_t sq;
+  rand_burst(lo, hi, addr, len, size, burst);
+  for (int n = 0; n <= len; n++) begin
+    logic [STRB_W-1:0] s;
+    s = axb_lanes(addr, len, size, burst, n);
+    if (chance(k_partial_pct)) for (int k = 0; k < STRB_W; k++) if ($urandom_range(1) == 0) s[k] = 1'b0;
+    if (chance(k_zero_strb_pct)) s = '0;
+    dq.push_back(rand_data());
+    sq.push_back(s);
+  end
+  axi_write(p, id, addr, len, size, burst, $urandom_range(7) == 0, dq, sq);
+endfunction
+
+function automatic void axi_rand_read(input int p, input int id, input longint lo, input longint hi);
+  longint addr;
+  int     len;
+  int     size;
+  int     burst;
+  rand_burst(lo, hi, addr, len, size, burst);
+  axi_read(p, id, addr, len, size, burst, $urandom_range(7) == 0);
+endfunction
+
 function automatic int pending(input int p);
-  case (p)
-    0: return g_axi[0].u_bfm.aw_q.size() + g_axi[0].u_bfm.ar_q.size() + (g_axi[0].u_bfm.aw_pushed - g_axi[0].u_bfm.b_done) + (g_axi[0].u_bfm.ar_pushed - g_axi[0].u_bfm.rlast_done);
-`ifndef SK_ONE_PORT
-    1: return g_axi[1].u_bfm.aw_q.size() + g_axi[1].u_bfm.ar_q.size() + (g_axi[1].u_bfm.aw_pushed - g_axi[1].u_bfm.b_done) + (g_axi[1].u_bfm.ar_pushed - g_axi[1].u_bfm.rlast_done);
-    2: return g_axi[2].u_bfm.aw_q.size() + g_axi[2].u_bfm.ar_q.size() + (g_axi[2].u_bfm.aw_pushed - g_axi[2].u_bfm.b_done) + (g_axi[2].u_bfm.ar_pushed - g_axi[2].u_bfm.rlast_done);
-    3: return g_axi[3].u_bfm.aw_q.size() + g_axi[3].u_bfm.ar_q.size() + (g_axi[3].u_bfm.aw_pushed - g_axi[3].u_bfm.b_done) + (g_axi[3].u_bfm.ar_pushed - g_axi[3].u_bfm.rlast_done);
-`endif
-    default: return 0;
-  endcase
+  return q_aw[p].size() + q_ar[p].size() + (c_aw_pushed[p] - c_b_done[p]) +
+      (c_ar_pushed[p] - c_rlast_done[p]);
 endfunction
 
 // simple word accesses
-task automatic write_word(input int p, input int id, input longint w, input logic [DATA_W-1:0] d);
+function automatic void write_word(input int p, input int id, input longint w, input logic [DATA_W-1:0] d);
   data_q_t dq;
   strb_q_t sq;
   dq.push_back(d);
   sq.push_back('1);
   axi_write(p, id, byte_of(w), 0, MAX_SIZE, B_INCR, 0, dq, sq);
-endtask
+endfunction
 
-task automatic write_partial(input int p, input int id, input longint w,
+function automatic void write_partial(input int p, input int id, input longint w,
                              input logic [DATA_W-1:0] d, input logic [STRB_W-1:0] s);
   data_q_t dq;
   strb_q_t sq;
   dq.push_back(d);
   sq.push_back(s);
   axi_write(p, id, byte_of(w), 0, MAX_SIZE, B_INCR, 0, dq, sq);
-endtask
+endfunction
 
-task automatic read_word(input int p, input int id, input longint w);
+function automatic void read_word(input int p, input int id, input longint w);
   axi_read(p, id, byte_of(w), 0, MAX_SIZE, B_INCR);
+endfunction
+
+// the long steps run in one service process, so their bodies are elaborated once
+int svc_req;
+int svc_done;
+int svc_op;
+int svc_arg;
+
+initial begin
+  svc_req  = 0;
+  svc_done = 0;
+  forever begin
+    wait (svc_req != svc_done);
+    case (svc_op)
+      0: quiesce_body(svc_arg);
+      default: check_log_body();
+    endcase
+    svc_done = svc_req;
+  end
+end
+
+task automatic service(input int op, input int arg);
+  svc_op  = op;
+  svc_arg = arg;
+  svc_req++;
+  wait (svc_done == svc_req);
 endtask
 
 // wait until every port is idle and the model has nothing in flight
 task automatic quiesce(input int limit = 200000);
+  service(0, limit);
+endtask
+
+task automatic check_log();
+  service(1, 0);
+endtask
+
+task automatic quiesce_body(input int limit);
   longint t0;
   t0 = cycle;
   while (cycle - t0 < limit) begin
@@ -266,7 +342,7 @@ task automatic quiesce(input int limit = 200000);
 endtask
 
 // read every counter, capture and alarm register, the model checks each read
-task automatic check_log();
+task automatic check_log_body();
   logic [31:0] ue;
   logic [31:0] ad;
   logic [31:0] v;

@@ -34,10 +34,46 @@ module tb #(
 
   initial begin
     clk = 1'b0;
-    forever #1 clk = ~clk;
+    forever #5 clk = ~clk;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "sk_axi_beats.svh"
+
+  // per-port requests, progress and knobs of the axi masters
+  typedef struct packed {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0]        len;
+    logic [2:0]        size;
+    logic [1:0]        burst;
+    logic              lock;
+  } ax_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } wbeat_t;
+
+  ax_t    q_aw[PORTS][$];
+  ax_t    q_ar[PORTS][$];
+  wbeat_t q_w[PORTS][$];
+  int     c_aw_pushed[PORTS];
+  int     c_ar_pushed[PORTS];
+  int     c_aw_done[PORTS];
+  int     c_w_done[PORTS];
+  int     c_ar_done[PORTS];
+  int     c_b_done[PORTS];
+  int     c_r_done[PORTS];
+  int     c_rlast_done[PORTS];
+  int     k_valid_pct[PORTS];
+  int     k_rready_pct[PORTS];
+  int     k_bready_pct[PORTS];
+  int     k_max_len;
+  int     k_partial_pct;
+  int     k_zero_strb_pct;
 
   // dut signals
   wire [      PORTS-1:0] s_axi_awvalid;
@@ -306,6 +342,30 @@ module tb #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // one process runs every apb transfer, so the callers stay small
+
+  int          apb_req_seq;
+  int          apb_done_seq;
+  logic        apb_q_write;
+  logic [11:0] apb_q_addr;
+  logic [31:0] apb_q_wdata;
+  logic [ 3:0] apb_q_strb;
+  logic [ 2:0] apb_q_prot;
+  logic [31:0] apb_q_rdata;
+  logic        apb_q_err;
+
+  initial begin
+    apb_req_seq  = 0;
+    apb_done_seq = 0;
+    forever begin
+      wait (apb_req_seq != apb_done_seq);
+      u_apb.xfer(apb_q_write, apb_q_addr, apb_q_wdata, apb_q_strb, apb_q_prot, apb_q_rdata,
+                 apb_q_err);
+      apb_done_seq = apb_req_seq;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // backdoor into the bank macros, one request at a time
 
   int                  bd_op;
@@ -390,13 +450,31 @@ module tb #(
   initial begin
     n_err = 0;
     cycle = 0;
-    rst_n = 1'b0;
+    // an edge on rst_n, so the asynchronous reset acts from any start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     inj_strap = 1'b0;
     qreqn_set = '1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2000000;
     summary = "";
+    for (int p = 0; p < PORTS; p++) begin
+      k_valid_pct[p]  = 100;
+      k_rready_pct[p] = 100;
+      k_bready_pct[p] = 100;
+      c_aw_pushed[p]  = 0;
+      c_ar_pushed[p]  = 0;
+      c_aw_done[p]    = 0;
+      c_w_done[p]     = 0;
+      c_ar_done[p]    = 0;
+      c_b_done[p]     = 0;
+      c_r_done[p]     = 0;
+      c_rlast_done[p] = 0;
+    end
+    k_max_len = 255;
+    k_partial_pct = 0;
+    k_zero_strb_pct = 0;
     void'($urandom(seed));
     $display("tb: test %s seed %0d, DATA_W %0d ECC_T %0d BANKS %0d ROWS %0d PORTS %0d", test_name,
              seed, DATA_W, ECC_T, BANKS, ROWS, PORTS);

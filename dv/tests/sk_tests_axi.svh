@@ -82,7 +82,7 @@ task automatic burst_pair(input int p, input int id, input longint addr, input i
   strb_q_t sq;
   for (int n = 0; n <= len; n++) begin
     dq.push_back(rand_data());
-    sq.push_back(g_axi[0].u_bfm.axb_lanes(addr, len, size, burst, n));
+    sq.push_back(axb_lanes(addr, len, size, burst, n));
   end
   axi_write(p, id, addr, len, size, burst, 0, dq, sq);
   quiesce();

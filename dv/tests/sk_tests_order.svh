@@ -36,7 +36,7 @@ task automatic t_shared_partial();
             a = byte_of(w);
             for (int k = 0; k <= len; k++) begin
               dq.push_back(rand_data());
-              sq.push_back(g_axi[0].u_bfm.axb_lanes(a, len, size, B_INCR, k));
+              sq.push_back(axb_lanes(a, len, size, B_INCR, k));
             end
             axi_write(pp, $urandom_range(3), a, len, size, B_INCR, 0, dq, sq);
           end else if (kind < 7) begin
@@ -74,15 +74,7 @@ task automatic t_read_after_b();
     // background traffic on the same bank from the other ports
     for (int p = 0; p < PORTS; p++)
       if (p != pw && p != pr) read_word(p, 5, u_model.word_at(u_model.bank_of(w), $urandom_range(15)));
-    case (pw)
-      0: b0 = g_axi[0].u_bfm.b_done;
-`ifndef SK_ONE_PORT
-      1: b0 = g_axi[1].u_bfm.b_done;
-      2: b0 = g_axi[2].u_bfm.b_done;
-      3: b0 = g_axi[3].u_bfm.b_done;
-`endif
-      default: b0 = 0;
-    endcase
+    b0 = c_b_done[pw];
     s = '1;
     if ($urandom_range(1)) for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
     if (s == '0) s[0] = 1'b1;
@@ -90,15 +82,7 @@ task automatic t_read_after_b();
     forever begin
       int bd;
       @(posedge clk);
-      case (pw)
-        0: bd = g_axi[0].u_bfm.b_done;
-`ifndef SK_ONE_PORT
-        1: bd = g_axi[1].u_bfm.b_done;
-        2: bd = g_axi[2].u_bfm.b_done;
-        3: bd = g_axi[3].u_bfm.b_done;
-`endif
-        default: bd = 0;
-      endcase
+      bd = c_b_done[pw];
       if (bd != b0) break;
     end
     read_word(pr, 2, w);
