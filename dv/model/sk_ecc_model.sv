@@ -244,11 +244,16 @@ module sk_ecc_model #(
 
   // allowed decode outcomes of a state read at word w
   function automatic logic [4:0] classify(input st_t s, input longint w);
+    return classify_at(s, fold_of(w));
+  endfunction
+
+  // classification against an explicit expected fold address
+  function automatic logic [4:0] classify_at(input st_t s, input logic [M_FOLD_W-1:0] fold);
     logic [M_STORED_W-1:0] e;
     logic [M_FOLD_W-1:0]   fd;
     int                    weight;
     e  = err_of(s);
-    fd = s.fsrc ^ fold_of(w);
+    fd = s.fsrc ^ fold;
     weight = popc_stored(e) + popc_fold(fd);
     if (weight == 0) return 5'b00001;
     if (gf_syndrome(e, fd) == gf_syndrome(poison_pat(), '0)) return 5'b10000;
@@ -256,6 +261,17 @@ module sk_ecc_model #(
     if (weight <= ECC_T) return (fd != '0) ? 5'b01000 : 5'b00010;
     if (weight == ECC_T + 1) return 5'b01100;
     return OM_ANY;
+  endfunction
+
+  // outcome of stored-bit and fold-address errors alone
+  function automatic logic [4:0] classify_err(input logic [M_STORED_W-1:0] flips, input bit poison,
+                                              input logic [M_FOLD_W-1:0] ferr);
+    st_t s;
+    s = '0;
+    s.flips  = flips;
+    s.poison = poison;
+    s.fsrc   = ferr;
+    return classify_at(s, '0);
   endfunction
 
   function automatic bit is_bad(input logic [4:0] om);

@@ -56,6 +56,9 @@ test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
 	  $< +TEST=$* +SEED=$(call tb_seed,$*) +verilator+seed+$(call tb_seed,$*) $(TB_VL_RUN) \
 	  $(call tb_plus,$*)
 
+# the galois vector files come from the codec's make target
+test-top-poppy-vectors test-top-verilator-vectors: vectors
+
 .SECONDEXPANSION:
 $(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(wildcard $(RTL)/*.v $(RTL)/include/*.vh $(RTL)/build/*.f) $$(wildcard dv/models/*)
 	@mkdir -p $(TB_OUT)/vl-$*

@@ -364,7 +364,7 @@ endtask
 
 task automatic finish_test();
   quiesce();
-  if (u_model.beats_checked == 0 && u_model.apb_checks == 0)
+  if (u_model.beats_checked == 0 && u_model.apb_checks == 0 && n_checks == 0)
     `SK_ERR(("tb: the test checked nothing"));
   if (n_err == 0)
     $display("PASS %s: %s (%0d r beats, %0d b, %0d apb accesses checked, %0d cycles)", test_name,
@@ -396,6 +396,7 @@ task automatic run_test(input string name);
     "partial_bad": t_partial_bad();
     "codeword": t_codeword();
     "hash": t_hash();
+    "vectors": t_vectors();
     "apb_regs": t_apb_regs();
     "qch_hold": t_qch_hold();
     "qch_deny": t_qch_deny();

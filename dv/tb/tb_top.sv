@@ -26,6 +26,7 @@ module tb #(
   logic        rst_n;
   logic [63:0] cycle;
   int          n_err;
+  int          n_checks;
 
   function automatic void sk_fail(input string msg);
     n_err++;
@@ -449,6 +450,7 @@ module tb #(
 
   initial begin
     n_err = 0;
+    n_checks = 0;
     cycle = 0;
     // an edge on rst_n, so the asynchronous reset acts from any start state
     rst_n = 1'b1;

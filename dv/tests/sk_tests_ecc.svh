@@ -72,7 +72,7 @@ task automatic t_flips();
   apb_wr(REG_STATUS, 32'h1f);
   apb_wr(REG_UE_COUNT, 0);
   apb_wr(REG_ADDR_COUNT, 0);
-  apb_wr(REG_CE_COUNT0 + 4 * u_model.bank_of(w), 0);
+  for (int b = 0; b < BANKS; b++) apb_wr(REG_CE_COUNT0 + 4 * b, 0);
   apb_wr(REG_CAPTURE_CLEAR, 32'h3);
   check_log();
   // one more event after the clears
@@ -242,4 +242,55 @@ task automatic t_hash();
     runs++;
   end
   summary = $sformatf("%0d aligned runs (strides 1 to 16) hold one word in every bank", runs);
+endtask
+
+// the model's encoder, syndromes and outcomes against the galois vector files of this build
+task automatic t_vectors();
+  string  dir;
+  string  files[2];
+  int     n;
+  dir = $sformatf("build/vectors/m%0d_t%0d_d%0d_f%0d", GF_M, ECC_T, DATA_W, WORD_W);
+  void'($value$plusargs("VECTORS=%s", dir));
+  files = '{"directed.hex", "sweep.hex"};
+  n = 0;
+  foreach (files[f]) begin
+    int fd;
+    fd = $fopen({dir, "/", files[f]}, "r");
+    if (fd == 0) begin
+      `SK_ERR(("vectors: cannot open %s/%s (make vectors)", dir, files[f]));
+      continue;
+    end
+    while (!$feof(fd)) begin
+      logic [DATA_W-1:0]   d;
+      logic [DATA_W-1:0]   dout;
+      logic [WORD_W-1:0]   fold;
+      logic [WORD_W-1:0]   ferr;
+      logic [STORED_W-1:0] cw;
+      logic [STORED_W-1:0] err;
+      logic [STORED_W-1:0] pat;
+      logic [GF_M*ECC_T:0] syn;
+      int                  poison;
+      int                  outcome;
+      int                  nfix;
+      logic [4:0]          om;
+      if ($fscanf(fd, "%h %h %d %h %h %h %d %d %h %h", d, fold, poison, cw, err, ferr, outcome, nfix,
+                  dout, syn) != 10)
+        break;
+      pat = poison ? u_model.poison_pat() : '0;
+      if ((u_model.gf_encode(d, fold) ^ pat) !== cw)
+        `SK_ERR(("vectors: data %h fold %h encodes to %h, galois %h", d, fold,
+                 u_model.gf_encode(d, fold) ^ pat, cw));
+      if (u_model.gf_syndrome(err ^ pat, ferr) !== syn)
+        `SK_ERR(("vectors: error %h fold error %h syndrome %h, galois %h", err ^ pat, ferr,
+                 u_model.gf_syndrome(err ^ pat, ferr), syn));
+      om = u_model.classify_err(err, poison, ferr);
+      if (outcome > 4 || !om[outcome])
+        `SK_ERR(("vectors: error %h fold error %h poison %0d: galois outcome %0d, model allows %b",
+                 err, ferr, poison, outcome, om));
+      n++;
+    end
+    $fclose(fd);
+  end
+  n_checks += n;
+  summary = $sformatf("%0d galois vectors of %s against the model", n, dir);
 endtask
