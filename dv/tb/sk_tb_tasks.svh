@@ -247,6 +247,12 @@ function automatic void axi_rand_write(input int p, input int id, input longint 
     s = axb_lanes(addr, len, size, burst, n);
     if (chance(k_partial_pct)) for (int k = 0; k < STRB_W; k++) if ($urandom_range(1) == 0) s[k] = 1'b0;
     if (chance(k_zero_strb_pct)) s = '0;
+    // strobes outside the active lanes must be ignored
+    if (chance(10)) begin
+      logic [STRB_W-1:0] lanes;
+      lanes = axb_lanes(addr, len, size, burst, n);
+      for (int k = 0; k < STRB_W; k++) if (!lanes[k] && $urandom_range(3) == 0) s[k] = 1'b1;
+    end
     dq.push_back(rand_data());
     sq.push_back(s);
   end
