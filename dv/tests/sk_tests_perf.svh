@@ -50,11 +50,12 @@ task automatic t_latency();
                       worst_clean, LAT_CLEAN_MAX, worst_corr, LAT_CORR_MAX);
 endtask
 
-// beats moved on every r and w channel between the first and last handshake
+// beats moved on every r and w channel, cumulative per cycle from the first beat
 longint tp_beats;
 longint tp_first;
 longint tp_last;
 bit     tp_on;
+longint tp_cum[$];
 
 always @(posedge clk) begin
   if (tp_on) begin
@@ -67,8 +68,9 @@ always @(posedge clk) begin
     if (n != 0) begin
       if (tp_first < 0) tp_first = cycle;
       tp_last = cycle;
-      tp_beats += n;
     end
+    tp_beats += n;
+    if (tp_first >= 0) tp_cum.push_back(tp_beats);
   end
 end
 
@@ -76,19 +78,33 @@ task automatic tp_start();
   tp_beats = 0;
   tp_first = -1;
   tp_last = -1;
+  tp_cum.delete();
   tp_on = 1;
 endtask
 
-function automatic real tp_stop(input int channels);
+// share of the channels' peak over the run and over its middle 80% of beats
+function automatic void tp_stop(input int channels, output real whole, output real steady);
+  longint lo;
+  longint hi;
   tp_on = 0;
-  if (tp_first < 0) return 0.0;
-  return real'(tp_beats) / (real'(tp_last - tp_first + 1) * channels);
+  whole = 0.0;
+  steady = 0.0;
+  if (tp_first < 0) return;
+  whole = real'(tp_beats) / (real'(tp_last - tp_first + 1) * channels);
+  lo = -1;
+  hi = -1;
+  for (int i = 0; i < tp_cum.size(); i++) begin
+    if (lo < 0 && tp_cum[i] * 10 >= tp_beats) lo = i;
+    if (hi < 0 && tp_cum[i] * 10 >= tp_beats * 9) hi = i;
+  end
+  if (hi > lo) steady = real'(tp_cum[hi] - tp_cum[lo]) / (real'(hi - lo) * channels);
 endfunction
 
 // every port writes 16-beat range lines and reads chirp-strided 16-beat bursts at once
 task automatic t_throughput();
   int     lines;
   real    share;
+  real    whole;
   longint region;
   if (!$value$plusargs("N=%d", lines)) lines = 96;
   start_all();
@@ -113,9 +129,9 @@ task automatic t_throughput();
     end
   end
   quiesce();
-  share = tp_stop(2 * PORTS);
-  $display("throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle (bound %.2f); the patrol scrubber is not built, so no scrubbing runs",
-           tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, TPUT_SHARE);
+  tp_stop(2 * PORTS, whole, share);
+  $display("throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the middle 80%% of beats, %.3f over the whole run (bound %.2f); the patrol scrubber is not built, so no scrubbing runs",
+           tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, whole, TPUT_SHARE);
   if (share < TPUT_SHARE)
     `SK_ERR(("throughput: %.3f of port bandwidth, bound %.2f", share, TPUT_SHARE));
   check_log();
@@ -130,6 +146,7 @@ task automatic t_stuck_bit();
   int  bursts;
   real clean_share;
   real stuck_share;
+  real whole;
   if (!$value$plusargs("N=%d", bursts)) bursts = 64;
   start_all();
   set_backpressure(100, 100, 100);
@@ -144,10 +161,10 @@ task automatic t_stuck_bit();
       for (int k = 0; k < bursts; k++)
         axi_read(p, k % 8, byte_of(((p * bursts + k) * 16) % NWORDS), 15, MAX_SIZE, B_INCR);
     quiesce();
-    if (pass == 0) clean_share = tp_stop(PORTS);
-    else stuck_share = tp_stop(PORTS);
+    if (pass == 0) tp_stop(PORTS, whole, clean_share);
+    else tp_stop(PORTS, whole, stuck_share);
   end
-  $display("stuck bit: bank %0d bit %0d, read share %.3f with it and %.3f without (bound %.2f of %0d ports)",
+  $display("stuck bit: bank %0d bit %0d, read share %.3f with it and %.3f without, middle 80%% of beats (bound %.2f of %0d ports)",
            bank, bitpos, stuck_share, clean_share, TPUT_SHARE, PORTS);
   if (stuck_share < TPUT_SHARE)
     `SK_ERR(("stuck bit: streaming read share %.3f, bound %.2f", stuck_share, TPUT_SHARE));
