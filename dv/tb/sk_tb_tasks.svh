@@ -120,6 +120,8 @@ task automatic wait_running(input logic [31:0] mask);
   logic [31:0] v;
   int          limit;
   longint      t0;
+  // the reset synchronizer holds the register port a few cycles after rst_n rises
+  repeat (8) @(posedge clk);
   t0 = cycle;
   limit = ROWS + 200;
   u_model.bank_run_known = 0;
