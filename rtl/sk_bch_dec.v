@@ -34,12 +34,15 @@ module sk_bch_dec #(
   localparam ST_COUNT = 7;
   localparam ST_DECIDE = 8;
 
-  localparam [BCH_SYN_W-1:0] POISON_SYN =
+  localparam [63:0] POISON_SYN_FULL =
       sk_bch_pattern_syn(GF_M, ECC_T, DATA_W, sk_poison_pattern(GF_M, ECC_T, DATA_W));
+  localparam [BCH_SYN_W-1:0] POISON_SYN = POISON_SYN_FULL[BCH_SYN_W-1:0];
   localparam CARRY_W = BCH_STORED_W + FOLD_W + TAG_W + BCH_SYN_W;
   localparam LAMBDA_W = GF_M * (ECC_T + 1);
   localparam GROUP_BITS = 32;
   localparam GROUPS = (BCH_N + GROUP_BITS - 1) / GROUP_BITS;
+  localparam integer FIXES_LIMIT = ECC_T;
+  localparam [2:0] MAX_FIXES = FIXES_LIMIT[2:0];
 
   // syndrome stage
   wire [BCH_SYN_W-1:0] dec_syn_in;
@@ -221,7 +224,7 @@ module sk_bch_dec #(
   assign dec_parity_err_s7 = dec_parity_s7 ^ dec_degree_q[ST_COUNT][0];
   assign dec_fixes_s7 = {1'b0, dec_degree_q[ST_COUNT]} + {2'b00, dec_parity_err_s7};
   assign dec_decodable_s7 = ~dec_invalid_q[ST_COUNT] & (dec_degree_q[ST_COUNT] != 2'd0) &
-      (dec_roots_s7 == {1'b0, dec_degree_q[ST_COUNT]}) & (dec_fixes_s7 <= ECC_T);
+      (dec_roots_s7 == {1'b0, dec_degree_q[ST_COUNT]}) & (dec_fixes_s7 <= MAX_FIXES);
 
   always @* begin
     dec_use_fixed_next = 1'b0;

@@ -49,7 +49,7 @@ def render(results):
         width, text = hex_chunks(value, 9 * len(col_of), "      ")
         lines.append("    if (gf_m == %d && ecc_t == %d && data_w == %d) begin" % (gf_m, ecc_t, data_w))
         lines.append("      columns[%d:0] = %s;" % (width - 1, text))
-        lines.append("      if (bit_index < %d) sk_col_of = columns[bit_index*9+:9];" % len(col_of))
+        lines.append("      if (bit_index < %d) sk_col_of = {23'd0, columns[bit_index*9+:9]};" % len(col_of))
         lines.append("    end")
     lines += ["  end", "endfunction", ""]
     return "\n".join(lines)

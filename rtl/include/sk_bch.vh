@@ -19,9 +19,13 @@ localparam BCH_POISON = 3'd4;
 localparam BCH_DEC_LAT = 11;
 localparam BCH_FAST_LAT = 1;
 
-localparam [GF_M:0] BCH_PRIM = sk_bch_prim(GF_M);
+localparam integer BCH_PRIM_VALUE = sk_bch_prim(GF_M);
+localparam [GF_M:0] BCH_PRIM = BCH_PRIM_VALUE[GF_M:0];
 localparam [255:0] BCH_SQUARE = sk_bch_square_matrix(GF_M);
 /* verilator lint_on UNUSEDPARAM */
+
+// elaboration helpers keep field elements in integers, of which only the low bits are used
+/* verilator lint_off UNUSEDSIGNAL */
 
 // primitive polynomial with its x^m term
 function integer sk_bch_prim(input integer gf_m);
@@ -87,6 +91,9 @@ function [63:0] sk_bch_minpoly(input integer gf_m, input integer s);
   integer degree;
   integer conj;
   integer order;
+  integer coefficient;
+  integer product;
+  integer beta;
   begin
     order = (1 << gf_m) - 1;
     poly = 256'd1;
@@ -95,12 +102,15 @@ function [63:0] sk_bch_minpoly(input integer gf_m, input integer s);
     for (k = 0; k < gf_m; k = k + 1) begin
       if (k == 0 || conj != s % order) begin
         // multiply by (x + alpha^conj), coefficients 16 bits apart
+        beta = sk_bch_pow_c(gf_m, conj);
         next = 256'd0;
         for (i = 0; i <= degree + 1; i = i + 1) begin
           if (i > 0) next[i*16+:16] = poly[(i-1)*16+:16];
-          if (i <= degree)
-            next[i*16+:16] = next[i*16+:16] ^
-                sk_bch_mul_c(gf_m, poly[i*16+:16], sk_bch_pow_c(gf_m, conj));
+          if (i <= degree) begin
+            coefficient = {16'd0, poly[i*16+:16]};
+            product = sk_bch_mul_c(gf_m, coefficient, beta);
+            next[i*16+:16] = next[i*16+:16] ^ product[15:0];
+          end
         end
         poly = next;
         degree = degree + 1;
@@ -182,16 +192,23 @@ function [511:0] sk_bch_syn_row(input integer gf_m, input integer ecc_t, input i
   integer check_w;
   integer index;
   integer pos;
+  integer step;
   integer power;
   begin
     check_w = gf_m * ecc_t;
     sk_bch_syn_row = 512'd0;
-    for (index = 0; index < data_w + check_w + 1 + fold_w; index = index + 1) begin
-      pos = sk_bch_pos_of(gf_m, ecc_t, data_w, index);
-      if (b == check_w) sk_bch_syn_row[index] = 1'b1;
-      else if (pos >= 0) begin
-        power = sk_bch_pow_c(gf_m, (2 * (b / gf_m) + 1) * pos);
+    if (b == check_w) begin
+      for (index = 0; index < data_w + check_w + 1 + fold_w; index = index + 1)
+        sk_bch_syn_row[index] = 1'b1;
+    end else begin
+      step  = sk_bch_pow_c(gf_m, 2 * (b / gf_m) + 1);
+      power = 1;
+      for (pos = 0; pos < check_w + data_w + fold_w; pos = pos + 1) begin
+        if (pos < check_w) index = data_w + pos;
+        else if (pos < check_w + data_w) index = pos - check_w;
+        else index = pos + 1;
         sk_bch_syn_row[index] = power[b%gf_m];
+        power = sk_bch_mul_c(gf_m, power, step);
       end
     end
   end
@@ -230,7 +247,7 @@ function [255:0] sk_bch_const_matrix(input integer gf_m, input integer c);
     sk_bch_const_matrix = 256'd0;
     column = c;
     for (i = 0; i < gf_m; i = i + 1) begin
-      sk_bch_const_matrix[i*16+:16] = column;
+      sk_bch_const_matrix[i*16+:16] = column[15:0];
       column = sk_bch_mul_c(gf_m, column, 2);
     end
   end
@@ -239,11 +256,17 @@ endfunction
 // squaring matrix, column i is alpha^(2i)
 function [255:0] sk_bch_square_matrix(input integer gf_m);
   integer i;
+  integer column;
   begin
     sk_bch_square_matrix = 256'd0;
-    for (i = 0; i < gf_m; i = i + 1) sk_bch_square_matrix[i*16+:16] = sk_bch_pow_c(gf_m, 2 * i);
+    for (i = 0; i < gf_m; i = i + 1) begin
+      column = sk_bch_pow_c(gf_m, 2 * i);
+      sk_bch_square_matrix[i*16+:16] = column[15:0];
+    end
   end
 endfunction
+
+/* verilator lint_on UNUSEDSIGNAL */
 
 // product with a constant matrix, linear in a
 function [GF_M-1:0] bch_gf_mul_matrix(input [GF_M-1:0] a, input [255:0] matrix);

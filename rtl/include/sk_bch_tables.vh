@@ -32,7 +32,7 @@ function integer sk_col_of(input integer gf_m, input integer ecc_t, input intege
         256'h391b8d86a34190cc6230178b85a2c158a85228138984a241088c44200f07c3a1,
         256'hb0d07032180b8542c130a048220f080381a0c058281208038180a03020080200
       };
-      if (bit_index < 275) sk_col_of = columns[bit_index*9+:9];
+      if (bit_index < 275) sk_col_of = {23'd0, columns[bit_index*9+:9]};
     end
     if (gf_m == 9 && ecc_t == 2 && data_w == 128) begin
       columns[1535:0] = {
@@ -43,7 +43,7 @@ function integer sk_col_of(input integer gf_m, input integer ecc_t, input intege
         256'h391b8d86a34198c86230178b85a2c158a85228138984a241188842200f07c3a1,
         256'hb0d07032180b8542c14098482210078381a0c058281208038180a04018080200
       };
-      if (bit_index < 147) sk_col_of = columns[bit_index*9+:9];
+      if (bit_index < 147) sk_col_of = {23'd0, columns[bit_index*9+:9]};
     end
     if (gf_m == 9 && ecc_t == 3 && data_w == 256) begin
       columns[2559:0] = {
@@ -58,20 +58,20 @@ function integer sk_col_of(input integer gf_m, input integer ecc_t, input intege
         256'h381b8d86a34198c86230178b85a2c158a85228138984a241188842200f8783a1,
         256'hc0d86832180b85828130a8482210078381a0c058281208038180a04018080200
       };
-      if (bit_index < 284) sk_col_of = columns[bit_index*9+:9];
+      if (bit_index < 284) sk_col_of = {23'd0, columns[bit_index*9+:9]};
     end
     if (gf_m == 5 && ecc_t == 2 && data_w == 16) begin
       columns[255:0] = {
         256'h00006832180b05c2813088541a120803c1c0b038300c09050100a08018080200
       };
-      if (bit_index < 27) sk_col_of = columns[bit_index*9+:9];
+      if (bit_index < 27) sk_col_of = {23'd0, columns[bit_index*9+:9]};
     end
     if (gf_m == 6 && ecc_t == 3 && data_w == 16) begin
       columns[511:0] = {
         256'h000000000000000000000000000000000000000000000000008842200f8783a1,
         256'hc0d8682c180a86426110b8502410078381a0c058241408038180a040100c0200
       };
-      if (bit_index < 35) sk_col_of = columns[bit_index*9+:9];
+      if (bit_index < 35) sk_col_of = {23'd0, columns[bit_index*9+:9]};
     end
   end
 endfunction
