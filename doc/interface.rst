@@ -516,6 +516,20 @@ while ``CFG_LOCK`` is set, and a write with PPROT[0] low (unprivileged) to a con
 control register are refused with PSLVERR and change nothing. Writes to read-only registers are
 ignored without error. PSTRB selects the bytes written. Reserved fields read zero.
 
+PADDR[1:0] is ignored. PRDATA returns the register's value in the setup cycle of the read. A
+counter is cleared by any write with a PSTRB bit set. A write to ``STATUS`` or ``CAPTURE_CLEAR``
+acts only when PSTRB[0] is set, and a capture clear zeroes every field of that capture. The
+unprivileged-write rule covers every writable register: the configuration registers, ``CTRL``,
+``STATUS``, the counters and ``CAPTURE_CLEAR``. Weight fields of requesters at or above
+``NREQ`` and ``EXIT_MODE`` bits at or above ``BANKS`` are reserved and read zero, so at
+``PORTS = 1`` the reset value of ``WRR_WEIGHT0`` is 0x00001111.
+
+When an event and a register write meet in one cycle, a status bit set by the event wins over its
+write-one-to-clear, a counter clear takes effect before that cycle's events are added, and an event
+wins over a capture clear. ``STATUS.CE_THRESH`` is set by every correctable event that leaves its
+bank's count at or above ``CE_THRESH``. When the first capture is empty and several events arrive in
+one cycle, the lowest-numbered source is captured and ``OVERFLOW`` is set.
+
 Every configuration register is held in two copies that are compared every cycle. A mismatch sets
 ``STATUS.CFG_MISMATCH`` and ``alarm_cfg``. ``CFG_LOCK`` is cleared only by reset.
 
