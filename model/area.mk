@@ -1,0 +1,62 @@
+# ordering models, run outside ci with `make model`
+RUMUR        ?= rumur
+MODEL_CC     ?= cc
+MODEL_CFLAGS := -O2 -mcx16
+MODEL_LIBS   := -lpthread
+MODEL_LIMIT  := 300
+MODEL_SRC    := model
+MODEL_BUILD  := build/model
+
+# run name, model file, constant override or -, deadlock mode,
+# expected failure text or - for a clean pass
+MODEL_RUNS := \
+  pipe:ordering_pipe:-:off:- \
+  msgs:ordering_msgs:-:stuck:- \
+  pipe_no_starve_rule:ordering_pipe:ANTI_STARVE=false:off:read_under_partial_writes_waits \
+  pipe_no_partial_wait:ordering_pipe:PARTIAL_WAITS=false:off:younger_write_of_the_stream_lands_first \
+  msgs_intake_any_state:ordering_msgs:INTAKE_RUNNING_ONLY=false:stuck:table_holds_only_a_running \
+  msgs_short_drain:ordering_msgs:DRAIN_WAITS_LANES=false:stuck:stopped_bank_has_no_queued_write-back \
+  msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:stopped_bank_has_finished_its_fill
+
+.PHONY: model
+model:
+	@mkdir -p $(MODEL_BUILD)
+	@status=0; \
+	for run in $(MODEL_RUNS); do \
+	  name=$$(echo $$run | cut -d: -f1); \
+	  src=$$(echo $$run | cut -d: -f2); \
+	  over=$$(echo $$run | cut -d: -f3); \
+	  dead=$$(echo $$run | cut -d: -f4); \
+	  expect=$$(echo $$run | cut -d: -f5 | tr '_' ' '); \
+	  base=$(MODEL_BUILD)/$$name; \
+	  if [ "$$over" = "-" ]; then \
+	    cp $(MODEL_SRC)/$$src.m $$base.m; \
+	  else \
+	    key=$${over%%=*}; value=$${over#*=}; \
+	    sed "s/^  $$key: .*;/  $$key: $$value;/" $(MODEL_SRC)/$$src.m > $$base.m; \
+	    grep -q "^  $$key: $$value;" $$base.m || { echo "$$name: no constant $$key"; status=1; continue; }; \
+	  fi; \
+	  $(RUMUR) --quiet --deadlock-detection $$dead --counterexample-trace diff \
+	    --colour off $$base.m --output $$base.c || { echo "$$name: rumur failed"; status=1; continue; }; \
+	  $(MODEL_CC) $(MODEL_CFLAGS) -o $$base $$base.c $(MODEL_LIBS) || { echo "$$name: compile failed"; status=1; continue; }; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_LIMIT) $$base > $$base.log 2>&1; rc=$$?; \
+	  secs=$$(( $$(date +%s) - start )); \
+	  states=$$(grep -o '[0-9]* states, [0-9]* rules fired' $$base.log | tail -1); \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "$$name: FAIL, over $(MODEL_LIMIT) s"; status=1; \
+	  elif [ "$$expect" = "-" ]; then \
+	    if [ $$rc -eq 0 ] && grep -q 'No error found' $$base.log; then \
+	      echo "$$name: pass, $$states, $$secs s"; \
+	    else \
+	      echo "$$name: FAIL, see $$base.log"; grep -m1 -E 'failed|deadlock' $$base.log; status=1; \
+	    fi; \
+	  else \
+	    if [ $$rc -eq 1 ] && grep -q "$$expect" $$base.log; then \
+	      echo "$$name: counterexample as expected ($$expect...), $$secs s"; \
+	    else \
+	      echo "$$name: FAIL, expected counterexample missing, see $$base.log"; status=1; \
+	    fi; \
+	  fi; \
+	done; \
+	exit $$status

@@ -1,0 +1,533 @@
+-- message model of port writes and reads, the hazard table, the scrubber,
+-- stored injection and the retention handshake of one bank with two words
+
+const
+  NWORD: 2;
+  HAZ: 2;
+  NPORT: 1;
+
+  -- design-review fixes, each switched off in one check run
+  INTAKE_RUNNING_ONLY: true;
+  DRAIN_WAITS_LANES: true;
+  DENY_UNFINISHED_PASS: true;
+
+type
+  word_t: 0..NWORD-1;
+  idx_t: 0..NWORD;
+  haz_t: 0..HAZ-1;
+  port_t: 0..NPORT-1;
+
+  wst_t: enum { W_IDLE, W_BANKQ, W_INTAKE, W_RMW };
+  rst_t: enum { R_IDLE, R_BANKQ, R_LANE };
+  sst_t: enum { S_IDLE, S_BANKQ, S_LANE };
+  ist_t: enum { I_IDLE, I_INTAKE, I_RMW };
+  src_t: enum { SRC_PORT0, SRC_SCRUB, SRC_INJECT };
+  phase_t: enum { H_READQ, H_LANE, H_WRITEQ };
+  pwr_t: enum { PS_STOPPED, PS_RUN, PS_DRAIN, PS_DENY };
+
+  wstream_t: record
+    st: wst_t;
+    word: word_t;
+    trk: boolean;
+  end;
+
+  rstream_t: record
+    st: rst_t;
+    word: word_t;
+    must_see: boolean;
+  end;
+
+  scrub_t: record
+    st: sst_t;
+    word: word_t;
+  end;
+
+  pend_t: record
+    valid: boolean;
+    word: word_t;
+  end;
+
+  inj_t: record
+    st: ist_t;
+    word: word_t;
+  end;
+
+  hentry_t: record
+    valid: boolean;
+    word: word_t;
+    src: src_t;
+    phase: phase_t;
+    snap: boolean;
+  end;
+
+var
+  wr: array[port_t] of wstream_t;
+  rd: rstream_t;
+  scr: scrub_t;
+  wbq: pend_t;
+  inj: inj_t;
+  haz: array[haz_t] of hentry_t;
+
+  -- bank power control
+  ps: pwr_t;
+  qreqn_pin: boolean;
+  qreqn: boolean;
+  qacceptn: boolean;
+  qdeny: boolean;
+  pass_active: boolean;
+  pass_idx: idx_t;
+  fill_done: boolean;
+
+  -- ghost tracked write
+  trk_set: boolean;
+  trk_word: word_t;
+  trk_done: boolean;
+  trk_b: boolean;
+  mem_has: boolean;
+
+  -- no new requests and no new retention request from here on
+  quiet: boolean;
+
+function locked(w: word_t): boolean;
+begin
+  for i: haz_t do
+    if haz[i].valid & haz[i].word = w then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function table_empty(): boolean;
+begin
+  for i: haz_t do
+    if haz[i].valid then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function table_full(): boolean;
+begin
+  for i: haz_t do
+    if !haz[i].valid then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function is_trk_word(w: word_t): boolean;
+begin
+  if trk_set then
+    return w = trk_word;
+  end;
+  return false;
+end;
+
+-- traffic may be granted and taken by the intake
+function running(): boolean;
+begin
+  return ps = PS_RUN & !pass_active;
+end;
+
+function lanes_busy(): boolean;
+begin
+  if rd.st = R_LANE | scr.st = S_LANE then
+    return true;
+  end;
+  for i: haz_t do
+    if haz[i].valid & haz[i].phase = H_LANE then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- a request waits for the bank
+function qactive(): boolean;
+begin
+  for p: port_t do
+    if wr[p].st = W_BANKQ | wr[p].st = W_INTAKE then
+      return true;
+    end;
+  end;
+  return rd.st = R_BANKQ | scr.st = S_BANKQ | inj.st = I_INTAKE;
+end;
+
+function idle(): boolean;
+begin
+  for p: port_t do
+    if wr[p].st != W_IDLE then
+      return false;
+    end;
+  end;
+  return rd.st = R_IDLE & scr.st = S_IDLE & !wbq.valid & inj.st = I_IDLE
+         & table_empty();
+end;
+
+procedure clear_hent(i: haz_t);
+begin
+  undefine haz[i];
+  haz[i].valid := false;
+end;
+
+procedure rmw_write(i: haz_t);
+var w: word_t;
+begin
+  w := haz[i].word;
+  if haz[i].src = SRC_PORT0 then
+    if wr[0].trk then
+      assert !trk_done "tracked write performed twice";
+      trk_done := true;
+      trk_b := true;
+      mem_has := true;
+    elsif is_trk_word(w) then
+      assert !(mem_has & !haz[i].snap) "merge loses the tracked write";
+    end;
+    wr[0].st := W_IDLE;
+    wr[0].trk := false;
+  else
+    if is_trk_word(w) then
+      assert !(mem_has & !haz[i].snap) "write-back loses the tracked write";
+      mem_has := haz[i].snap;
+    end;
+    if haz[i].src = SRC_INJECT then
+      undefine inj;
+      inj.st := I_IDLE;
+    end;
+  end;
+  clear_hent(i);
+end;
+
+-- port write streams, one burst of one word outstanding
+
+ruleset p: port_t; w: word_t; partial: boolean; pick: boolean do
+rule "port write request"
+  wr[p].st = W_IDLE & (!pick | !trk_set) & !quiet
+==>
+begin
+  wr[p].word := w;
+  wr[p].trk := pick;
+  wr[p].st := partial ? W_INTAKE : W_BANKQ;
+  if pick then
+    trk_set := true;
+    trk_word := w;
+    trk_done := false;
+    trk_b := false;
+    mem_has := false;
+  end;
+end;
+end;
+
+ruleset p: port_t do
+rule "bank grants a full write"
+  wr[p].st = W_BANKQ & running() & !locked(wr[p].word)
+==>
+begin
+  if wr[p].trk then
+    assert !trk_done "tracked write performed twice";
+    trk_done := true;
+    trk_b := true;
+    mem_has := true;
+  end;
+  wr[p].st := W_IDLE;
+  wr[p].trk := false;
+end;
+end;
+
+-- port 1 read stream
+
+ruleset w: word_t do
+rule "port read request"
+  rd.st = R_IDLE & !quiet
+==>
+begin
+  rd.st := R_BANKQ;
+  rd.word := w;
+  rd.must_see := trk_b & is_trk_word(w);
+end;
+end;
+
+rule "bank grants a read"
+  rd.st = R_BANKQ & running() & !locked(rd.word)
+==>
+begin
+  if rd.must_see then
+    assert mem_has "read after B misses the write";
+  end;
+  rd.st := R_LANE;
+end;
+
+rule "read data leaves the lane"
+  rd.st = R_LANE
+==>
+begin
+  undefine rd;
+  rd.st := R_IDLE;
+end;
+
+-- scrubber patrol, skipping a bank that is not running
+
+ruleset w: word_t do
+rule "patrol read request"
+  scr.st = S_IDLE & !wbq.valid & running() & !quiet
+==>
+begin
+  scr.st := S_BANKQ;
+  scr.word := w;
+end;
+end;
+
+rule "bank grants a patrol read"
+  scr.st = S_BANKQ & running() & !locked(scr.word)
+==>
+begin
+  scr.st := S_LANE;
+end;
+
+ruleset err: boolean do
+rule "patrol result"
+  scr.st = S_LANE
+==>
+begin
+  if err then
+    assert ps != PS_STOPPED "write-back queued for a stopped bank";
+    wbq.valid := true;
+    wbq.word := scr.word;
+  end;
+  undefine scr;
+  scr.st := S_IDLE;
+end;
+end;
+
+-- stored injection
+
+ruleset w: word_t do
+rule "stored injection request"
+  inj.st = I_IDLE & !quiet
+==>
+begin
+  inj.st := I_INTAKE;
+  inj.word := w;
+end;
+end;
+
+-- rmw intake, one source at a time
+
+ruleset k: haz_t; s: src_t do
+rule "rmw intake"
+  !haz[k].valid & (running() | (!INTAKE_RUNNING_ONLY & ps != PS_STOPPED))
+  & (   (s = SRC_PORT0 & wr[0].st = W_INTAKE & !locked(wr[0].word))
+      | (s = SRC_SCRUB & wbq.valid & !locked(wbq.word))
+      | (s = SRC_INJECT & inj.st = I_INTAKE & !locked(inj.word)))
+  & (k = 0 | haz[0].valid)
+==>
+begin
+  haz[k].valid := true;
+  haz[k].src := s;
+  haz[k].phase := H_READQ;
+  undefine haz[k].snap;
+  switch s
+    case SRC_PORT0:
+      haz[k].word := wr[0].word;
+      wr[0].st := W_RMW;
+    case SRC_SCRUB:
+      haz[k].word := wbq.word;
+      undefine wbq;
+      wbq.valid := false;
+    case SRC_INJECT:
+      haz[k].word := inj.word;
+      inj.st := I_RMW;
+  end;
+end;
+end;
+
+ruleset k: haz_t do
+rule "bank grants an rmw read"
+  haz[k].valid & haz[k].phase = H_READQ
+  & (running() | (!INTAKE_RUNNING_ONLY & ps != PS_STOPPED))
+==>
+begin
+  haz[k].snap := is_trk_word(haz[k].word) & mem_has;
+  haz[k].phase := H_LANE;
+end;
+end;
+
+ruleset k: haz_t; clean: boolean do
+rule "rmw lane result"
+  haz[k].valid & haz[k].phase = H_LANE & (!clean | haz[k].src = SRC_SCRUB)
+==>
+begin
+  if clean then
+    clear_hent(k);
+  else
+    haz[k].phase := H_WRITEQ;
+  end;
+end;
+end;
+
+ruleset k: haz_t do
+rule "bank grants an rmw write"
+  haz[k].valid & haz[k].phase = H_WRITEQ
+  & (running() | (!INTAKE_RUNNING_ONLY & ps != PS_STOPPED))
+==>
+begin
+  rmw_write(k);
+end;
+end;
+
+-- q-channel of the power controller
+
+rule "qreqn falls"
+  qreqn_pin & qacceptn & !qdeny & !quiet
+==>
+begin
+  qreqn_pin := false;
+end;
+
+rule "qreqn rises"
+  !qreqn_pin & (!qacceptn | qdeny)
+==>
+begin
+  qreqn_pin := true;
+end;
+
+rule "qreqn synchroniser"
+  qreqn != qreqn_pin
+==>
+begin
+  qreqn := qreqn_pin;
+end;
+
+rule "bank stops granting"
+  ps = PS_RUN & !qreqn
+==>
+begin
+  ps := PS_DRAIN;
+end;
+
+-- the fixed drain time covers every lane, so the decision follows
+-- the last access of the bank out of its lane
+rule "drain ends"
+  ps = PS_DRAIN & (!lanes_busy() | !DRAIN_WAITS_LANES)
+==>
+begin
+  if !table_empty() | wbq.valid | qactive()
+     | (DENY_UNFINISHED_PASS & (pass_active | !fill_done)) then
+    ps := PS_DENY;
+    qdeny := true;
+  else
+    ps := PS_STOPPED;
+    qacceptn := false;
+  end;
+end;
+
+rule "deny ends"
+  ps = PS_DENY & qreqn
+==>
+begin
+  qdeny := false;
+  ps := PS_RUN;
+end;
+
+rule "exit from retention"
+  ps = PS_STOPPED & qreqn
+==>
+begin
+  assert table_empty() & !wbq.valid & !lanes_busy()
+    "stopped bank holds work";
+  qacceptn := true;
+  ps := PS_RUN;
+  pass_active := true;
+  pass_idx := 0;
+end;
+
+-- exit pass: exclusive, writes back directly; a fill or a scrub of a
+-- word leaves the tracked write readable in the model's sense
+rule "exit pass step"
+  pass_active & ps != PS_STOPPED
+==>
+begin
+  assert !locked(pass_idx) "exit pass meets a locked word";
+  assert !wbq.valid "exit pass meets a queued write-back";
+  if pass_idx = NWORD - 1 then
+    pass_active := false;
+    fill_done := true;
+    undefine pass_idx;
+  else
+    pass_idx := pass_idx + 1;
+  end;
+end;
+
+rule "traffic stops"
+  !quiet
+==>
+begin
+  quiet := true;
+end;
+
+-- with traffic stopped every state must reach this one
+rule "drained"
+  quiet & idle() & ps = PS_RUN & !pass_active
+==>
+begin
+end;
+
+ruleset pin: boolean do
+startstate "reset"
+begin
+  for p: port_t do
+    undefine wr[p];
+    wr[p].st := W_IDLE;
+    wr[p].trk := false;
+  end;
+  undefine rd;
+  rd.st := R_IDLE;
+  undefine scr;
+  scr.st := S_IDLE;
+  undefine wbq;
+  wbq.valid := false;
+  undefine inj;
+  inj.st := I_IDLE;
+  for i: haz_t do
+    undefine haz[i];
+    haz[i].valid := false;
+  end;
+  ps := PS_STOPPED;
+  qreqn_pin := pin;
+  qreqn := false;
+  qacceptn := false;
+  qdeny := false;
+  pass_active := false;
+  undefine pass_idx;
+  fill_done := false;
+  trk_set := false;
+  undefine trk_word;
+  trk_done := false;
+  trk_b := false;
+  mem_has := false;
+  quiet := false;
+end;
+end;
+
+invariant "one lock per word"
+  forall i: haz_t do forall j: haz_t do
+    (i != j & haz[i].valid & haz[j].valid) -> haz[i].word != haz[j].word
+  end end;
+
+invariant "table holds only a running or draining bank"
+  !table_empty() -> (ps != PS_STOPPED & !pass_active);
+
+invariant "stopped bank has no queued write-back and empty lanes"
+  ps = PS_STOPPED -> (!wbq.valid & !lanes_busy());
+
+invariant "stopped bank has finished its fill or exit pass"
+  ps = PS_STOPPED -> !pass_active;
+
+invariant "q-channel outputs"
+  !(qdeny & !qacceptn);
+
+invariant "tracked write visible once drained"
+  (idle() & trk_set) -> (trk_done & mem_has);
