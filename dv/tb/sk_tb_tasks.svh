@@ -399,6 +399,7 @@ task automatic run_test(input string name);
     "read_after_b": t_read_after_b();
     "rmw_full_table": t_rmw_full_table();
     "same_id_order": t_same_id_order();
+    "partial_stream": t_partial_stream();
     "flips": t_flips();
     "fold_fault": t_fold_fault();
     "partial_bad": t_partial_bad();

@@ -157,3 +157,44 @@ task automatic t_same_id_order();
   check_log();
   summary = "same-id full-then-partial and partial-then-full to one word under contention";
 endtask
+
+// a stream of partial writes to one word does not hold off reads of it from another port
+task automatic t_partial_stream();
+  longint x;
+  int     worst;
+  int     reads;
+  logic [STRB_W-1:0] s;
+  start_all();
+  x = u_model.word_at(7 % BANKS, 9);
+  for (int b = 0; b < STRB_W; b++) s[b] = (b % 2 == 0);
+  worst = 0;
+  reads = 0;
+  fork
+    begin
+      for (int i = 0; i < 400; i++) begin
+        while (pending(0) > 12) @(posedge clk);
+        write_partial(0, i % 4, x, rand_data(), s);
+      end
+    end
+    begin
+      repeat (50) @(posedge clk);
+      for (int k = 0; k < 12; k++) begin
+        longint t0;
+        int     done0;
+        done0 = c_rlast_done[PORTS - 1];
+        t0 = cycle;
+        read_word(PORTS - 1, 1, x);
+        while (c_rlast_done[PORTS - 1] == done0 && cycle - t0 < 5000) @(posedge clk);
+        if (c_rlast_done[PORTS - 1] == done0)
+          `SK_ERR(("partial stream: read of word 0x%0h not served in 5000 cycles", x));
+        if (cycle - t0 > worst) worst = int'(cycle - t0);
+        reads++;
+        repeat ($urandom_range(30)) @(posedge clk);
+      end
+    end
+  join
+  quiesce();
+  check_log();
+  summary = $sformatf("%0d reads of a word under a stream of partial writes, worst %0d cycles",
+                      reads, worst);
+endtask
