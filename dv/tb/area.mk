@@ -5,7 +5,8 @@ TB_LIST    := dv/tb/tests.list
 TB_OUT     := $(BUILD)/tb
 TB_SRC     := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/bfm/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.svh)
 TB_TABLES  := $(if $(wildcard $(RTL)/include/sk_bch_tables.vh),+define+SK_HAVE_TABLES)
-TB_RTL     ?= -F $(RTL)/build/default.f -F $(MODELS)
+TB_CHK     := $(wildcard dv/checkers/*.sv)
+TB_RTL     ?= -F $(RTL)/build/default.f -F $(MODELS) $(TB_CHK)
 TB_DEFS    ?=
 TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_DEFS)
 TB_TESTS   := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$1}')
@@ -60,7 +61,7 @@ test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
 test-top-poppy-vectors test-top-verilator-vectors: vectors
 
 .SECONDEXPANSION:
-$(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(wildcard $(RTL)/*.v $(RTL)/include/*.vh $(RTL)/build/*.f) $$(wildcard dv/models/*)
+$(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(TB_CHK) $(wildcard $(RTL)/*.v $(RTL)/include/*.vh $(RTL)/build/*.f) $$(wildcard dv/models/*)
 	@mkdir -p $(TB_OUT)/vl-$*
 	verilator $(TB_VL_FLAGS) -Mdir $(TB_OUT)/vl-$* -o Vtb $(TB_ARGS_$*) $(TB_FILES) \
 	  > $(TB_OUT)/vl-$*/build.log 2>&1 || { tail -n 40 $(TB_OUT)/vl-$*/build.log; exit 1; }
