@@ -10,6 +10,11 @@ TB_RTL     ?= -F $(RTL)/build/default.f -F $(MODELS) $(TB_CHK)
 TB_DEFS    ?=
 TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_DEFS)
 TB_TESTS   := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$1}')
+TB_BUILDS  := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2}' | sort -u)
+
+# each build is a separate Verilator compile of several minutes; a run may narrow the set
+TB_VL_BUILDS ?= $(TB_BUILDS)
+TB_VL_TESTS   = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF && index(" $(TB_VL_BUILDS) ", " " $$2 " ") {print $$1}')
 
 # builds of the testbench, ROWS shrunk where the full cube makes a test slow
 TB_ARGS_full  :=
@@ -36,9 +41,11 @@ TEST_TARGETS += test-top
 test-top: test-top-poppy test-top-verilator
 
 # every test runs, then the counts decide
+test-top-poppy: TB_RUN_TESTS = $(TB_TESTS)
+test-top-verilator: TB_RUN_TESTS = $(TB_VL_TESTS)
 test-top-poppy test-top-verilator:
 	@pass=0; fail=0; \
-	for t in $(TB_TESTS); do \
+	for t in $(TB_RUN_TESTS); do \
 	  if $(MAKE) --no-print-directory $@-$$t; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
 	done; \
 	echo "$@: $$pass passed, $$fail failed"; \
