@@ -59,6 +59,7 @@ test-top-poppy-%:
 
 test-top-poppy-%: SEED = $(call tb_seed,$*)
 
+.SECONDEXPANSION:
 test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
 	@LOG_DIR=$(abspath $(TB_OUT))/verilator dv/run_test.sh top-vl-$* -- \
 	  $< +TEST=$* +SEED=$(call tb_seed,$*) +verilator+seed+$(call tb_seed,$*) $(TB_VL_RUN) \
@@ -67,7 +68,6 @@ test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
 # the galois vector files come from the codec's make target
 test-top-poppy-vectors test-top-verilator-vectors: vectors
 
-.SECONDEXPANSION:
 $(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(TB_CHK) $(wildcard $(RTL)/*.v $(RTL)/include/*.vh $(RTL)/build/*.f) $$(wildcard dv/models/*)
 	@mkdir -p $(TB_OUT)/vl-$*
 	verilator $(TB_VL_FLAGS) -Mdir $(TB_OUT)/vl-$* -o Vtb $(TB_ARGS_$*) $(TB_FILES) \
