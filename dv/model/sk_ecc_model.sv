@@ -831,6 +831,7 @@ module sk_ecc_model #(
     wrs.delete();
     dirty.delete();
     bwids.delete();
+    bank_run_known = 0;
     wr_next = 0;
     for (int p = 0; p < 4; p++) begin
       rd_q[p].delete();
@@ -860,7 +861,6 @@ module sk_ecc_model #(
     gf_init();
     self_check();
     reset_all();
-    bank_run_known = 0;
     bank_run_expect = '0;
     apb_checks = 0;
     beats_checked = 0;
