@@ -1,4 +1,8 @@
 +incdir+include
+sk_bch_syn.v
+sk_bch_loc.v
+sk_bch_chien.v
+sk_bch_satsum.v
 sk_bch_enc.v
 sk_bch_dec.v
 sk_fifo.v
@@ -17,9 +21,10 @@ sk_xbar.v
 sk_bank.v
 sk_pwr.v
 sk_scrub.v
+sk_rob_skid.v
 sk_rob.v
 sk_rmw.v
 sk_errlog.v
-sk_regs.v
 sk_regs_shadow.v
+sk_regs.v
 sk_ecc_top.v

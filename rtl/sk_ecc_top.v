@@ -12,21 +12,21 @@ module sk_ecc_top #(
     input rst_n,
 
     // axi write address
-    input  [      PORTS-1:0] s_axi_awvalid,
-    output [      PORTS-1:0] s_axi_awready,
-    input  [ PORTS*ID_W-1:0] s_axi_awid,
+    input  [       PORTS-1:0] s_axi_awvalid,
+    output [       PORTS-1:0] s_axi_awready,
+    input  [  PORTS*ID_W-1:0] s_axi_awid,
     input  [PORTS*ADDR_W-1:0] s_axi_awaddr,
-    input  [    PORTS*8-1:0] s_axi_awlen,
-    input  [    PORTS*3-1:0] s_axi_awsize,
-    input  [    PORTS*2-1:0] s_axi_awburst,
-    input  [      PORTS-1:0] s_axi_awlock,
+    input  [     PORTS*8-1:0] s_axi_awlen,
+    input  [     PORTS*3-1:0] s_axi_awsize,
+    input  [     PORTS*2-1:0] s_axi_awburst,
+    input  [       PORTS-1:0] s_axi_awlock,
 
     // axi write data
-    input  [        PORTS-1:0] s_axi_wvalid,
-    output [        PORTS-1:0] s_axi_wready,
-    input  [ PORTS*DATA_W-1:0] s_axi_wdata,
+    input  [         PORTS-1:0] s_axi_wvalid,
+    output [         PORTS-1:0] s_axi_wready,
+    input  [  PORTS*DATA_W-1:0] s_axi_wdata,
     input  [PORTS*DATA_W/8-1:0] s_axi_wstrb,
-    input  [        PORTS-1:0] s_axi_wlast,
+    input  [         PORTS-1:0] s_axi_wlast,
 
     // axi write response
     output [     PORTS-1:0] s_axi_bvalid,
@@ -35,14 +35,14 @@ module sk_ecc_top #(
     output [   PORTS*2-1:0] s_axi_bresp,
 
     // axi read address
-    input  [      PORTS-1:0] s_axi_arvalid,
-    output [      PORTS-1:0] s_axi_arready,
-    input  [ PORTS*ID_W-1:0] s_axi_arid,
+    input  [       PORTS-1:0] s_axi_arvalid,
+    output [       PORTS-1:0] s_axi_arready,
+    input  [  PORTS*ID_W-1:0] s_axi_arid,
     input  [PORTS*ADDR_W-1:0] s_axi_araddr,
-    input  [    PORTS*8-1:0] s_axi_arlen,
-    input  [    PORTS*3-1:0] s_axi_arsize,
-    input  [    PORTS*2-1:0] s_axi_arburst,
-    input  [      PORTS-1:0] s_axi_arlock,
+    input  [     PORTS*8-1:0] s_axi_arlen,
+    input  [     PORTS*3-1:0] s_axi_arsize,
+    input  [     PORTS*2-1:0] s_axi_arburst,
+    input  [       PORTS-1:0] s_axi_arlock,
 
     // axi read data
     output [       PORTS-1:0] s_axi_rvalid,
@@ -83,30 +83,638 @@ module sk_ecc_top #(
 );
 
   `include "sk_params.vh"
+  `include "sk_hash.vh"
 
-  // placeholder body until the units are integrated
-  assign s_axi_awready = {PORTS{1'b0}};
-  assign s_axi_wready  = {PORTS{1'b0}};
-  assign s_axi_bvalid  = {PORTS{1'b0}};
-  assign s_axi_bid     = {PORTS * ID_W{1'b0}};
-  assign s_axi_bresp   = {PORTS * 2{1'b0}};
-  assign s_axi_arready = {PORTS{1'b0}};
-  assign s_axi_rvalid  = {PORTS{1'b0}};
-  assign s_axi_rid     = {PORTS * ID_W{1'b0}};
-  assign s_axi_rdata   = {PORTS * DATA_W{1'b0}};
-  assign s_axi_rresp   = {PORTS * 2{1'b0}};
-  assign s_axi_rlast   = {PORTS{1'b0}};
-  assign s_axi_rpoison = {PORTS{1'b0}};
-  assign apb_prdata    = 32'd0;
-  assign apb_pready    = 1'b0;
-  assign apb_pslverr   = 1'b0;
-  assign q_acceptn     = {BANKS{1'b0}};
-  assign q_deny        = {BANKS{1'b0}};
-  assign q_active      = {BANKS{1'b0}};
-  assign alarm_ce      = 1'b0;
-  assign alarm_ue      = 1'b0;
-  assign alarm_hard    = 1'b0;
-  assign alarm_cfg     = 1'b0;
-  assign irq           = 1'b0;
+  // reset
+  wire top_rst_n;
+
+  sk_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(top_rst_n)
+  );
+
+  // crossbar requester buses
+  wire [   NREQ*BANKS-1:0] xb_req;
+  wire [   NREQ*BANKS-1:0] xb_gnt;
+  wire [         NREQ-1:0] xb_acc_valid;
+  wire [  NREQ*BANK_W-1:0] xb_acc_bank;
+  wire [         NREQ-1:0] xb_acc_we;
+  wire [   NREQ*ROW_W-1:0] xb_acc_row;
+  wire [NREQ*STORED_W-1:0] xb_acc_code;
+  wire [   NREQ*TAG_W-1:0] xb_acc_tag;
+  wire [   NREQ*BANKS-1:0] req_pend;
+  wire [   NREQ*HAZ_N-1:0] req_lock_wait;
+
+  // bank side of the crossbar
+  wire [         BANKS-1:0] bk_in_valid;
+  wire [         BANKS-1:0] bk_in_we;
+  wire [   BANKS*ROW_W-1:0] bk_in_row;
+  wire [BANKS*STORED_W-1:0] bk_in_code;
+  wire [   BANKS*REQ_W-1:0] bk_in_src;
+  wire [   BANKS*TAG_W-1:0] bk_in_tag;
+  wire [         BANKS-1:0] bk_out_valid;
+  wire [   BANKS*REQ_W-1:0] bk_out_src;
+  wire [   BANKS*TAG_W-1:0] bk_out_tag;
+  wire [BANKS*STORED_W-1:0] bk_out_code;
+  wire [   BANKS*ROW_W-1:0] bk_out_row;
+
+  // lanes; port lanes use the fast outputs, the rmw lane the raw word
+  wire [         LANES-1:0] ln_valid;
+  wire [LANES*STORED_W-1:0] ln_code;
+  wire [  LANES*FOLD_W-1:0] ln_fold;
+  wire [   LANES*TAG_W-1:0] ln_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // each lane's user takes a subset of the decoder outputs
+  wire [         LANES-1:0] dec_fast_valid;
+  wire [  LANES*DATA_W-1:0] dec_fast_data;
+  wire [   LANES*TAG_W-1:0] dec_fast_tag;
+  wire [         LANES-1:0] dec_out_valid;
+  wire [       LANES*3-1:0] dec_out_status;
+  wire [       LANES*2-1:0] dec_out_count;
+  wire [  LANES*DATA_W-1:0] dec_out_data;
+  wire [LANES*STORED_W-1:0] dec_out_raw;
+  wire [   LANES*SYN_W-1:0] dec_out_syndrome;
+  wire [  LANES*FOLD_W-1:0] dec_out_fold;
+  wire [   LANES*TAG_W-1:0] dec_out_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         LANES-1:0] ev_valid;
+
+  // hazard table broadcast
+  wire [      HAZ_N-1:0] lock_valid;
+  wire [HAZ_N*WORD_W-1:0] lock_word;
+  wire                   lock_alloc_valid;
+  wire [     WORD_W-1:0] lock_alloc_word;
+  wire [      BANKS-1:0] haz_bank_busy;
+
+  // rmw intake and completion
+  wire [       PORTS-1:0] rmw_in_valid;
+  wire [       PORTS-1:0] rmw_in_ready;
+  wire [PORTS*WORD_W-1:0] rmw_in_word;
+  wire [PORTS*DATA_W-1:0] rmw_in_data;
+  wire [PORTS*STRB_W-1:0] rmw_in_strb;
+  wire [ PORTS*TAG_W-1:0] rmw_in_tag;
+  wire [       PORTS-1:0] rmw_done_valid;
+  wire [ PORTS*TAG_W-1:0] rmw_done_tag;
+  wire [       PORTS-1:0] rmw_done_err;
+
+  // scrubber write-back and injection intake
+  wire                scrub_wb_valid;
+  wire                scrub_wb_ready;
+  wire [  WORD_W-1:0] scrub_wb_word;
+  wire                scrub_urgent;
+  wire                inj_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // no injection unit to answer yet
+  wire                inj_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  WORD_W-1:0] inj_word;
+  wire [STORED_W-1:0] inj_mask;
+
+  // bank state
+  wire [      BANKS-1:0] bank_run;
+  wire [      BANKS-1:0] bank_clk_en;
+  wire [      BANKS-1:0] bank_waiting;
+  wire [      BANKS-1:0] fill_start;
+  wire [      BANKS-1:0] fill_valid;
+  wire [BANKS*ROW_W-1:0] fill_row;
+  wire [      BANKS-1:0] fill_done;
+
+  // configuration
+  wire [NREQ*4-1:0] cfg_weight;
+  wire [      15:0] cfg_ce_thresh;
+  wire [      23:0] cfg_scrub_period;
+  wire [      15:0] cfg_scrub_backlog;
+  wire [ BANKS-1:0] cfg_exit_mode;
+  wire [      15:0] cfg_irq_spacing;
+  wire [       4:0] cfg_irq_enable;
+  wire              cfg_mismatch;
+
+  // injection is not built: every fault point is idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the injection unit once it exists
+  wire              inj_strap_sync;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign inj_valid = 1'b0;
+  assign inj_word  = {WORD_W{1'b0}};
+  assign inj_mask  = {STORED_W{1'b0}};
+
+  sk_sync3 #(
+      .RESET_VALUE(1'b0)
+  ) u_strap_sync (
+      .clk  (clk),
+      .rst_n(top_rst_n),
+      .sync_in (inj_strap),
+      .sync_out(inj_strap_sync)
+  );
+
+  // axi ports and their reorder buffers
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      wire            rob_alloc_valid;
+      wire            rob_alloc_ready;
+      wire [ROB_W-1:0] rob_alloc_slot;
+      wire [ ID_W-1:0] rob_alloc_id;
+      wire            rob_alloc_last;
+      wire            rob_alloc_done;
+      wire [     1:0] rob_alloc_resp;
+
+      sk_axi_port #(
+          .DATA_W(DATA_W),
+          .ECC_T (ECC_T),
+          .GF_M  (GF_M),
+          .BANKS (BANKS),
+          .ROWS  (ROWS),
+          .PORTS (PORTS),
+          .ID_W  (ID_W),
+          .ADDR_W(ADDR_W)
+      ) u_port (
+          .clk             (clk),
+          .rst_n           (top_rst_n),
+          .s_axi_awvalid   (s_axi_awvalid[p]),
+          .s_axi_awready   (s_axi_awready[p]),
+          .s_axi_awid      (s_axi_awid[p*ID_W+:ID_W]),
+          .s_axi_awaddr    (s_axi_awaddr[p*ADDR_W+:ADDR_W]),
+          .s_axi_awlen     (s_axi_awlen[p*8+:8]),
+          .s_axi_awsize    (s_axi_awsize[p*3+:3]),
+          .s_axi_awburst   (s_axi_awburst[p*2+:2]),
+          .s_axi_awlock    (s_axi_awlock[p]),
+          .s_axi_wvalid    (s_axi_wvalid[p]),
+          .s_axi_wready    (s_axi_wready[p]),
+          .s_axi_wdata     (s_axi_wdata[p*DATA_W+:DATA_W]),
+          .s_axi_wstrb     (s_axi_wstrb[p*STRB_W+:STRB_W]),
+          .s_axi_wlast     (s_axi_wlast[p]),
+          .s_axi_bvalid    (s_axi_bvalid[p]),
+          .s_axi_bready    (s_axi_bready[p]),
+          .s_axi_bid       (s_axi_bid[p*ID_W+:ID_W]),
+          .s_axi_bresp     (s_axi_bresp[p*2+:2]),
+          .s_axi_arvalid   (s_axi_arvalid[p]),
+          .s_axi_arready   (s_axi_arready[p]),
+          .s_axi_arid      (s_axi_arid[p*ID_W+:ID_W]),
+          .s_axi_araddr    (s_axi_araddr[p*ADDR_W+:ADDR_W]),
+          .s_axi_arlen     (s_axi_arlen[p*8+:8]),
+          .s_axi_arsize    (s_axi_arsize[p*3+:3]),
+          .s_axi_arburst   (s_axi_arburst[p*2+:2]),
+          .s_axi_arlock    (s_axi_arlock[p]),
+          .rob_alloc_valid (rob_alloc_valid),
+          .rob_alloc_ready (rob_alloc_ready),
+          .rob_alloc_slot  (rob_alloc_slot),
+          .rob_alloc_id    (rob_alloc_id),
+          .rob_alloc_last  (rob_alloc_last),
+          .rob_alloc_done  (rob_alloc_done),
+          .rob_alloc_resp  (rob_alloc_resp),
+          .rd_req          (xb_req[(REQ_RD0+p)*BANKS+:BANKS]),
+          .rd_gnt          (xb_gnt[(REQ_RD0+p)*BANKS+:BANKS]),
+          .rd_acc_valid    (xb_acc_valid[REQ_RD0+p]),
+          .rd_acc_bank     (xb_acc_bank[(REQ_RD0+p)*BANK_W+:BANK_W]),
+          .rd_acc_we       (xb_acc_we[REQ_RD0+p]),
+          .rd_acc_row      (xb_acc_row[(REQ_RD0+p)*ROW_W+:ROW_W]),
+          .rd_acc_code     (xb_acc_code[(REQ_RD0+p)*STORED_W+:STORED_W]),
+          .rd_acc_tag      (xb_acc_tag[(REQ_RD0+p)*TAG_W+:TAG_W]),
+          .rd_pend         (req_pend[(REQ_RD0+p)*BANKS+:BANKS]),
+          .rd_lock_wait    (req_lock_wait[(REQ_RD0+p)*HAZ_N+:HAZ_N]),
+          .wr_req          (xb_req[(REQ_WR0+p)*BANKS+:BANKS]),
+          .wr_gnt          (xb_gnt[(REQ_WR0+p)*BANKS+:BANKS]),
+          .wr_acc_valid    (xb_acc_valid[REQ_WR0+p]),
+          .wr_acc_bank     (xb_acc_bank[(REQ_WR0+p)*BANK_W+:BANK_W]),
+          .wr_acc_we       (xb_acc_we[REQ_WR0+p]),
+          .wr_acc_row      (xb_acc_row[(REQ_WR0+p)*ROW_W+:ROW_W]),
+          .wr_acc_code     (xb_acc_code[(REQ_WR0+p)*STORED_W+:STORED_W]),
+          .wr_acc_tag      (xb_acc_tag[(REQ_WR0+p)*TAG_W+:TAG_W]),
+          .wr_pend         (req_pend[(REQ_WR0+p)*BANKS+:BANKS]),
+          .wr_lock_wait    (req_lock_wait[(REQ_WR0+p)*HAZ_N+:HAZ_N]),
+          .rmw_valid       (rmw_in_valid[p]),
+          .rmw_ready       (rmw_in_ready[p]),
+          .rmw_word        (rmw_in_word[p*WORD_W+:WORD_W]),
+          .rmw_data        (rmw_in_data[p*DATA_W+:DATA_W]),
+          .rmw_strb        (rmw_in_strb[p*STRB_W+:STRB_W]),
+          .rmw_tag         (rmw_in_tag[p*TAG_W+:TAG_W]),
+          .rmw_done_valid  (rmw_done_valid[p]),
+          .rmw_done_tag    (rmw_done_tag[p*TAG_W+:TAG_W]),
+          .rmw_done_err    (rmw_done_err[p]),
+          .lock_valid      (lock_valid),
+          .lock_word       (lock_word),
+          .lock_alloc_valid(lock_alloc_valid),
+          .lock_alloc_word (lock_alloc_word),
+          .bank_run        (bank_run)
+      );
+
+      // port lane outcomes into the reorder buffer
+      wire rob_full_valid;
+      assign rob_full_valid = dec_out_valid[p] && (dec_out_status[p*3+:3] != DEC_CLEAN);
+
+      sk_rob #(
+          .DATA_W(DATA_W),
+          .ECC_T (ECC_T),
+          .GF_M  (GF_M),
+          .BANKS (BANKS),
+          .ROWS  (ROWS),
+          .PORTS (PORTS),
+          .ID_W  (ID_W),
+          .ADDR_W(ADDR_W)
+      ) u_rob (
+          .clk            (clk),
+          .rst_n          (top_rst_n),
+          .rob_alloc_valid(rob_alloc_valid),
+          .rob_alloc_ready(rob_alloc_ready),
+          .rob_alloc_slot (rob_alloc_slot),
+          .rob_alloc_id   (rob_alloc_id),
+          .rob_alloc_last (rob_alloc_last),
+          .rob_alloc_done (rob_alloc_done),
+          .rob_alloc_resp (rob_alloc_resp),
+          .rob_fast_valid (dec_fast_valid[p]),
+          .rob_fast_slot  (dec_fast_tag[p*TAG_W+:ROB_W]),
+          .rob_fast_data  (dec_fast_data[p*DATA_W+:DATA_W]),
+          .rob_full_valid (rob_full_valid),
+          .rob_full_slot  (dec_out_tag[p*TAG_W+:ROB_W]),
+          .rob_full_data  (dec_out_data[p*DATA_W+:DATA_W]),
+          .rob_full_status(dec_out_status[p*3+:3]),
+          .s_axi_rvalid   (s_axi_rvalid[p]),
+          .s_axi_rready   (s_axi_rready[p]),
+          .s_axi_rid      (s_axi_rid[p*ID_W+:ID_W]),
+          .s_axi_rdata    (s_axi_rdata[p*DATA_W+:DATA_W]),
+          .s_axi_rresp    (s_axi_rresp[p*2+:2]),
+          .s_axi_rlast    (s_axi_rlast[p]),
+          .s_axi_rpoison  (s_axi_rpoison[p])
+      );
+    end
+  endgenerate
+
+  // crossbar
+  sk_xbar #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_xbar (
+      .clk         (clk),
+      .rst_n       (top_rst_n),
+      .xb_req      (xb_req),
+      .xb_gnt      (xb_gnt),
+      .xb_acc_valid(xb_acc_valid),
+      .xb_acc_bank (xb_acc_bank),
+      .xb_acc_we   (xb_acc_we),
+      .xb_acc_row  (xb_acc_row),
+      .xb_acc_code (xb_acc_code),
+      .xb_acc_tag  (xb_acc_tag),
+      .xb_weight   (cfg_weight),
+      .scrub_urgent(scrub_urgent),
+      .bk_in_valid (bk_in_valid),
+      .bk_in_we    (bk_in_we),
+      .bk_in_row   (bk_in_row),
+      .bk_in_code  (bk_in_code),
+      .bk_in_src   (bk_in_src),
+      .bk_in_tag   (bk_in_tag),
+      .bk_out_valid(bk_out_valid),
+      .bk_out_src  (bk_out_src),
+      .bk_out_tag  (bk_out_tag),
+      .bk_out_code (bk_out_code),
+      .bk_out_row  (bk_out_row),
+      .ln_valid    (ln_valid),
+      .ln_code     (ln_code),
+      .ln_fold     (ln_fold),
+      .ln_tag      (ln_tag)
+  );
+
+  // banks and their power control
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      wire [NREQ-1:0] pend_of_bank;
+      genvar r;
+      for (r = 0; r < NREQ; r = r + 1) begin : g_pend
+        assign pend_of_bank[r] = req_pend[r*BANKS+b];
+      end
+      assign bank_waiting[b] = |pend_of_bank;
+
+      sk_bank #(
+          .DATA_W  (DATA_W),
+          .ECC_T   (ECC_T),
+          .GF_M    (GF_M),
+          .BANKS   (BANKS),
+          .ROWS    (ROWS),
+          .PORTS   (PORTS),
+          .ID_W    (ID_W),
+          .ADDR_W  (ADDR_W),
+          .BANK_IDX(b)
+      ) u_bank (
+          .clk            (clk),
+          .rst_n          (top_rst_n),
+          .bk_clk_en      (bank_clk_en[b]),
+          .bk_in_valid    (bk_in_valid[b]),
+          .bk_in_we       (bk_in_we[b]),
+          .bk_in_row      (bk_in_row[b*ROW_W+:ROW_W]),
+          .bk_in_code     (bk_in_code[b*STORED_W+:STORED_W]),
+          .bk_in_src      (bk_in_src[b*REQ_W+:REQ_W]),
+          .bk_in_tag      (bk_in_tag[b*TAG_W+:TAG_W]),
+          .fill_valid     (fill_valid[b]),
+          .fill_row       (fill_row[b*ROW_W+:ROW_W]),
+          .bk_addr_flip_en(1'b0),
+          .bk_addr_flip   ({ROW_W{1'b0}}),
+          .bk_out_valid   (bk_out_valid[b]),
+          .bk_out_src     (bk_out_src[b*REQ_W+:REQ_W]),
+          .bk_out_tag     (bk_out_tag[b*TAG_W+:TAG_W]),
+          .bk_out_code    (bk_out_code[b*STORED_W+:STORED_W]),
+          .bk_out_row     (bk_out_row[b*ROW_W+:ROW_W])
+      );
+
+      sk_pwr #(
+          .DATA_W  (DATA_W),
+          .ECC_T   (ECC_T),
+          .GF_M    (GF_M),
+          .BANKS   (BANKS),
+          .ROWS    (ROWS),
+          .PORTS   (PORTS),
+          .ID_W    (ID_W),
+          .ADDR_W  (ADDR_W),
+          .BANK_IDX(b)
+      ) u_pwr (
+          .clk           (clk),
+          .rst_n         (top_rst_n),
+          .q_reqn        (q_reqn[b]),
+          .q_acceptn     (q_acceptn[b]),
+          .q_deny        (q_deny[b]),
+          .q_active      (q_active[b]),
+          .pwr_waiting   (bank_waiting[b]),
+          .pwr_run       (bank_run[b]),
+          .pwr_clk_en    (bank_clk_en[b]),
+          .pwr_fill_start(fill_start[b]),
+          .pwr_fill_done (fill_done[b])
+      );
+    end
+  endgenerate
+
+  // scrubber: fill now, patrol later
+  sk_scrub #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_scrub (
+      .clk              (clk),
+      .rst_n            (top_rst_n),
+      .fill_start       (fill_start),
+      .fill_valid       (fill_valid),
+      .fill_row         (fill_row),
+      .fill_done        (fill_done),
+      .bank_run         (bank_run),
+      .sc_req           (xb_req[REQ_SCRUB*BANKS+:BANKS]),
+      .sc_gnt           (xb_gnt[REQ_SCRUB*BANKS+:BANKS]),
+      .sc_acc_valid     (xb_acc_valid[REQ_SCRUB]),
+      .sc_acc_bank      (xb_acc_bank[REQ_SCRUB*BANK_W+:BANK_W]),
+      .sc_acc_we        (xb_acc_we[REQ_SCRUB]),
+      .sc_acc_row       (xb_acc_row[REQ_SCRUB*ROW_W+:ROW_W]),
+      .sc_acc_code      (xb_acc_code[REQ_SCRUB*STORED_W+:STORED_W]),
+      .sc_acc_tag       (xb_acc_tag[REQ_SCRUB*TAG_W+:TAG_W]),
+      .sc_ln_valid      (dec_out_valid[LANE_SCRUB]),
+      .sc_ln_status     (dec_out_status[LANE_SCRUB*3+:3]),
+      .sc_ln_fold       (dec_out_fold[LANE_SCRUB*FOLD_W+:FOLD_W]),
+      .sc_ln_tag        (dec_out_tag[LANE_SCRUB*TAG_W+:TAG_W]),
+      .sc_wb_valid      (scrub_wb_valid),
+      .sc_wb_ready      (scrub_wb_ready),
+      .sc_wb_word       (scrub_wb_word),
+      .scrub_urgent     (scrub_urgent),
+      .cfg_scrub_period (cfg_scrub_period),
+      .cfg_scrub_backlog(cfg_scrub_backlog),
+      .cfg_exit_mode    (cfg_exit_mode)
+  );
+  assign req_pend[REQ_SCRUB*BANKS+:BANKS]      = {BANKS{1'b0}};
+  assign req_lock_wait[REQ_SCRUB*HAZ_N+:HAZ_N] = {HAZ_N{1'b0}};
+
+  // decoder lanes
+  genvar l;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      sk_bch_dec #(
+          .GF_M  (GF_M),
+          .ECC_T (ECC_T),
+          .DATA_W(DATA_W),
+          .FOLD_W(FOLD_W),
+          .TAG_W (TAG_W)
+      ) u_dec (
+          .clk             (clk),
+          .rst_n           (top_rst_n),
+          .dec_in_valid    (ln_valid[l]),
+          .dec_in_code     (ln_code[l*STORED_W+:STORED_W]),
+          .dec_in_fold     (ln_fold[l*FOLD_W+:FOLD_W]),
+          .dec_in_tag      (ln_tag[l*TAG_W+:TAG_W]),
+          .dec_fast_valid  (dec_fast_valid[l]),
+          .dec_fast_data   (dec_fast_data[l*DATA_W+:DATA_W]),
+          .dec_fast_tag    (dec_fast_tag[l*TAG_W+:TAG_W]),
+          .dec_out_valid   (dec_out_valid[l]),
+          .dec_out_status  (dec_out_status[l*3+:3]),
+          .dec_out_count   (dec_out_count[l*2+:2]),
+          .dec_out_data    (dec_out_data[l*DATA_W+:DATA_W]),
+          .dec_out_raw     (dec_out_raw[l*STORED_W+:STORED_W]),
+          .dec_out_syndrome(dec_out_syndrome[l*SYN_W+:SYN_W]),
+          .dec_out_fold    (dec_out_fold[l*FOLD_W+:FOLD_W]),
+          .dec_out_tag     (dec_out_tag[l*TAG_W+:TAG_W])
+      );
+      assign ev_valid[l] = dec_out_valid[l] && (dec_out_status[l*3+:3] != DEC_CLEAN);
+    end
+  endgenerate
+
+  // read-modify-write engine and hazard table
+  sk_rmw #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_rmw (
+      .clk             (clk),
+      .rst_n           (top_rst_n),
+      .in_port_valid   (rmw_in_valid),
+      .in_port_ready   (rmw_in_ready),
+      .in_port_word    (rmw_in_word),
+      .in_port_data    (rmw_in_data),
+      .in_port_strb    (rmw_in_strb),
+      .in_port_tag     (rmw_in_tag),
+      .in_scrub_valid  (scrub_wb_valid),
+      .in_scrub_ready  (scrub_wb_ready),
+      .in_scrub_word   (scrub_wb_word),
+      .in_inj_valid    (inj_valid),
+      .in_inj_ready    (inj_ready),
+      .in_inj_word     (inj_word),
+      .in_inj_mask     (inj_mask),
+      .bank_run        (bank_run),
+      .lock_valid      (lock_valid),
+      .lock_word       (lock_word),
+      .lock_alloc_valid(lock_alloc_valid),
+      .lock_alloc_word (lock_alloc_word),
+      .lock_wait       (req_lock_wait),
+      .xb_acc_valid    (xb_acc_valid),
+      .xb_acc_bank     (xb_acc_bank),
+      .rmw_req         (xb_req[REQ_RMW*BANKS+:BANKS]),
+      .rmw_gnt         (xb_gnt[REQ_RMW*BANKS+:BANKS]),
+      .rmw_acc_valid   (xb_acc_valid[REQ_RMW]),
+      .rmw_acc_bank    (xb_acc_bank[REQ_RMW*BANK_W+:BANK_W]),
+      .rmw_acc_we      (xb_acc_we[REQ_RMW]),
+      .rmw_acc_row     (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
+      .rmw_acc_code    (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
+      .rmw_acc_tag     (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
+      .rmw_ln_valid    (dec_out_valid[LANE_RMW]),
+      .rmw_ln_status   (dec_out_status[LANE_RMW*3+:3]),
+      .rmw_ln_data     (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
+      .rmw_ln_raw      (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
+      .rmw_ln_tag      (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      .done_valid      (rmw_done_valid),
+      .done_tag        (rmw_done_tag),
+      .done_err        (rmw_done_err),
+      .haz_bank_busy   (haz_bank_busy)
+  );
+  assign req_pend[REQ_RMW*BANKS+:BANKS]      = haz_bank_busy;
+  assign req_lock_wait[REQ_RMW*HAZ_N+:HAZ_N] = {HAZ_N{1'b0}};
+
+  // error log and registers
+  wire                  el_status_w1c;
+  wire [           4:0] el_status_w1c_mask;
+  wire [     BANKS-1:0] el_ce_clr;
+  wire                  el_ue_clr;
+  wire                  el_addr_clr;
+  wire                  el_poison_clr;
+  wire                  el_first_clr;
+  wire                  el_last_clr;
+  wire [  BANKS*16-1:0] el_ce_count;
+  wire [          15:0] el_ue_count;
+  wire [          15:0] el_addr_count;
+  wire [          15:0] el_poison_count;
+  wire                  el_first_valid;
+  wire [           2:0] el_first_kind;
+  wire [           3:0] el_first_src;
+  wire [    FOLD_W-1:0] el_first_addr;
+  wire [     SYN_W-1:0] el_first_syn;
+  wire                  el_last_valid;
+  wire [           2:0] el_last_kind;
+  wire [           3:0] el_last_src;
+  wire [    FOLD_W-1:0] el_last_addr;
+  wire [     SYN_W-1:0] el_last_syn;
+  wire [           4:0] el_status;
+  wire [       LANES*3-1:0] ev_status;
+
+  assign ev_status = dec_out_status;
+
+  sk_errlog #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_errlog (
+      .clk               (clk),
+      .rst_n             (top_rst_n),
+      .ev_valid          (ev_valid),
+      .ev_status         (ev_status),
+      .ev_fold           (dec_out_fold),
+      .ev_syn            (dec_out_syndrome),
+      .cfg_ce_thresh     (cfg_ce_thresh),
+      .cfg_irq_enable    (cfg_irq_enable),
+      .cfg_irq_spacing   (cfg_irq_spacing),
+      .cfg_mismatch      (cfg_mismatch),
+      .el_status_w1c     (el_status_w1c),
+      .el_status_w1c_mask(el_status_w1c_mask),
+      .el_ce_clr         (el_ce_clr),
+      .el_ue_clr         (el_ue_clr),
+      .el_addr_clr       (el_addr_clr),
+      .el_poison_clr     (el_poison_clr),
+      .el_first_clr      (el_first_clr),
+      .el_last_clr       (el_last_clr),
+      .el_ce_count       (el_ce_count),
+      .el_ue_count       (el_ue_count),
+      .el_addr_count     (el_addr_count),
+      .el_poison_count   (el_poison_count),
+      .el_first_valid    (el_first_valid),
+      .el_first_kind     (el_first_kind),
+      .el_first_src      (el_first_src),
+      .el_first_addr     (el_first_addr),
+      .el_first_syn      (el_first_syn),
+      .el_last_valid     (el_last_valid),
+      .el_last_kind      (el_last_kind),
+      .el_last_src       (el_last_src),
+      .el_last_addr      (el_last_addr),
+      .el_last_syn       (el_last_syn),
+      .el_status         (el_status),
+      .alarm_ce          (alarm_ce),
+      .alarm_ue          (alarm_ue),
+      .alarm_hard        (alarm_hard),
+      .alarm_cfg         (alarm_cfg),
+      .irq               (irq)
+  );
+
+  sk_regs #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (top_rst_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .cfg_weight        (cfg_weight),
+      .cfg_ce_thresh     (cfg_ce_thresh),
+      .cfg_scrub_period  (cfg_scrub_period),
+      .cfg_scrub_backlog (cfg_scrub_backlog),
+      .cfg_exit_mode     (cfg_exit_mode),
+      .cfg_irq_spacing   (cfg_irq_spacing),
+      .cfg_irq_enable    (cfg_irq_enable),
+      .cfg_mismatch      (cfg_mismatch),
+      .bank_run          (bank_run),
+      .el_status_w1c     (el_status_w1c),
+      .el_status_w1c_mask(el_status_w1c_mask),
+      .el_ce_clr         (el_ce_clr),
+      .el_ue_clr         (el_ue_clr),
+      .el_addr_clr       (el_addr_clr),
+      .el_poison_clr     (el_poison_clr),
+      .el_first_clr      (el_first_clr),
+      .el_last_clr       (el_last_clr),
+      .el_ce_count       (el_ce_count),
+      .el_ue_count       (el_ue_count),
+      .el_addr_count     (el_addr_count),
+      .el_poison_count   (el_poison_count),
+      .el_first_valid    (el_first_valid),
+      .el_first_kind     (el_first_kind),
+      .el_first_src      (el_first_src),
+      .el_first_addr     (el_first_addr),
+      .el_first_syn      (el_first_syn),
+      .el_last_valid     (el_last_valid),
+      .el_last_kind      (el_last_kind),
+      .el_last_src       (el_last_src),
+      .el_last_addr      (el_last_addr),
+      .el_last_syn       (el_last_syn),
+      .el_status         (el_status),
+      .alarm_ce          (alarm_ce),
+      .alarm_ue          (alarm_ue),
+      .alarm_hard        (alarm_hard),
+      .alarm_cfg         (alarm_cfg),
+      .irq               (irq)
+  );
 
 endmodule

@@ -10,12 +10,15 @@ function [BANK_W-1:0] sk_bank_of;
   end
 endfunction
 
+/* verilator lint_off UNUSEDSIGNAL */
+// the low field only feeds the bank
 function [ROW_W-1:0] sk_row_of;
   input [WORD_W-1:0] word;
   begin
     sk_row_of = word[WORD_W-1:BANK_W];
   end
 endfunction
+/* verilator lint_on UNUSEDSIGNAL */
 
 // fold address {row, bank}
 function [WORD_W-1:0] sk_fold_of;
