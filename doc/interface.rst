@@ -418,14 +418,36 @@ Ordering
        data
 
 No request waits without bound. In particular a stream of partial writes from one port to a word
-cannot hold off a read of that word from another port or the patrol.
+cannot hold off a read of that word from another port or the patrol: once such a read waits only
+on the word's lock, the word is locked at most once more before the read is performed.
+
+A partial write's B is sent once its read-modify-write is accepted at the bank. The lock alone would
+already make an earlier B safe for the read-after-B rule, but B must carry the outcome of the read
+(SLVERR for an uncorrectable, address-error or poison word), so it waits for the write.
+
+The rules above were checked with two Murphi models before the read-modify-write engine was
+designed (``make model``). The pipeline model follows one bank with two words, a port write stream,
+a port read stream, the engine with a two-entry table and the scrubber, cycle by cycle. The message
+model follows port writes and reads, the table, scrub write-back, stored injection and one bank's
+Q-channel with drain, deny, fill and exit pass. Both check that a read after B returns that write or
+a later one, that no write is lost, reordered within a stream or performed twice, that only the lock
+owner reaches a locked word after the cycle following allocation, that the table never holds a bank
+that is not running, that a stopped bank has nothing in its lanes or write-back queue, and that
+pending work always makes progress. Each design-review fix was switched off once and its failure
+was found. The pipeline model leaves out retention, a second bank, dropped grants, injection, the
+scrubber's guaranteed slot and multi-beat bursts. The message model leaves out cycle timing, more
+than one outstanding access per stream and the anti-starvation rule. Each counterexample is a
+top-level test (``model_starve``, ``model_fix1``, ``model_fix6``). The retention cases of fixes 4
+and 5 wait for retention, which is not built.
 
 Reset
 -----
 
-``rst_n`` is an active-low asynchronous reset, released to the logic through a synchronizer. The
+``rst_n`` is an active-low asynchronous reset, released to the logic through a three-flop
+synchronizer, so the block leaves reset on the third rising clock edge after ``rst_n`` rises. The
 block has one clock domain, so a reset resets the whole block and every outstanding transaction is
-lost. While the block is in reset, every AXI ready and valid, PREADY and PSLVERR are low. The first
+lost. While the block is in reset, every AXI ready and valid, PREADY and PSLVERR are low, and an APB
+access that reaches its access phase then waits with PREADY low until the block has left reset. The first
 AXI transfer after reset is accepted as soon as a ready is high and is served once its bank has
 been filled.
 

@@ -334,9 +334,15 @@ released in the cycle after the write is accepted, or when the entry retires wit
 Entry data and strobes sit in ``sk_rf_1r1w`` with interleaved parity. A parity error makes the
 entry write poison and answer SLVERR.
 
+A table entry is cleared at the end of the cycle in which its write is accepted, and a freed slot
+can be reused from the next cycle. The engine is exempt from the window-order rule. It makes one
+request a cycle, the oldest write first, then the oldest read, by allocation age.
+
 When a lock is released, the requesters whose ``win_lock_wait`` bit for that entry is set, and the
 scrubber if it waits on the word, are recorded for the word, and the intake may not allocate that
-word again until each of them has had an access accepted at the word's bank. This bars the
+word again until each of them has had an access accepted at the word's bank. The record covers
+entries that arrive in the release cycle, and any access of a recorded requester accepted at that
+bank clears its record. This bars the
 livelock in which a stream of partial writes relocks a word every time it is released, so a read
 or a patrol read of the word is served within a bound.
 
