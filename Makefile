@@ -35,7 +35,7 @@ lint-slang:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(ELAB_LINT) --top sk_ecc_top --blackbox sk_clock_gate $(ELAB_BLACKBOX) -f $(RTL)/build/default.f > $(BUILD)/elab/lint.log 2>&1 || { cat $(BUILD)/elab/lint.log; exit 1; }
+	$(ELAB_LINT) --top sk_ecc_top $(ELAB_BLACKBOX) -F $(RTL)/build/default.f > $(BUILD)/elab/lint.log 2>&1 || { cat $(BUILD)/elab/lint.log; exit 1; }
 	@tail -n 5 $(BUILD)/elab/lint.log
 
 TEST_TARGETS :=
