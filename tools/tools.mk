@@ -7,4 +7,4 @@ EQCHECK        ?= eqcheck
 PNR            ?= laypnr
 ELAB_LINT       = $(SYNTH) lint --rules chip --no-latches
 ASAP7_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib
-ELAB_BLACKBOX  ?= --blackbox fakeram7_2048x39 --blackbox fakeram7_256x256 --blackbox fakeram7_256x32 --blackbox fakeregfile_64x64
+ELAB_BLACKBOX  ?= --blackbox sk_clock_gate --empty-blackboxes --ours syn/sk_macros_bb.v
