@@ -39,7 +39,7 @@ elab:
 	@tail -n 5 $(BUILD)/elab/lint.log
 
 TEST_TARGETS :=
-include $(wildcard dv/*/area.mk) $(wildcard model/area.mk)
+include $(wildcard dv/*/area.mk) $(wildcard model/area.mk) $(wildcard syn/area.mk)
 
 test: $(TEST_TARGETS)
 
