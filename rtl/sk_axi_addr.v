@@ -110,7 +110,14 @@ module sk_axi_addr #(
   endgenerate
 
   assign beat_word = beat_addr[BYTE_OFF_W+:WORD_W];
-  assign beat_next_same = beat_next_low[PAGE_W-1:BYTE_OFF_W] == beat_low[PAGE_W-1:BYTE_OFF_W];
+
+  // next beat in the same word, without waiting for the adder: an increment stays in the word
+  // unless the beat is the word's last, and a wrap container of one word never leaves it
+  wire beat_word_end = (beat_addr[BYTE_OFF_W-1:0] | beat_size_mask[BYTE_OFF_W-1:0]) == {BYTE_OFF_W{1'b1}};
+  wire beat_wrap_in_word = beat_wrap_mask[PAGE_W-1:BYTE_OFF_W] == {(PAGE_W - BYTE_OFF_W) {1'b0}};
+
+  assign beat_next_same = (beat_burst == BURST_FIXED) || !beat_word_end
+      || ((beat_burst == BURST_WRAP) && beat_wrap_in_word);
 
   // active byte lanes of a narrow or unaligned beat
   wire [BYTE_OFF_W-1:0] beat_off = beat_addr[BYTE_OFF_W-1:0];

@@ -225,7 +225,7 @@ module sk_axi_rd #(
     end
   end
 
-  // read window; reads carry no payload, so the codeword field is tied to zero
+  // read window
   /* verilator lint_off UNUSEDSIGNAL */
   // the read window never holds partial entries
   wire rd_rmw_valid;
@@ -244,7 +244,8 @@ module sk_axi_rd #(
       .PORTS (PORTS),
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W),
-      .PAY_W (STORED_W)
+      // reads carry no payload, so one tied-off bit stands in for the codeword
+      .PAY_W (1)
   ) u_win (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -253,7 +254,7 @@ module sk_axi_rd #(
       .win_push_word   (rd_cur_word),
       .win_push_we     (1'b0),
       .win_push_partial(1'b0),
-      .win_push_payload({STORED_W{1'b0}}),
+      .win_push_payload(1'b0),
       .win_push_tag    ({{(TAG_W - ROB_W) {1'b0}}, rob_alloc_slot}),
       .lock_valid      (lock_valid),
       .lock_word       (lock_word),
@@ -279,7 +280,7 @@ module sk_axi_rd #(
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // exclusives are plain reads; the count is for the bound checker
+  // exclusives are plain reads, and the count is for the bound checker
   wire rd_unused = s_axi_arlock ^ (^ar_count);
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -83,6 +83,7 @@ module sk_axi_wr #(
   localparam EF_W = EF_ENTRY_LSB + BTRK_W;
 
   localparam [BT_CNT_W-1:0] BT_CNT_ONE = 1;
+  localparam [BT_CNT_W-1:0] BT_CNT_TWO = 2;
 
   input clk;
   input rst_n;
@@ -443,19 +444,32 @@ module sk_axi_wr #(
       wire bt_dec_acc = bt_full_acc && (wr_acc_tag[BTRK_W-1:0] == ENTRY_IDX);
       wire bt_dec_done = rmw_done_valid && (rmw_done_tag[BTRK_W-1:0] == ENTRY_IDX);
       wire bt_free = bt_retire && (bt_head_q == ENTRY_IDX);
-      reg [BT_CNT_W-1:0] bt_cnt_d;
+      reg [BT_CNT_W-1:0] bt_cnt_keep;
+      reg [BT_CNT_W-1:0] bt_cnt_inc;
+
+      // the late word push only picks between two precomputed counts
+      wire [BT_CNT_W-1:0] bt_cnt_up = bt_cnt_q + BT_CNT_ONE;
+      wire [BT_CNT_W-1:0] bt_cnt_down = bt_cnt_q - BT_CNT_ONE;
+      wire [BT_CNT_W-1:0] bt_cnt_down2 = bt_cnt_q - BT_CNT_TWO;
+      wire [BT_CNT_W-1:0] bt_cnt_d = bt_inc ? bt_cnt_inc : bt_cnt_keep;
 
       always @(*) begin
-        bt_cnt_d = bt_cnt_q;
-        if (bt_inc) begin
-          bt_cnt_d = bt_cnt_d + BT_CNT_ONE;
-        end
-        if (bt_dec_acc) begin
-          bt_cnt_d = bt_cnt_d - BT_CNT_ONE;
-        end
-        if (bt_dec_done) begin
-          bt_cnt_d = bt_cnt_d - BT_CNT_ONE;
-        end
+        case ({
+          bt_dec_acc, bt_dec_done
+        })
+          2'b00: begin
+            bt_cnt_keep = bt_cnt_q;
+            bt_cnt_inc  = bt_cnt_up;
+          end
+          2'b11: begin
+            bt_cnt_keep = bt_cnt_down2;
+            bt_cnt_inc  = bt_cnt_down;
+          end
+          default: begin
+            bt_cnt_keep = bt_cnt_down;
+            bt_cnt_inc  = bt_cnt_q;
+          end
+        endcase
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -529,7 +543,7 @@ module sk_axi_wr #(
   assign s_axi_bresp = b_resp_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // exclusives are plain writes; counts are for the bound checker; tag bits above the entry are zero
+  // exclusives are plain writes, counts are for the bound checker, tags hold the entry in low bits
   wire wr_unused = s_axi_awlock ^ (^aw_count) ^ (^ef_count) ^ (^wr_acc_tag) ^ (^rmw_done_tag);
   /* verilator lint_on UNUSEDSIGNAL */
 

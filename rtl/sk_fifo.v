@@ -16,22 +16,32 @@ module sk_fifo #(
     output [$clog2(DEPTH+1)-1:0] fifo_count
 );
 
-  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  // the oldest entry sits in its own register, so the head leaves from a flop and the
+  // read mux of the other entries is off the consumer's path
+  localparam BUF_N = (DEPTH > 1) ? DEPTH - 1 : 1;
+  localparam PTR_W = (BUF_N > 1) ? $clog2(BUF_N) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
-  localparam integer LAST_IDX = DEPTH - 1;
+  localparam integer LAST_IDX = BUF_N - 1;
   localparam [PTR_W-1:0] PTR_LAST = LAST_IDX[PTR_W-1:0];
   localparam [CNT_W-1:0] CNT_FULL = DEPTH;
   localparam [CNT_W-1:0] CNT_ONE = 1;
 
-  reg [WIDTH-1:0] fifo_mem_q[0:DEPTH-1];
+  reg [WIDTH-1:0] fifo_head_q;
+  reg [WIDTH-1:0] fifo_mem_q[0:BUF_N-1];
   reg [PTR_W-1:0] fifo_wr_ptr_q;
   reg [PTR_W-1:0] fifo_rd_ptr_q;
   reg [CNT_W-1:0] fifo_count_q;
   reg fifo_full_q;
   reg fifo_empty_q;
+  reg fifo_buf_empty_q;
 
   wire fifo_push_ok = fifo_push && !fifo_full_q;
   wire fifo_pop_ok = fifo_pop && !fifo_empty_q;
+  wire fifo_buf_has = !fifo_buf_empty_q;
+  wire fifo_head_take_push = fifo_push_ok && (fifo_empty_q || (fifo_pop_ok && !fifo_buf_has));
+  wire fifo_head_load = fifo_head_take_push || (fifo_pop_ok && fifo_buf_has);
+  wire fifo_buf_push = fifo_push_ok && !fifo_head_take_push;
+  wire fifo_buf_pop = fifo_pop_ok && fifo_buf_has;
 
   reg [CNT_W-1:0] fifo_count_d;
 
@@ -46,7 +56,10 @@ module sk_fifo #(
 
   // storage
   always @(posedge clk) begin
-    if (fifo_push_ok) begin
+    if (fifo_head_load) begin
+      fifo_head_q <= fifo_buf_has ? fifo_mem_q[fifo_rd_ptr_q] : fifo_push_data;
+    end
+    if (fifo_buf_push) begin
       fifo_mem_q[fifo_wr_ptr_q] <= fifo_push_data;
     end
   end
@@ -54,27 +67,29 @@ module sk_fifo #(
   // pointers and flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_wr_ptr_q <= {PTR_W{1'b0}};
-      fifo_rd_ptr_q <= {PTR_W{1'b0}};
-      fifo_count_q  <= {CNT_W{1'b0}};
-      fifo_full_q   <= 1'b0;
-      fifo_empty_q  <= 1'b1;
+      fifo_wr_ptr_q    <= {PTR_W{1'b0}};
+      fifo_rd_ptr_q    <= {PTR_W{1'b0}};
+      fifo_count_q     <= {CNT_W{1'b0}};
+      fifo_full_q      <= 1'b0;
+      fifo_empty_q     <= 1'b1;
+      fifo_buf_empty_q <= 1'b1;
     end else begin
-      if (fifo_push_ok) begin
+      if (fifo_buf_push) begin
         fifo_wr_ptr_q <= (fifo_wr_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : fifo_wr_ptr_q + 1'b1;
       end
-      if (fifo_pop_ok) begin
+      if (fifo_buf_pop) begin
         fifo_rd_ptr_q <= (fifo_rd_ptr_q == PTR_LAST) ? {PTR_W{1'b0}} : fifo_rd_ptr_q + 1'b1;
       end
-      fifo_count_q <= fifo_count_d;
-      fifo_full_q  <= fifo_count_d == CNT_FULL;
-      fifo_empty_q <= fifo_count_d == {CNT_W{1'b0}};
+      fifo_count_q     <= fifo_count_d;
+      fifo_full_q      <= fifo_count_d == CNT_FULL;
+      fifo_empty_q     <= fifo_count_d == {CNT_W{1'b0}};
+      fifo_buf_empty_q <= fifo_count_d <= CNT_ONE;
     end
   end
 
   assign fifo_full = fifo_full_q;
   assign fifo_empty = fifo_empty_q;
-  assign fifo_pop_data = fifo_mem_q[fifo_rd_ptr_q];
+  assign fifo_pop_data = fifo_head_q;
   assign fifo_count = fifo_count_q;
 
 endmodule
