@@ -78,7 +78,7 @@ module sk_apb_mst_bfm (
   else `SK_ERR(("apb: setup not followed by access"));
 
   always @(posedge clk) begin
-    if (!rst_n && (pready !== 1'b0 || pslverr !== 1'b0))
+    if (tb.armed && !rst_n && (pready !== 1'b0 || pslverr !== 1'b0))
       `SK_ERR(("apb: pready or pslverr not low in reset"));
   end
 

@@ -83,7 +83,7 @@ module sk_axi_mst_bfm #(
       rready  <= 1'b0;
       bready  <= 1'b0;
       flush();
-    end else begin
+    end else if (tb.armed) begin
       // no response without a request
       if (bvalid && bready && tb.c_b_done[PORT] >= tb.c_aw_done[PORT])
         `SK_ERR(("axi port %0d: b without an accepted aw", PORT));
@@ -171,7 +171,7 @@ module sk_axi_mst_bfm #(
 
   // every ready and valid low while in reset
   always @(posedge clk) begin
-    if (!rst_n && (awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0 ||
+    if (tb.armed && !rst_n && (awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0 ||
                    bvalid !== 1'b0 || rvalid !== 1'b0))
       `SK_ERR(("axi port %0d: ready or valid not low in reset", PORT));
   end

@@ -35,7 +35,7 @@ module sk_qch_bfm #(
   else `SK_ERR(("qch bank %0d: qdeny fell while qreqn low", BANK));
 
   always @(posedge clk) begin
-    if (!rst_n && (q_acceptn !== 1'b0 || q_deny !== 1'b0))
+    if (tb.armed && !rst_n && (q_acceptn !== 1'b0 || q_deny !== 1'b0))
       `SK_ERR(("qch bank %0d: not stopped with qacceptn low in reset", BANK));
   end
 

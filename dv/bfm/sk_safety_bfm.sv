@@ -54,7 +54,9 @@ module sk_safety_bfm (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!tb.armed) begin
+      for (int a = 0; a < NALARM; a++) due[a] = 1'b0;
+    end else if (!rst_n) begin
       if (level !== '0) `SK_ERR(("safety: alarm or irq not low in reset (%b)", level));
       for (int a = 0; a < NALARM; a++) due[a] = 1'b0;
     end else begin

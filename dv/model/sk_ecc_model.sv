@@ -874,7 +874,7 @@ module sk_ecc_model #(
       rh_q <= '0;
       bv_q <= '0;
       bh_q <= '0;
-    end else begin
+    end else if (tb.armed) begin
       // presentation cycles of r and b beats
       for (int p = 0; p < PORTS; p++) begin
         if (rvalid[p] && (!rv_q[p] || rh_q[p])) r_present[p] = cycle;

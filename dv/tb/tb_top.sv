@@ -27,6 +27,7 @@ module tb #(
   logic [63:0] cycle;
   int          n_err;
   int          n_checks;
+  bit          armed;
 
   function automatic void sk_fail(input string msg);
     n_err++;
@@ -438,7 +439,7 @@ module tb #(
 
   string test_name;
   int    seed;
-  longint watchdog;
+  longint watchdog = 2000000;
   string summary;
 
   `include "sk_tb_tasks.svh"
@@ -452,9 +453,6 @@ module tb #(
     n_err = 0;
     n_checks = 0;
     cycle = 0;
-    // an edge on rst_n, so the asynchronous reset acts from any start state
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
     inj_strap = 1'b0;
     qreqn_set = '1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -480,6 +478,19 @@ module tb #(
     void'($urandom(seed));
     $display("tb: test %s seed %0d, DATA_W %0d ECC_T %0d BANKS %0d ROWS %0d PORTS %0d", test_name,
              seed, DATA_W, ECC_T, BANKS, ROWS, PORTS);
+    // From a random start the reset synchronizer output may already be low, and then no
+    // flop sees an asynchronous reset edge. The block first runs a few cycles with rst_n
+    // high and every check off, so the synchronizer settles high and the assertion of rst_n
+    // reaches every flop.
+    armed = 1'b0;
+    $assertoff;
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    @(negedge clk) rst_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    armed = 1'b1;
+    $asserton;
     run_test(test_name);
     finish_test();
   end

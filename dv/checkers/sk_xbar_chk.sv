@@ -1,0 +1,148 @@
+module sk_xbar_chk #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    xb_req,
+    xb_gnt,
+    xb_acc_valid,
+    xb_acc_bank,
+    scrub_urgent,
+    bk_in_valid,
+    bk_in_src,
+    bk_out_valid,
+    bk_out_src,
+    ln_valid
+);
+
+  `include "sk_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [NREQ*BANKS-1:0] xb_req;
+  input logic [NREQ*BANKS-1:0] xb_gnt;
+  input logic [NREQ-1:0] xb_acc_valid;
+  input logic [NREQ*BANK_W-1:0] xb_acc_bank;
+  input logic scrub_urgent;
+  input logic [BANKS-1:0] bk_in_valid;
+  input logic [BANKS*REQ_W-1:0] bk_in_src;
+  input logic [BANKS-1:0] bk_out_valid;
+  input logic [BANKS*REQ_W-1:0] bk_out_src;
+  input logic [LANES-1:0] ln_valid;
+
+  logic [ BANKS*NREQ-1:0] chk_gnt_of_bank;
+  logic [ NREQ*BANKS-1:0] chk_in_of_req;
+  logic [LANES*BANKS-1:0] chk_ret;
+
+  function automatic int chk_lane_req(input int lane);
+    if (lane == LANE_RMW) return REQ_RMW;
+    if (lane == LANE_SCRUB) return REQ_SCRUB;
+    return lane;
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < NREQ; r++) begin
+        chk_gnt_of_bank[b*NREQ+r] = xb_gnt[r*BANKS+b];
+        chk_in_of_req[r*BANKS+b]  = bk_in_valid[b] && int'(bk_in_src[b*REQ_W+:REQ_W]) == r;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        chk_ret[l*BANKS+b] = bk_out_valid[b] && int'(bk_out_src[b*REQ_W+:REQ_W]) == chk_lane_req(l);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(xb_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({bk_in_valid, ln_valid}));
+
+  generate
+    for (genvar gb = 0; gb < BANKS; gb++) begin : g_bank
+      // one grant per bank per cycle
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          chk_gnt_of_bank[gb*NREQ+:NREQ]
+      ));
+
+      // the bank's access comes from the requester holding its grant, which accepted it
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       bk_in_valid[gb] |->
+                           xb_gnt[int'(bk_in_src[gb*REQ_W+:REQ_W])*BANKS+gb] &&
+                           xb_acc_valid[bk_in_src[gb*REQ_W+:REQ_W]] &&
+                           xb_acc_bank[int'(bk_in_src[gb*REQ_W+:REQ_W])*BANK_W+:BANK_W] == gb);
+
+      // the scrubber's guaranteed slot
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       scrub_urgent && xb_req[REQ_SCRUB*BANKS+gb] |=>
+                           xb_gnt[REQ_SCRUB*BANKS+gb]);
+
+      for (genvar gr = 0; gr < NREQ; gr++) begin : g_req
+        // a grant answers last cycle's request
+        assert property (@(posedge clk) disable iff (!rst_n) xb_gnt[gr*BANKS+gb] |-> $past(
+            xb_req[gr*BANKS+gb]
+        ));
+
+        // an accepted grant reaches the bank
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         xb_gnt[gr*BANKS+gb] && xb_acc_valid[gr] &&
+                             xb_acc_bank[gr*BANK_W+:BANK_W] == gb |-> bk_in_valid[gb]);
+      end
+    end
+
+    for (genvar gr = 0; gr < NREQ; gr++) begin : g_acc
+      // accept only of a registered grant, and one bank per requester per cycle
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       xb_acc_valid[gr] |->
+                           xb_gnt[gr*BANKS+int'(xb_acc_bank[gr*BANK_W+:BANK_W])]);
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          chk_in_of_req[gr*BANKS+:BANKS]
+      ));
+    end
+
+    for (genvar gl = 0; gl < LANES; gl++) begin : g_lane
+      // at most one bank returns to a lane, and the lane register follows it
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_ret[gl*BANKS+:BANKS]));
+      assert property (@(posedge clk) disable iff (!rst_n) ln_valid[gl] == ($past(
+          |chk_ret[gl*BANKS+:BANKS]
+      ) && $past(
+          rst_n
+      )));
+    end
+  endgenerate
+
+  cover property (@(posedge clk) disable iff (!rst_n) &bk_in_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_urgent && |xb_gnt[REQ_SCRUB*BANKS+:BANKS]);
+
+endmodule
+
+bind sk_xbar sk_xbar_chk #(
+    .DATA_W(DATA_W),
+    .ECC_T (ECC_T),
+    .GF_M  (GF_M),
+    .BANKS (BANKS),
+    .ROWS  (ROWS),
+    .PORTS (PORTS),
+    .ID_W  (ID_W),
+    .ADDR_W(ADDR_W)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .xb_req      (xb_req),
+    .xb_gnt      (xb_gnt),
+    .xb_acc_valid(xb_acc_valid),
+    .xb_acc_bank (xb_acc_bank),
+    .scrub_urgent(scrub_urgent),
+    .bk_in_valid (bk_in_valid),
+    .bk_in_src   (bk_in_src),
+    .bk_out_valid(bk_out_valid),
+    .bk_out_src  (bk_out_src),
+    .ln_valid    (ln_valid)
+);

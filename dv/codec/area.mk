@@ -1,0 +1,103 @@
+# codec unit: make tables, vectors, test-codec, formal-codec, synth-codec
+
+CODEC_OUT  := $(BUILD)/codec
+VEC_OUT    := $(BUILD)/vectors
+CODEC_GEN  := dv/gen/sk_bch_model.py dv/gen/gen_tables.py dv/gen/gen_vectors.py
+CODEC_RTL  := $(wildcard $(RTL)/sk_bch_*.v) $(RTL)/include/sk_bch.vh $(RTL)/include/sk_bch_tables.vh
+CODEC_TB   := dv/codec/codec.f dv/codec/tb_codec.sv dv/codec/sk_bch_dec_chk.sv
+
+# builds: field degree, t, data and fold widths, vector folder
+CODEC_BUILDS      := default t3 w128 gf5 gf6
+CODEC_VL_BUILDS   := default t3 w128
+codec_cfg_default := 9 2 256 17
+codec_cfg_t3      := 9 3 256 17
+codec_cfg_w128    := 9 2 128 18
+codec_cfg_gf5     := 5 2 16 4
+codec_cfg_gf6     := 6 3 16 4
+codec_word     = $(word $(2),$(codec_cfg_$(1)))
+codec_vec      = $(VEC_OUT)/m$(call codec_word,$(1),1)_t$(call codec_word,$(1),2)_d$(call codec_word,$(1),3)_f$(call codec_word,$(1),4)
+codec_params   = -GGF_M=$(call codec_word,$(1),1) -GECC_T=$(call codec_word,$(1),2) \
+                 -GDATA_W=$(call codec_word,$(1),3) -GFOLD_W=$(call codec_word,$(1),4)
+codec_genargs  = --gf-m $(call codec_word,$(1),1) --ecc-t $(call codec_word,$(1),2) \
+                 --data-w $(call codec_word,$(1),3) --fold-w $(call codec_word,$(1),4)
+
+CODEC_VEC_FILES := $(foreach b,$(CODEC_BUILDS),$(call codec_vec,$(b))/directed.hex)
+
+.PHONY: tables vectors codec-table-check test-codec test-codec-poppy test-codec-verilator \
+        formal-codec synth-codec
+TEST_TARGETS += test-codec
+
+tables: $(VENV)/.done
+	$(VENV)/bin/python dv/gen/gen_tables.py $(RTL)/include/sk_bch_tables.vh
+
+# the search runs again at every build and must give the committed table
+codec-table-check: $(VENV)/.done
+	$(VENV)/bin/python dv/gen/gen_tables.py --check $(RTL)/include/sk_bch_tables.vh
+
+vectors: codec-table-check $(CODEC_VEC_FILES)
+
+define CODEC_BUILD_RULES
+$(call codec_vec,$(1))/directed.hex: $(CODEC_GEN) $(RTL)/include/sk_bch_tables.vh | $$(VENV)/.done
+	$$(VENV)/bin/python dv/gen/gen_vectors.py $(call codec_genargs,$(1)) --out $(call codec_vec,$(1))
+
+.PHONY: test-codec-poppy-$(1) test-codec-verilator-$(1)
+test-codec-poppy-$(1): $(call codec_vec,$(1))/directed.hex
+	@mkdir -p $(CODEC_OUT)
+	$$(SIM) -f dv/codec/codec.f --top tb_codec $(call codec_params,$(1)) \
+	  $$(SIM_RAND) --seed $$(SEED) +vectors=$(call codec_vec,$(1)) > $(CODEC_OUT)/poppy-$(1).log 2>&1 \
+	  || { tail -n 20 $(CODEC_OUT)/poppy-$(1).log; exit 1; }
+	@grep "tb_codec:" $(CODEC_OUT)/poppy-$(1).log
+
+$(CODEC_OUT)/vl-$(1)/Vtb: $(CODEC_RTL) $(CODEC_TB)
+	@mkdir -p $(CODEC_OUT)/vl-$(1)
+	verilator --binary --timing --assert -j $$(JOBS) --top-module tb_codec -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-TIMESCALEMOD --x-initial unique --x-assign unique $(call codec_params,$(1)) \
+	  -f dv/codec/codec.f --Mdir $(CODEC_OUT)/vl-$(1) -o Vtb > $(CODEC_OUT)/vl-$(1)/build.log 2>&1 \
+	  || { tail -n 20 $(CODEC_OUT)/vl-$(1)/build.log; exit 1; }
+
+test-codec-verilator-$(1): $(CODEC_OUT)/vl-$(1)/Vtb $(call codec_vec,$(1))/directed.hex
+	$(CODEC_OUT)/vl-$(1)/Vtb +vectors=$(call codec_vec,$(1)) +verilator+seed+$$(SEED) \
+	  +verilator+rand+reset+2 > $(CODEC_OUT)/verilator-$(1).log 2>&1 \
+	  || { tail -n 20 $(CODEC_OUT)/verilator-$(1).log; exit 1; }
+	@grep "tb_codec:" $(CODEC_OUT)/verilator-$(1).log
+endef
+$(foreach b,$(CODEC_BUILDS),$(eval $(call CODEC_BUILD_RULES,$(b))))
+
+test-codec-poppy test-codec-verilator: SIM_RAND_MODULE = sk_bch_dec
+test-codec-poppy-%: SIM_RAND_MODULE = sk_bch_dec
+
+test-codec: codec-table-check test-codec-poppy test-codec-verilator
+
+# every build runs, then the counts decide
+test-codec-poppy:
+	@pass=0; fail=0; \
+	for b in $(CODEC_BUILDS); do \
+	  if $(MAKE) --no-print-directory $@-$$b; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$@: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+test-codec-verilator:
+	@pass=0; fail=0; \
+	for b in $(CODEC_VL_BUILDS); do \
+	  if $(MAKE) --no-print-directory $@-$$b; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$@: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# bounded proofs, depth DEC_LAT + 1
+formal-codec:
+	@mkdir -p $(CODEC_OUT)/formal
+	@pass=0; fail=0; \
+	for t in t2_gf5 t3_gf6; do \
+	  if sby -f -d $(CODEC_OUT)/formal/$$t formal/codec/codec.sby $$t > $(CODEC_OUT)/formal/$$t.log 2>&1 \
+	     && grep -q "DONE (PASS" $(CODEC_OUT)/formal/$$t.log; then \
+	    pass=$$((pass+1)); echo "formal-codec $$t: pass"; \
+	  else fail=$$((fail+1)); echo "formal-codec $$t: FAIL"; tail -n 5 $(CODEC_OUT)/formal/$$t.log; fi; \
+	done; \
+	echo "formal-codec: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+synth-codec:
+	@mkdir -p $(CODEC_OUT)/synth
+	tools/synth_codec.sh $(CODEC_OUT)/synth
