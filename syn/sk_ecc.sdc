@@ -23,5 +23,5 @@ set_input_delay -min 0 -clock clk $async_in
 set_false_path -from $async_in
 
 # the reset tree is buffered and its recovery timed after placement, before which it is a single
-# unbuffered net from the reset synchronizer
-set_false_path -reset_path -from [get_cells {u_reset_sync.release_q*}]
+# unbuffered net from the last stage of the reset synchronizer
+set_false_path -reset_path -from [get_cells {u_reset_sync.release_q[2]*}]
