@@ -71,7 +71,7 @@ module sk_bank #(
   localparam [BANK_W-1:0] BANK_NUM = BANK_IDX;
 
   // zero codeword of the fill row
-  wire [STORED_W-1:0] fill_code;
+  wire [STORED_W-1:0] bk_fill_code;
 
   sk_bch_enc #(
       .GF_M  (GF_M),
@@ -82,99 +82,99 @@ module sk_bank #(
       .enc_data  ({DATA_W{1'b0}}),
       .enc_fold  ({fill_row, BANK_NUM}),
       .enc_poison(1'b0),
-      .enc_code  (fill_code)
+      .enc_code  (bk_fill_code)
   );
 
   // input register, the fill has priority
-  reg                 acc_valid_s4;
-  reg                 acc_we_s4;
-  reg  [   ROW_W-1:0] acc_addr_s4;
-  reg  [   ROW_W-1:0] acc_row_s4;
-  reg  [STORED_W-1:0] acc_code_s4;
-  reg  [   REQ_W-1:0] acc_src_s4;
-  reg  [   TAG_W-1:0] acc_tag_s4;
+  reg                 bk_acc_valid_s4;
+  reg                 bk_acc_we_s4;
+  reg  [   ROW_W-1:0] bk_acc_addr_s4;
+  reg  [   ROW_W-1:0] bk_acc_row_s4;
+  reg  [STORED_W-1:0] bk_acc_code_s4;
+  reg  [   REQ_W-1:0] bk_acc_src_s4;
+  reg  [   TAG_W-1:0] bk_acc_tag_s4;
 
-  wire [   ROW_W-1:0] in_flip = bk_addr_flip_en ? bk_addr_flip : {ROW_W{1'b0}};
+  wire [   ROW_W-1:0] bk_in_flip = bk_addr_flip_en ? bk_addr_flip : {ROW_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_valid_s4 <= 1'b0;
-      acc_we_s4    <= 1'b0;
+      bk_acc_valid_s4 <= 1'b0;
+      bk_acc_we_s4    <= 1'b0;
     end else begin
-      acc_valid_s4 <= fill_valid || bk_in_valid;
-      acc_we_s4    <= fill_valid || bk_in_we;
+      bk_acc_valid_s4 <= fill_valid || bk_in_valid;
+      bk_acc_we_s4    <= fill_valid || (bk_in_valid && bk_in_we);
     end
   end
 
   always @(posedge clk) begin
     if (fill_valid) begin
-      acc_addr_s4 <= fill_row;
-      acc_row_s4  <= fill_row;
-      acc_code_s4 <= fill_code;
+      bk_acc_addr_s4 <= fill_row;
+      bk_acc_row_s4  <= fill_row;
+      bk_acc_code_s4 <= bk_fill_code;
     end else if (bk_in_valid) begin
-      acc_addr_s4 <= bk_in_row ^ in_flip;
-      acc_row_s4  <= bk_in_row;
-      acc_code_s4 <= bk_in_code;
-      acc_src_s4  <= bk_in_src;
-      acc_tag_s4  <= bk_in_tag;
+      bk_acc_addr_s4 <= bk_in_row ^ bk_in_flip;
+      bk_acc_row_s4  <= bk_in_row;
+      bk_acc_code_s4 <= bk_in_code;
+      bk_acc_src_s4  <= bk_in_src;
+      bk_acc_tag_s4  <= bk_in_tag;
     end
   end
 
   // physical column order
-  wire [STORED_W-1:0] sram_wdata;
-  wire [STORED_W-1:0] sram_rdata;
-  wire [STORED_W-1:0] rd_code;
+  wire [STORED_W-1:0] bk_sram_wdata;
+  wire [STORED_W-1:0] bk_sram_rdata;
+  wire [STORED_W-1:0] bk_rd_code;
 
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < STORED_W; bit_index = bit_index + 1) begin : g_col
       localparam integer COL = sk_col_of(GF_M, ECC_T, DATA_W, bit_index);
-      assign sram_wdata[COL]    = acc_code_s4[bit_index];
-      assign rd_code[bit_index] = sram_rdata[COL];
+      assign bk_sram_wdata[COL]    = bk_acc_code_s4[bit_index];
+      assign bk_rd_code[bit_index] = bk_sram_rdata[COL];
     end
   endgenerate
 
   // macro
-  wire sram_clk;
+  wire bk_sram_clk;
 
   sk_clock_gate u_cg (
       .clk    (clk),
       .en     (bk_clk_en),
       .test_en(1'b0),
-      .gclk   (sram_clk)
+      .gclk   (bk_sram_clk)
   );
 
   sk_sram_1p #(
       .ROWS (ROWS),
       .WIDTH(STORED_W)
   ) u_sram (
-      .clk  (sram_clk),
-      .ce   (acc_valid_s4),
-      .we   (acc_we_s4),
-      .addr (acc_addr_s4),
-      .wdata(sram_wdata),
-      .rdata(sram_rdata)
+      .clk  (bk_sram_clk),
+      .ce   (bk_acc_valid_s4),
+      .we   (bk_acc_we_s4),
+      .addr (bk_acc_addr_s4),
+      .wdata(bk_sram_wdata),
+      .rdata(bk_sram_rdata)
   );
 
   // read in the macro
-  reg             rd_valid_s5;
-  reg [REQ_W-1:0] rd_src_s5;
-  reg [TAG_W-1:0] rd_tag_s5;
-  reg [ROW_W-1:0] rd_row_s5;
+  reg             bk_rd_valid_s5;
+  reg [REQ_W-1:0] bk_rd_src_s5;
+  reg [TAG_W-1:0] bk_rd_tag_s5;
+  reg [ROW_W-1:0] bk_rd_row_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_s5 <= 1'b0;
+      bk_rd_valid_s5 <= 1'b0;
     end else begin
-      rd_valid_s5 <= acc_valid_s4 && !acc_we_s4;
+      bk_rd_valid_s5 <= bk_acc_valid_s4 && !bk_acc_we_s4;
     end
   end
 
   always @(posedge clk) begin
-    if (acc_valid_s4 && !acc_we_s4) begin
-      rd_src_s5 <= acc_src_s4;
-      rd_tag_s5 <= acc_tag_s4;
-      rd_row_s5 <= acc_row_s4;
+    if (bk_acc_valid_s4 && !bk_acc_we_s4) begin
+      bk_rd_src_s5 <= bk_acc_src_s4;
+      bk_rd_tag_s5 <= bk_acc_tag_s4;
+      bk_rd_row_s5 <= bk_acc_row_s4;
     end
   end
 
@@ -183,16 +183,16 @@ module sk_bank #(
     if (!rst_n) begin
       bk_out_valid <= 1'b0;
     end else begin
-      bk_out_valid <= rd_valid_s5;
+      bk_out_valid <= bk_rd_valid_s5;
     end
   end
 
   always @(posedge clk) begin
-    if (rd_valid_s5) begin
-      bk_out_src  <= rd_src_s5;
-      bk_out_tag  <= rd_tag_s5;
-      bk_out_code <= rd_code;
-      bk_out_row  <= rd_row_s5;
+    if (bk_rd_valid_s5) begin
+      bk_out_src  <= bk_rd_src_s5;
+      bk_out_tag  <= bk_rd_tag_s5;
+      bk_out_code <= bk_rd_code;
+      bk_out_row  <= bk_rd_row_s5;
     end
   end
 

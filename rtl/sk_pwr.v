@@ -38,7 +38,7 @@ module sk_pwr #(
   localparam [ST_W-1:0] ST_DENY_RUN = 4'd4;
 
   // qreqn seen, stopped until the soc asks for the bank
-  wire qreqn_seen;
+  wire pwr_qreqn_seen;
 
   sk_sync3 #(
       .RESET_VALUE(1'b0)
@@ -46,46 +46,46 @@ module sk_pwr #(
       .clk     (clk),
       .rst_n   (rst_n),
       .sync_in (q_reqn),
-      .sync_out(qreqn_seen)
+      .sync_out(pwr_qreqn_seen)
   );
 
-  reg [ST_W-1:0] state_q;
-  reg [ST_W-1:0] state_next;
+  reg [ST_W-1:0] pwr_state_q;
+  reg [ST_W-1:0] pwr_state_next;
 
   always @(*) begin
-    state_next = state_q;
-    case (state_q)
+    pwr_state_next = pwr_state_q;
+    case (pwr_state_q)
       ST_STOPPED: begin
-        if (qreqn_seen) begin
-          state_next = ST_FILL;
+        if (pwr_qreqn_seen) begin
+          pwr_state_next = ST_FILL;
         end
       end
       ST_FILL: begin
-        if (!qreqn_seen) begin
-          state_next = pwr_fill_done ? ST_DENY_RUN : ST_DENY_FILL;
+        if (!pwr_qreqn_seen) begin
+          pwr_state_next = pwr_fill_done ? ST_DENY_RUN : ST_DENY_FILL;
         end else if (pwr_fill_done) begin
-          state_next = ST_RUN;
+          pwr_state_next = ST_RUN;
         end
       end
       ST_RUN: begin
-        if (!qreqn_seen) begin
-          state_next = ST_DENY_RUN;
+        if (!pwr_qreqn_seen) begin
+          pwr_state_next = ST_DENY_RUN;
         end
       end
       ST_DENY_FILL: begin
-        if (qreqn_seen) begin
-          state_next = pwr_fill_done ? ST_RUN : ST_FILL;
+        if (pwr_qreqn_seen) begin
+          pwr_state_next = pwr_fill_done ? ST_RUN : ST_FILL;
         end else if (pwr_fill_done) begin
-          state_next = ST_DENY_RUN;
+          pwr_state_next = ST_DENY_RUN;
         end
       end
       ST_DENY_RUN: begin
-        if (qreqn_seen) begin
-          state_next = ST_RUN;
+        if (pwr_qreqn_seen) begin
+          pwr_state_next = ST_RUN;
         end
       end
       default: begin
-        state_next = ST_STOPPED;
+        pwr_state_next = ST_STOPPED;
       end
     endcase
   end
@@ -93,21 +93,21 @@ module sk_pwr #(
   // q-channel outputs straight from flops
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= ST_STOPPED;
+      pwr_state_q    <= ST_STOPPED;
       q_acceptn      <= 1'b0;
       q_deny         <= 1'b0;
       q_active       <= 1'b0;
       pwr_fill_start <= 1'b0;
     end else begin
-      state_q        <= state_next;
-      q_acceptn      <= state_next != ST_STOPPED;
-      q_deny         <= state_next == ST_DENY_FILL || state_next == ST_DENY_RUN;
+      pwr_state_q    <= pwr_state_next;
+      q_acceptn      <= pwr_state_next != ST_STOPPED;
+      q_deny         <= pwr_state_next == ST_DENY_FILL || pwr_state_next == ST_DENY_RUN;
       q_active       <= pwr_waiting;
-      pwr_fill_start <= state_q == ST_STOPPED && state_next == ST_FILL;
+      pwr_fill_start <= pwr_state_q == ST_STOPPED && pwr_state_next == ST_FILL;
     end
   end
 
-  assign pwr_run    = state_q == ST_RUN || state_q == ST_DENY_RUN;
-  assign pwr_clk_en = state_q != ST_STOPPED;
+  assign pwr_run    = pwr_state_q == ST_RUN || pwr_state_q == ST_DENY_RUN;
+  assign pwr_clk_en = pwr_state_q != ST_STOPPED;
 
 endmodule

@@ -7,7 +7,10 @@ module sk_reset_sync #(
 );
 
   // asserts at once, releases after STAGES rising edges
+  /* verilator lint_off SYNCASYNCNET */
+  // the last stage is the synchronized reset of the block, by design
   reg [STAGES-1:0] release_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -90,32 +90,32 @@ module sk_scrub #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_fill
-      reg              active_q;
-      reg              done_q;
-      reg  [ROW_W-1:0] row_q;
+      reg              fill_active_q;
+      reg              fill_done_q;
+      reg  [ROW_W-1:0] fill_row_q;
 
-      wire             last_row = active_q && row_q == LAST_ROW;
+      wire             fill_last_row = fill_active_q && fill_row_q == LAST_ROW;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          active_q <= 1'b0;
-          done_q   <= 1'b0;
-          row_q    <= {ROW_W{1'b0}};
+          fill_active_q <= 1'b0;
+          fill_done_q   <= 1'b0;
+          fill_row_q    <= {ROW_W{1'b0}};
         end else begin
-          done_q <= last_row;
+          fill_done_q <= fill_last_row;
           if (fill_start[bank]) begin
-            active_q <= 1'b1;
-            row_q    <= {ROW_W{1'b0}};
-          end else if (active_q) begin
-            active_q <= !last_row;
-            row_q    <= row_q + 1'b1;
+            fill_active_q <= 1'b1;
+            fill_row_q    <= {ROW_W{1'b0}};
+          end else if (fill_active_q) begin
+            fill_active_q <= !fill_last_row;
+            fill_row_q    <= fill_row_q + 1'b1;
           end
         end
       end
 
-      assign fill_valid[bank]            = active_q;
-      assign fill_row[bank*ROW_W+:ROW_W] = row_q;
-      assign fill_done[bank]             = done_q;
+      assign fill_valid[bank]            = fill_active_q;
+      assign fill_row[bank*ROW_W+:ROW_W] = fill_row_q;
+      assign fill_done[bank]             = fill_done_q;
     end
   endgenerate
 

@@ -68,7 +68,7 @@ bind sk_pwr sk_pwr_chk #(
 ) u_pwr_chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .qreqn_seen    (qreqn_seen),
+    .qreqn_seen    (pwr_qreqn_seen),
     .q_acceptn     (q_acceptn),
     .q_deny        (q_deny),
     .q_active      (q_active),
@@ -77,5 +77,5 @@ bind sk_pwr sk_pwr_chk #(
     .pwr_clk_en    (pwr_clk_en),
     .pwr_fill_start(pwr_fill_start),
     .pwr_fill_done (pwr_fill_done),
-    .state_q       (state_q)
+    .state_q       (pwr_state_q)
 );
