@@ -193,19 +193,25 @@ module tb_xbar #(
   wire [2:0] hash_done;
   wire [2:0] hash_ok;
 
-  tb_xbar_hash #(.BANKS(4)) u_hash4 (
+  tb_xbar_hash #(
+      .BANKS(4)
+  ) u_hash4 (
       .clk  (clk),
       .start(hash_start),
       .done (hash_done[0]),
       .ok   (hash_ok[0])
   );
-  tb_xbar_hash #(.BANKS(16)) u_hash16 (
+  tb_xbar_hash #(
+      .BANKS(16)
+  ) u_hash16 (
       .clk  (clk),
       .start(hash_start),
       .done (hash_done[1]),
       .ok   (hash_ok[1])
   );
-  tb_xbar_hash #(.BANKS(32)) u_hash32 (
+  tb_xbar_hash #(
+      .BANKS(32)
+  ) u_hash32 (
       .clk  (clk),
       .start(hash_start),
       .done (hash_done[2]),

@@ -29,22 +29,37 @@ module tb_xbar_hash #(
 
   initial begin
     done = 1'b0;
-    ok = 1'b0;
+    ok   = 1'b0;
   end
 
   always @(posedge clk) begin
     if (start) begin
       int bad;
       int runs;
-      bad = 0;
+      bad  = 0;
       runs = 0;
 
       // the design's hash and row against the model, every word
       for (int w = 0; w < NWORDS; w++) begin
-        if (int'(sk_bank_of(WORD_W'(w))) != model_bank(w) || int'(sk_row_of(WORD_W'(w))) != (w >> BANK_W))
-        begin
-          if (bad < 5) $display("FAIL hash at %0d banks: word %0h bank %0d, model %0d", BANKS, w,
-                                sk_bank_of(WORD_W'(w)), model_bank(w));
+        if (int'(sk_bank_of(
+                WORD_W'(w)
+            )) != model_bank(
+                w
+            ) || int'(sk_row_of(
+                WORD_W'(w)
+            )) != (w >> BANK_W)) begin
+          if (bad < 5)
+            $display(
+                "FAIL hash at %0d banks: word %0h bank %0d, model %0d",
+                BANKS,
+                w,
+                sk_bank_of(
+                    WORD_W'(w)
+                ),
+                model_bank(
+                    w
+                )
+            );
           bad++;
         end
       end
@@ -58,15 +73,20 @@ module tb_xbar_hash #(
           runs++;
           if (!(&seen)) begin
             if (bad < 5)
-              $display("FAIL hash at %0d banks: run at %0h stride %0d misses banks %b", BANKS, base,
-                       1 << s, ~seen);
+              $display(
+                  "FAIL hash at %0d banks: run at %0h stride %0d misses banks %b",
+                  BANKS,
+                  base,
+                  1 << s,
+                  ~seen
+              );
             bad++;
           end
         end
       end
 
-      $display("hash: %0d banks, %0d words compared, %0d aligned runs, %0d failures", BANKS, NWORDS,
-               runs, bad);
+      $display("hash: %0d banks, %0d words compared, %0d aligned runs, %0d failures", BANKS,
+               NWORDS, runs, bad);
       ok   <= bad == 0;
       done <= 1'b1;
     end

@@ -193,18 +193,21 @@ always_comb begin
     for (int k = 0; k < NWIN; k++) begin
       int w;
       w = (intake_rr + k) % NWIN;
-      if (pick == NONE && rmw_valid[w] && bank_run[m_bank_of(int'(rmw_word[w*WORD_W+:WORD_W]))] &&
-          !m_locked(lock_valid, lock_word, int'(rmw_word[w*WORD_W+:WORD_W])))
+      if (pick == NONE && rmw_valid[w] && bank_run[m_bank_of(
+              int'(rmw_word[w*WORD_W+:WORD_W])
+          )] && !m_locked(
+              lock_valid, lock_word, int'(rmw_word[w*WORD_W+:WORD_W])
+          ))
         pick = w;
     end
   end
   if (pick != NONE) begin
-    rmw_ready[pick] = 1'b1;
+    rmw_ready[pick]  = 1'b1;
     lock_alloc_valid = 1'b1;
-    lock_alloc_word = rmw_word[pick*WORD_W+:WORD_W];
+    lock_alloc_word  = rmw_word[pick*WORD_W+:WORD_W];
   end else if (ralloc_v && free_n > 0 && !m_locked(lock_valid, lock_word, ralloc_w)) begin
     lock_alloc_valid = 1'b1;
-    lock_alloc_word = WORD_W'(ralloc_w);
+    lock_alloc_word  = WORD_W'(ralloc_w);
   end
 end
 
@@ -248,18 +251,18 @@ task automatic check_window(input int w);
       acc_i = i;
     if (rmw_i == NONE && sh[w][i].part && !blocked[i]) rmw_i = i;
     if (cycle - sh[w][i].born > k_age_limit)
-      fail($sformatf("window %0d: entry tag %0d waits %0d cycles", w, sh[w][i].tag,
-                     cycle - sh[w][i].born));
+      fail($sformatf(
+           "window %0d: entry tag %0d waits %0d cycles", w, sh[w][i].tag, cycle - sh[w][i].born));
   end
 
   if (xb_req[w*BANKS+:BANKS] !== exp_req)
     fail($sformatf("window %0d: request %b, model %b", w, xb_req[w*BANKS+:BANKS], exp_req));
   if (win_pend[w*BANKS+:BANKS] !== exp_pend)
-    fail($sformatf("window %0d: pending banks %b, model %b", w, win_pend[w*BANKS+:BANKS],
-                   exp_pend));
+    fail($sformatf("window %0d: pending banks %b, model %b", w, win_pend[w*BANKS+:BANKS], exp_pend
+         ));
   if (win_lock_wait[w*HAZ_N+:HAZ_N] !== exp_wait)
-    fail($sformatf("window %0d: lock wait %b, model %b", w, win_lock_wait[w*HAZ_N+:HAZ_N],
-                   exp_wait));
+    fail($sformatf("window %0d: lock wait %b, model %b", w, win_lock_wait[w*HAZ_N+:HAZ_N], exp_wait
+         ));
   if (push_ready[w] !== (n < WIN_N))
     fail($sformatf("window %0d: push ready %b with %0d entries", w, push_ready[w], n));
 
@@ -273,9 +276,16 @@ task automatic check_window(input int w);
         int'(xb_acc_row[w*ROW_W+:ROW_W]) != e.row || int'(xb_acc_tag[w*TAG_W+:TAG_W]) != e.tag ||
         xb_acc_we[w] !== e.we ||
         (e.we && xb_acc_code[w*STORED_W+:STORED_W] !== e.pay[STORED_W-1:0]))
-      fail($sformatf("window %0d: accepted bank %0d row %0d tag %0d, model bank %0d row %0d tag %0d",
-                     w, xb_acc_bank[w*BANK_W+:BANK_W], xb_acc_row[w*ROW_W+:ROW_W],
-                     xb_acc_tag[w*TAG_W+:TAG_W], e.bank, e.row, e.tag));
+      fail($sformatf(
+           "window %0d: accepted bank %0d row %0d tag %0d, model bank %0d row %0d tag %0d",
+           w,
+           xb_acc_bank[w*BANK_W+:BANK_W],
+           xb_acc_row[w*ROW_W+:ROW_W],
+           xb_acc_tag[w*TAG_W+:TAG_W],
+           e.bank,
+           e.row,
+           e.tag
+           ));
     if (m_locked(lv2, lw2, e.word) || (av2 && aw2 == e.word))
       fail($sformatf("window %0d: word %0h accepted while locked two cycles ago", w, e.word));
     if (!run2[e.bank])
@@ -291,8 +301,14 @@ task automatic check_window(input int w);
     if (int'(rmw_word[w*WORD_W+:WORD_W]) != e.word || int'(rmw_tag[w*TAG_W+:TAG_W]) != e.tag ||
         rmw_data[w*DATA_W+:DATA_W] !== e.pay[DATA_W-1:0] ||
         rmw_strb[w*STRB_W+:STRB_W] !== e.pay[DATA_W+:STRB_W])
-      fail($sformatf("window %0d: rmw offer word %0h tag %0d, model word %0h tag %0d", w,
-                     rmw_word[w*WORD_W+:WORD_W], rmw_tag[w*TAG_W+:TAG_W], e.word, e.tag));
+      fail($sformatf(
+           "window %0d: rmw offer word %0h tag %0d, model word %0h tag %0d",
+           w,
+           rmw_word[w*WORD_W+:WORD_W],
+           rmw_tag[w*TAG_W+:TAG_W],
+           e.word,
+           e.tag
+           ));
   end
 
   // next shadow state
@@ -359,7 +375,7 @@ task automatic check_bank(input int b);
     else if (g != NONE && !m_ovr[b] && r == g) credit[r] = m_used[b][r] < m_weight(r) - 1;
     else credit[r] = m_used[b][r] < m_weight(r);
     start[r] = (g != NONE && m_new[b]) ? (r > g) : m_start[b][r];
-    req[r] = xb_req[r*BANKS+b];
+    req[r]   = xb_req[r*BANKS+b];
   end
 
   cand_any = 1'b0;
@@ -398,9 +414,14 @@ task automatic step_banks();
       if (ln_code[l*STORED_W+:STORED_W] !== ln_code1[l] ||
           int'(ln_fold[l*WORD_W+:WORD_W]) != ln_fold1[l] ||
           int'(ln_tag[l*TAG_W+:TAG_W]) != ln_tag1[l])
-        fail($sformatf("lane %0d: return fold %0h tag %0d, model fold %0h tag %0d", l,
-                       ln_fold[l*WORD_W+:WORD_W], ln_tag[l*TAG_W+:TAG_W], ln_fold1[l],
-                       ln_tag1[l]));
+        fail($sformatf(
+             "lane %0d: return fold %0h tag %0d, model fold %0h tag %0d",
+             l,
+             ln_fold[l*WORD_W+:WORD_W],
+             ln_tag[l*TAG_W+:TAG_W],
+             ln_fold1[l],
+             ln_tag1[l]
+             ));
     end
   end
   for (int l = 0; l < LANES; l++) begin
@@ -440,7 +461,7 @@ function automatic int pick_word();
   int bank;
   int row;
   bank = k_fix_bank0 ? 0 : int'($urandom % k_bank_span);
-  row = int'($urandom % k_row_span);
+  row  = int'($urandom % k_row_span);
   return m_word_at(bank, row);
 endfunction
 
@@ -476,13 +497,13 @@ task automatic drive_next();
       pend = 1'b1;
       reqd = 1'b0;
       e_bank[e] <= bank;
-      e_row[e] <= int'($urandom % ROWS);
-      e_we[e] <= m_chance(k_eng_write);
+      e_row[e]  <= int'($urandom % ROWS);
+      e_we[e]   <= m_chance(k_eng_write);
       e_code[e] <= m_rand_pay();
-      e_tag[e] <= (e_tag[e] + 1) % 256;
+      e_tag[e]  <= (e_tag[e] + 1) % 256;
     end
-    e_pend[e] <= pend;
-    e_reqd[e] <= reqd;
+    e_pend[e]   <= pend;
+    e_reqd[e]   <= reqd;
     e_run_ok[e] <= bank_run[bank];
     e_refuse[e] <= m_chance(k_refuse);
   end
@@ -500,8 +521,8 @@ task automatic drive_next();
   end
   for (int w = 0; w < NWIN; w++) if (rmw_ready[w]) intake_rr <= (w + 1) % NWIN;
   intake_en <= m_chance(k_intake);
-  ralloc_v <= m_chance(k_lock_alloc);
-  ralloc_w <= pick_word();
+  ralloc_v  <= m_chance(k_lock_alloc);
+  ralloc_w  <= pick_word();
 
   // banks stop and start, scrubber urgency
   for (int b = 0; b < BANKS; b++) begin
@@ -523,18 +544,18 @@ always @(posedge clk) begin
     step_banks();
     drive_next();
   end
-  lv2 <= lv1;
-  lw2 <= lw1;
-  av2 <= av1;
-  aw2 <= aw1;
+  lv2  <= lv1;
+  lw2  <= lw1;
+  av2  <= av1;
+  aw2  <= aw1;
   run2 <= run1;
-  lv1 <= lock_valid;
-  lw1 <= lock_word;
-  av1 <= lock_alloc_valid;
-  aw1 <= int'(lock_alloc_word);
+  lv1  <= lock_valid;
+  lw1  <= lock_word;
+  av1  <= lock_alloc_valid;
+  aw1  <= int'(lock_alloc_word);
   run1 <= bank_run;
-  if (cycle > watchdog) $fatal(1, "FAIL watchdog: test %s still running after %0d cycles",
-                               test_name, watchdog);
+  if (cycle > watchdog)
+    $fatal(1, "FAIL watchdog: test %s still running after %0d cycles", test_name, watchdog);
 end
 
 task automatic stats_clear();
@@ -573,9 +594,9 @@ task automatic quiet_inputs();
   for (int b = 0; b < BANKS; b++) begin
     bk_out_valid[b] = 1'b0;
   end
-  bk_out_src = '0;
-  bk_out_tag = '0;
-  bk_out_row = '0;
+  bk_out_src  = '0;
+  bk_out_tag  = '0;
+  bk_out_row  = '0;
   bk_out_code = '0;
 endtask
 
@@ -601,14 +622,14 @@ task automatic test_random(input int n, input bit with_reset);
   k_bank_span = BANKS < 4 ? BANKS : 4;
   run_cycles(n / 4);
   k_bank_span = BANKS;
-  k_row_span = 16;
+  k_row_span  = 16;
   run_cycles(n / 4);
   if (with_reset) begin
     reset_pulse(3);
     set_weights_random();
   end
-  k_bank_span = 2;
-  k_row_span = 2;
+  k_bank_span  = 2;
+  k_row_span   = 2;
   k_lock_alloc = 30;
   run_cycles(n / 4);
   if (with_reset) reset_pulse(1);
@@ -669,7 +690,7 @@ endtask
 
 // weighted shares of every requester streaming to one bank
 task automatic test_share();
-  int sets;
+  int  sets;
   real tol;
   tol = 0.035;
   traffic_off();
@@ -681,7 +702,7 @@ task automatic test_share();
   k_eng_write = 50;
   sets = 4;
   for (int s = 0; s < sets; s++) begin
-    int tw;
+    int  tw;
     real worst;
     for (int r = 0; r < NREQ; r++) begin
       int w;
@@ -703,11 +724,11 @@ task automatic test_share();
       real share;
       real want;
       share = real'(st_acc[r]) / real'(st_bank_acc[0]);
-      want = real'(m_weight(r)) / real'(tw);
+      want  = real'(m_weight(r)) / real'(tw);
       if (share - want > worst) worst = share - want;
       if (want - share > worst) worst = want - share;
-      $display("share: set %0d requester %0d weight %0d share %0.4f ideal %0.4f", s, r,
-               m_weight(r), share, want);
+      $display("share: set %0d requester %0d weight %0d share %0.4f ideal %0.4f", s, r, m_weight(r
+               ), share, want);
     end
     $display("share: set %0d bank 0 busy %0.3f, largest deviation %0.4f (tolerance %0.3f)", s,
              real'(st_bank_acc[0]) / real'(st_cycles), worst, tol);
@@ -732,7 +753,7 @@ task automatic test_stop();
     @(posedge clk);
     @(negedge clk);
     for (int r = 0; r < NREQ; r++)
-      if (xb_req[r*BANKS]) fail($sformatf("requester %0d asks a stopped bank", r));
+    if (xb_req[r*BANKS]) fail($sformatf("requester %0d asks a stopped bank", r));
     repeat (3 + n % 5) @(negedge clk);
     bank_run[0] = 1'b1;
     repeat (n % 7) @(negedge clk);
@@ -749,7 +770,10 @@ task automatic test_hash();
   hash_start = 1'b0;
   wait (&hash_done);
   if (!(&hash_ok)) fail("hash property failed");
-  else $display("hash: aligned sequential and strided runs visit every bank once at 4, 16 and 32 banks");
+  else
+    $display(
+        "hash: aligned sequential and strided runs visit every bank once at 4, 16 and 32 banks"
+    );
 endtask
 
 initial begin
@@ -772,12 +796,12 @@ initial begin
 
   case (test_name)
     "random": test_random(n, 1'b0);
-    "reset": test_random(n, 1'b1);
-    "dead": test_dead_cycle();
-    "share": test_share();
-    "stop": test_stop();
-    "hash": test_hash();
-    default: fail($sformatf("unknown test %s", test_name));
+    "reset":  test_random(n, 1'b1);
+    "dead":   test_dead_cycle();
+    "share":  test_share();
+    "stop":   test_stop();
+    "hash":   test_hash();
+    default:  fail($sformatf("unknown test %s", test_name));
   endcase
 
   run_cycles(5);
