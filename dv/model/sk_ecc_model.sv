@@ -69,6 +69,7 @@ module sk_ecc_model #(
   localparam int M_STORED_W = DATA_W + GF_M * ECC_T + 1;
   localparam longint CUBE_BYTES = longint'(BANKS) * ROWS * STRB_W;
   localparam int NWORDS     = BANKS * ROWS;
+  localparam int NREQ       = 2 * PORTS + 2;
 
   // outcomes and their mask bits
   localparam int OC_CLEAN = 0;
@@ -496,10 +497,18 @@ module sk_ecc_model #(
   int          beats_checked;
   int          b_checked;
 
+  // weight fields of requesters that do not exist read zero
+  function automatic logic [31:0] wrr_mask(input int first);
+    logic [31:0] m;
+    m = '0;
+    for (int r = 0; r < 8; r++) if (first + r < NREQ) m[4*r+:4] = 4'hf;
+    return m;
+  endfunction
+
   function automatic void reg_reset();
     cfg_lock        = 0;
-    r_wrr0          = 32'h11111111;
-    r_wrr1          = 32'h00000011;
+    r_wrr0          = 32'h11111111 & wrr_mask(0);
+    r_wrr1          = 32'h00000011 & wrr_mask(8);
     r_ce_thresh     = 16'h0010;
     r_scrub_period  = '0;
     r_scrub_backlog = 16'h0004;
@@ -536,7 +545,7 @@ module sk_ecc_model #(
     case (e.om)
       5'b00010: begin
         sat_inc(ce_count[e.bank]);
-        if (r_ce_thresh != 0 && ce_count[e.bank] == r_ce_thresh && !status[0]) begin
+        if (r_ce_thresh != 0 && ce_count[e.bank] >= r_ce_thresh && !status[0]) begin
           status[0] = 1'b1;
           tb.u_safety.expect_by(0, due, "correctable count reached CE_THRESH");
         end
@@ -957,6 +966,16 @@ module sk_ecc_model #(
     endcase
   endfunction
 
+  // registers a write can change
+  function automatic bit is_writable(input logic [11:0] a);
+    if (is_config(a)) return 1;
+    case (a)
+      12'h040, 12'h048, 12'h04c, 12'h050, 12'h06c: return 1;
+      default: ;
+    endcase
+    return a >= 12'h100 && a < 12'h100 + 4 * BANKS;
+  endfunction
+
   function automatic bit is_mapped(input logic [11:0] a);
     if (is_config(a)) return 1;
     case (a)
@@ -995,6 +1014,10 @@ module sk_ecc_model #(
     valid = (a < 12'h070) ? first_valid : last_valid;
     e     = (a < 12'h070) ? first_ev : last_ev;
     if (uncertain || !quiet()) return;
+    if (!valid) begin
+      if (v != 0) `SK_ERR(("model: empty capture register 0x%03h read 0x%0h, expected 0", a, v));
+      return;
+    end
     case (a[3:0])
       4'h0: if (valid && v != 32'(e.fold))
           `SK_ERR(("model: capture address 0x%03h read 0x%0h, expected 0x%0h", a, v, e.fold));
@@ -1018,10 +1041,11 @@ module sk_ecc_model #(
     logic        exp_err;
     logic [31:0] exp;
     bit          chk;
-    a = paddr;
+    a = {paddr[11:2], 2'b00};
     apb_checks++;
     exp_err = !is_mapped(a);
-    if (pwrite && is_config(a) && (cfg_lock || !pprot[0])) exp_err = 1;
+    if (pwrite && is_config(a) && cfg_lock) exp_err = 1;
+    if (pwrite && is_writable(a) && !pprot[0]) exp_err = 1;
     if (pslverr !== exp_err)
       `SK_ERR(("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
              a, pprot, pslverr, exp_err));
@@ -1029,8 +1053,8 @@ module sk_ecc_model #(
     if (pwrite) begin
       case (a)
         12'h008: if (pstrb[0] && pwdata[0]) cfg_lock = 1;
-        12'h010: r_wrr0 = strobed(r_wrr0, pwdata, pstrb);
-        12'h014: r_wrr1 = strobed(r_wrr1, pwdata, pstrb);
+        12'h010: r_wrr0 = strobed(r_wrr0, pwdata, pstrb) & wrr_mask(0);
+        12'h014: r_wrr1 = strobed(r_wrr1, pwdata, pstrb) & wrr_mask(8);
         12'h018: r_ce_thresh = 16'(strobed({16'h0, r_ce_thresh}, pwdata, pstrb));
         12'h01c: r_scrub_period = 24'(strobed({8'h0, r_scrub_period}, pwdata, pstrb));
         12'h020: r_scrub_backlog = 16'(strobed({16'h0, r_scrub_backlog}, pwdata, pstrb));
@@ -1038,16 +1062,17 @@ module sk_ecc_model #(
         12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
         12'h02c: r_irq_enable = 5'(strobed({27'h0, r_irq_enable}, pwdata, pstrb));
         12'h040: if (pstrb[0]) status = status & ~pwdata[4:0];
-        12'h048: ue_count = 0;
-        12'h04c: addr_count = 0;
-        12'h050: poison_count = 0;
+        12'h048: if (pstrb != 0) ue_count = 0;
+        12'h04c: if (pstrb != 0) addr_count = 0;
+        12'h050: if (pstrb != 0) poison_count = 0;
         12'h06c: begin
           if (pstrb[0] && pwdata[0]) first_valid = 0;
           if (pstrb[0] && pwdata[1]) last_valid = 0;
         end
-        default: if (a >= 12'h100 && a < 12'h100 + 4 * BANKS) ce_count[(a - 12'h100) >> 2] = 0;
+        default:
+        if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && pstrb != 0) ce_count[(a-12'h100)>>2] = 0;
       endcase
-      if (a == 12'h048 || a == 12'h04c) amb_count = 0;
+      if ((a == 12'h048 || a == 12'h04c) && pstrb != 0) amb_count = 0;
       return;
     end
     chk = 1;

@@ -65,6 +65,14 @@ task automatic t_flips();
     nw++;
   end
   check_log();
+  // refused and strobe-less writes change nothing
+  apb_wr(REG_STATUS, 32'h1f, 4'hf, 3'b000);
+  apb_wr(REG_STATUS, 32'h1f, 4'he);
+  apb_wr(REG_UE_COUNT, 0, 4'h0);
+  apb_wr(REG_ADDR_COUNT, 0, 4'hf, 3'b000);
+  for (int b = 0; b < BANKS; b++) apb_wr(REG_CE_COUNT0 + 4 * b, 0, 4'h0);
+  apb_wr(REG_CAPTURE_CLEAR, 32'h3, 4'he);
+  check_log();
   // status is write-one-to-clear, counters clear on write, captures clear
   apb_wr(REG_STATUS, 32'h1);
   apb_rd(REG_STATUS, v);

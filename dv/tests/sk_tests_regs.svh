@@ -36,6 +36,20 @@ task automatic t_apb_regs();
     apb_wr(unmapped[i], $urandom());
     apb_rd(unmapped[i], v);
   end
+  // low address bits are ignored
+  for (int k = 1; k < 4; k++) begin
+    apb_rd(REG_ID + k, v);
+    apb_rd(REG_CE_THRESH + k, v);
+    apb_wr(REG_SCRUB_BACKLOG + k, $urandom());
+    apb_rd(REG_SCRUB_BACKLOG, v);
+  end
+  // unprivileged writes to control registers refused
+  apb_wr(REG_CTRL, 32'h1, 4'hf, 3'b000);
+  apb_wr(REG_STATUS, 32'h1f, 4'hf, 3'b000);
+  apb_wr(REG_UE_COUNT, 0, 4'hf, 3'b000);
+  apb_wr(REG_CE_COUNT0, 0, 4'hf, 3'b000);
+  apb_wr(REG_CAPTURE_CLEAR, 32'h3, 4'hf, 3'b000);
+  apb_rd(REG_CTRL, v);
   // counters clear on write
   apb_wr(REG_UE_COUNT, 32'hffff);
   apb_wr(REG_POISON_COUNT, 32'hffff);

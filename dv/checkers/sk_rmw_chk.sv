@@ -1,0 +1,315 @@
+module sk_rmw_chk #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    in_port_valid,
+    in_port_ready,
+    in_scrub_valid,
+    in_scrub_ready,
+    in_inj_valid,
+    in_inj_ready,
+    bank_run,
+    lock_valid,
+    lock_word,
+    lock_alloc_valid,
+    lock_alloc_word,
+    rmw_req,
+    rmw_gnt,
+    rmw_acc_valid,
+    rmw_acc_bank,
+    rmw_acc_we,
+    rmw_acc_row,
+    rmw_acc_tag,
+    rmw_ln_valid,
+    rmw_ln_tag,
+    done_valid,
+    haz_bank_busy,
+    ent_st_q,
+    ent_word_q,
+    ent_bank_q,
+    ent_kind_q,
+    ent_wait_q,
+    ent_wait_in,
+    ent_acc_at,
+    ent_held,
+    ent_free,
+    alloc_oh,
+    issue_valid,
+    issue_idx,
+    last_idx_q
+);
+
+  `include "sk_params.vh"
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "sk_hash.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam NSRC = PORTS + 2;
+  localparam ST_W = 3;
+  localparam KIND_W = 2;
+  localparam [ST_W-1:0] ST_FREE = 3'd0;
+  localparam [ST_W-1:0] ST_RREQ = 3'd1;
+  localparam [ST_W-1:0] ST_RWAIT = 3'd2;
+  localparam [ST_W-1:0] ST_MERGE = 3'd3;
+  localparam [ST_W-1:0] ST_WREQ = 3'd4;
+  localparam [ST_W-1:0] ST_REL = 3'd5;
+  localparam [ST_W-1:0] ST_BAR = 3'd6;
+  localparam [KIND_W-1:0] KIND_PART = 2'd0;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [PORTS-1:0] in_port_valid;
+  input logic [PORTS-1:0] in_port_ready;
+  input logic in_scrub_valid;
+  input logic in_scrub_ready;
+  input logic in_inj_valid;
+  input logic in_inj_ready;
+  input logic [BANKS-1:0] bank_run;
+  input logic [HAZ_N-1:0] lock_valid;
+  input logic [HAZ_N*WORD_W-1:0] lock_word;
+  input logic lock_alloc_valid;
+  input logic [WORD_W-1:0] lock_alloc_word;
+  input logic [BANKS-1:0] rmw_req;
+  input logic [BANKS-1:0] rmw_gnt;
+  input logic rmw_acc_valid;
+  input logic [BANK_W-1:0] rmw_acc_bank;
+  input logic rmw_acc_we;
+  input logic [ROW_W-1:0] rmw_acc_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // entry number in the low tag bits
+  input logic [TAG_W-1:0] rmw_acc_tag;
+  input logic rmw_ln_valid;
+  input logic [TAG_W-1:0] rmw_ln_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [PORTS-1:0] done_valid;
+  input logic [BANKS-1:0] haz_bank_busy;
+  input logic [HAZ_N*ST_W-1:0] ent_st_q;
+  input logic [HAZ_N*WORD_W-1:0] ent_word_q;
+  input logic [HAZ_N*BANK_W-1:0] ent_bank_q;
+  input logic [HAZ_N*KIND_W-1:0] ent_kind_q;
+  input logic [HAZ_N*NREQ-1:0] ent_wait_q;
+  input logic [HAZ_N*NREQ-1:0] ent_wait_in;
+  input logic [HAZ_N*NREQ-1:0] ent_acc_at;
+  input logic [HAZ_N-1:0] ent_held;
+  input logic [HAZ_N-1:0] ent_free;
+  input logic [HAZ_N-1:0] alloc_oh;
+  input logic issue_valid;
+  input logic [HAZ_W-1:0] issue_idx;
+  input logic [HAZ_W-1:0] last_idx_q;
+
+  logic [NSRC-1:0] chk_ready;
+  logic [NSRC-1:0] chk_valid;
+  logic [BANKS-1:0] chk_busy;
+  logic [HAZ_N-1:0] chk_alloc_hit;
+  logic [ST_W-1:0] chk_acc_st;
+  logic [ST_W-1:0] chk_ln_st;
+  logic [HAZ_N-1:0] chk_alloc_q;
+  logic chk_live;
+  logic chk_acc_part;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_live    <= 1'b0;
+      chk_alloc_q <= '0;
+    end else begin
+      chk_live    <= 1'b1;
+      chk_alloc_q <= lock_alloc_valid ? alloc_oh : '0;
+    end
+  end
+
+  always_comb begin
+    chk_ready = {in_inj_ready, in_scrub_ready, in_port_ready};
+    chk_valid = {in_inj_valid, in_scrub_valid, in_port_valid};
+    chk_busy  = '0;
+    for (int h = 0; h < HAZ_N; h++) begin
+      if (ent_st_q[h*ST_W+:ST_W] != ST_FREE) chk_busy[ent_bank_q[h*BANK_W+:BANK_W]] = 1'b1;
+      chk_alloc_hit[h] = ent_held[h] && ent_word_q[h*WORD_W+:WORD_W] == lock_alloc_word;
+    end
+    chk_acc_st = ent_st_q[rmw_acc_tag[HAZ_W-1:0]*ST_W+:ST_W];
+    chk_ln_st = ent_st_q[rmw_ln_tag[HAZ_W-1:0]*ST_W+:ST_W];
+    chk_acc_part = rmw_acc_valid && rmw_acc_we &&
+        ent_kind_q[rmw_acc_tag[HAZ_W-1:0]*KIND_W+:KIND_W] == KIND_PART;
+  end
+
+  // intake handshake: one source a cycle, only a valid one, only into a free slot
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_ready & ~chk_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid == |chk_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid |-> $onehot(
+      alloc_oh
+  ) && (alloc_oh & ~ent_free) == '0);
+
+  // a word is allocated only when no entry holds it (locked or barred) and its bank runs
+  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid |-> chk_alloc_hit == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid |-> bank_run[sk_bank_of(
+      lock_alloc_word
+  )]);
+
+  // a full table takes nothing
+  assert property (@(posedge clk) disable iff (!rst_n) ent_free == '0 |-> !lock_alloc_valid);
+
+  // the allocation is locked from the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_alloc_q & ~lock_valid) == '0);
+
+  // one request a cycle, and never again for the entry whose grant arrives
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rmw_req));
+  assert property (@(posedge clk) disable iff (!rst_n) (rmw_req == '0) == !issue_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rmw_acc_valid && issue_valid |-> issue_idx != last_idx_q);
+
+  // grants come for last cycle's request, and every grant is accepted
+  assert property (@(posedge clk) disable iff (!rst_n) chk_live |-> (rmw_gnt & ~$past(
+      rmw_req
+  )) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (|rmw_gnt) == rmw_acc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_acc_valid |-> rmw_gnt[rmw_acc_bank]);
+
+  // the accepted access belongs to an entry waiting for it, with its word
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rmw_acc_valid |-> (rmw_acc_we ? chk_acc_st == ST_WREQ : chk_acc_st == ST_RREQ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rmw_acc_valid |-> rmw_acc_bank == ent_bank_q[rmw_acc_tag[HAZ_W-1:0]*BANK_W+:BANK_W]
+                   && rmw_acc_row == ent_word_q[rmw_acc_tag[HAZ_W-1:0]*WORD_W+BANK_W+:ROW_W]);
+
+  // a lane outcome belongs to an entry whose read was accepted
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_ln_valid |-> chk_ln_st == ST_RWAIT);
+
+  // a partial word completes the cycle after its write
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) chk_live && |done_valid |-> $past(
+      chk_acc_part
+  ));
+
+  // busy banks and lock broadcast follow the entries
+  assert property (@(posedge clk) disable iff (!rst_n) haz_bank_busy == chk_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) lock_word == ent_word_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {chk_ready, lock_valid, lock_alloc_valid, rmw_req, rmw_acc_valid, done_valid, haz_bank_busy}
+  ));
+
+  generate
+    for (genvar gi = 0; gi < HAZ_N; gi++) begin : g_entry
+      // exclusive ownership: no two entries hold one word
+      for (genvar gj = gi + 1; gj < HAZ_N; gj++) begin : g_pair
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         ent_held[gi] && ent_held[gj] |->
+                             ent_word_q[gi*WORD_W+:WORD_W] != ent_word_q[gj*WORD_W+:WORD_W]);
+      end
+
+      // legal state steps
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_RREQ |=> ent_st_q[gi*ST_W+:ST_W] inside {
+                           ST_RREQ, ST_RWAIT});
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_RWAIT |=> ent_st_q[gi*ST_W+:ST_W] inside {
+                           ST_RWAIT, ST_MERGE, ST_REL});
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_MERGE |=> ent_st_q[gi*ST_W+:ST_W] inside {
+                           ST_MERGE, ST_WREQ});
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_WREQ |=> ent_st_q[gi*ST_W+:ST_W] inside {
+                           ST_WREQ, ST_REL});
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_BAR |=> ent_st_q[gi*ST_W+:ST_W] inside {
+                           ST_BAR, ST_FREE});
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_FREE |=> ent_st_q[gi*ST_W+:ST_W] inside {
+                           ST_FREE, ST_RREQ});
+      assert property (@(posedge clk) disable iff (!rst_n) ent_st_q[gi*ST_W+:ST_W] <= ST_BAR);
+
+      // the lock is held through the write accept and released in the next cycle
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       rmw_acc_valid && rmw_acc_we && rmw_acc_tag[HAZ_W-1:0] == gi |->
+                           lock_valid[gi] ##1 !lock_valid[gi]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       lock_valid[gi] ##1 !lock_valid[gi] |-> ent_st_q[gi*ST_W+:ST_W] == ST_REL);
+
+      // the bar: waiters are those of the release cycle, cleared only by accepts at the bank
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_REL |=> ent_wait_q[gi*NREQ+:NREQ] == $past(
+          ent_wait_in[gi*NREQ+:NREQ] & ~ent_acc_at[gi*NREQ+:NREQ]
+      ));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_BAR |=> ent_wait_q[gi*NREQ+:NREQ] == $past(
+          ent_wait_q[gi*NREQ+:NREQ] & ~ent_acc_at[gi*NREQ+:NREQ]
+      ));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_BAR |-> ent_wait_q[gi*NREQ+:NREQ] != '0);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_BAR |-> ent_wait_q[gi*NREQ+REQ_RMW] == 1'b0);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ent_st_q[gi*ST_W+:ST_W] == ST_BAR |-> ent_held[gi] && !lock_valid[gi]);
+    end
+  endgenerate
+
+  cover property (@(posedge clk) disable iff (!rst_n) ent_free == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) ent_held[0] && ent_st_q[0+:ST_W] == ST_BAR);
+  cover property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid && $countones(
+      chk_valid
+  ) > 2);
+  cover property (@(posedge clk) disable iff (!rst_n) rmw_acc_valid && issue_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(
+      lock_valid & ~ent_held
+  ) == 0 && |lock_valid);
+
+endmodule
+
+bind sk_rmw sk_rmw_chk #(
+    .DATA_W(DATA_W),
+    .ECC_T (ECC_T),
+    .GF_M  (GF_M),
+    .BANKS (BANKS),
+    .ROWS  (ROWS),
+    .PORTS (PORTS),
+    .ID_W  (ID_W),
+    .ADDR_W(ADDR_W)
+) u_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_port_valid   (in_port_valid),
+    .in_port_ready   (in_port_ready),
+    .in_scrub_valid  (in_scrub_valid),
+    .in_scrub_ready  (in_scrub_ready),
+    .in_inj_valid    (in_inj_valid),
+    .in_inj_ready    (in_inj_ready),
+    .bank_run        (bank_run),
+    .lock_valid      (lock_valid),
+    .lock_word       (lock_word),
+    .lock_alloc_valid(lock_alloc_valid),
+    .lock_alloc_word (lock_alloc_word),
+    .rmw_req         (rmw_req),
+    .rmw_gnt         (rmw_gnt),
+    .rmw_acc_valid   (rmw_acc_valid),
+    .rmw_acc_bank    (rmw_acc_bank),
+    .rmw_acc_we      (rmw_acc_we),
+    .rmw_acc_row     (rmw_acc_row),
+    .rmw_acc_tag     (rmw_acc_tag),
+    .rmw_ln_valid    (rmw_ln_valid),
+    .rmw_ln_tag      (rmw_ln_tag),
+    .done_valid      (done_valid),
+    .haz_bank_busy   (haz_bank_busy),
+    .ent_st_q        (ent_st_q),
+    .ent_word_q      (ent_word_q),
+    .ent_bank_q      (ent_bank_q),
+    .ent_kind_q      (ent_kind_q),
+    .ent_wait_q      (ent_wait_q),
+    .ent_wait_in     (ent_wait_in),
+    .ent_acc_at      (ent_acc_at),
+    .ent_held        (ent_held),
+    .ent_free        (ent_free),
+    .alloc_oh        (alloc_oh),
+    .issue_valid     (issue_valid),
+    .issue_idx       (issue_idx),
+    .last_idx_q      (last_idx_q)
+);

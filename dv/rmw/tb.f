@@ -1,0 +1,4 @@
++incdir+dv/model
++incdir+dv/rmw
+dv/checkers/sk_rmw_chk.sv
+dv/rmw/tb_rmw.sv

@@ -1,0 +1,192 @@
+// intake sources, grants, lane and bank state, driven at every falling edge
+
+typedef struct packed {
+  logic [WORD_W-1:0] word;
+  logic [DATA_W-1:0] data;
+  logic [STRB_W-1:0] strb;
+  logic [TAG_W-1:0] tag;
+} part_t;
+
+typedef struct packed {
+  logic [WORD_W-1:0] word;
+  logic [STORED_W-1:0] mask;
+} inj_t;
+
+part_t port_q[PORTS][$];
+logic [WORD_W-1:0] scrub_q[$];
+inj_t inj_q[$];
+logic [TAG_W-1:0] port_tag[PORTS];
+int items_made;
+int p_gnt_now;
+bit par_flip_req;
+int par_flip_slot;
+int stop_bank;
+int stop_left;
+
+function automatic int port_items();
+  int n;
+  n = 0;
+  for (int p = 0; p < PORTS; p++) n += port_q[p].size();
+  return n;
+endfunction
+
+task automatic port_pop(input int p);
+  void'(port_q[p].pop_front());
+endtask
+
+task automatic scrub_pop();
+  void'(scrub_q.pop_front());
+endtask
+
+task automatic inj_pop();
+  void'(inj_q.pop_front());
+endtask
+
+task automatic stim_reset();
+  for (int p = 0; p < PORTS; p++) port_tag[p] = '0;
+  items_made = 0;
+  p_gnt_now = p_gnt;
+  par_flip_req = 1'b0;
+  stop_bank = 0;
+  stop_left = 0;
+  in_port_valid = '0;
+  in_port_word = '0;
+  in_port_data = '0;
+  in_port_strb = '0;
+  in_port_tag = '0;
+  in_scrub_valid = 1'b0;
+  in_scrub_word = '0;
+  in_inj_valid = 1'b0;
+  in_inj_word = '0;
+  in_inj_mask = '0;
+  bank_run = '1;
+  lock_wait = '0;
+  xb_acc_valid = '0;
+  xb_acc_bank = '0;
+  rmw_gnt = '0;
+  dec_in_valid = 1'b0;
+  dec_in_code = '0;
+  dec_in_fold = '0;
+  dec_in_tag = '0;
+endtask
+
+function automatic int pick_word();
+  if ($urandom_range(99, 0) < hot_pct) return hot_idx[$urandom_range(NHOT-1, 0)];
+  return $urandom_range(NW - 1, 0);
+endfunction
+
+// new intake items
+task automatic make_items();
+  if (!stim_on) return;
+  for (int p = 0; p < PORTS; p++) begin
+    if (port_q[p].size() < 4 && $urandom_range(99, 0) < p_item) begin
+      part_t it;
+      it.word = wd_addr[pick_word()];
+      it.data = rand_data();
+      it.strb = '0;
+      while (it.strb == '0 || &it.strb)
+        for (int k = 0; k < STRB_W; k++) it.strb[k] = $urandom_range(2, 0) == 0;
+      it.tag = port_tag[p];
+      port_tag[p] = port_tag[p] + 1'b1;
+      port_q[p].push_back(it);
+      items_made++;
+    end
+  end
+  if (scrub_q.size() < 2 && $urandom_range(99, 0) < p_scrub) begin
+    scrub_q.push_back(wd_addr[pick_word()]);
+    items_made++;
+  end
+  if (inj_q.size() == 0 && $urandom_range(99, 0) < p_inj) begin
+    int i;
+    int n;
+    i = pick_word();
+    n = $countones(sh_f[i]);
+    // the result must stay within the bench's classification limits
+    if (!inj_pend[i] && !sh_p[i] && sh_fe[i] == '0 && n <= ECC_T) begin
+      inj_t it;
+      it.word = wd_addr[i];
+      it.mask = rand_mask($urandom_range(ECC_T + 1 - n, 1));
+      inj_pend[i] = 1'b1;
+      inj_q.push_back(it);
+      items_made++;
+    end
+  end
+endtask
+
+// table-filling phases hold every grant back for a while
+task automatic grant_phase();
+  if (!fill_phase) p_gnt_now = p_gnt;
+  else if (!stim_on) p_gnt_now = p_gnt;
+  else if ((cycle % 1000) < 400) p_gnt_now = 0;
+  else p_gnt_now = p_gnt;
+endtask
+
+// bank stops, only for a bank the table does not hold
+task automatic stop_step();
+  if (stop_left > 0) begin
+    stop_left--;
+    return;
+  end
+  if (!stim_on || $urandom_range(999, 0) >= p_stop) return;
+  stop_bank = model_banks[$urandom_range(2, 0)];
+  if (haz_bank_busy[stop_bank]) return;
+  if (lock_alloc_valid && m_bank_of(lock_alloc_word) == BANK_W'(stop_bank)) return;
+  stop_left = $urandom_range(200, 20);
+  st_stops++;
+endtask
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    make_items();
+    grant_phase();
+
+    // offers: the head of each source, now and then withheld
+    for (int p = 0; p < PORTS; p++) begin
+      in_port_valid[p] = port_q[p].size() != 0 && $urandom_range(99, 0) < 85;
+      if (port_q[p].size() != 0) begin
+        in_port_word[p*WORD_W+:WORD_W] = port_q[p][0].word;
+        in_port_data[p*DATA_W+:DATA_W] = port_q[p][0].data;
+        in_port_strb[p*STRB_W+:STRB_W] = port_q[p][0].strb;
+        in_port_tag[p*TAG_W+:TAG_W] = port_q[p][0].tag;
+      end
+    end
+    in_scrub_valid = scrub_q.size() != 0 && $urandom_range(99, 0) < 85;
+    if (scrub_q.size() != 0) in_scrub_word = scrub_q[0];
+    in_inj_valid = inj_q.size() != 0 && $urandom_range(99, 0) < 85;
+    if (inj_q.size() != 0) begin
+      in_inj_word = inj_q[0].word;
+      in_inj_mask = inj_q[0].mask;
+    end
+
+    // registered inputs of the crossbar side
+    rmw_gnt = gnt_next;
+    lock_wait = lock_wait_next;
+    bank_run = '1;
+    if (stop_left > 0) bank_run[stop_bank] = 1'b0;
+    xb_acc_bank = acc_next_bank;
+    for (int r = 0; r < NREQ; r++)
+      xb_acc_valid[r] = acc_next_valid[r] && bank_run[acc_next_bank[r*BANK_W+:BANK_W]];
+
+    // lane input from the bank
+    dec_in_valid = 1'b0;
+    if (lane_q.size() != 0 && lane_q[0].due == cycle) begin
+      lane_t l;
+      l = lane_q.pop_front();
+      dec_in_valid = 1'b1;
+      dec_in_code = l.code;
+      dec_in_fold = l.fold;
+      dec_in_tag = l.tag;
+    end else if (lane_q.size() != 0 && lane_q[0].due < cycle) begin
+      fail("lane queue fell behind");
+    end
+
+    // an upset in the entry data array
+    if (par_flip_req) begin
+      int bit_n;
+      bit_n = $urandom_range(RF_W - 1, 0);
+      dut.u_data_rf.g_flops.rf_mem_q[par_flip_slot][bit_n] =
+          ~dut.u_data_rf.g_flops.rf_mem_q[par_flip_slot][bit_n];
+      par_flip_req = 1'b0;
+    end
+  end
+end
