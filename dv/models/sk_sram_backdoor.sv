@@ -1,7 +1,9 @@
 module sk_sram_backdoor #(
     parameter ROWS  = 2048,
     parameter WIDTH = 275
-) ();
+) (
+    input clk
+);
 
   // must match the tiling of sk_sram_1p
   localparam TILE_ROWS = 2048;
@@ -32,41 +34,51 @@ module sk_sram_backdoor #(
   generate
     if (ROWS == WIDE_ROWS) begin : g_bd_wide
       int seen_lo;
-      always begin
-        wait (req_seq != seen_lo);
+      initial begin
         seen_lo = req_seq;
-        if (req_write) g_wide.u_macro_lo.bd_poke(req_row, req_wdata[WIDE_BITS-1:0]);
-        else g_wide.u_macro_lo.bd_peek(req_row, req_rdata[WIDE_BITS-1:0]);
-        req_done = req_done + 1;
+        forever begin
+          wait (req_seq != seen_lo);
+          seen_lo = req_seq;
+          if (req_write) g_wide.u_macro_lo.bd_poke(req_row, req_wdata[WIDE_BITS-1:0]);
+          else g_wide.u_macro_lo.bd_peek(req_row, req_rdata[WIDE_BITS-1:0]);
+          req_done = req_done + 1;
+        end
       end
 
       if (WIDTH > WIDE_BITS) begin : g_bd_hi
         int seen_hi;
-        always begin
-          wait (req_seq != seen_hi);
+        initial begin
           seen_hi = req_seq;
-          if (req_write) g_wide.g_hi.u_macro_hi.bd_poke(req_row, req_wdata[WIDE_BITS+:NARROW_BITS]);
-          else g_wide.g_hi.u_macro_hi.bd_peek(req_row, req_rdata[WIDE_BITS+:NARROW_BITS]);
-          req_done = req_done + 1;
+          forever begin
+            wait (req_seq != seen_hi);
+            seen_hi = req_seq;
+            if (req_write)
+              g_wide.g_hi.u_macro_hi.bd_poke(req_row, req_wdata[WIDE_BITS+:NARROW_BITS]);
+            else g_wide.g_hi.u_macro_hi.bd_peek(req_row, req_rdata[WIDE_BITS+:NARROW_BITS]);
+            req_done = req_done + 1;
+          end
         end
       end
     end else begin : g_bd_tiled
       for (genvar dep = 0; dep < DEPTH; dep++) begin : g_bd_dep
         for (genvar col = 0; col < COLS; col++) begin : g_bd_col
           int seen;
-          always begin
-            wait (req_seq != seen);
+          initial begin
             seen = req_seq;
-            if (req_row / TILE_ROWS == dep) begin
-              if (req_write) begin
-                g_tiled.g_dep[dep].g_col[col].u_macro.bd_poke(req_row % TILE_ROWS,
-                                                              req_wdata[col*TILE_BITS+:TILE_BITS]);
-              end else begin
-                g_tiled.g_dep[dep].g_col[col].u_macro.bd_peek(req_row % TILE_ROWS,
-                                                              req_rdata[col*TILE_BITS+:TILE_BITS]);
+            forever begin
+              wait (req_seq != seen);
+              seen = req_seq;
+              if (req_row / TILE_ROWS == dep) begin
+                if (req_write) begin
+                  g_tiled.g_dep[dep].g_col[col].u_macro.bd_poke(
+                      req_row % TILE_ROWS, req_wdata[col*TILE_BITS+:TILE_BITS]);
+                end else begin
+                  g_tiled.g_dep[dep].g_col[col].u_macro.bd_peek(
+                      req_row % TILE_ROWS, req_rdata[col*TILE_BITS+:TILE_BITS]);
+                end
               end
+              req_done = req_done + 1;
             end
-            req_done = req_done + 1;
           end
         end
       end
@@ -95,6 +107,17 @@ module sk_sram_backdoor #(
     run(row, 1'b1);
   endtask
 
+  // clock edges seen by the macros, so a test can tell that a retained bank was never clocked
+  longint edges;
+
+  always @(posedge clk) begin
+    edges <= edges + 1;
+  end
+
+  task automatic clock_edges(output longint count);
+    count = edges;
+  endtask
+
   task automatic flip_bit(input integer row, input integer col);
     logic [WIDTH-1:0] word;
     if (col < 0 || col >= WIDTH) $error("%m: column %0d outside 0 to %0d", col, WIDTH - 1);
@@ -108,4 +131,4 @@ endmodule
 bind sk_sram_1p sk_sram_backdoor #(
     .ROWS (ROWS),
     .WIDTH(WIDTH)
-) u_backdoor ();
+) u_backdoor (.clk(clk));

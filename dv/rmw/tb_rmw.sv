@@ -186,9 +186,6 @@ module tb_rmw #(
       .dec_out_tag     (rmw_ln_tag)
   );
 
-  `include "tb_rmw_model.svh"
-  `include "tb_rmw_stim.svh"
-
   // test settings
   int p_gnt;  // grant chance per request cycle, percent
   int p_item;  // new intake item chance per source and cycle, percent
@@ -204,6 +201,9 @@ module tb_rmw #(
   int hot_pct;
   bit fill_phase;
 
+  `include "tb_rmw_model.svh"
+  `include "tb_rmw_stim.svh"
+
   task automatic configure();
     p_gnt = 60;
     p_item = 8;
@@ -214,7 +214,7 @@ module tb_rmw #(
     p_wait = 3;
     p_noise = 2;
     p_stop = 0;
-    p_heal = 100;
+    p_heal = 200;
     n_items = 1500;
     hot_pct = 70;
     fill_phase = 1'b0;

@@ -1,5 +1,29 @@
 // bench model of the table's rules, sampled at every rising edge
 
+// intake queues and bench controls
+typedef struct packed {
+  logic [WORD_W-1:0] word;
+  logic [DATA_W-1:0] data;
+  logic [STRB_W-1:0] strb;
+  logic [TAG_W-1:0] tag;
+} part_t;
+
+typedef struct packed {
+  logic [WORD_W-1:0] word;
+  logic [STORED_W-1:0] mask;
+} inj_t;
+
+part_t port_q[PORTS][$];
+logic [WORD_W-1:0] scrub_q[$];
+inj_t inj_q[$];
+logic [TAG_W-1:0] port_tag[PORTS];
+int items_made;
+int p_gnt_now;
+bit par_flip_req;
+int par_flip_slot;
+int stop_bank;
+int stop_left;
+
 // word set: a few words in three banks, the first ones hot
 logic [WORD_W-1:0] wd_addr[NW];
 int wd_bank[NW];
@@ -381,6 +405,12 @@ task automatic sample_lane();
   end
   if_ln[i] = 1'b1;
   if_ln_cycle[i] = cycle;
+  if (!(if_class[i] == CL_CLEAN && rmw_ln_status == DEC_CLEAN) &&
+      !(if_class[i] == CL_CORR && rmw_ln_status == DEC_CORR) &&
+      !(if_class[i] == CL_POISON && rmw_ln_status == DEC_POISON) &&
+      !(if_class[i] == CL_BAD && (rmw_ln_status == DEC_UNCORR || rmw_ln_status == DEC_ADDRERR)))
+    $display("note: word %0d poison %0d flips %0d fold flips %0d", i, sh_p[i],
+             $countones(sh_f[i]), $countones(sh_fe[i]));
   case (if_class[i])
     CL_CLEAN: if (rmw_ln_status != DEC_CLEAN) fail($sformatf("word %0d: expected clean", i));
     CL_CORR:
@@ -575,6 +605,8 @@ task automatic sample_occupancy();
   for (int i = 0; i < NW; i++) if (if_v[i]) occ++;
   if (occ > HAZ_N) fail("more entries in flight than the table holds");
   if (occ > st_max_occ) st_max_occ = occ;
+  // entries locked before this cycle's allocation
+  if (lock_alloc_valid) occ--;
   if (occ == HAZ_N) begin
     st_full_cycles++;
     if (lock_alloc_valid) fail("allocation while the table is full");

@@ -1,28 +1,5 @@
 // intake sources, grants, lane and bank state, driven at every falling edge
 
-typedef struct packed {
-  logic [WORD_W-1:0] word;
-  logic [DATA_W-1:0] data;
-  logic [STRB_W-1:0] strb;
-  logic [TAG_W-1:0] tag;
-} part_t;
-
-typedef struct packed {
-  logic [WORD_W-1:0] word;
-  logic [STORED_W-1:0] mask;
-} inj_t;
-
-part_t port_q[PORTS][$];
-logic [WORD_W-1:0] scrub_q[$];
-inj_t inj_q[$];
-logic [TAG_W-1:0] port_tag[PORTS];
-int items_made;
-int p_gnt_now;
-bit par_flip_req;
-int par_flip_slot;
-int stop_bank;
-int stop_left;
-
 function automatic int port_items();
   int n;
   n = 0;
@@ -102,7 +79,7 @@ task automatic make_items();
     i = pick_word();
     n = $countones(sh_f[i]);
     // the result must stay within the bench's classification limits
-    if (!inj_pend[i] && !sh_p[i] && sh_fe[i] == '0 && n <= ECC_T) begin
+    if (!inj_pend[i] && !if_v[i] && !sh_p[i] && sh_fe[i] == '0 && n <= ECC_T) begin
       inj_t it;
       it.word = wd_addr[i];
       it.mask = rand_mask($urandom_range(ECC_T + 1 - n, 1));

@@ -198,3 +198,112 @@ task automatic t_partial_stream();
   summary = $sformatf("%0d reads of a word under a stream of partial writes, worst %0d cycles",
                       reads, worst);
 endtask
+
+// cycles from the aw handshake of a lone partial write to its b
+task automatic measure_partial(input int p, input longint w, input logic [STRB_W-1:0] s,
+                               output int lat);
+  longint t0;
+  int     b0;
+  b0 = c_b_done[p];
+  t0 = -1;
+  write_partial(p, 0, w, rand_data(), s);
+  while (c_b_done[p] == b0 && (t0 < 0 || cycle - t0 < 2000)) begin
+    @(posedge clk);
+    if (t0 < 0 && s_axi_awvalid[p] && s_axi_awready[p]) t0 = cycle;
+  end
+  lat = int'(cycle - t0);
+  quiesce();
+endtask
+
+// ordering-model counterexample: a stream of partial writes relocks a word while a read of it
+// from another port waits; the word may be locked at most once more before the read
+task automatic t_model_starve();
+  longint x;
+  int     lock_lat;
+  int     bound;
+  int     worst;
+  logic [STRB_W-1:0] s;
+  start_all();
+  set_backpressure(100, 100, 100);
+  x = u_model.word_at(4 % BANKS, 21);
+  for (int b = 0; b < STRB_W; b++) s[b] = (b < 4);
+  measure_partial(0, x, s, lock_lat);
+  // the lock the read finds, one more, then the read's own path
+  bound = 2 * lock_lat + LAT_CLEAN_MAX + 8;
+  worst = 0;
+  fork
+    begin
+      for (int i = 0; i < 300; i++) begin
+        while (pending(0) > 10) @(posedge clk);
+        write_partial(0, 1, x, rand_data(), s);
+      end
+    end
+    begin
+      repeat (40) @(posedge clk);
+      for (int k = 0; k < 16; k++) begin
+        longint t0;
+        longint t1;
+        t0 = -1;
+        t1 = -1;
+        read_word(PORTS - 1, 2, x);
+        while (t1 < 0 && (t0 < 0 || cycle - t0 < 5000)) begin
+          @(posedge clk);
+          if (t0 < 0 && s_axi_arvalid[PORTS-1] && s_axi_arready[PORTS-1]) t0 = cycle;
+          if (t0 >= 0 && s_axi_rvalid[PORTS-1]) t1 = cycle;
+        end
+        if (t1 < 0 || t1 - t0 > bound)
+          `SK_ERR(("model_starve: read %0d of word 0x%0h took %0d cycles, bound %0d (two locks of %0d and a read)",
+                   k, x, (t1 < 0) ? 5000 : t1 - t0, bound, lock_lat));
+        if (t1 >= 0 && t1 - t0 > worst) worst = int'(t1 - t0);
+        repeat ($urandom_range(20)) @(posedge clk);
+      end
+    end
+  join
+  quiesce();
+  check_log();
+  summary = $sformatf("reads under a partial-write stream: worst %0d cycles, bound %0d (lock %0d)",
+                      worst, bound, lock_lat);
+endtask
+
+// ordering-model counterexample of design-review fix 1: same-id full and partial writes to one
+// word while its bank is busy or the hazard table is full
+task automatic t_model_fix1();
+  int bank;
+  start_all();
+  bank = 9 % BANKS;
+  for (int round = 0; round < 32; round++) begin
+    longint x;
+    logic [STRB_W-1:0] s;
+    int gap;
+    x = u_model.word_at(bank, 30 + round);
+    for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
+    s[2] = 1'b1;
+    s[3] = 1'b0;
+    for (int p = 1; p < PORTS; p++) begin
+      for (int k = 0; k < 6; k++) begin
+        longint o;
+        o = u_model.word_at(bank, (100 + 8 * p + k) % ROWS);
+        case ((round + p) % 3)
+          0: read_word(p, 1, o);
+          1: write_partial(p, 1, o, rand_data(), s);
+          default: write_word(p, 1, o, rand_data());
+        endcase
+      end
+    end
+    gap = $urandom_range(3);
+    if (round % 2 == 0) begin
+      write_word(0, 5, x, rand_data());
+      repeat (gap) @(posedge clk);
+      write_partial(0, 5, x, rand_data(), s);
+    end else begin
+      write_partial(0, 5, x, rand_data(), s);
+      repeat (gap) @(posedge clk);
+      write_word(0, 5, x, rand_data());
+    end
+    quiesce();
+    read_word(PORTS - 1, 2, x);
+    quiesce();
+  end
+  check_log();
+  summary = "32 same-id full and partial write pairs to one word under bank contention";
+endtask

@@ -20,34 +20,32 @@ task automatic measure_read(input int p, input longint w, output int lat);
   quiesce();
 endtask
 
-task automatic t_latency();
+// corrected: one stored data bit flipped before each read
+task automatic t_latency(input bit corrected);
   int lat;
-  int worst_clean;
-  int worst_corr;
+  int worst;
+  int bound;
   start_all();
   set_backpressure(100, 100, 100);
-  worst_clean = 0;
-  worst_corr = 0;
+  worst = 0;
+  bound = corrected ? LAT_CORR_MAX : LAT_CLEAN_MAX;
   for (int k = 0; k < 2 * BANKS; k++) begin
     longint w;
     w = u_model.word_at(k % BANKS, k);
     write_word(k % PORTS, 0, w, rand_data());
     quiesce();
+    if (corrected) flip_word_bit(w, $urandom_range(DATA_W - 1));
     measure_read(k % PORTS, w, lat);
-    if (lat > worst_clean) worst_clean = lat;
-    flip_word_bit(w, $urandom_range(DATA_W - 1));
-    measure_read(k % PORTS, w, lat);
-    if (lat > worst_corr) worst_corr = lat;
+    if (lat > worst) worst = lat;
   end
-  $display("latency: clean %0d cycles (bound %0d), corrected %0d cycles (bound %0d)", worst_clean,
-           LAT_CLEAN_MAX, worst_corr, LAT_CORR_MAX);
-  if (worst_clean > LAT_CLEAN_MAX)
-    `SK_ERR(("latency: clean read took %0d cycles, bound %0d", worst_clean, LAT_CLEAN_MAX));
-  if (worst_corr > LAT_CORR_MAX)
-    `SK_ERR(("latency: corrected read took %0d cycles, bound %0d", worst_corr, LAT_CORR_MAX));
+  $display("latency: %s read, AR handshake to first RVALID %0d cycles (bound %0d)",
+           corrected ? "corrected" : "clean", worst, bound);
+  if (worst > bound)
+    `SK_ERR(("latency: %s read took %0d cycles, bound %0d", corrected ? "corrected" : "clean",
+             worst, bound));
   check_log();
-  summary = $sformatf("unloaded AR to first R: clean %0d (bound %0d), corrected %0d (bound %0d)",
-                      worst_clean, LAT_CLEAN_MAX, worst_corr, LAT_CORR_MAX);
+  summary = $sformatf("unloaded AR to first R of a %s word: %0d cycles (bound %0d)",
+                      corrected ? "corrected" : "clean", worst, bound);
 endtask
 
 // beats moved on every r and w channel, cumulative per cycle from the first beat

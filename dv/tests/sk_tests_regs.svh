@@ -143,3 +143,29 @@ task automatic t_qch_deny();
   check_log();
   summary = "retention requests on filling and running banks denied";
 endtask
+
+// ordering-model counterexample of design-review fix 6: qreqn falls during the reset fill; the
+// request is denied, the fill completes and every row reads zero
+task automatic t_model_fix6();
+  int offsets[3];
+  int banks[3];
+  bit acc;
+  bit den;
+  offsets = '{4, ROWS / 2, ROWS - 8};
+  banks = '{2 % BANKS, 7 % BANKS, 13 % BANKS};
+  for (int k = 0; k < 3; k++) begin
+    set_all_reqn(1'b1);
+    reset_dut();
+    repeat (3 + offsets[k]) @(posedge clk);
+    q_request_stop(banks[k], acc, den);
+    if (acc || !den)
+      `SK_ERR(("model_fix6: bank %0d asked to stop %0d cycles into its fill: accepted %0d denied %0d",
+               banks[k], offsets[k], acc, den));
+    q_request_run(banks[k]);
+    wait_running(all_banks());
+    for (int r = 0; r < ROWS; r++) read_word(r % PORTS, 1, u_model.word_at(banks[k], r));
+    quiesce();
+  end
+  check_log();
+  summary = "retention requested early, midway and late in the fill: denied, every row reads zero";
+endtask
