@@ -66,7 +66,24 @@ $(foreach b,$(CODEC_BUILDS),$(eval $(call CODEC_BUILD_RULES,$(b))))
 test-codec-poppy test-codec-verilator: SIM_RAND_MODULE = sk_bch_dec
 test-codec-poppy-%: SIM_RAND_MODULE = sk_bch_dec
 
-test-codec: codec-table-check test-codec-poppy test-codec-verilator
+test-codec: codec-table-check test-codec-poppy test-codec-verilator test-codec-fv
+
+# the proof's properties as concurrent assertions, on random words in the simulator
+.PHONY: test-codec-fv test-codec-fv-gf5 test-codec-fv-gf6
+test-codec-fv-gf5 test-codec-fv-gf6: SIM_RAND_MODULE = sk_bch_dec
+test-codec-fv-gf5 test-codec-fv-gf6: test-codec-fv-%:
+	@mkdir -p $(CODEC_OUT)
+	$(SIM) -f dv/codec/codec_fv.f --top tb_codec_fv $(call codec_params,$*) $(SIM_RAND) --seed $(SEED) \
+	  > $(CODEC_OUT)/poppy-fv-$*.log 2>&1 || { tail -n 20 $(CODEC_OUT)/poppy-fv-$*.log; exit 1; }
+	@grep "tb_codec_fv:" $(CODEC_OUT)/poppy-fv-$*.log
+
+test-codec-fv:
+	@pass=0; fail=0; \
+	for b in gf5 gf6; do \
+	  if $(MAKE) --no-print-directory $@-$$b; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$@: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
 
 # every build runs, then the counts decide
 test-codec-poppy:
