@@ -19,13 +19,13 @@ module sk_bch_dec #(
     output wire [                    1:0] dec_out_count,
     output wire [             DATA_W-1:0] dec_out_data,
     output wire [DATA_W+GF_M*ECC_T+1-1:0] dec_out_raw,
-    output wire [     GF_M*ECC_T+1-1:0] dec_out_syndrome,
+    output wire [       GF_M*ECC_T+1-1:0] dec_out_syndrome,
     output wire [             FOLD_W-1:0] dec_out_fold,
     output wire [              TAG_W-1:0] dec_out_tag
 );
 
-`include "sk_bch.vh"
-`include "sk_bch_tables.vh"
+  `include "sk_bch.vh"
+  `include "sk_bch_tables.vh"
 
   // stage numbers of the slow path
   localparam ST_SYN = 1;
@@ -34,8 +34,9 @@ module sk_bch_dec #(
   localparam ST_COUNT = 7;
   localparam ST_DECIDE = 8;
 
-  localparam [63:0] POISON_SYN_FULL =
-      sk_bch_pattern_syn(GF_M, ECC_T, DATA_W, sk_poison_pattern(GF_M, ECC_T, DATA_W));
+  localparam [63:0] POISON_SYN_FULL = sk_bch_pattern_syn(
+      GF_M, ECC_T, DATA_W, sk_poison_pattern(GF_M, ECC_T, DATA_W)
+  );
   localparam [BCH_SYN_W-1:0] POISON_SYN = POISON_SYN_FULL[BCH_SYN_W-1:0];
   localparam CARRY_W = BCH_STORED_W + FOLD_W + TAG_W + BCH_SYN_W;
   localparam LAMBDA_W = GF_M * (ECC_T + 1);
@@ -92,7 +93,7 @@ module sk_bch_dec #(
   always @(posedge clk) begin
     dec_carry_q[ST_SYN] <= {dec_syn_in, dec_in_tag, dec_in_fold, dec_in_code};
     for (stage = ST_SYN + 1; stage <= BCH_DEC_LAT; stage = stage + 1)
-      dec_carry_q[stage] <= dec_carry_q[stage-1];
+    dec_carry_q[stage] <= dec_carry_q[stage-1];
   end
 
   wire [BCH_SYN_W-1:0] dec_syn_s1;
@@ -102,10 +103,7 @@ module sk_bch_dec #(
   reg [3:0] dec_flag_q[2:ST_DECIDE-1];
   always @(posedge clk) begin
     dec_flag_q[2] <= {
-      ~|dec_syn_s1,
-      dec_syn_s1 == POISON_SYN,
-      ~|dec_syn_s1[BCH_CHECK_W-1:0],
-      dec_syn_s1[BCH_CHECK_W]
+      ~|dec_syn_s1, dec_syn_s1 == POISON_SYN, ~|dec_syn_s1[BCH_CHECK_W-1:0], dec_syn_s1[BCH_CHECK_W]
     };
     for (stage = 3; stage < ST_DECIDE; stage = stage + 1) dec_flag_q[stage] <= dec_flag_q[stage-1];
   end
@@ -120,9 +118,9 @@ module sk_bch_dec #(
       .DATA_W(DATA_W),
       .FOLD_W(FOLD_W)
   ) u_loc (
-      .clk          (clk),
-      .loc_syn_s1   (dec_syn_s1[BCH_CHECK_W-1:0]),
-      .loc_lambda_s4(dec_lambda_s4),
+      .clk           (clk),
+      .loc_syn_s1    (dec_syn_s1[BCH_CHECK_W-1:0]),
+      .loc_lambda_s4 (dec_lambda_s4),
       .loc_invalid_s4(dec_invalid_s4)
   );
 
@@ -147,7 +145,7 @@ module sk_bch_dec #(
   always @* begin
     dec_degree_next = 2'd0;
     for (term = 1; term <= ECC_T; term = term + 1)
-      if (|dec_lambda_s4[term*GF_M+:GF_M]) dec_degree_next = term[1:0];
+    if (|dec_lambda_s4[term*GF_M+:GF_M]) dec_degree_next = term[1:0];
   end
 
   always @(posedge clk) begin

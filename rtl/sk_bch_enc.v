@@ -4,14 +4,14 @@ module sk_bch_enc #(
     parameter DATA_W = 256,
     parameter FOLD_W = 17
 ) (
-    input  wire [            DATA_W-1:0] enc_data,
-    input  wire [            FOLD_W-1:0] enc_fold,
-    input  wire                          enc_poison,
+    input  wire [             DATA_W-1:0] enc_data,
+    input  wire [             FOLD_W-1:0] enc_fold,
+    input  wire                           enc_poison,
     output wire [DATA_W+GF_M*ECC_T+1-1:0] enc_code
 );
 
-`include "sk_bch.vh"
-`include "sk_bch_tables.vh"
+  `include "sk_bch.vh"
+  `include "sk_bch_tables.vh"
 
   localparam [511:0] POISON = sk_poison_pattern(GF_M, ECC_T, DATA_W);
 

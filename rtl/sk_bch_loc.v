@@ -4,13 +4,13 @@ module sk_bch_loc #(
     parameter DATA_W = 256,
     parameter FOLD_W = 17
 ) (
-    input  wire                        clk,
-    input  wire [      GF_M*ECC_T-1:0] loc_syn_s1,
+    input  wire                      clk,
+    input  wire [    GF_M*ECC_T-1:0] loc_syn_s1,
     output wire [GF_M*(ECC_T+1)-1:0] loc_lambda_s4,
-    output wire                        loc_invalid_s4
+    output wire                      loc_invalid_s4
 );
 
-`include "sk_bch.vh"
+  `include "sk_bch.vh"
 
   wire [GF_M-1:0] loc_s1_s1;
   wire [GF_M-1:0] loc_s3_s1;

@@ -5,11 +5,11 @@ module sk_bch_syn #(
     parameter FOLD_W = 17
 ) (
     input  wire [DATA_W+GF_M*ECC_T+1-1:0] syn_code,
-    input  wire [            FOLD_W-1:0] syn_fold,
-    output wire [     GF_M*ECC_T+1-1:0] syn_value
+    input  wire [             FOLD_W-1:0] syn_fold,
+    output wire [       GF_M*ECC_T+1-1:0] syn_value
 );
 
-`include "sk_bch.vh"
+  `include "sk_bch.vh"
 
   wire [BCH_VEC_W-1:0] syn_vector;
 

@@ -107,7 +107,8 @@ formal-codec:
 	@mkdir -p $(CODEC_OUT)/formal
 	@pass=0; fail=0; \
 	for t in t2_gf5 t3_gf6; do \
-	  if sby -f -d $(CODEC_OUT)/formal/$$t formal/codec/codec.sby $$t > $(CODEC_OUT)/formal/$$t.log 2>&1 \
+	  if (cd formal/codec && sby -f -d $(abspath $(CODEC_OUT))/formal/$$t codec.sby $$t) \
+	     > $(CODEC_OUT)/formal/$$t.log 2>&1 \
 	     && grep -q "DONE (PASS" $(CODEC_OUT)/formal/$$t.log; then \
 	    pass=$$((pass+1)); echo "formal-codec $$t: pass"; \
 	  else fail=$$((fail+1)); echo "formal-codec $$t: FAIL"; tail -n 5 $(CODEC_OUT)/formal/$$t.log; fi; \

@@ -24,11 +24,12 @@ module sk_bch_dec_chk #(
     input logic [              TAG_W-1:0] dec_out_tag
 );
 
-`include "sk_bch.vh"
-`include "sk_bch_tables.vh"
+  `include "sk_bch.vh"
+  `include "sk_bch_tables.vh"
 
-  localparam [BCH_SYN_W-1:0] POISON_SYN =
-      BCH_SYN_W'(sk_bch_pattern_syn(GF_M, ECC_T, DATA_W, sk_poison_pattern(GF_M, ECC_T, DATA_W)));
+  localparam [BCH_SYN_W-1:0] POISON_SYN = BCH_SYN_W'(sk_bch_pattern_syn(
+      GF_M, ECC_T, DATA_W, sk_poison_pattern(GF_M, ECC_T, DATA_W)
+  ));
 
   // re-encode the decoded data at the output
   logic [BCH_STORED_W-1:0] chk_reencoded;
@@ -65,16 +66,20 @@ module sk_bch_dec_chk #(
   a_out_tag :
   assert property (dec_out_valid |-> dec_out_tag == $past(dec_in_tag, BCH_DEC_LAT));
   a_fast_payload :
-  assert property (dec_fast_valid |->
-      dec_fast_data == $past(dec_in_code[DATA_W-1:0]) && dec_fast_tag == $past(dec_in_tag));
+  assert property (dec_fast_valid |-> dec_fast_data == $past(
+      dec_in_code[DATA_W-1:0]
+  ) && dec_fast_tag == $past(
+      dec_in_tag
+  ));
 
   // fast path exactly for a zero syndrome, and the full path agrees later
   a_fast_clean :
   assert property (dec_fast_valid |->
       ##(BCH_DEC_LAT - BCH_FAST_LAT) dec_out_valid && dec_out_status == BCH_CLEAN);
   a_clean_fast :
-  assert property (dec_out_valid && dec_out_status == BCH_CLEAN |->
-      $past(dec_fast_valid, BCH_DEC_LAT - BCH_FAST_LAT));
+  assert property (dec_out_valid && dec_out_status == BCH_CLEAN |-> $past(
+      dec_fast_valid, BCH_DEC_LAT - BCH_FAST_LAT
+  ));
 
   // outcome consistency
   a_status_code :
@@ -94,8 +99,9 @@ module sk_bch_dec_chk #(
       dec_out_data == dec_out_raw[DATA_W-1:0]);
   // a correction lands on a codeword exactly count bits away
   a_corrected_distance :
-  assert property (dec_out_valid && dec_out_status == BCH_CORR |->
-      $countones(chk_reencoded ^ dec_out_raw) == dec_out_count);
+  assert property (dec_out_valid && dec_out_status == BCH_CORR |-> $countones(
+      chk_reencoded ^ dec_out_raw
+  ) == dec_out_count);
   a_clean_codeword :
   assert property (dec_out_valid && dec_out_status == BCH_CLEAN |-> chk_reencoded == dec_out_raw);
 

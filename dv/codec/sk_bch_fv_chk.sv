@@ -17,7 +17,7 @@ module sk_bch_fv_chk #(
     input logic [DATA_W-1:0] dec_out_data
 );
 
-`include "sk_bch.vh"
+  `include "sk_bch.vh"
 
   default clocking cb @(posedge clk);
   endclocking

@@ -216,7 +216,9 @@ module tb_codec;
     fast_expected = 0;
     for (int i = 0; i < vec_total; i++) begin
       @(negedge clk);
-      while ($urandom_range(9) == 0) begin
+      while ($urandom_range(
+          9
+      ) == 0) begin
         dec_in_valid = 1'b0;
         @(negedge clk);
       end
@@ -235,7 +237,8 @@ module tb_codec;
     dec_in_valid = 1'b0;
     repeat (DEC_LAT + 2) @(negedge clk);
     if (next_out != vec_total) fail($sformatf("%0d of %0d outputs", next_out, vec_total), 0);
-    if (fast_seen != fast_expected) fail($sformatf("%0d fast outputs, expected %0d", fast_seen, fast_expected), 0);
+    if (fast_seen != fast_expected)
+      fail($sformatf("%0d fast outputs, expected %0d", fast_seen, fast_expected), 0);
     $display("%s: %0d vectors", path, vec_total);
   endtask
 

@@ -84,7 +84,9 @@ module tb_codec_fv;
     fv_poison = ($urandom_range(3) == 0);
     fv_error  = '0;
     weight    = fv_poison ? $urandom_range(1) : $urandom_range(ECC_T + 1);
-    while ($countones(fv_error) < weight) begin
+    while ($countones(
+        fv_error
+    ) < weight) begin
       position = $urandom_range(ERR_W - 1);
       fv_error[position] = 1'b1;
     end
@@ -112,7 +114,8 @@ module tb_codec_fv;
     missing = 0;
     for (int weight = 0; weight <= ECC_T + 1; weight++) if (checked[0][weight] == 0) missing++;
     if (checked[1][0] == 0 || checked[1][1] == 0) missing++;
-    $display("tb_codec_fv: plain by weight %p, poison %0d and %0d", checked[0], checked[1][0], checked[1][1]);
+    $display("tb_codec_fv: plain by weight %p, poison %0d and %0d", checked[0], checked[1][0],
+             checked[1][1]);
     if (missing != 0) $error("%0d property classes never checked", missing);
     $display("tb_codec_fv: %0d passed, %0d failed", missing == 0 ? 1 : 0, missing == 0 ? 0 : 1);
     $finish;

@@ -13,7 +13,7 @@ module sk_bch_fv #(
     input logic [DATA_W+GF_M*ECC_T+1+FOLD_W-1:0] fv_error
 );
 
-`include "sk_bch.vh"
+  `include "sk_bch.vh"
 
   localparam TAG_W = 1;
   localparam ERR_W = BCH_STORED_W + FOLD_W;
@@ -100,7 +100,7 @@ module sk_bch_fv #(
   end
 
   always_ff @(posedge clk) begin
-    fv_valid_q  <= {fv_valid_q[BCH_DEC_LAT-2:0], fv_valid};
+    fv_valid_q <= {fv_valid_q[BCH_DEC_LAT-2:0], fv_valid};
     fv_poison_q <= {fv_poison_q[BCH_DEC_LAT-2:0], fv_poison};
     fv_data_q[0] <= fv_word_data;
     fv_error_q[0] <= fv_error;

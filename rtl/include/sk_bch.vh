@@ -63,8 +63,8 @@ function integer sk_bch_pow_c(input integer gf_m, input integer e);
   integer rest;
   begin
     result = 1;
-    base = 2;
-    rest = e % ((1 << gf_m) - 1);
+    base   = 2;
+    rest   = e % ((1 << gf_m) - 1);
     for (i = 0; i < 16; i = i + 1) begin
       if (rest[i]) result = sk_bch_mul_c(gf_m, result, base);
       base = sk_bch_mul_c(gf_m, base, base);
@@ -95,10 +95,10 @@ function [63:0] sk_bch_minpoly(input integer gf_m, input integer s);
   integer product;
   integer beta;
   begin
-    order = (1 << gf_m) - 1;
-    poly = 256'd1;
+    order  = (1 << gf_m) - 1;
+    poly   = 256'd1;
     degree = 0;
-    conj = s % order;
+    conj   = s % order;
     for (k = 0; k < gf_m; k = k + 1) begin
       if (k == 0 || conj != s % order) begin
         // multiply by (x + alpha^conj), coefficients 16 bits apart
@@ -112,7 +112,7 @@ function [63:0] sk_bch_minpoly(input integer gf_m, input integer s);
             next[i*16+:16] = next[i*16+:16] ^ product[15:0];
           end
         end
-        poly = next;
+        poly   = next;
         degree = degree + 1;
       end
       if (k == 0 || conj != s % order) conj = (conj * 2) % order;
@@ -144,7 +144,7 @@ function [63:0] sk_bch_gen_poly(input integer gf_m, input integer ecc_t);
   begin
     sk_bch_gen_poly = 64'd1;
     for (s = 0; s < ecc_t; s = s + 1)
-      sk_bch_gen_poly = sk_bch_poly_mul(sk_bch_gen_poly, sk_bch_minpoly(gf_m, 2 * s + 1));
+    sk_bch_gen_poly = sk_bch_poly_mul(sk_bch_gen_poly, sk_bch_minpoly(gf_m, 2 * s + 1));
   end
 endfunction
 
@@ -199,7 +199,7 @@ function [511:0] sk_bch_syn_row(input integer gf_m, input integer ecc_t, input i
     sk_bch_syn_row = 512'd0;
     if (b == check_w) begin
       for (index = 0; index < data_w + check_w + 1 + fold_w; index = index + 1)
-        sk_bch_syn_row[index] = 1'b1;
+      sk_bch_syn_row[index] = 1'b1;
     end else begin
       step  = sk_bch_pow_c(gf_m, 2 * (b / gf_m) + 1);
       power = 1;
@@ -221,7 +221,7 @@ function [63:0] sk_bch_pattern_syn(input integer gf_m, input integer ecc_t, inpu
   begin
     sk_bch_pattern_syn = 64'd0;
     for (b = 0; b <= gf_m * ecc_t; b = b + 1)
-      sk_bch_pattern_syn[b] = ^(pattern & sk_bch_syn_row(gf_m, ecc_t, data_w, 0, b));
+    sk_bch_pattern_syn[b] = ^(pattern & sk_bch_syn_row(gf_m, ecc_t, data_w, 0, b));
   end
 endfunction
 
@@ -274,6 +274,6 @@ function [GF_M-1:0] bch_gf_mul_matrix(input [GF_M-1:0] a, input [255:0] matrix);
   begin
     bch_gf_mul_matrix = {GF_M{1'b0}};
     for (i = 0; i < GF_M; i = i + 1)
-      bch_gf_mul_matrix = bch_gf_mul_matrix ^ (matrix[i*16+:GF_M] & {GF_M{a[i]}});
+    bch_gf_mul_matrix = bch_gf_mul_matrix ^ (matrix[i*16+:GF_M] & {GF_M{a[i]}});
   end
 endfunction
