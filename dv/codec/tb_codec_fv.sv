@@ -9,7 +9,7 @@ module tb_codec_fv;
   parameter CYCLES = 40000;
 
   localparam ERR_W = DATA_W + GF_M * ECC_T + 1 + FOLD_W;
-  localparam WATCHDOG = CYCLES + 100;
+  localparam WATCHDOG = CYCLES + 20000;
 
   logic clk;
   logic rst_n;
@@ -53,8 +53,58 @@ module tb_codec_fv;
       .dec_out_data  (dec_out_data)
   );
 
+  `include "sk_bch.vh"
+  `include "sk_bch_tables.vh"
+
+  localparam [63:0] POISON_SYN_FULL = sk_bch_pattern_syn(
+      GF_M, ECC_T, DATA_W, sk_poison_pattern(GF_M, ECC_T, DATA_W)
+  );
+  localparam [BCH_SYN_W-1:0] POISON_SYN = POISON_SYN_FULL[BCH_SYN_W-1:0];
+
+  // every encoder input against the syndrome, which the proof takes for granted
+  logic [DATA_W-1:0] sweep_data;
+  logic [FOLD_W-1:0] sweep_fold;
+  logic sweep_poison;
+  logic [BCH_STORED_W-1:0] sweep_code;
+  logic [BCH_SYN_W-1:0] sweep_syn;
+
+  sk_bch_enc #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_sweep_enc (
+      .enc_data  (sweep_data),
+      .enc_fold  (sweep_fold),
+      .enc_poison(sweep_poison),
+      .enc_code  (sweep_code)
+  );
+
+  sk_bch_syn #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_sweep_syn (
+      .syn_code (sweep_code),
+      .syn_fold (sweep_fold),
+      .syn_value(sweep_syn)
+  );
+
   int cycles;
   int checked[2][8];
+  int sweep_bad;
+
+  task automatic sweep_encoder();
+    sweep_bad = 0;
+    for (longint word = 0; word < (longint'(1) << (DATA_W + FOLD_W + 1)); word++) begin
+      {sweep_poison, sweep_fold, sweep_data} = (DATA_W + FOLD_W + 1)'(word);
+      #0.01;
+      if (sweep_syn != (sweep_poison ? POISON_SYN : '0) || sweep_code[DATA_W-1:0] != sweep_data) begin
+        sweep_bad++;
+      end
+    end
+  endtask
 
   initial begin
     clk = 1'b0;
@@ -94,6 +144,7 @@ module tb_codec_fv;
 
   initial begin
     int missing;
+    int passed;
     cycles = 0;
     rst_n = 1'b0;
     fv_valid = 1'b0;
@@ -101,6 +152,8 @@ module tb_codec_fv;
     fv_fold = '0;
     fv_poison = 1'b0;
     fv_error = '0;
+    sweep_encoder();
+    $display("tb_codec_fv: every encoder input swept, %0d off the code", sweep_bad);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (CYCLES) begin
@@ -117,7 +170,11 @@ module tb_codec_fv;
     $display("tb_codec_fv: plain by weight %p, poison %0d and %0d", checked[0], checked[1][0],
              checked[1][1]);
     if (missing != 0) $error("%0d property classes never checked", missing);
-    $display("tb_codec_fv: %0d passed, %0d failed", missing == 0 ? 1 : 0, missing == 0 ? 0 : 1);
+    if (sweep_bad != 0) $error("%0d encoder inputs off the code", sweep_bad);
+    passed = 0;
+    if (missing == 0) passed++;
+    if (sweep_bad == 0) passed++;
+    $display("tb_codec_fv: %0d passed, %0d failed", passed, 2 - passed);
     $finish;
   end
 
