@@ -290,9 +290,16 @@ module sk_axi_wr #(
 
   integer byte_idx;
 
+  // bytes without a strobe leave as zero, so a partial word carries no stale data
   always @(*) begin
     for (byte_idx = 0; byte_idx < STRB_W; byte_idx = byte_idx + 1) begin
-      wm_merge_data[byte_idx*8+:8] = wm_beat_strb[byte_idx] ? s_axi_wdata[byte_idx*8+:8] : wm_data_q[byte_idx*8+:8];
+      if (wm_beat_strb[byte_idx]) begin
+        wm_merge_data[byte_idx*8+:8] = s_axi_wdata[byte_idx*8+:8];
+      end else if (wm_strb_q[byte_idx]) begin
+        wm_merge_data[byte_idx*8+:8] = wm_data_q[byte_idx*8+:8];
+      end else begin
+        wm_merge_data[byte_idx*8+:8] = 8'h00;
+      end
     end
   end
 
