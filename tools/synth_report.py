@@ -4,7 +4,7 @@ import re
 import sys
 from collections import OrderedDict
 
-SECTIONS = ["results", "area", "cells", "worst slack", "endpoints", "paths"]
+SECTIONS = ["results", "area", "cells", "worst slack", "endpoints", "paths", "estimate"]
 WORST = 20
 
 
@@ -82,6 +82,7 @@ def main():
             sections[current].append(line)
     missing = [s for s in SECTIONS if not sections.get(s)]
     estimate = [l for l in lines if "[FLOW-040]" in l]
+    latest = [l for l in lines if "[FLOW-046]" in l]
     if not estimate:
         missing.append("layout estimate (FLOW-040)")
     if missing:
@@ -118,6 +119,8 @@ def main():
         results.get("worst slack", "?"), results.get("total negative slack", "?")))
     print("  (ideal clock, wires by fan-out, before repair)")
     print("layout estimate: " + estimate[-1].split("] ", 1)[-1])
+    if latest:
+        print("  " + latest[-1].split("] ", 1)[-1].split(";")[0])
     failing = sum(1 for e in ends if e[1] < 0)
     more = "+" if failing == len(ends) else ""
     print("failing endpoints %d%s" % (failing, more))
@@ -132,6 +135,17 @@ def main():
         print("  %s -> %s: %d endpoints, worst %.1f ps" % (su, eu, len(paths), worst))
         for slack, start, end in paths:
             print("    %8.1f  %s -> %s" % (slack, start.split("/")[0], end.split("/")[0]))
+
+    paths = []
+    for line in sections["estimate"]:
+        m = re.match(r"Path from (\S+) to (\S+): .*slack (\S+)", line)
+        if m:
+            paths.append((float(m.group(3)), m.group(1), m.group(2)))
+    print("worst paths of the layout estimate")
+    for slack, start, end in sorted(paths)[:5]:
+        print("  %8.1f  %s -> %s: %s -> %s" % (
+            slack, unit_of(start, top, insts), unit_of(end, top, insts),
+            start.split("/")[0], end.split("/")[0]))
     return 0
 
 

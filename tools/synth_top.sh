@@ -77,6 +77,8 @@ ${SYNTH:-gatesyn} -e \
   "report_checks -path_count 200 -format end -as_given" \
   "puts {== paths}" \
   "report_checks -path_count 20 -as_given" \
+  "puts {== estimate}" \
+  "report_estimate -path_count 5" \
   "write_netlist $out/$top.v" \
   >"$out/synth.log" 2>&1 || rc=$?
 if [ "$rc" -ne 0 ]; then
