@@ -1,10 +1,10 @@
 module fakeram7_2048x39 (
-    output reg [39-1:0] rd_out,
-    input      [11-1:0] addr_in,
-    input               we_in,
-    input      [39-1:0] wd_in,
-    input               clk,
-    input               ce_in
+    output reg [38:0] rd_out,
+    input      [10:0] addr_in,
+    input             we_in,
+    input      [38:0] wd_in,
+    input             clk,
+    input             ce_in
 );
 
   localparam BITS = 39;

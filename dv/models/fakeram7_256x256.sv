@@ -1,10 +1,10 @@
 module fakeram7_256x256 (
-    output reg [256-1:0] rd_out,
-    input      [  8-1:0] addr_in,
-    input                we_in,
-    input      [256-1:0] wd_in,
-    input                clk,
-    input                ce_in
+    output reg [255:0] rd_out,
+    input      [  7:0] addr_in,
+    input              we_in,
+    input      [255:0] wd_in,
+    input              clk,
+    input              ce_in
 );
 
   localparam BITS = 256;

@@ -1,10 +1,10 @@
 module fakeram7_256x32 (
-    output reg [32-1:0] rd_out,
-    input      [ 8-1:0] addr_in,
-    input               we_in,
-    input      [32-1:0] wd_in,
-    input               clk,
-    input               ce_in
+    output reg [31:0] rd_out,
+    input      [ 7:0] addr_in,
+    input             we_in,
+    input      [31:0] wd_in,
+    input             clk,
+    input             ce_in
 );
 
   localparam BITS = 32;
