@@ -28,11 +28,17 @@ task automatic t_random();
   longint region;
   longint shared_lo;
   int     rpct;
+  int     depth;
+  int     maxlen;
+  int     ppct;
   if (!$value$plusargs("N=%d", n)) n = 300;
   if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
+  if (!$value$plusargs("DEPTH=%d", depth)) depth = 12;
+  if (!$value$plusargs("MAXLEN=%d", maxlen)) maxlen = 63;
+  if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
   start_all();
   set_backpressure(85, rpct, rpct);
-  set_rand_knobs(63, 25, 5);
+  set_rand_knobs(maxlen, ppct, 5);
   // private regions of whole 4 KiB pages, the top page shared
   region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
   shared_lo = CUBE_BYTES - 4096;
@@ -45,7 +51,7 @@ task automatic t_random();
           bit     shared;
           longint lo;
           longint hi;
-          while (pending(pp) > 12) @(posedge clk);
+          while (pending(pp) > depth) @(posedge clk);
           id = $urandom_range((1 << ID_W) - 1);
           shared = ($urandom_range(9) == 0);
           lo = shared ? shared_lo : pp * region;
@@ -72,7 +78,8 @@ task automatic t_random();
   wait fork;
   quiesce();
   check_log();
-  summary = $sformatf("%0d random bursts a port, backpressure %0d%%", n, 100 - rpct);
+  summary = $sformatf("%0d random bursts a port, r and b stalled %0d%%, up to %0d outstanding, %0d%% partial beats",
+                      n, 100 - rpct, depth, ppct);
 endtask
 
 // one burst written then read back with the same shape
