@@ -12,7 +12,7 @@ module tb_xbar #(
   `include "sk_params.vh"
 
   localparam int NWIN = 2 * PORTS;
-  localparam int PAY_W = DATA_W + STRB_W;
+  localparam int PAY_W = (STORED_W > DATA_W + STRB_W) ? STORED_W : DATA_W + STRB_W;
   localparam int WT_W = 4;
   localparam int NONE = -1;
 
