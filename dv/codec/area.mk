@@ -102,10 +102,22 @@ test-codec-verilator:
 	echo "$@: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# bounded proofs, depth DEC_LAT + 1
+# the encoded-word lemma by a bdd collapse, then bounded proofs of depth DEC_LAT + 1 that assume it
+CODEC_FV_SRC := $(RTL)/sk_bch_enc.v $(RTL)/sk_bch_syn.v formal/codec/sk_bch_lemma_fv.sv
+codec_slang_params = -G GF_M=$(call codec_word,$(1),1) -G ECC_T=$(call codec_word,$(1),2) \
+                     -G DATA_W=$(call codec_word,$(1),3) -G FOLD_W=$(call codec_word,$(1),4)
+
 formal-codec:
 	@mkdir -p $(CODEC_OUT)/formal
 	@pass=0; fail=0; \
+	for b in gf5 gf6; do \
+	  if yosys -q -l $(CODEC_OUT)/formal/lemma-$$b.log -p "read_slang -I $(RTL)/include \
+	       $$($(MAKE) --no-print-directory -s codec-slang-params-$$b) --top sk_bch_lemma_fv $(CODEC_FV_SRC); \
+	       hierarchy -top sk_bch_lemma_fv; proc; flatten; opt; techmap; opt; \
+	       abc -script +strash;collapse;strash; opt; sat -verify -prove fv_bad 0" > /dev/null 2>&1; then \
+	    pass=$$((pass+1)); echo "formal-codec lemma $$b: pass"; \
+	  else fail=$$((fail+1)); echo "formal-codec lemma $$b: FAIL"; tail -n 5 $(CODEC_OUT)/formal/lemma-$$b.log; fi; \
+	done; \
 	for t in t2_gf5 t3_gf6; do \
 	  if (cd formal/codec && sby -f -d $(abspath $(CODEC_OUT))/formal/$$t codec.sby $$t) \
 	     > $(CODEC_OUT)/formal/$$t.log 2>&1 \
@@ -115,6 +127,10 @@ formal-codec:
 	done; \
 	echo "formal-codec: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+.PHONY: codec-slang-params-gf5 codec-slang-params-gf6
+codec-slang-params-gf5 codec-slang-params-gf6: codec-slang-params-%:
+	@echo "$(call codec_slang_params,$*)"
 
 synth-codec:
 	@mkdir -p $(CODEC_OUT)/synth

@@ -11,8 +11,8 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-t2_gf5: read_slang -D FORMAL -D FV_ZERO_WORD -I include -G GF_M=5 -G ECC_T=2 -G DATA_W=16 -G FOLD_W=4 --top sk_bch_fv sk_bch_enc.v sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_dec.v sk_bch_fv.sv
-t3_gf6: read_slang -D FORMAL -D FV_ZERO_WORD -I include -G GF_M=6 -G ECC_T=3 -G DATA_W=16 -G FOLD_W=4 --top sk_bch_fv sk_bch_enc.v sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_dec.v sk_bch_fv.sv
+t2_gf5: read_slang -D FORMAL -I include -G GF_M=5 -G ECC_T=2 -G DATA_W=16 -G FOLD_W=4 --top sk_bch_fv sk_bch_enc.v sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_dec.v sk_bch_fv.sv
+t3_gf6: read_slang -D FORMAL -I include -G GF_M=6 -G ECC_T=3 -G DATA_W=16 -G FOLD_W=4 --top sk_bch_fv sk_bch_enc.v sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_dec.v sk_bch_fv.sv
 prep -top sk_bch_fv
 async2sync
 flatten

@@ -14,6 +14,7 @@ module sk_bch_fv #(
 );
 
   `include "sk_bch.vh"
+  `include "sk_bch_tables.vh"
 
   localparam TAG_W = 1;
   localparam ERR_W = BCH_STORED_W + FOLD_W;
@@ -36,14 +37,8 @@ module sk_bch_fv #(
   logic [FOLD_W-1:0] dec_out_fold;
   logic [TAG_W-1:0] dec_out_tag;
 
-`ifdef FV_ZERO_WORD
-  // the all-zero word, by linearity of the code every word behaves alike
-  assign fv_word_data = '0;
-  assign fv_word_fold = '0;
-`else
   assign fv_word_data = fv_data;
   assign fv_word_fold = fv_fold;
-`endif
 
   sk_bch_enc #(
       .GF_M  (GF_M),
@@ -126,6 +121,39 @@ module sk_bch_fv #(
   assign fv_weight = $countones(fv_flips);
 
 `ifdef FORMAL
+  // the syndrome of every encoded and flipped word is that of the flips, proved apart by
+  // sk_bch_lemma_fv, and taken here so that the solver need not rediscover it
+  localparam [511:0] POISON = sk_poison_pattern(GF_M, ECC_T, DATA_W);
+  logic [BCH_SYN_W-1:0] fv_word_syn;
+  logic [BCH_SYN_W-1:0] fv_error_syn;
+
+  sk_bch_syn #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_word_syn (
+      .syn_code (fv_code ^ fv_error[BCH_STORED_W-1:0]),
+      .syn_fold (fv_word_fold ^ fv_error[ERR_W-1:BCH_STORED_W]),
+      .syn_value(fv_word_syn)
+  );
+
+  sk_bch_syn #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_error_syn (
+      .syn_code (fv_error[BCH_STORED_W-1:0] ^ (POISON[BCH_STORED_W-1:0] & {BCH_STORED_W{fv_poison}})),
+      .syn_fold(fv_error[ERR_W-1:BCH_STORED_W]),
+      .syn_value(fv_error_syn)
+  );
+
+  always_comb begin
+    m_syndrome : assume (fv_word_syn == fv_error_syn);
+    m_data : assume (fv_code[DATA_W-1:0] == fv_word_data);
+  end
+
   // checked in the step itself, so that depth DEC_LAT + 1 reaches the first word
   always_comb begin
     if (fv_check) begin
