@@ -1,5 +1,3 @@
-/* verilator lint_off UNUSEDPARAM */
-// the whole top parameter set is taken so that every port module is configured alike
 module sk_axi_addr #(
     parameter DATA_W = 256,
     parameter ECC_T  = 2,
@@ -7,7 +5,10 @@ module sk_axi_addr #(
     parameter BANKS  = 16,
     parameter ROWS   = 33554432 / (BANKS * DATA_W),
     parameter PORTS  = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
     parameter ID_W   = 6,
+    /* verilator lint_on UNUSEDPARAM */
     parameter ADDR_W = 32
 ) (
     chk_addr,
@@ -24,7 +25,6 @@ module sk_axi_addr #(
     beat_next_same,
     beat_lanes
 );
-  /* verilator lint_on UNUSEDPARAM */
 
   `include "sk_params.vh"
 
@@ -111,8 +111,8 @@ module sk_axi_addr #(
 
   assign beat_word = beat_addr[BYTE_OFF_W+:WORD_W];
 
-  // next beat in the same word, without waiting for the adder: an increment stays in the word
-  // unless the beat is the word's last, and a wrap container of one word never leaves it
+  // same word as the next beat, decided without the adder. An increment leaves the word only
+  // after its last lane, and a wrap container of one word never leaves it.
   wire beat_word_end = (beat_addr[BYTE_OFF_W-1:0] | beat_size_mask[BYTE_OFF_W-1:0]) == {BYTE_OFF_W{1'b1}};
   wire beat_wrap_in_word = beat_wrap_mask[PAGE_W-1:BYTE_OFF_W] == {(PAGE_W - BYTE_OFF_W) {1'b0}};
 

@@ -137,7 +137,7 @@ module sk_axi_rd #(
       .fifo_count(ar_count)
   );
 
-  // sequencer: the queue head starts a burst, registers carry the rest
+  // the queue head starts a burst directly, so beat 0 leaves in the cycle after the handshake
   reg rd_busy_q;
   reg [1:0] rd_kind_q;
   reg [ID_W-1:0] rd_id_q;
@@ -191,7 +191,7 @@ module sk_axi_rd #(
       .beat_lanes    (rd_lanes)
   );
 
-  // one beat a cycle: a reorder slot, and a window entry unless the burst has no bank access
+  // one beat a cycle takes a reorder slot, and a window entry when the burst has bank access
   wire rd_win_ready;
   wire rd_fire = rd_cur_valid && rob_alloc_ready && (!rd_cur_access || rd_win_ready);
   wire rd_win_push = rd_cur_valid && rd_cur_access && rob_alloc_ready;

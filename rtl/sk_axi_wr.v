@@ -180,7 +180,7 @@ module sk_axi_wr #(
       .fifo_count(aw_count)
   );
 
-  // w sequencer: the queue head starts a burst, registers carry the rest
+  // w sequencer, the queue head starts a burst directly
   reg wr_busy_q;
   reg wr_drain_q;
   reg [1:0] wr_kind_q;
@@ -235,7 +235,7 @@ module sk_axi_wr #(
       .beat_lanes    (wr_lanes)
   );
 
-  // w framing: a beat past the burst's length is dropped until wlast
+  // w framing, beats past the burst's length dropped until wlast
   wire ef_full;
   wire wr_start_ok = wr_busy_q || !bt_full;
 
@@ -317,7 +317,7 @@ module sk_axi_wr #(
     end
   end
 
-  // encoder stage; a word with no strobe is dropped here
+  // encoder stage, words without a strobe dropped
   wire ef_push = wm_emit && (wm_merge_strb != {STRB_W{1'b0}});
   wire ef_empty;
   wire ef_pop;
@@ -416,7 +416,7 @@ module sk_axi_wr #(
       .win_lock_wait   (wr_lock_wait)
   );
 
-  // b tracker: one entry per burst in aw order, counting words not yet visible
+  // b tracker, one entry per burst in aw order counting words not yet visible
   reg [BTRK_W-1:0] bt_head_q;
   reg b_valid_q;
   reg [ID_W-1:0] b_id_q;
