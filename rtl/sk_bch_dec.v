@@ -45,6 +45,13 @@ module sk_bch_dec #(
   localparam integer FIXES_LIMIT = ECC_T;
   localparam [2:0] MAX_FIXES = FIXES_LIMIT[2:0];
 
+  // g(x) must have degree CHECK_W, else elaboration stops on a missing module
+  generate
+    if (sk_bch_poly_degree(sk_bch_gen_poly(GF_M, ECC_T)) != BCH_CHECK_W) begin : g_bad_field
+      sk_bch_generator_degree_mismatch u_stop ();
+    end
+  endgenerate
+
   // syndrome stage
   wire [BCH_SYN_W-1:0] dec_syn_in;
 

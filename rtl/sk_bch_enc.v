@@ -30,6 +30,13 @@ module sk_bch_enc #(
     end
   endgenerate
 
+  // g(x) must have degree CHECK_W, else elaboration stops on a missing module
+  generate
+    if (sk_bch_poly_degree(sk_bch_gen_poly(GF_M, ECC_T)) != BCH_CHECK_W) begin : g_bad_field
+      sk_bch_generator_degree_mismatch u_stop ();
+    end
+  endgenerate
+
   assign enc_plain = {enc_check, enc_data};
   assign enc_code  = enc_plain ^ (POISON[BCH_STORED_W-1:0] & {BCH_STORED_W{enc_poison}});
 

@@ -7,11 +7,12 @@ CODEC_RTL  := $(wildcard $(RTL)/sk_bch_*.v) $(RTL)/include/sk_bch.vh $(RTL)/incl
 CODEC_TB   := dv/codec/codec.f dv/codec/tb_codec.sv dv/codec/sk_bch_dec_chk.sv
 
 # builds: field degree, t, data and fold widths, vector folder
-CODEC_BUILDS      := default t3 w128 gf5 gf6
+CODEC_BUILDS      := default t3 w128 f12 gf5 gf6
 CODEC_VL_BUILDS   := default t3 w128
 codec_cfg_default := 9 2 256 17
 codec_cfg_t3      := 9 3 256 17
 codec_cfg_w128    := 9 2 128 18
+codec_cfg_f12     := 9 2 256 12
 codec_cfg_gf5     := 5 2 16 4
 codec_cfg_gf6     := 6 3 16 4
 codec_word     = $(word $(2),$(codec_cfg_$(1)))
