@@ -40,6 +40,7 @@ module sk_bch_dec #(
   localparam [BCH_SYN_W-1:0] POISON_SYN = POISON_SYN_FULL[BCH_SYN_W-1:0];
   localparam CARRY_W = BCH_STORED_W + FOLD_W + TAG_W + BCH_SYN_W;
   localparam LAMBDA_W = GF_M * (ECC_T + 1);
+  localparam LAMBDA_COPIES = 4;
   localparam GROUP_BITS = 32;
   localparam GROUPS = (BCH_N + GROUP_BITS - 1) / GROUP_BITS;
   localparam integer FIXES_LIMIT = ECC_T;
@@ -116,14 +117,15 @@ module sk_bch_dec #(
   end
 
   // locator, lambda(x) = lambda_0 + lambda_1 x + ... scaled so that no divide is needed
-  wire [LAMBDA_W-1:0] dec_lambda_s4;
+  wire [LAMBDA_COPIES*LAMBDA_W-1:0] dec_lambda_s4;
   wire dec_invalid_s4;
 
   sk_bch_loc #(
       .GF_M  (GF_M),
       .ECC_T (ECC_T),
       .DATA_W(DATA_W),
-      .FOLD_W(FOLD_W)
+      .FOLD_W(FOLD_W),
+      .COPIES(LAMBDA_COPIES)
   ) u_loc (
       .clk           (clk),
       .loc_syn_s1    (dec_syn_s1[BCH_CHECK_W-1:0]),
@@ -143,7 +145,8 @@ module sk_bch_dec #(
       .GF_M  (GF_M),
       .ECC_T (ECC_T),
       .DATA_W(DATA_W),
-      .FOLD_W(FOLD_W)
+      .FOLD_W(FOLD_W),
+      .COPIES(LAMBDA_COPIES)
   ) u_chien (
       .chien_lambda(dec_lambda_s4),
       .chien_root  (dec_root_in)

@@ -2,15 +2,20 @@ module sk_bch_loc #(
     parameter GF_M   = 9,
     parameter ECC_T  = 2,
     parameter DATA_W = 256,
-    parameter FOLD_W = 17
+    parameter FOLD_W = 17,
+    parameter COPIES = 1
 ) (
-    input  wire                      clk,
-    input  wire [    GF_M*ECC_T-1:0] loc_syn_s1,
-    output wire [GF_M*(ECC_T+1)-1:0] loc_lambda_s4,
-    output wire                      loc_invalid_s4
+    input  wire                             clk,
+    input  wire [           GF_M*ECC_T-1:0] loc_syn_s1,
+    output wire [COPIES*GF_M*(ECC_T+1)-1:0] loc_lambda_s4,
+    output wire                             loc_invalid_s4
 );
 
   `include "sk_bch.vh"
+
+  localparam LAMBDA_W = GF_M * (ECC_T + 1);
+
+  wire [LAMBDA_W-1:0] loc_lambda_s3_next;
 
   wire [GF_M-1:0] loc_s1_s1;
   wire [GF_M-1:0] loc_s3_s1;
@@ -36,14 +41,12 @@ module sk_bch_loc #(
     if (ECC_T == 2) begin : g_t2
       // S1 + S1^2 x + (S3 + S1^3) x^2
       reg [3*GF_M-1:0] loc_lambda_s3;
-      reg [3*GF_M-1:0] loc_lambda_s4_q;
 
       always @(posedge clk) begin
-        loc_lambda_s3   <= {loc_s3_s2 ^ loc_s1_cube_s2, loc_s1_square_s2, loc_s1_s2};
-        loc_lambda_s4_q <= loc_lambda_s3;
+        loc_lambda_s3 <= {loc_s3_s2 ^ loc_s1_cube_s2, loc_s1_square_s2, loc_s1_s2};
       end
 
-      assign loc_lambda_s4  = loc_lambda_s4_q;
+      assign loc_lambda_s3_next = loc_lambda_s3;
       assign loc_invalid_s4 = 1'b0;
     end else begin : g_t3
       // with D = S1^3 + S3: D + S1 D x + (S1^2 S3 + S5) x^2 + (D^2 + S1 (S1^2 S3 + S5)) x^3,
@@ -77,25 +80,34 @@ module sk_bch_loc #(
         loc_fifth_ok_s3 <= loc_s1_fifth_s2 == loc_s5_s2;
       end
 
-      reg [4*GF_M-1:0] loc_lambda_s4_q;
       reg loc_invalid_s4_q;
 
+      assign loc_lambda_s3_next = loc_d_zero_s3 ? {{2 * GF_M{1'b0}}, loc_s1_square_s3, loc_s1_s3} : {
+        bch_gf_mul_matrix(
+          loc_d_s3, BCH_SQUARE
+      ) ^ bch_gf_mul(
+          loc_s1_s3, loc_l2_s3
+      ), loc_l2_s3, bch_gf_mul(
+          loc_s1_s3, loc_d_s3
+      ), loc_d_s3};
+
       always @(posedge clk) begin
-        if (loc_d_zero_s3) begin
-          loc_lambda_s4_q <= {{2 * GF_M{1'b0}}, loc_s1_square_s3, loc_s1_s3};
-        end else begin
-          loc_lambda_s4_q <= {
-            bch_gf_mul_matrix(loc_d_s3, BCH_SQUARE) ^ bch_gf_mul(loc_s1_s3, loc_l2_s3),
-            loc_l2_s3,
-            bch_gf_mul(loc_s1_s3, loc_d_s3),
-            loc_d_s3
-          };
-        end
         loc_invalid_s4_q <= loc_d_zero_s3 & ~loc_fifth_ok_s3;
       end
 
-      assign loc_lambda_s4  = loc_lambda_s4_q;
       assign loc_invalid_s4 = loc_invalid_s4_q;
+    end
+  endgenerate
+
+  // copies of the locator, each drives a share of the chien search
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      reg [LAMBDA_W-1:0] loc_lambda_copy_s4;
+      always @(posedge clk) begin
+        loc_lambda_copy_s4 <= loc_lambda_s3_next;
+      end
+      assign loc_lambda_s4[copy*LAMBDA_W+:LAMBDA_W] = loc_lambda_copy_s4;
     end
   endgenerate
 
