@@ -49,6 +49,10 @@ module sk_axi_port_chk #(
     rd_acc_we,
     rmw_valid,
     rmw_ready,
+    rmw_word,
+    rmw_data,
+    rmw_strb,
+    rmw_tag,
     rmw_done_valid,
     rmw_done_tag,
     ar_push,
@@ -130,6 +134,10 @@ module sk_axi_port_chk #(
   input rd_acc_we;
   input rmw_valid;
   input rmw_ready;
+  input [WORD_W-1:0] rmw_word;
+  input [DATA_W-1:0] rmw_data;
+  input [STRB_W-1:0] rmw_strb;
+  input [TAG_W-1:0] rmw_tag;
   input rmw_done_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // tags carry the tracker entry in their low bits
@@ -180,6 +188,21 @@ module sk_axi_port_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, rob_alloc_valid}
   ));
+
+  a_rob_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc_valid |-> !$isunknown(
+      {rob_alloc_id, rob_alloc_last, rob_alloc_done, rob_alloc_resp}
+  ));
+
+  // a partial word is fully known, bytes without a strobe being zero
+  a_rmw_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_valid |-> !$isunknown(
+      {rmw_word, rmw_data, rmw_strb, rmw_tag}
+  ));
+
+  a_rmw_partial :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rmw_valid |-> rmw_strb != {STRB_W{1'b0}} && rmw_strb != {STRB_W{1'b1}});
 
   // slave side of the b channel
   a_b_hold :
@@ -456,6 +479,10 @@ bind sk_axi_port sk_axi_port_chk #(
     .rd_acc_we      (rd_acc_we),
     .rmw_valid      (rmw_valid),
     .rmw_ready      (rmw_ready),
+    .rmw_word       (rmw_word),
+    .rmw_data       (rmw_data),
+    .rmw_strb       (rmw_strb),
+    .rmw_tag        (rmw_tag),
     .rmw_done_valid (rmw_done_valid),
     .rmw_done_tag   (rmw_done_tag),
     .ar_push        (u_rd.ar_push),
