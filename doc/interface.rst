@@ -384,10 +384,10 @@ Burst types and illegal bursts
 INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 and 16 beats and FIXED bursts of 1 to 16
 beats are served, at every size up to the bus width. Beat addresses follow the AXI4
 specification (section A3.4), and narrow beats use the byte lanes it gives. A burst is illegal
-when its AxSIZE is wider than the bus, a WRAP burst has a length other than 2, 4, 8 or 16 or a start
+when its AxBURST is the reserved value 0b11, its AxSIZE is wider than the bus, a WRAP burst has a length other than 2, 4, 8 or 16 or a start
 address not aligned to its size, a FIXED burst is longer than 16 beats, or an INCR burst crosses a
 4 KiB boundary. An illegal burst is answered as in the tables above. A burst starting outside the
-cube is answered DECERR even when it is also illegal.
+cube is answered DECERR even when it is also illegal or has a W framing error.
 
 Exclusive accesses (AxLOCK set) are treated as normal accesses and answered OKAY. EXOKAY is never
 returned.
