@@ -29,6 +29,6 @@ for top in ${CODEC_TOPS:-sk_bch_enc sk_bch_dec}; do
     echo "write_netlist $out/$top.v"
   } >> "$script"
   gatesyn "$script" > "$out/$top.log" 2>&1 || { tail -n 30 "$out/$top.log"; exit 1; }
-  echo "$top: $(grep -E 'FLOW-040' "$out/$top.log" | tail -n 1)"
+  echo "$top: $(grep -E '\[FLOW-040\]' "$out/$top.log" | tail -n 1)"
   echo "$top: $(grep -E '^worst slack' "$out/$top.log" | tail -n 1) ps by report_checks"
 done
