@@ -168,6 +168,7 @@ module sk_ecc_model #(
     logic [M_FOLD_W-1:0]   ev_fsrc;
   } wr_t;
 
+  longint trace_word;
   st_t    sts[longint][$];
   int     pw[longint][$];
   longint pbase[longint];
@@ -375,6 +376,14 @@ module sk_ecc_model #(
     nwr[key]++;
     dirty[w] = 1;
     expand(w);
+    if (w == trace_word) begin
+      $display("trace %0d: word 0x%0h write id %0d port %0d bseq %0d mask %h data %h, %0d states",
+               cycle, w, id, port, bseq, mask, data, sts[w].size());
+      for (int i = 0; i < sts[w].size(); i++)
+        $display("trace   state %0d: pre %0d,%0d,%0d,%0d poison %0d flips %h val %h", i,
+                 sts[w][i].pre[0], sts[w][i].pre[1], sts[w][i].pre[2], sts[w][i].pre[3],
+                 sts[w][i].poison, sts[w][i].flips, sts[w][i].val);
+    end
     return id;
   endfunction
 
@@ -691,6 +700,8 @@ module sk_ecc_model #(
     end
     x = wb_q[p].pop_front();
     if (w_ptr[p] > 0) w_ptr[p]--;
+    if (trace_word >= 0 && x.addr >> OFF_W <= trace_word && trace_word <= (x.addr >> OFF_W) + x.len)
+      $display("trace %0d: port %0d b id %0h bseq %0d resp %0d", cycle, p, id, x.bseq, resp);
     bk = longint'(p) * 64'h1_0000_0000 + x.bseq;
     if (bwids.exists(bk)) begin
       wids = bwids[bk];
@@ -783,6 +794,9 @@ module sk_ecc_model #(
       end
       matched = 0;
       ev_have = 0;
+      if (w == trace_word)
+        $display("trace %0d: word 0x%0h read port %0d resp %0d poison %0d data %h, %0d candidates",
+                 cycle, w, p, resp, poison, d, cand.size());
       foreach (cand[i]) begin
         logic [4:0] om;
         bit hit;
@@ -872,6 +886,7 @@ module sk_ecc_model #(
     reset_all();
     bank_run_expect = '0;
     apb_checks = 0;
+    if (!$value$plusargs("TRACE_WORD=%h", trace_word)) trace_word = -1;
     beats_checked = 0;
     b_checked = 0;
   end
@@ -1159,6 +1174,14 @@ module sk_ecc_model #(
     touch(w);
     if (!word_quiet(w)) `SK_ERR(("model: backdoor flip on word 0x%0h with writes in flight", w));
     sts[w][0].flips[i] = ~sts[w][0].flips[i];
+    if (w == trace_word) $display("trace %0d: word 0x%0h flip stored bit %0d", cycle, w, i);
+  endfunction
+
+  // a quiet word holding a clean codeword
+  function automatic bit word_clean(input longint w);
+    touch(w);
+    return word_quiet(w) && sts[w][0].flips == '0 && !sts[w][0].poison &&
+        sts[w][0].fsrc == fold_of(w);
   endfunction
 
   // the stored codeword of word src copied over word dst

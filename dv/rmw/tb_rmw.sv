@@ -231,16 +231,20 @@ module tb_rmw #(
       end
       "bar": begin
         hot_pct = 100;
-        p_item = 40;
-        p_wait = 20;
+        p_item  = 40;
+        p_wait  = 20;
         p_noise = 0;
         p_scrub = 1;
-        p_inj = 0;
+        p_inj   = 0;
         n_items = 1200;
       end
       "parity": begin
-        p_par = 40;
+        p_par  = 40;
         p_flip = 1;
+      end
+      "reset": begin
+        p_par   = 3;
+        n_items = 2000;
       end
       "slow": begin
         p_gnt  = 10;
@@ -254,8 +258,8 @@ module tb_rmw #(
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     void'($urandom(seed));
-    n_err = 0;
-    cycle = 0;
+    n_err   = 0;
+    cycle   = 0;
     stim_on = 1'b0;
     gf_init();
     configure();
@@ -264,9 +268,15 @@ module tb_rmw #(
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
-    $display("tb_rmw: test %s seed %0d banks %0d ports %0d data %0d t %0d", test_name, seed,
-             BANKS, PORTS, DATA_W, ECC_T);
+    $display("tb_rmw: test %s seed %0d banks %0d ports %0d data %0d t %0d", test_name, seed, BANKS,
+             PORTS, DATA_W, ECC_T);
     stim_on = 1'b1;
+    if (test_name == "reset") begin
+      while (items_made < n_items) begin
+        repeat ($urandom_range(2500, 500)) @(posedge clk);
+        if (items_made < n_items) reset_in_traffic();
+      end
+    end
     wait (items_made >= n_items);
     stim_on = 1'b0;
     wait_drain();
@@ -276,6 +286,21 @@ module tb_rmw #(
     else $display("FAIL tb_rmw %s: %0d errors", test_name, n_err);
     $finish;
   end
+
+  // block reset in mid-traffic: in-flight entries are lost, the banks keep their words
+  task automatic reset_in_traffic();
+    #1 rst_n = 1'b0;
+    model_reset();
+    repeat (3) begin
+      @(posedge clk);
+      if ({in_port_ready, in_scrub_ready, in_inj_ready, lock_alloc_valid, done_valid} != '0 ||
+          lock_valid != '0 || rmw_req != '0 || rmw_acc_valid || haz_bank_busy != '0)
+        fail("engine active in reset");
+    end
+    #1 rst_n = 1'b1;
+    first_cycle = 1'b1;
+    st_resets++;
+  endtask
 
   // cycle watchdog: some intake, access or completion within the bound, and a total cap
   always @(posedge clk) begin

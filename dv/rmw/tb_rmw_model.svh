@@ -5,11 +5,11 @@ typedef struct packed {
   logic [WORD_W-1:0] word;
   logic [DATA_W-1:0] data;
   logic [STRB_W-1:0] strb;
-  logic [TAG_W-1:0] tag;
+  logic [TAG_W-1:0]  tag;
 } part_t;
 
 typedef struct packed {
-  logic [WORD_W-1:0] word;
+  logic [WORD_W-1:0]   word;
   logic [STORED_W-1:0] mask;
 } inj_t;
 
@@ -118,6 +118,13 @@ int st_stops;
 int st_class[4];
 int st_waits_done;
 int st_heal;
+int st_resets;
+int st_dropped;
+int st_dropped_part;
+int st_released;
+int st_relock_now;
+int st_first_alloc;
+bit first_cycle;
 
 function automatic logic [BANK_W-1:0] m_bank_of(input logic [WORD_W-1:0] w);
   logic [BANK_W-1:0] b;
@@ -139,7 +146,7 @@ endfunction
 
 function automatic int widx_at(input logic [BANK_W-1:0] b, input logic [ROW_W-1:0] row);
   for (int i = 0; i < NW; i++)
-    if (m_bank_of(wd_addr[i]) == b && wd_addr[i][WORD_W-1:BANK_W] == row) return i;
+  if (m_bank_of(wd_addr[i]) == b && wd_addr[i][WORD_W-1:BANK_W] == row) return i;
   return -1;
 endfunction
 
@@ -217,10 +224,10 @@ task automatic model_init();
     bar_r[i] = '0;
   end
   for (int r = 0; r < NREQ; r++) begin
-    w_wait[r] = 1'b0;
-    w_run[r] = 0;
+    w_wait[r]  = 1'b0;
+    w_run[r]   = 0;
     w_locks[r] = 0;
-    w_seen[r] = 1'b0;
+    w_seen[r]  = 1'b0;
   end
   prev_lock_valid = '0;
   prev_lock_word = '0;
@@ -229,6 +236,37 @@ task automatic model_init();
   acc_next_bank = '0;
   gnt_next = '0;
   last_progress = 0;
+endtask
+
+// reset: every entry, lane word, wait and completion in flight is dropped
+task automatic model_reset();
+  for (int i = 0; i < NW; i++) begin
+    if (if_v[i] && !(if_wr[i] || (if_ln[i] && !if_exp_wr[i]))) ref_ok[i] = 1'b0;
+    if (if_v[i]) begin
+      st_dropped++;
+      if (if_kind[i] == K_PART) st_dropped_part++;
+    end
+    if_v[i] = 1'b0;
+    inj_pend[i] = 1'b0;
+    bar_r[i] = '0;
+  end
+  for (int r = 0; r < NREQ; r++) w_wait[r] = 1'b0;
+  lane_q.delete();
+  done_q.delete();
+  inj_q.delete();
+  prev_lock_valid = '0;
+  lock_wait_next = '0;
+  acc_next_valid = '0;
+  gnt_next = '0;
+  par_flip_req = 1'b0;
+  lock_wait = '0;
+  xb_acc_valid = '0;
+  rmw_gnt = '0;
+  dec_in_valid = 1'b0;
+  // the sources share the block reset, so nothing is offered in it
+  in_port_valid = '0;
+  in_scrub_valid = 1'b0;
+  in_inj_valid = 1'b0;
 endtask
 
 // expected write of an entry from the word as read
@@ -245,16 +283,16 @@ task automatic expect_write(input int i, input logic [STORED_W-1:0] raw);
   case (if_kind[i])
     K_PART: begin
       for (int k = 0; k < STRB_W; k++)
-        merged[k*8+:8] = if_strb[i][k] ? if_data[i][k*8+:8] : base[k*8+:8];
+      merged[k*8+:8] = if_strb[i][k] ? if_data[i][k*8+:8] : base[k*8+:8];
       if_exp_poison[i] = bad;
-      if_exp_code[i] = gf_encode(merged, fold) ^ (bad ? poison_p : '0);
+      if_exp_code[i]   = gf_encode(merged, fold) ^ (bad ? poison_p : '0);
     end
     K_SCRUB: begin
       if (if_class[i] == CL_CLEAN || if_class[i] == CL_POISON) if_exp_wr[i] = 1'b0;
       else if (if_class[i] == CL_CORR) if_exp_code[i] = gf_encode(sh_d[i], fold);
       else begin
         if_exp_poison[i] = 1'b1;
-        if_exp_code[i] = gf_encode(raw[DATA_W-1:0], fold) ^ poison_p;
+        if_exp_code[i]   = gf_encode(raw[DATA_W-1:0], fold) ^ poison_p;
       end
     end
     default: if_exp_code[i] = raw ^ if_mask[i];
@@ -266,6 +304,14 @@ task automatic sample_alloc();
   int src;
   int i;
   int n_ready;
+  // the first cycle after a reset takes an offer
+  if (first_cycle) begin
+    first_cycle = 1'b0;
+    if ({in_inj_valid, in_scrub_valid, in_port_valid} != '0) begin
+      if (!lock_alloc_valid) fail("no allocation in the first cycle after reset");
+      else st_first_alloc++;
+    end
+  end
   n_ready = $countones({in_inj_ready, in_scrub_ready, in_port_ready});
   if (n_ready != (lock_alloc_valid ? 1 : 0)) fail("intake ready and allocation disagree");
   if (!lock_alloc_valid) return;
@@ -329,21 +375,21 @@ task automatic sample_access();
   if (!rmw_acc_we) begin
     if (if_read[i]) fail($sformatf("word %0d read twice", i));
     st_read++;
-    if_read[i] = 1'b1;
-    if_slot[i] = int'(rmw_acc_tag);
+    if_read[i]  = 1'b1;
+    if_slot[i]  = int'(rmw_acc_tag);
     if_class[i] = class_of(i);
     st_class[if_class[i]]++;
     expect_write(i, mem[i]);
-    l.due = cycle + LANE_LAT;
+    l.due  = cycle + LANE_LAT;
     l.code = mem[i];
     l.fold = m_fold_of(wd_addr[i]);
-    l.tag = rmw_acc_tag;
+    l.tag  = rmw_acc_tag;
     lane_q.push_back(l);
     if (if_kind[i] == K_PART && !inj_pend[i] && $urandom_range(99, 0) < p_par) begin
       if_par[i] = 1'b1;
       st_par++;
       par_flip_slot = if_slot[i];
-      par_flip_req = 1'b1;
+      par_flip_req  = 1'b1;
     end
   end else begin
     st_write++;
@@ -355,8 +401,14 @@ task automatic sample_access();
         fail($sformatf("word %0d: parity error did not write poison", i));
       if_exp_poison[i] = 1'b1;
     end else if (rmw_acc_code != if_exp_code[i]) begin
-      fail($sformatf("word %0d kind %0d class %0d: wrote %h expected %h", i, if_kind[i],
-                     if_class[i], rmw_acc_code, if_exp_code[i]));
+      fail($sformatf(
+           "word %0d kind %0d class %0d: wrote %h expected %h",
+           i,
+           if_kind[i],
+           if_class[i],
+           rmw_acc_code,
+           if_exp_code[i]
+           ));
     end
     if_wr[i] = 1'b1;
     if_wr_cycle[i] = cycle;
@@ -382,10 +434,10 @@ task automatic sample_access();
     end
     if (if_kind[i] == K_PART) begin
       done_exp_t d;
-      d.cyc = cycle + 1;
+      d.cyc  = cycle + 1;
       d.port = if_port[i];
-      d.tag = if_tag[i];
-      d.err = if_exp_poison[i];
+      d.tag  = if_tag[i];
+      d.err  = if_exp_poison[i];
       done_q.push_back(d);
     end
   end
@@ -409,8 +461,17 @@ task automatic sample_lane();
       !(if_class[i] == CL_CORR && rmw_ln_status == DEC_CORR) &&
       !(if_class[i] == CL_POISON && rmw_ln_status == DEC_POISON) &&
       !(if_class[i] == CL_BAD && (rmw_ln_status == DEC_UNCORR || rmw_ln_status == DEC_ADDRERR)))
-    $display("note: word %0d poison %0d flips %0d fold flips %0d", i, sh_p[i],
-             $countones(sh_f[i]), $countones(sh_fe[i]));
+    $display(
+        "note: word %0d poison %0d flips %0d fold flips %0d",
+        i,
+        sh_p[i],
+        $countones(
+            sh_f[i]
+        ),
+        $countones(
+            sh_fe[i]
+        )
+    );
   case (if_class[i])
     CL_CLEAN: if (rmw_ln_status != DEC_CLEAN) fail($sformatf("word %0d: expected clean", i));
     CL_CORR:
@@ -419,8 +480,8 @@ task automatic sample_lane();
     CL_POISON: if (rmw_ln_status != DEC_POISON) fail($sformatf("word %0d: expected poison", i));
     default:
     if (rmw_ln_status != DEC_UNCORR && rmw_ln_status != DEC_ADDRERR)
-      fail($sformatf("word %0d: expected uncorrectable or address error, saw %0d", i,
-                     rmw_ln_status));
+      fail($sformatf("word %0d: expected uncorrectable or address error, saw %0d", i, rmw_ln_status
+           ));
   endcase
 endtask
 
@@ -433,8 +494,12 @@ task automatic sample_done();
       if (done_err[p]) st_done_err++;
       if (done_q.size() == 0 || done_q[0].cyc != cycle || done_q[0].port != p ||
           done_q[0].tag != done_tag[p*TAG_W+:TAG_W] || done_q[0].err != done_err[p])
-        fail($sformatf("unexpected completion port %0d tag %0d err %0d", p,
-                       done_tag[p*TAG_W+:TAG_W], done_err[p]));
+        fail($sformatf(
+             "unexpected completion port %0d tag %0d err %0d",
+             p,
+             done_tag[p*TAG_W+:TAG_W],
+             done_err[p]
+             ));
       else void'(done_q.pop_front());
     end
   end
@@ -465,12 +530,14 @@ task automatic sample_release();
         st_retire++;
       end
       if_v[i] = 1'b0;
+      st_released++;
       // bar: waiters of the release cycle, less those accepted at the bank in it
       acc_here = acc_at_bank(wd_bank[i]);
       rec = '0;
       for (int r = 0; r < NREQ; r++) rec[r] = lock_wait[r*HAZ_N+h] && r != REQ_RMW;
       rec = rec & ~acc_here;
       if (rec != '0) st_bar_set++;
+      else if (lock_alloc_valid && lock_alloc_word == wd_addr[i]) st_relock_now++;
       bar_r[i] |= rec;
     end
   end
@@ -494,13 +561,12 @@ task automatic sample_bar();
     int i;
     i = widx(lock_alloc_word);
     if (i >= 0 && (bar_r[i] & ~acc_at_bank(wd_bank[i])) != '0)
-      fail($sformatf("word %0d allocated before its recorded waiters %b were served", i,
-                     bar_r[i]));
+      fail($sformatf("word %0d allocated before its recorded waiters %b were served", i, bar_r[i]));
   end
   for (int i = 0; i < NW; i++) begin
     if (bar_r[i] != '0 && !if_v[i]) begin
       for (int p = 0; p < PORTS; p++)
-        if (in_port_valid[p] && in_port_word[p*WORD_W+:WORD_W] == wd_addr[i]) st_bar_block++;
+      if (in_port_valid[p] && in_port_word[p*WORD_W+:WORD_W] == wd_addr[i]) st_bar_block++;
     end
     bar_r[i] &= ~acc_at_bank(wd_bank[i]);
   end
@@ -532,8 +598,12 @@ task automatic sample_waiters();
         w_locks[r]++;
         if (w_locks[r] > st_max_locks) st_max_locks = w_locks[r];
         if (w_locks[r] > 1)
-          fail($sformatf("requester %0d: word %0d locked %0d times after its wait began", r,
-                         w_word[r], w_locks[r]));
+          fail($sformatf(
+               "requester %0d: word %0d locked %0d times after its wait began",
+               r,
+               w_word[r],
+               w_locks[r]
+               ));
       end
       w_run[r] = (locked || alloc) ? 0 : w_run[r] + 1;
       if (w_run[r] >= 2 && bank_run[wd_bank[w_word[r]]] && $urandom_range(99, 0) < 40) begin
@@ -541,11 +611,11 @@ task automatic sample_waiters();
         acc_next_bank[r*BANK_W+:BANK_W] = BANK_W'(wd_bank[w_word[r]]);
       end
     end else if (stim_on && $urandom_range(99, 0) < p_wait) begin
-      w_wait[r] = 1'b1;
-      w_word[r] = hot_idx[$urandom_range(NHOT-1, 0)];
-      w_run[r] = 0;
+      w_wait[r]  = 1'b1;
+      w_word[r]  = hot_idx[$urandom_range(NHOT-1, 0)];
+      w_run[r]   = 0;
       w_locks[r] = 0;
-      w_seen[r] = 1'b0;
+      w_seen[r]  = 1'b0;
     end else if (stim_on && $urandom_range(99, 0) < p_noise) begin
       int b;
       b = model_banks[$urandom_range(2, 0)];
@@ -659,12 +729,14 @@ task automatic final_checks();
   for (int i = 0; i < NW; i++) begin
     if (ref_ok[i] && !sh_p[i] && sh_d[i] != ref_d[i])
       fail($sformatf("word %0d: final data misses partial writes", i));
-    if (mem[i] != (gf_encode(sh_d[i], m_fold_of(wd_addr[i]) ^ sh_fe[i]) ^ sh_f[i] ^
-                   (sh_p[i] ? poison_p : '0)))
+    if (mem[i] != (gf_encode(
+            sh_d[i], m_fold_of(wd_addr[i]) ^ sh_fe[i]
+        ) ^ sh_f[i] ^ (sh_p[i] ? poison_p : '0)))
       fail($sformatf("word %0d: bench bookkeeping broken", i));
   end
-  if (st_alloc[K_PART] != st_done) fail("a partial write completed zero or several times");
-  if (st_alloc[K_PART] + st_alloc[K_SCRUB] + st_alloc[K_INJ] != st_write + st_retire)
+  if (st_alloc[K_PART] != st_done + st_dropped_part)
+    fail("a partial write completed zero or several times");
+  if (st_alloc[K_PART] + st_alloc[K_SCRUB] + st_alloc[K_INJ] != st_released + st_dropped)
     fail("an entry was lost");
 endtask
 
@@ -676,6 +748,11 @@ task automatic report();
            st_poison_wr);
   $display("figures: done %0d (err %0d), parity flips %0d, bars set %0d, offers held by a bar %0d",
            st_done, st_done_err, st_par, st_bar_set, st_bar_block);
-  $display("figures: waits served %0d, most relocks after a wait %0d, max occupancy %0d, full cycles %0d, bank stops %0d, full writes %0d, cycles %0d",
-           st_waits_done, st_max_locks, st_max_occ, st_full_cycles, st_stops, st_heal, cycle);
+  $display("figures: words locked again in their release cycle (no waiter) %0d", st_relock_now);
+  $display(
+      "figures: resets %0d, entries dropped by them %0d, allocations in the first cycle after reset %0d",
+      st_resets, st_dropped, st_first_alloc);
+  $display(
+      "figures: waits served %0d, most relocks after a wait %0d, max occupancy %0d, full cycles %0d, bank stops %0d, full writes %0d, cycles %0d",
+      st_waits_done, st_max_locks, st_max_occ, st_full_cycles, st_stops, st_heal, cycle);
 endtask

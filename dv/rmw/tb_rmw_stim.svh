@@ -62,7 +62,7 @@ task automatic make_items();
       it.data = rand_data();
       it.strb = '0;
       while (it.strb == '0 || &it.strb)
-        for (int k = 0; k < STRB_W; k++) it.strb[k] = $urandom_range(2, 0) == 0;
+      for (int k = 0; k < STRB_W; k++) it.strb[k] = $urandom_range(2, 0) == 0;
       it.tag = port_tag[p];
       port_tag[p] = port_tag[p] + 1'b1;
       port_q[p].push_back(it);
@@ -136,13 +136,13 @@ always @(negedge clk) begin
     end
 
     // registered inputs of the crossbar side
-    rmw_gnt = gnt_next;
+    rmw_gnt   = gnt_next;
     lock_wait = lock_wait_next;
-    bank_run = '1;
+    bank_run  = '1;
     if (stop_left > 0) bank_run[stop_bank] = 1'b0;
     xb_acc_bank = acc_next_bank;
     for (int r = 0; r < NREQ; r++)
-      xb_acc_valid[r] = acc_next_valid[r] && bank_run[acc_next_bank[r*BANK_W+:BANK_W]];
+    xb_acc_valid[r] = acc_next_valid[r] && bank_run[acc_next_bank[r*BANK_W+:BANK_W]];
 
     // lane input from the bank
     dec_in_valid = 1'b0;

@@ -31,6 +31,11 @@ localparam logic [1:0] B_INCR = 2'b01;
 localparam logic [1:0] B_WRAP = 2'b10;
 localparam int MAX_SIZE = $clog2(STRB_W);
 
+// targets of the measured tests
+localparam int LAT_CLEAN_MAX = 12;
+localparam int LAT_CORR_MAX = 22;
+localparam real TPUT_SHARE = 0.85;
+
 typedef logic [DATA_W-1:0] data_q_t[$];
 typedef logic [STRB_W-1:0] strb_q_t[$];
 

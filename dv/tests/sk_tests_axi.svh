@@ -21,6 +21,10 @@ task automatic t_smoke();
   summary = "full-word writes and reads on every port";
 endtask
 
+function automatic longint shared_lo_of();
+  return CUBE_BYTES - 4096;
+endfunction
+
 // random bursts of every type, size and length on every port, private and shared regions
 task automatic t_random();
   int     n;
@@ -31,17 +35,28 @@ task automatic t_random();
   int     depth;
   int     maxlen;
   int     ppct;
+  int     nflips;
   if (!$value$plusargs("N=%d", n)) n = 300;
   if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
   if (!$value$plusargs("DEPTH=%d", depth)) depth = 12;
   if (!$value$plusargs("MAXLEN=%d", maxlen)) maxlen = 63;
   if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
+  if (!$value$plusargs("FLIPS=%d", nflips)) nflips = 0;
   start_all();
+  // stored errors ahead of the traffic, mostly correctable, every eighth t + 1 bits
+  for (int i = 0; i < nflips; i++) begin
+    int     bits[$];
+    longint w;
+    w = (i % 2) ? (shared_lo_of() >> OFF_W) + $urandom_range(31) : $urandom_range(NWORDS - 1);
+    if (!u_model.word_clean(w)) continue;
+    pick_bits((i % 8 == 7) ? ECC_T + 1 : 1 + i % ECC_T, bits);
+    foreach (bits[j]) flip_word_bit(w, bits[j]);
+  end
   set_backpressure(85, rpct, rpct);
   set_rand_knobs(maxlen, ppct, 5);
   // private regions of whole 4 KiB pages, the top page shared
   region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
-  shared_lo = CUBE_BYTES - 4096;
+  shared_lo = shared_lo_of();
   for (int p = 0; p < PORTS; p++) begin
     fork
       automatic int pp = p;
@@ -78,8 +93,8 @@ task automatic t_random();
   wait fork;
   quiesce();
   check_log();
-  summary = $sformatf("%0d random bursts a port, r and b stalled %0d%%, up to %0d outstanding, %0d%% partial beats",
-                      n, 100 - rpct, depth, ppct);
+  summary = $sformatf("%0d random bursts a port, r and b stalled %0d%%, up to %0d outstanding, %0d%% partial beats, %0d words with stored errors",
+                      n, 100 - rpct, depth, ppct, nflips);
 endtask
 
 // one burst written then read back with the same shape

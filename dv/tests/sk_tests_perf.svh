@@ -1,8 +1,5 @@
 // measured tests: latency and throughput against the stated targets
 
-localparam int LAT_CLEAN_MAX = 12;
-localparam int LAT_CORR_MAX = 22;
-localparam real TPUT_SHARE = 0.85;
 
 // cycles from the ar handshake of a lone read to its first rvalid
 task automatic measure_read(input int p, input longint w, output int lat);
