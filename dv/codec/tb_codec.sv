@@ -124,6 +124,7 @@ module tb_codec;
   int next_out;
   int fast_seen;
   int fast_expected;
+  int tag_floor;
 
   initial begin
     clk = 1'b0;
@@ -171,6 +172,7 @@ module tb_codec;
       int index;
       index = int'(dec_fast_tag);
       fast_seen++;
+      if (index < tag_floor) fail("fast output of a word dropped by reset", index);
       if (vec_syn[index] != '0) fail("fast path for a nonzero syndrome", index);
       if (dec_fast_data != vec_data[index]) fail("fast data", index);
     end
@@ -208,7 +210,61 @@ module tb_codec;
     if (vec_total == 0) $fatal(1, "%s holds no vectors", path);
   endtask
 
-  // encode check, then the received word into the decoder, with random idle cycles
+  // encode check, then the received word into the decoder
+  task automatic drive(input int i);
+    enc_data   = vec_data[i];
+    enc_fold   = vec_fold[i];
+    enc_poison = vec_poison[i];
+    #0.1;
+    if (enc_code != vec_code[i]) fail("encoder", i);
+    if (vec_syn[i] == '0) fast_expected++;
+    dec_in_valid = 1'b1;
+    dec_in_code  = vec_code[i] ^ vec_err[i];
+    dec_in_fold  = vec_fold[i] ^ vec_fold_err[i];
+    dec_in_tag   = TAG_W'(i);
+  endtask
+
+  // reset in mid-traffic drops the words in flight, and a word offered in the first cycle after
+  // release is decoded
+  task automatic run_reset();
+    int index;
+    index = 0;
+    for (int round = 0; round < 16; round++) begin
+      int lead;
+      lead = 1 + $urandom_range(DEC_LAT + 4);
+      next_out = index;
+      repeat (lead) begin
+        @(negedge clk);
+        drive(index);
+        index++;
+      end
+      @(negedge clk);
+      rst_n = 1'b0;
+      #0.2;
+      if (dec_out_valid || dec_fast_valid) fail("valid output in reset", index);
+      tag_floor = index + 1;
+      next_out  = index + 1;
+      drive(index);
+      index++;
+      @(negedge clk);
+      rst_n = 1'b1;
+      repeat (3) begin
+        drive(index);
+        index++;
+        @(negedge clk);
+      end
+      dec_in_valid = 1'b0;
+      repeat (DEC_LAT + 2) @(negedge clk);
+      if (next_out != index)
+        fail($sformatf(
+             "%0d outputs after reset, expected %0d", next_out - tag_floor, index - tag_floor),
+             index);
+      tag_floor = 0;
+    end
+    $display("reset in mid-traffic: 16 rounds");
+  endtask
+
+  // every vector of a file, with random idle cycles
   task automatic run_file(input string path);
     load(path);
     next_out = 0;
@@ -222,16 +278,7 @@ module tb_codec;
         dec_in_valid = 1'b0;
         @(negedge clk);
       end
-      enc_data   = vec_data[i];
-      enc_fold   = vec_fold[i];
-      enc_poison = vec_poison[i];
-      #0.1;
-      if (enc_code != vec_code[i]) fail("encoder", i);
-      if (vec_syn[i] == '0) fast_expected++;
-      dec_in_valid = 1'b1;
-      dec_in_code  = vec_code[i] ^ vec_err[i];
-      dec_in_fold  = vec_fold[i] ^ vec_fold_err[i];
-      dec_in_tag   = TAG_W'(i);
+      drive(i);
     end
     @(negedge clk);
     dec_in_valid = 1'b0;
@@ -247,6 +294,7 @@ module tb_codec;
     passed = 0;
     failed = 0;
     cycles = 0;
+    tag_floor = 0;
     rst_n = 1'b0;
     dec_in_valid = 1'b0;
     dec_in_code = '0;
@@ -260,6 +308,7 @@ module tb_codec;
     rst_n = 1'b1;
     run_file({dir, "/directed.hex"});
     run_file({dir, "/sweep.hex"});
+    run_reset();
     $display("tb_codec: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_codec failed");
     $finish;
