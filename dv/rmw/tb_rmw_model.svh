@@ -21,6 +21,7 @@ int items_made;
 int p_gnt_now;
 bit par_flip_req;
 int par_flip_slot;
+int par_flip_bit;
 int stop_bank;
 int stop_left;
 
@@ -390,6 +391,7 @@ task automatic sample_access();
       st_par++;
       par_flip_slot = if_slot[i];
       par_flip_req  = 1'b1;
+      par_flip_bit  = $urandom_range(RF_W - 1, 0);
     end
   end else begin
     st_write++;
@@ -691,6 +693,7 @@ endtask
 
 always @(posedge clk) begin
   if (rst_n) begin
+    par_flip_req = 1'b0;
     sample_release();
     sample_bar();
     sample_alloc();

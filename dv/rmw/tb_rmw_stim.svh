@@ -157,13 +157,19 @@ always @(negedge clk) begin
       fail("lane queue fell behind");
     end
 
-    // an upset in the entry data array
-    if (par_flip_req) begin
-      int bit_n;
-      bit_n = $urandom_range(RF_W - 1, 0);
-      dut.u_data_rf.g_flops.rf_mem_q[par_flip_slot][bit_n] =
-          ~dut.u_data_rf.g_flops.rf_mem_q[par_flip_slot][bit_n];
-      par_flip_req = 1'b0;
+  end
+end
+
+// an upset in the entry data array, in whichever width tile holds the bit
+localparam int RF_MAX_BITS = 4096;
+localparam int DATA_TILES = (RF_W * HAZ_N + RF_MAX_BITS - 1) / RF_MAX_BITS;
+localparam int DATA_TILE_W = (RF_W + DATA_TILES - 1) / DATA_TILES;
+
+for (genvar gt = 0; gt < DATA_TILES; gt++) begin : g_flip
+  always @(negedge clk) begin
+    if (rst_n && par_flip_req && par_flip_bit / DATA_TILE_W == gt) begin
+      dut.g_data_rf[gt].u_rf.g_flops.rf_mem_q[par_flip_slot][par_flip_bit%DATA_TILE_W] =
+          ~dut.g_data_rf[gt].u_rf.g_flops.rf_mem_q[par_flip_slot][par_flip_bit%DATA_TILE_W];
     end
   end
 end

@@ -380,8 +380,9 @@ task automatic finish_test();
   if (u_model.beats_checked == 0 && u_model.apb_checks == 0 && n_checks == 0)
     `SK_ERR(("tb: the test checked nothing"));
   if (n_err == 0)
-    $display("PASS %s: %s (%0d r beats, %0d b, %0d apb accesses checked, %0d cycles)", test_name,
-             summary, u_model.beats_checked, u_model.b_checked, u_model.apb_checks, cycle);
+    $display("PASS %s: %s (%0d r beats, %0d b, %0d apb accesses, %0d alarm deadlines checked, %0d cycles)",
+             test_name, summary, u_model.beats_checked, u_model.b_checked, u_model.apb_checks,
+             u_safety.checked, cycle);
   else
     $display("FAIL %s: %0d errors; %s (%0d r beats, %0d b checked, %0d cycles)", test_name, n_err,
              summary, u_model.beats_checked, u_model.b_checked, cycle);

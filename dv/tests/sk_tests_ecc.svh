@@ -88,6 +88,27 @@ task automatic t_flips();
   flip_word_bit(w, 3);
   read_one(0, w);
   check_log();
+  // each alarm again from a read on every port, and from a read-modify-write
+  apb_wr(REG_CE_THRESH, 1);
+  for (int p = 0; p < PORTS; p++) begin
+    apb_wr(REG_STATUS, 32'h3);
+    w = 64 + 3 * p;
+    flip_word_bit(w, 7);
+    read_one(p, w);
+    pick_bits(ECC_T + 1, bits);
+    foreach (bits[i]) flip_word_bit(w + 1, bits[i]);
+    read_one(p, w + 1);
+    check_log();
+  end
+  apb_wr(REG_STATUS, 32'h3);
+  flip_word_bit(200, 9);
+  write_partial(0, 1, 200, rand_data(), STRB_W'(1));
+  quiesce();
+  pick_bits(ECC_T + 1, bits);
+  foreach (bits[i]) flip_word_bit(201, bits[i]);
+  write_partial(0, 1, 201, rand_data(), STRB_W'(1));
+  quiesce();
+  check_log();
   summary = $sformatf("%0d words with 1 to %0d stored errors read on every port", nw, ECC_T + 1);
 endtask
 
