@@ -84,6 +84,15 @@ module sk_rmw #(
   localparam PAY_W = (PART_W > STORED_W) ? PART_W : STORED_W;
   localparam RF_W = PAY_W + PAR_N;
 
+  // arrays are cut by width so that no flop array holds more than 4096 bits
+  localparam RF_MAX_BITS = 4096;
+  localparam DATA_TILES = (RF_W * HAZ_N + RF_MAX_BITS - 1) / RF_MAX_BITS;
+  localparam DATA_TILE_W = (RF_W + DATA_TILES - 1) / DATA_TILES;
+  localparam DATA_PAD_W = DATA_TILES * DATA_TILE_W;
+  localparam CODE_TILES = (STORED_W * HAZ_N + RF_MAX_BITS - 1) / RF_MAX_BITS;
+  localparam CODE_TILE_W = (STORED_W + CODE_TILES - 1) / CODE_TILES;
+  localparam CODE_PAD_W = CODE_TILES * CODE_TILE_W;
+
   input clk;
   input rst_n;
 
@@ -231,6 +240,13 @@ module sk_rmw #(
   reg     [       BANKS-1:0] last_boh_q;
   reg     [       ROW_W-1:0] last_row_q;
   wire    [    STORED_W-1:0] code_rd;
+  wire    [  CODE_PAD_W-1:0] code_wr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // pad columns of the last tile are written as zero and never read
+  wire    [  CODE_PAD_W-1:0] code_rd_pad;
+  wire    [  DATA_PAD_W-1:0] data_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [  DATA_PAD_W-1:0] data_wr;
 
   // lane outcome
   wire    [       HAZ_W-1:0] ln_idx;
@@ -441,18 +457,26 @@ module sk_rmw #(
     end
   end
 
-  sk_rf_1r1w #(
-      .DEPTH(HAZ_N),
-      .WIDTH(RF_W)
-  ) u_data_rf (
-      .clk       (clk),
-      .rf_wr_en  (dwr_valid_q),
-      .rf_wr_addr(dwr_idx_q),
-      .rf_wr_data({dwr_par, dwr_pay_q}),
-      .rf_rd_en  (ln_merge && ln_kind != KIND_SCRUB),
-      .rf_rd_addr(ln_idx),
-      .rf_rd_data(s1_rf)
-  );
+  assign data_wr = {{(DATA_PAD_W - RF_W) {1'b0}}, dwr_par, dwr_pay_q};
+  assign s1_rf   = data_rd[RF_W-1:0];
+
+  genvar gt;
+  generate
+    for (gt = 0; gt < DATA_TILES; gt = gt + 1) begin : g_data_rf
+      sk_rf_1r1w #(
+          .DEPTH(HAZ_N),
+          .WIDTH(DATA_TILE_W)
+      ) u_rf (
+          .clk       (clk),
+          .rf_wr_en  (dwr_valid_q),
+          .rf_wr_addr(dwr_idx_q),
+          .rf_wr_data(data_wr[gt*DATA_TILE_W+:DATA_TILE_W]),
+          .rf_rd_en  (ln_merge && ln_kind != KIND_SCRUB),
+          .rf_rd_addr(ln_idx),
+          .rf_rd_data(data_rd[gt*DATA_TILE_W+:DATA_TILE_W])
+      );
+    end
+  endgenerate
 
   // accept of the grant for last cycle's request
   assign gnt_hit       = |(rmw_gnt & last_boh_q);
@@ -493,18 +517,25 @@ module sk_rmw #(
   end
 
   // codeword of the entry requested for its write, read in the request cycle
-  sk_rf_1r1w #(
-      .DEPTH(HAZ_N),
-      .WIDTH(STORED_W)
-  ) u_code_rf (
-      .clk       (clk),
-      .rf_wr_en  (s2_valid_q),
-      .rf_wr_addr(s2_idx_q),
-      .rf_wr_data(s2_code),
-      .rf_rd_en  (issue_valid & issue_we),
-      .rf_rd_addr(issue_idx),
-      .rf_rd_data(code_rd)
-  );
+  assign code_wr = {{(CODE_PAD_W - STORED_W) {1'b0}}, s2_code};
+  assign code_rd = code_rd_pad[STORED_W-1:0];
+
+  generate
+    for (gt = 0; gt < CODE_TILES; gt = gt + 1) begin : g_code_rf
+      sk_rf_1r1w #(
+          .DEPTH(HAZ_N),
+          .WIDTH(CODE_TILE_W)
+      ) u_rf (
+          .clk       (clk),
+          .rf_wr_en  (s2_valid_q),
+          .rf_wr_addr(s2_idx_q),
+          .rf_wr_data(code_wr[gt*CODE_TILE_W+:CODE_TILE_W]),
+          .rf_rd_en  (issue_valid & issue_we),
+          .rf_rd_addr(issue_idx),
+          .rf_rd_data(code_rd_pad[gt*CODE_TILE_W+:CODE_TILE_W])
+      );
+    end
+  endgenerate
 
   // lane outcome: clean and poison scrub words retire, every other word is merged
   assign ln_idx = rmw_ln_tag[HAZ_W-1:0];
