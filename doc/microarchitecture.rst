@@ -267,6 +267,37 @@ Q-channel table in the interface specification. It asks the scrubber for the zer
 first exit from reset and reports ``bank_run``. The scrubber keeps one fill row counter per bank,
 so every bank fills in parallel.
 
+Decoder (``sk_bch_dec``)
+------------------------
+
+The decoder is split into stage modules. Its stages are:
+
+.. list-table:: Decoder stages, lane input register in stage 0
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - syndromes and parity (``sk_bch_syn``), fast output register for a zero syndrome
+   * - 2 to 4
+     - Peterson's locator without a divide (``sk_bch_loc``), with the locator register kept in four
+       copies to split the fan-out into the Chien search
+   * - 5
+     - Chien search over every code position (``sk_bch_chien``)
+   * - 6 and 7
+     - root counts by group and in total, saturated at 4 (``sk_bch_satsum``)
+   * - 8
+     - outcome decision and correction
+   * - 9 to 11
+     - delay to the fixed depth ``DEC_LAT``
+
+Both the encoder and the decoder stop at elaboration when g(x) does not have degree ``CHECK_W``.
+The poison pattern of every build is the first pattern in lexicographic order that meets the two
+single-upset rules. The identity column order cannot meet the adjacent-pair rule (the best pattern
+at the default build still fails on 26 adjacent pairs), so the generator builds the column order as a
+path over the good pairs, taking the lowest logical bit first, which keeps the data bits nearly in
+order. At the default build 88 of the 275 stored bits sit off their identity column.
+
 Decoder lanes and reorder buffers
 ---------------------------------
 
@@ -281,7 +312,10 @@ interleaved parity (data bit i in group i mod 8). A beat that is next in order g
 straight to the R output register. Other beats are written to the buffer, one per cycle. When a
 full-path word and a fast word arrive together, the full-path word is written and the fast word
 waits in a skid buffer of ``DEC_LAT`` entries. A parity error on a beat read from the buffer turns
-it into SLVERR with poison. A beat without bank access (DECERR, illegal burst) is written to the
+it into SLVERR with poison. Every full-path word left the buffer's write port free when it passed
+the fast output fewer than ``DEC_LAT`` cycles before, so the skid never holds more than
+``DEC_LAT - 1`` beats. ``rob_alloc_ready`` comes from a register and is low in reset. The data
+array is ``sk_rf_1r1w``, five ``fakeregfile_64x64`` wide for 264 bits. A beat without bank access (DECERR, illegal burst) is written to the
 slot's flops at allocation, with zero data.
 
 .. list-table:: ``sk_rob`` ports
@@ -411,5 +445,14 @@ Wrappers
 ``sk_sram_1p`` (one port, full-width write, synchronous read, the macro tiling for synthesis and
 the behavioural model in simulation), ``sk_rf_1r1w`` (one write and one synchronous read port),
 ``sk_sync3`` (three flops), ``sk_reset_sync`` (asynchronous assert, synchronous release) and
-``sk_clock_gate`` (latch-based enable) keep technology out of the logic. The behavioural models of
-the ASAP7 macros live under ``dv/models`` and can flip stored bits and report retention.
+``sk_clock_gate`` (latch-based enable) keep technology out of the logic. ``sk_rf_1r1w`` returns
+read data the cycle after ``rf_rd_en``, and a read of the address written in the same cycle is
+undefined. At depths other than 64 it is built from flops.
+
+The behavioural models of the ASAP7 macros live under ``dv/models``. The bank backdoor is the module
+``sk_sram_backdoor``, bound into every ``sk_sram_1p`` as ``u_backdoor``, with the tasks
+``flip_bit(row, col)``, ``peek(row, word)`` and ``poke(row, word)`` in physical columns, reached as
+``tb.u_dut.g_bank[b].u_bank.u_sram.u_backdoor``. The reorder buffer's macros have the tasks
+``flip(addr, mask)``, ``peek`` and ``poke``, reached as
+``tb.u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro``. The port views in
+``syn/sk_macros_bb.v`` stand for the macros in elaboration and synthesis.
