@@ -188,6 +188,9 @@ module sk_xbar_win_chk #(
   // no request to a bank that was stopped last cycle
   assert property (@(posedge clk) disable iff (!rst_n) (win_req & ~chk_run1) == '0);
 
+  // no grant for a bank that was stopped when the request was decided
+  assert property (@(posedge clk) disable iff (!rst_n) chk_live |-> (win_gnt & ~chk_run2) == '0);
+
   // accept only of a registered grant for a bank requested last cycle
   assert property (@(posedge clk) disable iff (!rst_n)
                    win_acc_valid |-> win_gnt[win_acc_bank] && chk_req1[win_acc_bank]);
