@@ -12,7 +12,7 @@ MODELS := dv/models/models.f
 all: lint test elab
 
 # python environment with galois, made here and nowhere else
-VENV := $(BUILD)/venv
+VENV := $(CURDIR)/build/venv
 venv: $(VENV)/.done
 $(VENV)/.done:
 	python3 -m venv $(VENV)

@@ -1,10 +1,12 @@
 # codec unit: make tables, vectors, test-codec, formal-codec, synth-codec
 
 CODEC_OUT  := $(BUILD)/codec
-VEC_OUT    := $(BUILD)/vectors
+VEC_OUT    := $(CURDIR)/build/vectors
 CODEC_GEN  := dv/gen/sk_bch_model.py dv/gen/gen_tables.py dv/gen/gen_vectors.py
 CODEC_RTL  := $(wildcard $(RTL)/sk_bch_*.v) $(RTL)/include/sk_bch.vh $(RTL)/include/sk_bch_tables.vh
 CODEC_TB   := dv/codec/codec.f dv/codec/tb_codec.sv dv/codec/sk_bch_dec_chk.sv
+CODEC_SRC   = +incdir+$(RTL)/include $(addprefix $(RTL)/,sk_bch_enc.v sk_bch_syn.v sk_bch_loc.v \
+              sk_bch_chien.v sk_bch_satsum.v sk_bch_dec.v)
 
 # builds: field degree, t, data and fold widths, vector folder
 CODEC_BUILDS      := default t3 w128 f12 gf5 gf6
@@ -44,23 +46,21 @@ $(call codec_vec,$(1))/directed.hex: $(CODEC_GEN) $(RTL)/include/sk_bch_tables.v
 .PHONY: test-codec-poppy-$(1) test-codec-verilator-$(1)
 test-codec-poppy-$(1): $(call codec_vec,$(1))/directed.hex
 	@mkdir -p $(CODEC_OUT)
-	$$(SIM) -f dv/codec/codec.f --top tb_codec $(call codec_params,$(1)) \
-	  $$(SIM_RAND) --seed $$(SEED) +vectors=$(call codec_vec,$(1)) > $(CODEC_OUT)/poppy-$(1).log 2>&1 \
-	  || { tail -n 20 $(CODEC_OUT)/poppy-$(1).log; exit 1; }
-	@grep "tb_codec:" $(CODEC_OUT)/poppy-$(1).log
+	@LOG_DIR=$(abspath $(CODEC_OUT))/poppy dv/run_test.sh codec-$(1) -- \
+	  $$(SIM) $$(CODEC_SRC) -f dv/codec/codec.f --top tb_codec $(call codec_params,$(1)) \
+	  $$(SIM_RAND) --seed $$(SEED) +vectors=$(call codec_vec,$(1))
 
 $(CODEC_OUT)/vl-$(1)/Vtb: $(CODEC_RTL) $(CODEC_TB)
 	@mkdir -p $(CODEC_OUT)/vl-$(1)
 	verilator --binary --timing --assert -j $$(JOBS) --top-module tb_codec -Wno-fatal -Wno-lint \
 	  -Wno-style -Wno-TIMESCALEMOD --x-initial unique --x-assign unique $(call codec_params,$(1)) \
-	  -f dv/codec/codec.f --Mdir $(CODEC_OUT)/vl-$(1) -o Vtb > $(CODEC_OUT)/vl-$(1)/build.log 2>&1 \
+	  $$(CODEC_SRC) -f dv/codec/codec.f --Mdir $(CODEC_OUT)/vl-$(1) -o Vtb > $(CODEC_OUT)/vl-$(1)/build.log 2>&1 \
 	  || { tail -n 20 $(CODEC_OUT)/vl-$(1)/build.log; exit 1; }
 
 test-codec-verilator-$(1): $(CODEC_OUT)/vl-$(1)/Vtb $(call codec_vec,$(1))/directed.hex
-	$(CODEC_OUT)/vl-$(1)/Vtb +vectors=$(call codec_vec,$(1)) +verilator+seed+$$(SEED) \
-	  +verilator+rand+reset+2 > $(CODEC_OUT)/verilator-$(1).log 2>&1 \
-	  || { tail -n 20 $(CODEC_OUT)/verilator-$(1).log; exit 1; }
-	@grep "tb_codec:" $(CODEC_OUT)/verilator-$(1).log
+	@LOG_DIR=$(abspath $(CODEC_OUT))/verilator dv/run_test.sh codec-vl-$(1) -- \
+	  $(CODEC_OUT)/vl-$(1)/Vtb +vectors=$(call codec_vec,$(1)) +verilator+seed+$$(SEED) \
+	  +verilator+rand+reset+2
 endef
 $(foreach b,$(CODEC_BUILDS),$(eval $(call CODEC_BUILD_RULES,$(b))))
 
@@ -74,9 +74,9 @@ test-codec: codec-table-check test-codec-poppy test-codec-verilator test-codec-f
 test-codec-fv-gf5 test-codec-fv-gf6: SIM_RAND_MODULE = sk_bch_dec
 test-codec-fv-gf5 test-codec-fv-gf6: test-codec-fv-%:
 	@mkdir -p $(CODEC_OUT)
-	$(SIM) -f dv/codec/codec_fv.f --top tb_codec_fv $(call codec_params,$*) $(SIM_RAND) --seed $(SEED) \
-	  > $(CODEC_OUT)/poppy-fv-$*.log 2>&1 || { tail -n 20 $(CODEC_OUT)/poppy-fv-$*.log; exit 1; }
-	@grep "tb_codec_fv:" $(CODEC_OUT)/poppy-fv-$*.log
+	@LOG_DIR=$(abspath $(CODEC_OUT))/poppy dv/run_test.sh codec-fv-$* -- \
+	  $(SIM) $(CODEC_SRC) -f dv/codec/codec_fv.f --top tb_codec_fv $(call codec_params,$*) \
+	  $(SIM_RAND) --seed $(SEED)
 
 test-codec-fv:
 	@pass=0; fail=0; \
