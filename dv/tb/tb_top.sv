@@ -376,6 +376,7 @@ module tb #(
   int                  bd_col;
   logic [STORED_W-1:0] bd_word;
   bit                  bd_done;
+  int                  bd_calls;
   event                bd_go;
 
 `ifndef SK_NO_BACKDOOR
@@ -397,6 +398,9 @@ module tb #(
 `ifdef SK_NO_BACKDOOR
     `SK_ERR(("tb: built without the macro backdoor, the test cannot run"));
 `else
+    // Verilator bounds the iterations of one time step, so long backdoor loops let a clock pass
+    bd_calls++;
+    if (bd_calls % 32 == 0) @(posedge clk);
     bd_op   = op;
     bd_bank = bank;
     bd_row  = row;
