@@ -117,14 +117,16 @@ def run_one(row):
     p = subprocess.run(["make", "-s", f"RTL={rtl}", f"BUILD={os.path.join(work, 'build')}", row["test"]],
                        cwd=ROOT, env=env, capture_output=True, text=True)
     logs = p.stdout + p.stderr
-    logdir = env["LOG_DIR"]
-    if os.path.isdir(logdir):
-        for name in os.listdir(logdir):
-            with open(os.path.join(logdir, name), errors="replace") as f:
-                logs += f.read()
+    for base, _, names in os.walk(work):
+        for name in names:
+            if name.endswith(".log"):
+                with open(os.path.join(base, name), errors="replace") as f:
+                    logs += f.read()
     if p.returncode == 0:
         return row, "SURVIVED"
-    if "SIM START" not in logs:
+    # a kill is a test that ran and failed: a simulator error at a time, a failed assertion
+    # or the bench's own FAIL line; anything else is a build failure
+    if not re.search(r"Time: \d+|Assertion failed|^FAIL", logs, re.M):
         return row, "NOBUILD"
     return row, "KILLED"
 
