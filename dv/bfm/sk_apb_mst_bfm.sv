@@ -44,11 +44,12 @@ module sk_apb_mst_bfm (
       @(posedge clk);
       n++;
     end while (pready !== 1'b1 && n < 64);
-    rdata   = prdata;
-    slverr  = pslverr;
+    rdata  = prdata;
+    slverr = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
-    if (n != 1) `SK_ERR(("apb: access at 0x%03h took %0d cycles, the first must complete", addr, n));
+    if (n != 1)
+      `SK_ERR(("apb: access at 0x%03h took %0d cycles, the first must complete", addr, n));
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, output logic slverr,
@@ -63,15 +64,18 @@ module sk_apb_mst_bfm (
   endtask
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable |-> !$isunknown({pready, pslverr}))
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> !$isunknown(
+      {pready, pslverr}
+  ))
   else `SK_ERR(("apb: unknown pready or pslverr"));
   a_ready_first :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
   else `SK_ERR(("apb: pready low in the access cycle"));
   a_rdata_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && pready && !pwrite |-> !$isunknown(prdata))
+    psel && penable && pready && !pwrite |-> !$isunknown(
+      prdata
+  ))
   else `SK_ERR(("apb: unknown prdata"));
   a_setup :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)

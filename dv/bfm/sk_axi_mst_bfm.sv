@@ -66,10 +66,10 @@ module sk_axi_mst_bfm #(
   // drivers
   initial begin
     awvalid = 1'b0;
-    wvalid  = 1'b0;
+    wvalid = 1'b0;
     arvalid = 1'b0;
-    rready  = 1'b0;
-    bready  = 1'b0;
+    rready = 1'b0;
+    bready = 1'b0;
     {awid, awaddr, awlen, awsize, awburst, awlock} = '0;
     {arid, araddr, arlen, arsize, arburst, arlock} = '0;
     {wdata, wstrb, wlast} = '0;
@@ -136,37 +136,44 @@ module sk_axi_mst_bfm #(
 
   // handshake rules, master side
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    awvalid && !awready |=> awvalid && $stable({awid, awaddr, awlen, awsize, awburst, awlock}))
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst, awlock}
+  ))
   else `SK_ERR(("axi port %0d: aw dropped or changed before awready", PORT));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
   else `SK_ERR(("axi port %0d: w dropped or changed before wready", PORT));
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arvalid && !arready |=> arvalid && $stable({arid, araddr, arlen, arsize, arburst, arlock}))
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst, arlock}
+  ))
   else `SK_ERR(("axi port %0d: ar dropped or changed before arready", PORT));
 
   // handshake rules, slave side
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bvalid && !bready |=> bvalid && $stable({bid, bresp}))
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      {bid, bresp}
+  ))
   else `SK_ERR(("axi port %0d: b dropped or changed before bready", PORT));
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rvalid && !rready |=> rvalid && $stable({rid, rdata, rresp, rlast, rpoison}))
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      {rid, rdata, rresp, rlast, rpoison}
+  ))
   else `SK_ERR(("axi port %0d: r dropped or changed before rready", PORT));
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({awready, wready, arready, bvalid, rvalid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {awready, wready, arready, bvalid, rvalid}
+  ))
   else `SK_ERR(("axi port %0d: unknown ready or valid", PORT));
   a_b_known :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !$isunknown({bid, bresp}))
   else `SK_ERR(("axi port %0d: unknown b payload", PORT));
   a_r_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rvalid |-> !$isunknown({rid, rresp, rlast, rpoison}))
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !$isunknown(
+      {rid, rresp, rlast, rpoison}
+  ))
   else `SK_ERR(("axi port %0d: unknown r payload", PORT));
 
   // every ready and valid low while in reset

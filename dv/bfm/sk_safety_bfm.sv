@@ -13,12 +13,12 @@ module sk_safety_bfm (
   // alarm order: ce, ue, hard, cfg, irq
   localparam int NALARM = 5;
 
-  logic [NALARM-1:0] level;
-  longint            rise_cycle[NALARM];
-  longint            due_cycle[NALARM];
-  bit                due[NALARM];
-  string             due_what[NALARM];
-  int                checked;
+  logic   [NALARM-1:0] level;
+  longint              rise_cycle[NALARM];
+  longint              due_cycle [NALARM];
+  bit                  due       [NALARM];
+  string               due_what  [NALARM];
+  int                  checked;
 
   assign level = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
 

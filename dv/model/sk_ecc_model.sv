@@ -16,9 +16,9 @@ module sk_ecc_model #(
     input logic [         PORTS-1:0] awready,
     input logic [    PORTS*ID_W-1:0] awid,
     input logic [  PORTS*ADDR_W-1:0] awaddr,
-    input logic [         PORTS*8-1:0] awlen,
-    input logic [         PORTS*3-1:0] awsize,
-    input logic [         PORTS*2-1:0] awburst,
+    input logic [       PORTS*8-1:0] awlen,
+    input logic [       PORTS*3-1:0] awsize,
+    input logic [       PORTS*2-1:0] awburst,
     input logic [         PORTS-1:0] wvalid,
     input logic [         PORTS-1:0] wready,
     input logic [  PORTS*DATA_W-1:0] wdata,
@@ -27,19 +27,19 @@ module sk_ecc_model #(
     input logic [         PORTS-1:0] bvalid,
     input logic [         PORTS-1:0] bready,
     input logic [    PORTS*ID_W-1:0] bid,
-    input logic [         PORTS*2-1:0] bresp,
+    input logic [       PORTS*2-1:0] bresp,
     input logic [         PORTS-1:0] arvalid,
     input logic [         PORTS-1:0] arready,
     input logic [    PORTS*ID_W-1:0] arid,
     input logic [  PORTS*ADDR_W-1:0] araddr,
-    input logic [         PORTS*8-1:0] arlen,
-    input logic [         PORTS*3-1:0] arsize,
-    input logic [         PORTS*2-1:0] arburst,
+    input logic [       PORTS*8-1:0] arlen,
+    input logic [       PORTS*3-1:0] arsize,
+    input logic [       PORTS*2-1:0] arburst,
     input logic [         PORTS-1:0] rvalid,
     input logic [         PORTS-1:0] rready,
     input logic [    PORTS*ID_W-1:0] rid,
     input logic [  PORTS*DATA_W-1:0] rdata,
-    input logic [         PORTS*2-1:0] rresp,
+    input logic [       PORTS*2-1:0] rresp,
     input logic [         PORTS-1:0] rlast,
     input logic [         PORTS-1:0] rpoison,
     input logic                      psel,
@@ -60,16 +60,16 @@ module sk_ecc_model #(
 );
 
   // geometry from the specification
-  localparam int STRB_W     = DATA_W / 8;
-  localparam int OFF_W      = $clog2(STRB_W);
-  localparam int BANK_W     = $clog2(BANKS);
-  localparam int ROW_W      = $clog2(ROWS);
-  localparam int WORD_W     = ROW_W + BANK_W;
-  localparam int M_FOLD_W   = WORD_W;
+  localparam int STRB_W = DATA_W / 8;
+  localparam int OFF_W = $clog2(STRB_W);
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int WORD_W = ROW_W + BANK_W;
+  localparam int M_FOLD_W = WORD_W;
   localparam int M_STORED_W = DATA_W + GF_M * ECC_T + 1;
   localparam longint CUBE_BYTES = longint'(BANKS) * ROWS * STRB_W;
-  localparam int NWORDS     = BANKS * ROWS;
-  localparam int NREQ       = 2 * PORTS + 2;
+  localparam int NWORDS = BANKS * ROWS;
+  localparam int NREQ = 2 * PORTS + 2;
 
   // outcomes and their mask bits
   localparam int OC_CLEAN = 0;
@@ -169,13 +169,13 @@ module sk_ecc_model #(
   } wr_t;
 
   longint trace_word;
-  st_t    sts[longint][$];
-  int     pw[longint][$];
-  longint pbase[longint];
-  longint nwr[longint];
-  wr_t    wrs[int];
+  st_t    sts               [longint] [$];
+  int     pw                [longint] [$];
+  longint pbase             [longint];
+  longint nwr               [longint];
+  wr_t    wrs               [int];
   int     wr_next;
-  bit     dirty[longint];
+  bit     dirty             [longint];
   int     max_states = 4096;
 
   function automatic st_t default_state(input longint w);
@@ -193,9 +193,8 @@ module sk_ecc_model #(
     return w * 4 + p;
   endfunction
 
-  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old,
-                                              input logic [DATA_W-1:0] data,
-                                              input logic [STRB_W-1:0] mask);
+  function automatic logic [DATA_W-1:0] merge(
+      input logic [DATA_W-1:0] old, input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] mask);
     logic [DATA_W-1:0] v;
     v = old;
     for (int b = 0; b < STRB_W; b++) if (mask[b]) v[b*8+:8] = data[b*8+:8];
@@ -252,9 +251,9 @@ module sk_ecc_model #(
   // classification against an explicit expected fold address
   function automatic logic [4:0] classify_at(input st_t s, input logic [M_FOLD_W-1:0] fold);
     logic [M_STORED_W-1:0] e;
-    logic [M_FOLD_W-1:0]   fd;
+    logic [  M_FOLD_W-1:0] fd;
     int                    weight;
-    e  = err_of(s);
+    e = err_of(s);
     fd = s.fsrc ^ fold;
     weight = popc_stored(e) + popc_fold(fd);
     if (weight == 0) return 5'b00001;
@@ -270,9 +269,9 @@ module sk_ecc_model #(
                                               input logic [M_FOLD_W-1:0] ferr);
     st_t s;
     s = '0;
-    s.flips  = flips;
+    s.flips = flips;
     s.poison = poison;
-    s.fsrc   = ferr;
+    s.fsrc = ferr;
     return classify_at(s, '0);
   endfunction
 
@@ -319,10 +318,10 @@ module sk_ecc_model #(
 
   // close the state set of word w under every pending write
   function automatic void expand(input longint w);
-    bit   seen[string];
-    st_t  work[$];
-    st_t  s;
-    st_t  ns;
+    bit seen[string];
+    st_t work[$];
+    st_t s;
+    st_t ns;
     string k;
     for (int i = 0; i < sts[w].size(); i++) begin
       seen[$sformatf("%h", sts[w][i])] = 1;
@@ -380,9 +379,17 @@ module sk_ecc_model #(
       $display("trace %0d: word 0x%0h write id %0d port %0d bseq %0d mask %h data %h, %0d states",
                cycle, w, id, port, bseq, mask, data, sts[w].size());
       for (int i = 0; i < sts[w].size(); i++)
-        $display("trace   state %0d: pre %0d,%0d,%0d,%0d poison %0d flips %h val %h", i,
-                 sts[w][i].pre[0], sts[w][i].pre[1], sts[w][i].pre[2], sts[w][i].pre[3],
-                 sts[w][i].poison, sts[w][i].flips, sts[w][i].val);
+      $display(
+          "trace   state %0d: pre %0d,%0d,%0d,%0d poison %0d flips %h val %h",
+          i,
+          sts[w][i].pre[0],
+          sts[w][i].pre[1],
+          sts[w][i].pre[2],
+          sts[w][i].pre[3],
+          sts[w][i].poison,
+          sts[w][i].flips,
+          sts[w][i].val
+      );
     end
     return id;
   endfunction
@@ -423,8 +430,8 @@ module sk_ecc_model #(
     st_t    keep[$];
     for (int q = 0; q < 4; q++) fl[q] = bcount[q];
     for (int p = 0; p < PORTS; p++)
-      for (int i = 0; i < rd_q[p].size(); i++)
-        for (int q = 0; q < 4; q++) if (rd_q[p][i].bsnap[q] < fl[q]) fl[q] = rd_q[p][i].bsnap[q];
+    for (int i = 0; i < rd_q[p].size(); i++)
+    for (int q = 0; q < 4; q++) if (rd_q[p][i].bsnap[q] < fl[q]) fl[q] = rd_q[p][i].bsnap[q];
     for (int q = 0; q < PORTS; q++) m[q] = mand_index(w, q, fl[q]);
     for (int i = 0; i < sts[w].size(); i++) begin
       bit ok;
@@ -453,7 +460,7 @@ module sk_ecc_model #(
       bit busy;
       busy = 0;
       for (int q = 0; q < PORTS; q++)
-        if (pw.exists(key_of(w, q)) && pw[key_of(w, q)].size() != 0) busy = 1;
+      if (pw.exists(key_of(w, q)) && pw[key_of(w, q)].size() != 0) busy = 1;
       if (!busy) dirty.delete(w);
     end
   endfunction
@@ -468,43 +475,43 @@ module sk_ecc_model #(
   // error events, counters, captures and alarms
 
   typedef struct packed {
-    int                 bank;
+    int                  bank;
     logic [M_FOLD_W-1:0] fold;
-    logic [M_SYN_W-1:0] syn;
-    logic [4:0]         om;
-    int                 source;
+    logic [M_SYN_W-1:0]  syn;
+    logic [4:0]          om;
+    int                  source;
   } ev_t;
 
-  int          ce_count[32];
-  int          ue_count;
-  int          addr_count;
-  int          poison_count;
-  int          amb_count;
-  bit          first_valid;
-  ev_t         first_ev;
-  bit          last_valid;
-  ev_t         last_ev;
-  logic [4:0]  status;
-  bit          uncertain;
-  string       uncertain_why;
-  int          events;
+  int           ce_count        [32];
+  int           ue_count;
+  int           addr_count;
+  int           poison_count;
+  int           amb_count;
+  bit           first_valid;
+  ev_t          first_ev;
+  bit           last_valid;
+  ev_t          last_ev;
+  logic  [ 4:0] status;
+  bit           uncertain;
+  string        uncertain_why;
+  int           events;
 
   // registers
-  logic        cfg_lock;
-  logic [31:0] r_wrr0;
-  logic [31:0] r_wrr1;
-  logic [15:0] r_ce_thresh;
-  logic [23:0] r_scrub_period;
-  logic [15:0] r_scrub_backlog;
-  logic [31:0] r_exit_mode;
-  logic [15:0] r_irq_spacing;
-  logic [4:0]  r_irq_enable;
-  logic [31:0] bank_run_expect;
-  bit          bank_run_known;
+  logic         cfg_lock;
+  logic  [31:0] r_wrr0;
+  logic  [31:0] r_wrr1;
+  logic  [15:0] r_ce_thresh;
+  logic  [23:0] r_scrub_period;
+  logic  [15:0] r_scrub_backlog;
+  logic  [31:0] r_exit_mode;
+  logic  [15:0] r_irq_spacing;
+  logic  [ 4:0] r_irq_enable;
+  logic  [31:0] bank_run_expect;
+  bit           bank_run_known;
 
-  int          apb_checks;
-  int          beats_checked;
-  int          b_checked;
+  int           apb_checks;
+  int           beats_checked;
+  int           b_checked;
 
   // weight fields of requesters that do not exist read zero
   function automatic logic [31:0] wrr_mask(input int first);
@@ -526,16 +533,16 @@ module sk_ecc_model #(
     r_irq_enable    = '0;
     status          = '0;
     for (int b = 0; b < 32; b++) ce_count[b] = 0;
-    ue_count        = 0;
-    addr_count      = 0;
-    poison_count    = 0;
-    amb_count       = 0;
-    first_valid     = 0;
-    last_valid      = 0;
-    first_ev        = '0;
-    last_ev         = '0;
-    uncertain       = 0;
-    events          = 0;
+    ue_count     = 0;
+    addr_count   = 0;
+    poison_count = 0;
+    amb_count    = 0;
+    first_valid  = 0;
+    last_valid   = 0;
+    first_ev     = '0;
+    last_ev      = '0;
+    uncertain    = 0;
+    events       = 0;
   endfunction
 
   function automatic void sat_inc(ref int c);
@@ -563,7 +570,7 @@ module sk_ecc_model #(
       5'b01000: sat_inc(addr_count);
       5'b10000: sat_inc(poison_count);
       5'b01100: amb_count++;
-      default: make_uncertain("an event of unpredictable outcome");
+      default:  make_uncertain("an event of unpredictable outcome");
     endcase
     if ((e.om & 5'b01100) != 0 && (e.om & 5'b10011) == 0) begin
       if (!status[1]) tb.u_safety.expect_by(1, due, "uncorrectable or address error");
@@ -593,28 +600,28 @@ module sk_ecc_model #(
   // write bursts
 
   typedef struct {
-    int     id;
-    longint addr;
-    int     len;
-    int     size;
-    int     burst;
-    bit     illegal;
-    bit     decerr;
-    int     bseq;
-    int     beat;
-    bit     draining;
-    bit     framing;
-    bit     wdone;
-    longint gword;
+    int                id;
+    longint            addr;
+    int                len;
+    int                size;
+    int                burst;
+    bit                illegal;
+    bit                decerr;
+    int                bseq;
+    int                beat;
+    bit                draining;
+    bit                framing;
+    bit                wdone;
+    longint            gword;
     logic [DATA_W-1:0] gdata;
     logic [STRB_W-1:0] gmask;
-    bit     gopen;
+    bit                gopen;
   } wb_t;
 
   wb_t wb_q[4][$];
-  int  bwids[longint][$];
-  int  w_ptr[4];
-  int  aw_seq[4];
+  int bwids[longint][$];
+  int w_ptr[4];
+  int aw_seq[4];
   longint r_present[4];
   longint b_present[4];
   logic [PORTS-1:0] rv_q;
@@ -628,8 +635,8 @@ module sk_ecc_model #(
 
   function automatic void close_group(input int p, input int i);
     if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr)
-      bwids[longint'(p) * 64'h1_0000_0000 + wb_q[p][i].bseq].push_back(add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq,
-                                          wb_q[p][i].gdata, wb_q[p][i].gmask));
+      bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(
+          add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask));
     wb_q[p][i].gopen = 0;
     wb_q[p][i].gmask = '0;
     wb_q[p][i].gdata = '0;
@@ -656,7 +663,7 @@ module sk_ecc_model #(
       end
       return;
     end
-    a  = axb_addr(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
+    a = axb_addr(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
     wd = a >> OFF_W;
     lanes = axb_lanes(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
     if (wb_q[p][i].gopen && wb_q[p][i].gword != wd) close_group(p, i);
@@ -669,31 +676,31 @@ module sk_ecc_model #(
       end
     end
     // the group ends where the next beat leaves the word or the burst ends
-    if (n == wb_q[p][i].len || last ||
-        (axb_addr(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n + 1)
-         >> OFF_W) != wd)
+    if (n == wb_q[p][i].len || last || (axb_addr(
+            wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n + 1
+        ) >> OFF_W) != wd)
       close_group(p, i);
     if (last && n < wb_q[p][i].len) begin
       wb_q[p][i].framing = 1;
-      wb_q[p][i].wdone = 1;
+      wb_q[p][i].wdone   = 1;
       w_ptr[p]++;
     end else if (n == wb_q[p][i].len) begin
       if (last) begin
         wb_q[p][i].wdone = 1;
         w_ptr[p]++;
       end else begin
-        wb_q[p][i].framing = 1;
+        wb_q[p][i].framing  = 1;
         wb_q[p][i].draining = 1;
       end
     end
   endfunction
 
   function automatic void b_resp(input int p, input int id, input logic [1:0] resp);
-    wb_t       x;
-    bit        may_ok;
-    bit        may_slv;
-    int        wids[$];
-    longint    bk;
+    wb_t    x;
+    bit     may_ok;
+    bit     may_slv;
+    int     wids    [$];
+    longint bk;
     if (wb_q[p].size() == 0) begin
       `SK_ERR(("model: port %0d b with no write outstanding", p));
       return;
@@ -714,11 +721,13 @@ module sk_ecc_model #(
     may_slv = 0;
     if (x.decerr) begin
       if (resp != R_DECERR)
-        `SK_ERR(("model: port %0d bresp %0d for a burst at 0x%0h outside the cube, expected DECERR",
+        `SK_ERR(
+            ("model: port %0d bresp %0d for a burst at 0x%0h outside the cube, expected DECERR",
                p, resp, x.addr));
     end else if (x.illegal || x.framing) begin
       if (resp != R_SLVERR)
-        `SK_ERR(("model: port %0d bresp %0d for an %s burst at 0x%0h, expected SLVERR", p, resp,
+        `SK_ERR(
+            ("model: port %0d bresp %0d for an %s burst at 0x%0h, expected SLVERR", p, resp,
                x.illegal ? "illegal" : "ill-framed", x.addr));
     end else begin
       foreach (wids[k]) begin
@@ -728,7 +737,8 @@ module sk_ecc_model #(
         if (w.partial && w.saw_bad && !w.saw_ok) may_ok = 0;
       end
       if (!((resp == R_OKAY && may_ok) || (resp == R_SLVERR && may_slv)))
-        `SK_ERR(("model: port %0d bresp %0d for id %0h at 0x%0h, expected %s", p, resp, x.id, x.addr,
+        `SK_ERR(
+            ("model: port %0d bresp %0d for id %0h at 0x%0h, expected %s", p, resp, x.id, x.addr,
                may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
     end
     // read-modify-write decode events of the burst
@@ -743,8 +753,8 @@ module sk_ecc_model #(
         continue;
       end
       s = '0;
-      s.flips  = w.ev_flips;
-      s.fsrc   = w.ev_fsrc;
+      s.flips = w.ev_flips;
+      s.fsrc = w.ev_fsrc;
       s.poison = w.ev_poison;
       om = classify(s, w.word);
       if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3);
@@ -777,7 +787,8 @@ module sk_ecc_model #(
       `SK_ERR(("model: port %0d rlast %0d on beat %0d of %0d", p, last, n, x.len + 1));
     if (x.decerr || x.illegal) begin
       if (resp != (x.decerr ? R_DECERR : R_SLVERR) || poison || d != '0)
-        `SK_ERR(("model: port %0d beat %0d of %s read at 0x%0h: resp %0d poison %0d data %0s",
+        `SK_ERR(
+            ("model: port %0d beat %0d of %s read at 0x%0h: resp %0d poison %0d data %0s",
                p, n, x.decerr ? "outside" : "illegal", x.addr, resp, poison,
                d == '0 ? "zero" : "nonzero"));
     end else begin
@@ -788,20 +799,27 @@ module sk_ecc_model #(
       for (int i = 0; i < sts[w].size(); i++) begin
         bit ok;
         ok = 1;
-        for (int q = 0; q < PORTS; q++)
-          if (sts[w][i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
+        for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
         if (ok) cand.push_back(sts[w][i]);
       end
       matched = 0;
       ev_have = 0;
       if (w == trace_word)
-        $display("trace %0d: word 0x%0h read port %0d resp %0d poison %0d data %h, %0d candidates",
-                 cycle, w, p, resp, poison, d, cand.size());
+        $display(
+            "trace %0d: word 0x%0h read port %0d resp %0d poison %0d data %h, %0d candidates",
+            cycle,
+            w,
+            p,
+            resp,
+            poison,
+            d,
+            cand.size()
+        );
       foreach (cand[i]) begin
         logic [4:0] om;
         bit hit;
         logic [4:0] eom;
-        om = classify(cand[i], w);
+        om  = classify(cand[i], w);
         hit = 0;
         if (resp == R_OKAY && !poison) begin
           if (om == OM_ANY) hit = 1;
@@ -828,12 +846,14 @@ module sk_ecc_model #(
         exp = "";
         foreach (cand[i]) begin
           logic [4:0] om;
-          om = classify(cand[i], w);
+          om  = classify(cand[i], w);
           exp = {exp, $sformatf(" [outcomes %b data %h]", om, cand[i].val)};
           if (i >= 3) break;
         end
-        `SK_ERR(("model: port %0d read id %0h beat %0d word 0x%0h (bank %0d row %0d): resp %0d poison %0d data %h; expected one of%s",
-               p, id, n, w, bank_of(w), row_of(w), resp, poison, d, exp));
+        `SK_ERR(
+            ("model: port %0d read id %0h beat %0d word 0x%0h (bank %0d row %0d): resp %0d poison %0d data %h; expected one of%s",
+               p, id, n, w, bank_of(
+            w), row_of(w), resp, poison, d, exp));
       end else if (ev_have) begin
         event_in(ev, r_present[p] + 3);
       end
@@ -859,7 +879,7 @@ module sk_ecc_model #(
     for (int p = 0; p < 4; p++) begin
       rd_q[p].delete();
       wb_q[p].delete();
-      w_ptr[p]  = 0;
+      w_ptr[p] = 0;
       aw_seq[p] = 0;
       bcount[p] = 0;
       r_present[p] = 0;
@@ -871,7 +891,7 @@ module sk_ecc_model #(
   // every codeword of the model's encoder has a zero syndrome
   function automatic void self_check();
     for (int k = 0; k < 8; k++) begin
-      logic [DATA_W-1:0]   d;
+      logic [  DATA_W-1:0] d;
       logic [M_FOLD_W-1:0] f;
       for (int b = 0; b < DATA_W; b += 32) d[b+:32] = $urandom();
       for (int b = 0; b < M_FOLD_W; b++) f[b] = $urandom_range(1);
@@ -1018,14 +1038,14 @@ module sk_ecc_model #(
   function automatic logic [4:0] alarm_levels();
     logic [4:0] a;
     a[3:0] = status[3:0];
-    a[4] = |(status & r_irq_enable);
+    a[4]   = |(status & r_irq_enable);
     return a;
   endfunction
 
   // compare one capture register read
   function automatic void check_capture(input logic [11:0] a, input logic [31:0] v);
-    bit   valid;
-    ev_t  e;
+    bit  valid;
+    ev_t e;
     valid = (a < 12'h070) ? first_valid : last_valid;
     e     = (a < 12'h070) ? first_ev : last_ev;
     if (uncertain || !quiet()) return;
@@ -1034,12 +1054,15 @@ module sk_ecc_model #(
       return;
     end
     case (a[3:0])
-      4'h0: if (valid && v != 32'(e.fold))
-          `SK_ERR(("model: capture address 0x%03h read 0x%0h, expected 0x%0h", a, v, e.fold));
-      4'h4: if (valid && v != 32'(e.syn))
-          `SK_ERR(("model: capture syndrome 0x%03h read 0x%0h, expected 0x%0h", a, v, e.syn));
+      4'h0:
+      if (valid && v != 32'(e.fold))
+        `SK_ERR(("model: capture address 0x%03h read 0x%0h, expected 0x%0h", a, v, e.fold));
+      4'h4:
+      if (valid && v != 32'(e.syn))
+        `SK_ERR(("model: capture syndrome 0x%03h read 0x%0h, expected 0x%0h", a, v, e.syn));
       4'h8: begin
-        if (v[31] != valid) `SK_ERR(("model: capture 0x%03h valid %0d, expected %0d", a, v[31], valid));
+        if (v[31] != valid)
+          `SK_ERR(("model: capture 0x%03h valid %0d, expected %0d", a, v[31], valid));
         if (valid) begin
           if (v[2:0] > 4 || !e.om[v[2:0]])
             `SK_ERR(("model: capture 0x%03h outcome %0d, expected one of %b", a, v[2:0], e.om));
@@ -1062,7 +1085,8 @@ module sk_ecc_model #(
     if (pwrite && is_config(a) && cfg_lock) exp_err = 1;
     if (pwrite && is_writable(a) && !pprot[0]) exp_err = 1;
     if (pslverr !== exp_err)
-      `SK_ERR(("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
+      `SK_ERR(
+          ("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
              a, pprot, pslverr, exp_err));
     if (exp_err) return;
     if (pwrite) begin
@@ -1073,7 +1097,9 @@ module sk_ecc_model #(
         12'h018: r_ce_thresh = 16'(strobed({16'h0, r_ce_thresh}, pwdata, pstrb));
         12'h01c: r_scrub_period = 24'(strobed({8'h0, r_scrub_period}, pwdata, pstrb));
         12'h020: r_scrub_backlog = 16'(strobed({16'h0, r_scrub_backlog}, pwdata, pstrb));
-        12'h024: r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) & ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
+        12'h024:
+        r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) &
+            ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
         12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
         12'h02c: r_irq_enable = 5'(strobed({27'h0, r_irq_enable}, pwdata, pstrb));
         12'h040: if (pstrb[0]) status = status & ~pwdata[4:0];
@@ -1117,9 +1143,10 @@ module sk_ecc_model #(
         if (quiet() && !uncertain) begin
           int v;
           int lo;
-          v  = (a == 12'h048) ? ue_count : addr_count;
+          v = (a == 12'h048) ? ue_count : addr_count;
           if (prdata[31:16] != 0 || prdata[15:0] < v || prdata[15:0] > v + amb_count)
-            `SK_ERR(("model: %s read %0d, expected %0d to %0d", a == 12'h048 ? "UE_COUNT" : "ADDR_COUNT",
+            `SK_ERR(
+                ("model: %s read %0d, expected %0d to %0d", a == 12'h048 ? "UE_COUNT" : "ADDR_COUNT",
                    prdata, v, v + amb_count));
         end
       end
@@ -1149,7 +1176,8 @@ module sk_ecc_model #(
   function automatic void check_ue_sum(input int ue, input int ad);
     if (uncertain) return;
     if (ue < ue_count || ad < addr_count || ue + ad != ue_count + addr_count + amb_count)
-      `SK_ERR(("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
+      `SK_ERR(
+          ("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
              ad, ue_count, addr_count, amb_count));
   endfunction
 
@@ -1180,8 +1208,11 @@ module sk_ecc_model #(
   // a quiet word holding a clean codeword
   function automatic bit word_clean(input longint w);
     touch(w);
-    return word_quiet(w) && sts[w][0].flips == '0 && !sts[w][0].poison &&
-        sts[w][0].fsrc == fold_of(w);
+    return word_quiet(
+        w
+    ) && sts[w][0].flips == '0 && !sts[w][0].poison && sts[w][0].fsrc == fold_of(
+        w
+    );
   endfunction
 
   // the stored codeword of word src copied over word dst

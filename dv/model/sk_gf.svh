@@ -1,12 +1,12 @@
 // gf(2^GF_M) arithmetic, bch encoder and syndromes from the interface specification
 
-localparam int GF_N    = (1 << GF_M) - 1;
+localparam int GF_N = (1 << GF_M) - 1;
 localparam int M_CHECK = GF_M * ECC_T;
-localparam int M_NPOS  = M_CHECK + DATA_W + M_FOLD_W;
+localparam int M_NPOS = M_CHECK + DATA_W + M_FOLD_W;
 localparam int M_SYN_W = M_CHECK + 1;
 
-int          gf_exp[0:1023];
-int          gf_log[0:1023];
+int gf_exp[0:1023];
+int gf_log[0:1023];
 logic [63:0] gf_gen;
 
 function automatic int gf_prim();
@@ -20,23 +20,23 @@ endfunction
 
 function automatic int gf_mul(input int a, input int b);
   if (a == 0 || b == 0) return 0;
-  return gf_exp[(gf_log[a] + gf_log[b]) % GF_N];
+  return gf_exp[(gf_log[a]+gf_log[b])%GF_N];
 endfunction
 
 // alpha^e for any e >= 0
 function automatic int gf_pow_alpha(input longint e);
-  return gf_exp[e % GF_N];
+  return gf_exp[e%GF_N];
 endfunction
 
 // generator polynomial as the product of the minimal polynomials of alpha^1, alpha^3 (alpha^5)
 function automatic void gf_init();
-  int   v;
-  int   coef[0:63];
-  int   deg;
-  int   done[0:1023];
+  int v;
+  int coef[0:63];
+  int deg;
+  int done[0:1023];
   logic [63:0] mpoly;
   logic [63:0] prod;
-  int   c;
+  int c;
   if (gf_prim() == 0) $fatal(1, "model: no primitive polynomial for GF_M %0d", GF_M);
   v = 1;
   for (int i = 0; i < GF_N; i++) begin
@@ -78,16 +78,16 @@ function automatic void gf_init();
     gf_gen = prod;
   end
   for (int k = M_CHECK + 1; k < 64; k++)
-    if (gf_gen[k]) $fatal(1, "model: generator degree above %0d", M_CHECK);
+  if (gf_gen[k]) $fatal(1, "model: generator degree above %0d", M_CHECK);
   if (!gf_gen[M_CHECK]) $fatal(1, "model: generator degree below %0d", M_CHECK);
 endfunction
 
 // stored word {p, c, d} from data and fold address
 function automatic logic [M_STORED_W-1:0] gf_encode(input logic [DATA_W-1:0] data,
                                                     input logic [M_FOLD_W-1:0] fold);
-  logic [M_CHECK-1:0] r;
-  logic               fb;
-  logic               p;
+  logic [   M_CHECK-1:0] r;
+  logic                  fb;
+  logic                  p;
   logic [M_STORED_W-1:0] word;
   r = '0;
   for (int b = DATA_W + M_FOLD_W - 1; b >= 0; b--) begin

@@ -122,9 +122,9 @@ endtask
 
 // banks of mask come up within the fill time
 task automatic wait_running(input logic [31:0] mask);
-  logic [31:0] v;
-  int          limit;
-  longint      t0;
+  logic   [31:0] v;
+  int            limit;
+  longint        t0;
   // the reset synchronizer holds the register port a few cycles after rst_n rises
   repeat (8) @(posedge clk);
   t0 = cycle;
@@ -134,10 +134,11 @@ task automatic wait_running(input logic [31:0] mask);
     apb_rd(REG_BANK_RUN, v);
   end while ((v & mask) != mask && cycle - t0 < limit);
   if ((v & mask) != mask)
-    `SK_ERR(("tb: BANK_RUN 0x%0h after %0d cycles, expected 0x%0h (fill of %0d rows)", v, cycle - t0,
+    `SK_ERR(
+        ("tb: BANK_RUN 0x%0h after %0d cycles, expected 0x%0h (fill of %0d rows)", v, cycle - t0,
              mask, ROWS));
   u_model.bank_run_expect = mask;
-  u_model.bank_run_known = 1;
+  u_model.bank_run_known  = 1;
 endtask
 
 function automatic logic [31:0] all_banks();
@@ -166,9 +167,9 @@ task automatic set_rand_knobs(input int max_len, input int partial_pct, input in
 endtask
 
 // a burst with its w beats, wlast on beat wlast_at (-1: on the last one given)
-function automatic void axi_write(input int p, input int id, input longint addr, input int len,
-                                  input int size, input int burst, input bit lock,
-                                  input data_q_t data, input strb_q_t strb, input int wlast_at = -1);
+function automatic void axi_write(
+    input int p, input int id, input longint addr, input int len, input int size, input int burst,
+    input bit lock, input data_q_t data, input strb_q_t strb, input int wlast_at = -1);
   ax_t    a;
   wbeat_t w;
   a.id    = id;
@@ -241,7 +242,8 @@ function automatic void rand_burst(input longint lo, input longint hi, output lo
   addr  = lo;
 endfunction
 
-function automatic void axi_rand_write(input int p, input int id, input longint lo, input longint hi);
+function automatic void axi_rand_write(input int p, input int id, input longint lo,
+                                       input longint hi);
   longint  addr;
   int      len;
   int      size;
@@ -252,7 +254,8 @@ function automatic void axi_rand_write(input int p, input int id, input longint 
   for (int n = 0; n <= len; n++) begin
     logic [STRB_W-1:0] s;
     s = axb_lanes(addr, len, size, burst, n);
-    if (chance(k_partial_pct)) for (int k = 0; k < STRB_W; k++) if ($urandom_range(1) == 0) s[k] = 1'b0;
+    if (chance(k_partial_pct))
+      for (int k = 0; k < STRB_W; k++) if ($urandom_range(1) == 0) s[k] = 1'b0;
     if (chance(k_zero_strb_pct)) s = '0;
     // strobes outside the active lanes must be ignored
     if (chance(10)) begin
@@ -266,7 +269,8 @@ function automatic void axi_rand_write(input int p, input int id, input longint 
   axi_write(p, id, addr, len, size, burst, $urandom_range(7) == 0, dq, sq);
 endfunction
 
-function automatic void axi_rand_read(input int p, input int id, input longint lo, input longint hi);
+function automatic void axi_rand_read(input int p, input int id, input longint lo,
+                                      input longint hi);
   longint addr;
   int     len;
   int     size;
@@ -281,7 +285,8 @@ function automatic int pending(input int p);
 endfunction
 
 // simple word accesses
-function automatic void write_word(input int p, input int id, input longint w, input logic [DATA_W-1:0] d);
+function automatic void write_word(input int p, input int id, input longint w,
+                                   input logic [DATA_W-1:0] d);
   data_q_t dq;
   strb_q_t sq;
   dq.push_back(d);
@@ -290,7 +295,7 @@ function automatic void write_word(input int p, input int id, input longint w, i
 endfunction
 
 function automatic void write_partial(input int p, input int id, input longint w,
-                             input logic [DATA_W-1:0] d, input logic [STRB_W-1:0] s);
+                                      input logic [DATA_W-1:0] d, input logic [STRB_W-1:0] s);
   data_q_t dq;
   strb_q_t sq;
   dq.push_back(d);
@@ -348,7 +353,8 @@ task automatic quiesce_body(input int limit);
     @(posedge clk);
   end
   for (int p = 0; p < PORTS; p++)
-    if (pending(p) != 0) `SK_ERR(("tb: port %0d still has %0d transfers after %0d cycles", p, pending(p), limit));
+    if (pending(p) != 0)
+      `SK_ERR(("tb: port %0d still has %0d transfers after %0d cycles", p, pending(p), limit));
   if (!u_model.quiet()) `SK_ERR(("tb: model still expects responses after %0d cycles", limit));
   repeat (8) @(posedge clk);
   u_model.gc_all();
@@ -380,12 +386,26 @@ task automatic finish_test();
   if (u_model.beats_checked == 0 && u_model.apb_checks == 0 && n_checks == 0)
     `SK_ERR(("tb: the test checked nothing"));
   if (n_err == 0)
-    $display("PASS %s: %s (%0d r beats, %0d b, %0d apb accesses, %0d alarm deadlines checked, %0d cycles)",
-             test_name, summary, u_model.beats_checked, u_model.b_checked, u_model.apb_checks,
-             u_safety.checked, cycle);
+    $display(
+        "PASS %s: %s (%0d r beats, %0d b, %0d apb accesses, %0d alarm deadlines checked, %0d cycles)",
+        test_name,
+        summary,
+        u_model.beats_checked,
+        u_model.b_checked,
+        u_model.apb_checks,
+        u_safety.checked,
+        cycle
+    );
   else
-    $display("FAIL %s: %0d errors; %s (%0d r beats, %0d b checked, %0d cycles)", test_name, n_err,
-             summary, u_model.beats_checked, u_model.b_checked, cycle);
+    $display(
+        "FAIL %s: %0d errors; %s (%0d r beats, %0d b checked, %0d cycles)",
+        test_name,
+        n_err,
+        summary,
+        u_model.beats_checked,
+        u_model.b_checked,
+        cycle
+    );
   $finish;
 endtask
 

@@ -72,13 +72,15 @@ task automatic t_random();
           lo = shared ? shared_lo : pp * region;
           hi = shared ? shared_lo + 1024 : (pp + 1) * region;
           if (shared) begin
-            if ($urandom_range(1)) axi_read(pp, id, lo + 32 * $urandom_range(31), 0, MAX_SIZE, B_INCR);
+            if ($urandom_range(1))
+              axi_read(pp, id, lo + 32 * $urandom_range(31), 0, MAX_SIZE, B_INCR);
             else begin
               data_q_t dq;
               strb_q_t sq;
               logic [STRB_W-1:0] s;
               s = '1;
-              if ($urandom_range(1)) for (int b = 0; b < STRB_W; b++) s[b] = ($urandom_range(3) == 0);
+              if ($urandom_range(1))
+                for (int b = 0; b < STRB_W; b++) s[b] = ($urandom_range(3) == 0);
               dq.push_back(rand_data());
               sq.push_back(s);
               axi_write(pp, id, lo + 32 * $urandom_range(31), 0, MAX_SIZE, B_INCR, 0, dq, sq);
@@ -93,8 +95,14 @@ task automatic t_random();
   wait fork;
   quiesce();
   check_log();
-  summary = $sformatf("%0d random bursts a port, r and b stalled %0d%%, up to %0d outstanding, %0d%% partial beats, %0d words with stored errors",
-                      n, 100 - rpct, depth, ppct, nflips);
+  summary = $sformatf(
+      "%0d random bursts a port, r and b stalled %0d%%, up to %0d outstanding, %0d%% partial beats, %0d words with stored errors",
+      n,
+      100 - rpct,
+      depth,
+      ppct,
+      nflips
+  );
 endtask
 
 // one burst written then read back with the same shape
@@ -143,8 +151,8 @@ task automatic t_bursts();
         longint pg;
         if ((longint'(lens[i] + 1) << size) > 4096) continue;
         pg = ($urandom() % (CUBE_BYTES / 4096)) * 4096;
-        burst_pair(count % PORTS, count % (1 << ID_W), place(pg, lens[i], size, burst, 0),
-                   lens[i], size, burst);
+        burst_pair(count % PORTS, count % (1 << ID_W), place(pg, lens[i], size, burst, 0), lens[i],
+                   size, burst);
         count++;
       end
     end
@@ -174,7 +182,7 @@ task automatic t_narrow();
     longint pg;
     int size;
     size = $urandom_range(MAX_SIZE - 1);
-    pg = ($urandom() % (CUBE_BYTES / 4096)) * 4096;
+    pg   = ($urandom() % (CUBE_BYTES / 4096)) * 4096;
     axi_read(k % PORTS, k, place(pg, 7, size, B_INCR, 1), 7, size, B_INCR);
     count++;
   end
@@ -194,8 +202,8 @@ task automatic t_wrap_top();
       longint span;
       longint base;
       longint start;
-      span = longint'(lens[i] + 1) << size;
-      base = CUBE_BYTES - span;
+      span  = longint'(lens[i] + 1) << size;
+      base  = CUBE_BYTES - span;
       start = base + (longint'($urandom_range(lens[i])) << size);
       if (start == base) start = base + (longint'(1) << size);
       burst_pair(count % PORTS, count, start, lens[i], size, B_WRAP);
@@ -209,8 +217,7 @@ endtask
 task automatic t_decerr();
   longint outs[$];
   start_all();
-  outs = '{CUBE_BYTES, CUBE_BYTES + 32, CUBE_BYTES + 4096 * 3 + 64,
-           (longint'(1) << ADDR_W) - 4096};
+  outs = '{CUBE_BYTES, CUBE_BYTES + 32, CUBE_BYTES + 4096 * 3 + 64, (longint'(1) << ADDR_W) - 4096};
   foreach (outs[i]) begin
     data_q_t dq;
     strb_q_t sq;
@@ -237,7 +244,7 @@ task automatic t_exclusive();
   for (int k = 0; k < 8; k++) begin
     data_q_t dq;
     strb_q_t sq;
-    longint a;
+    longint  a;
     a = byte_of($urandom_range(NWORDS - 4));
     for (int n = 0; n < 2; n++) begin
       dq.push_back(rand_data());
@@ -258,7 +265,7 @@ task automatic t_zero_strobe();
   for (int k = 0; k < 8; k++) begin
     data_q_t dq;
     strb_q_t sq;
-    longint w;
+    longint  w;
     w = (k * 97) % (NWORDS - 8);
     for (int n = 0; n < 4; n++) write_word(k % PORTS, 0, w + n, rand_data());
     quiesce();

@@ -9,7 +9,7 @@ function automatic void pick_bits(input int k, output int bits[$]);
   while (bits.size() < k) begin
     int i;
     bit dup;
-    i = $urandom_range(STORED_W - 1);
+    i   = $urandom_range(STORED_W - 1);
     dup = 0;
     foreach (bits[j]) if (bits[j] == i) dup = 1;
     if (!dup) bits.push_back(i);
@@ -23,10 +23,10 @@ endtask
 
 // 1 and 2 bit flips corrected, 3 bits detected, alarms and the log against the model
 task automatic t_flips();
-  int     bits[$];
-  longint w;
-  int     nw;
-  logic [31:0] v;
+  int            bits[$];
+  longint        w;
+  int            nw;
+  logic   [31:0] v;
   start_all();
   apb_wr(REG_CE_THRESH, 5);
   apb_wr(REG_IRQ_ENABLE, 5'h13);
@@ -128,10 +128,22 @@ task automatic t_fold_fault();
     bank = $urandom_range(BANKS - 1);
     row  = $urandom_range(ROWS - 1);
     case (k % 4)
-      0: begin dbank = bank; drow = row ^ (1 << $urandom_range(ROW_W - 1)); end
-      1: begin dbank = bank; drow = row ^ 3; end
-      2: begin dbank = bank ^ 1; drow = row; end
-      default: begin dbank = bank; drow = row ^ 7; end
+      0: begin
+        dbank = bank;
+        drow  = row ^ (1 << $urandom_range(ROW_W - 1));
+      end
+      1: begin
+        dbank = bank;
+        drow  = row ^ 3;
+      end
+      2: begin
+        dbank = bank ^ 1;
+        drow  = row;
+      end
+      default: begin
+        dbank = bank;
+        drow  = row ^ 7;
+      end
     endcase
     src = u_model.word_at(bank, row);
     dst = u_model.word_at(dbank, drow % ROWS);
@@ -151,9 +163,9 @@ endtask
 
 // partial writes over corrected, uncorrectable and poison words
 task automatic t_partial_bad();
-  int     bits[$];
-  longint w;
-  logic [STRB_W-1:0] s;
+  int                  bits[$];
+  longint              w;
+  logic   [STRB_W-1:0] s;
   start_all();
   for (int b = 0; b < STRB_W; b++) s[b] = (b % 3 == 0);
   for (int k = 0; k < 6; k++) begin
@@ -235,10 +247,10 @@ task automatic t_hash();
   start_all();
   runs = 0;
   for (int s = 0; s <= 4; s++) begin
-    longint base;
-    longint stride;
-    int     hits[32];
-    logic [DATA_W-1:0] mark;
+    longint              base;
+    longint              stride;
+    int                  hits   [32];
+    logic   [DATA_W-1:0] mark;
     stride = longint'(1) << s;
     base = ($urandom_range(NWORDS / (BANKS * stride) - 1)) * BANKS * stride;
     mark = rand_data();
@@ -258,15 +270,19 @@ task automatic t_hash();
         lg = phys_to_logical(ph);
         if (lg[31:0] == mark[31:0] && lg[DATA_W-1:48] == mark[DATA_W-1:48]) begin
           hits[b]++;
-          if (u_model.bank_of(base + lg[47:32] * stride) != b ||
-              u_model.row_of(base + lg[47:32] * stride) != r)
+          if (u_model.bank_of(
+                  base + lg[47:32] * stride
+              ) != b || u_model.row_of(
+                  base + lg[47:32] * stride
+              ) != r)
             `SK_ERR(("hash: word %0d of the run found in bank %0d row %0d", lg[47:32], b, r));
         end
       end
     end
     for (int b = 0; b < BANKS; b++)
-      if (hits[b] != 1)
-        `SK_ERR(("hash: stride %0d run at word 0x%0h puts %0d words in bank %0d", stride, base,
+    if (hits[b] != 1)
+      `SK_ERR(
+          ("hash: stride %0d run at word 0x%0h puts %0d words in bank %0d", stride, base,
                  hits[b], b));
     runs++;
   end
@@ -275,9 +291,9 @@ endtask
 
 // the model's encoder, syndromes and outcomes against the galois vector files of this build
 task automatic t_vectors();
-  string  dir;
-  string  files[2];
-  int     n;
+  string dir;
+  string files[2];
+  int    n;
   dir = $sformatf("build/vectors/m%0d_t%0d_d%0d_f%0d", GF_M, ECC_T, DATA_W, WORD_W);
   void'($value$plusargs("VECTORS=%s", dir));
   files = '{"directed.hex", "sweep.hex"};
@@ -289,11 +305,13 @@ task automatic t_vectors();
       `SK_ERR(("vectors: cannot open %s/%s (make vectors)", dir, files[f]));
       continue;
     end
-    while (!$feof(fd)) begin
-      logic [DATA_W-1:0]   d;
-      logic [DATA_W-1:0]   dout;
-      logic [WORD_W-1:0]   fold;
-      logic [WORD_W-1:0]   ferr;
+    while (!$feof(
+        fd
+    )) begin
+      logic [  DATA_W-1:0] d;
+      logic [  DATA_W-1:0] dout;
+      logic [  WORD_W-1:0] fold;
+      logic [  WORD_W-1:0] ferr;
       logic [STORED_W-1:0] cw;
       logic [STORED_W-1:0] err;
       logic [STORED_W-1:0] pat;
@@ -301,20 +319,35 @@ task automatic t_vectors();
       int                  poison;
       int                  outcome;
       int                  nfix;
-      logic [4:0]          om;
-      if ($fscanf(fd, "%h %h %d %h %h %h %d %d %h %h", d, fold, poison, cw, err, ferr, outcome, nfix,
-                  dout, syn) != 10)
+      logic [         4:0] om;
+      if ($fscanf(
+              fd,
+              "%h %h %d %h %h %h %d %d %h %h",
+              d,
+              fold,
+              poison,
+              cw,
+              err,
+              ferr,
+              outcome,
+              nfix,
+              dout,
+              syn
+          ) != 10)
         break;
       pat = poison ? u_model.poison_pat() : '0;
       if ((u_model.gf_encode(d, fold) ^ pat) !== cw)
-        `SK_ERR(("vectors: data %h fold %h encodes to %h, galois %h", d, fold,
-                 u_model.gf_encode(d, fold) ^ pat, cw));
+        `SK_ERR(("vectors: data %h fold %h encodes to %h, galois %h", d, fold, u_model.gf_encode(
+                d, fold) ^ pat, cw));
       if (u_model.gf_syndrome(err ^ pat, ferr) !== syn)
-        `SK_ERR(("vectors: error %h fold error %h syndrome %h, galois %h", err ^ pat, ferr,
-                 u_model.gf_syndrome(err ^ pat, ferr), syn));
+        `SK_ERR(
+            ("vectors: error %h fold error %h syndrome %h, galois %h", err ^ pat, ferr,
+                 u_model.gf_syndrome(
+            err ^ pat, ferr), syn));
       om = u_model.classify_err(err, poison, ferr);
       if (outcome > 4 || !om[outcome])
-        `SK_ERR(("vectors: error %h fold error %h poison %0d: galois outcome %0d, model allows %b",
+        `SK_ERR(
+            ("vectors: error %h fold error %h poison %0d: galois outcome %0d, model allows %b",
                  err, ferr, poison, outcome, om));
       n++;
     end

@@ -31,7 +31,7 @@ task automatic t_shared_partial();
             int len;
             longint a;
             size = $urandom_range(MAX_SIZE - 1);
-            len = (STRB_W >> size) - 1;
+            len  = (STRB_W >> size) - 1;
             if (len > 7) len = 7;
             a = byte_of(w);
             for (int k = 0; k <= len; k++) begin
@@ -62,20 +62,21 @@ task automatic t_read_after_b();
   if (!$value$plusargs("N=%d", n)) n = 200;
   start_all();
   for (int i = 0; i < n; i++) begin
-    int     pw;
-    int     pr;
-    int     b0;
-    longint w;
-    logic [STRB_W-1:0] s;
+    int                  pw;
+    int                  pr;
+    int                  b0;
+    longint              w;
+    logic   [STRB_W-1:0] s;
     pw = $urandom_range(PORTS - 1);
     pr = (pw + 1 + $urandom_range(PORTS - 1)) % PORTS;
     if (PORTS == 1) pr = 0;
     w = $urandom_range(63);
     // background traffic on the same bank from the other ports
     for (int p = 0; p < PORTS; p++)
-      if (p != pw && p != pr) read_word(p, 5, u_model.word_at(u_model.bank_of(w), $urandom_range(15)));
+    if (p != pw && p != pr)
+      read_word(p, 5, u_model.word_at(u_model.bank_of(w), $urandom_range(15)));
     b0 = c_b_done[pw];
-    s = '1;
+    s  = '1;
     if ($urandom_range(1)) for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
     if (s == '0) s[0] = 1'b1;
     write_partial(pw, 1, w, rand_data(), s);
@@ -160,10 +161,10 @@ endtask
 
 // a stream of partial writes to one word does not hold off reads of it from another port
 task automatic t_partial_stream();
-  longint x;
-  int     worst;
-  int     reads;
-  logic [STRB_W-1:0] s;
+  longint              x;
+  int                  worst;
+  int                  reads;
+  logic   [STRB_W-1:0] s;
   start_all();
   x = u_model.word_at(7 % BANKS, 9);
   for (int b = 0; b < STRB_W; b++) s[b] = (b % 2 == 0);
@@ -181,11 +182,11 @@ task automatic t_partial_stream();
       for (int k = 0; k < 12; k++) begin
         longint t0;
         int     done0;
-        done0 = c_rlast_done[PORTS - 1];
+        done0 = c_rlast_done[PORTS-1];
         t0 = cycle;
         read_word(PORTS - 1, 1, x);
-        while (c_rlast_done[PORTS - 1] == done0 && cycle - t0 < 5000) @(posedge clk);
-        if (c_rlast_done[PORTS - 1] == done0)
+        while (c_rlast_done[PORTS-1] == done0 && cycle - t0 < 5000) @(posedge clk);
+        if (c_rlast_done[PORTS-1] == done0)
           `SK_ERR(("partial stream: read of word 0x%0h not served in 5000 cycles", x));
         if (cycle - t0 > worst) worst = int'(cycle - t0);
         reads++;
@@ -218,11 +219,11 @@ endtask
 // ordering-model counterexample: a stream of partial writes relocks a word while a read of it
 // from another port waits; the word may be locked at most once more before the read
 task automatic t_model_starve();
-  longint x;
-  int     lock_lat;
-  int     bound;
-  int     worst;
-  logic [STRB_W-1:0] s;
+  longint              x;
+  int                  lock_lat;
+  int                  bound;
+  int                  worst;
+  logic   [STRB_W-1:0] s;
   start_all();
   set_backpressure(100, 100, 100);
   x = u_model.word_at(4 % BANKS, 21);
@@ -252,7 +253,8 @@ task automatic t_model_starve();
           if (t0 >= 0 && s_axi_rvalid[PORTS-1]) t1 = cycle;
         end
         if (t1 < 0 || t1 - t0 > bound)
-          `SK_ERR(("model_starve: read %0d of word 0x%0h took %0d cycles, bound %0d (two locks of %0d and a read)",
+          `SK_ERR(
+              ("model_starve: read %0d of word 0x%0h took %0d cycles, bound %0d (two locks of %0d and a read)",
                    k, x, (t1 < 0) ? 5000 : t1 - t0, bound, lock_lat));
         if (t1 >= 0 && t1 - t0 > worst) worst = int'(t1 - t0);
         repeat ($urandom_range(20)) @(posedge clk);
@@ -261,8 +263,12 @@ task automatic t_model_starve();
   join
   quiesce();
   check_log();
-  summary = $sformatf("reads under a partial-write stream: worst %0d cycles, bound %0d (lock %0d)",
-                      worst, bound, lock_lat);
+  summary = $sformatf(
+      "reads under a partial-write stream: worst %0d cycles, bound %0d (lock %0d)",
+      worst,
+      bound,
+      lock_lat
+  );
 endtask
 
 // ordering-model counterexample of design-review fix 1: same-id full and partial writes to one

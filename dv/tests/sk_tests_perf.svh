@@ -38,11 +38,16 @@ task automatic t_latency(input bit corrected);
   $display("latency: %s read, AR handshake to first RVALID %0d cycles (bound %0d)",
            corrected ? "corrected" : "clean", worst, bound);
   if (worst > bound)
-    `SK_ERR(("latency: %s read took %0d cycles, bound %0d", corrected ? "corrected" : "clean",
+    `SK_ERR(
+        ("latency: %s read took %0d cycles, bound %0d", corrected ? "corrected" : "clean",
              worst, bound));
   check_log();
-  summary = $sformatf("unloaded AR to first R of a %s word: %0d cycles (bound %0d)",
-                      corrected ? "corrected" : "clean", worst, bound);
+  summary = $sformatf(
+      "unloaded AR to first R of a %s word: %0d cycles (bound %0d)",
+      corrected ? "corrected" : "clean",
+      worst,
+      bound
+  );
 endtask
 
 // beats moved on every r and w channel, cumulative per cycle from the first beat
@@ -50,7 +55,7 @@ longint tp_beats;
 longint tp_first;
 longint tp_last;
 bit     tp_on;
-longint tp_cum[$];
+longint tp_cum   [$];
 
 always @(posedge clk) begin
   if (tp_on) begin
@@ -72,7 +77,7 @@ end
 task automatic tp_start();
   tp_beats = 0;
   tp_first = -1;
-  tp_last = -1;
+  tp_last  = -1;
   tp_cum.delete();
   tp_on = 1;
 endtask
@@ -81,8 +86,8 @@ endtask
 function automatic void tp_stop(input int channels, output real whole, output real steady);
   longint lo;
   longint hi;
-  tp_on = 0;
-  whole = 0.0;
+  tp_on  = 0;
+  whole  = 0.0;
   steady = 0.0;
   if (tp_first < 0) return;
   whole = real'(tp_beats) / (real'(tp_last - tp_first + 1) * channels);
@@ -110,7 +115,7 @@ task automatic t_throughput();
     for (int k = 0; k < lines; k++) begin
       data_q_t dq;
       strb_q_t sq;
-      longint chirp;
+      longint  chirp;
       for (int n = 0; n < 16; n++) begin
         dq.push_back(rand_data());
         sq.push_back('1);
@@ -125,13 +130,19 @@ task automatic t_throughput();
   end
   quiesce();
   tp_stop(2 * PORTS, whole, share);
-  $display("throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the middle 80%% of beats, %.3f over the whole run (bound %.2f); the patrol scrubber is not built, so no scrubbing runs",
-           tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, whole, TPUT_SHARE);
+  $display(
+      "throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the middle 80%% of beats, %.3f over the whole run (bound %.2f); the patrol scrubber is not built, so no scrubbing runs",
+      tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, whole, TPUT_SHARE);
   if (share < TPUT_SHARE)
     `SK_ERR(("throughput: %.3f of port bandwidth, bound %.2f", share, TPUT_SHARE));
   check_log();
-  summary = $sformatf("%.3f of %0d x %0d bytes a cycle delivered (bound %.2f), scrubber not built",
-                      share, 2 * PORTS, STRB_W, TPUT_SHARE);
+  summary = $sformatf(
+      "%.3f of %0d x %0d bytes a cycle delivered (bound %.2f), scrubber not built",
+      share,
+      2 * PORTS,
+      STRB_W,
+      TPUT_SHARE
+  );
 endtask
 
 // streaming reads with a stuck bit in one bank: every word of that bank corrected
@@ -145,7 +156,7 @@ task automatic t_stuck_bit();
   if (!$value$plusargs("N=%d", bursts)) bursts = 64;
   start_all();
   set_backpressure(100, 100, 100);
-  bank = 5 % BANKS;
+  bank   = 5 % BANKS;
   bitpos = 77 % DATA_W;
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 1) begin
@@ -153,17 +164,23 @@ task automatic t_stuck_bit();
     end
     tp_start();
     for (int p = 0; p < PORTS; p++)
-      for (int k = 0; k < bursts; k++)
-        axi_read(p, k % 8, byte_of(((p * bursts + k) * 16) % NWORDS), 15, MAX_SIZE, B_INCR);
+    for (int k = 0; k < bursts; k++)
+    axi_read(p, k % 8, byte_of(((p * bursts + k) * 16) % NWORDS), 15, MAX_SIZE, B_INCR);
     quiesce();
     if (pass == 0) tp_stop(PORTS, whole, clean_share);
     else tp_stop(PORTS, whole, stuck_share);
   end
-  $display("stuck bit: bank %0d bit %0d, read share %.3f with it and %.3f without, middle 80%% of beats (bound %.2f of %0d ports)",
-           bank, bitpos, stuck_share, clean_share, TPUT_SHARE, PORTS);
+  $display(
+      "stuck bit: bank %0d bit %0d, read share %.3f with it and %.3f without, middle 80%% of beats (bound %.2f of %0d ports)",
+      bank, bitpos, stuck_share, clean_share, TPUT_SHARE, PORTS);
   if (stuck_share < TPUT_SHARE)
     `SK_ERR(("stuck bit: streaming read share %.3f, bound %.2f", stuck_share, TPUT_SHARE));
   check_log();
-  summary = $sformatf("streaming read with a stuck bit in bank %0d: %.3f (clean %.3f, bound %.2f)",
-                      bank, stuck_share, clean_share, TPUT_SHARE);
+  summary = $sformatf(
+      "streaming read with a stuck bit in bank %0d: %.3f (clean %.3f, bound %.2f)",
+      bank,
+      stuck_share,
+      clean_share,
+      TPUT_SHARE
+  );
 endtask

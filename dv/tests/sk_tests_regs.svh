@@ -6,12 +6,41 @@ task automatic t_apb_regs();
   logic [11:0] unmapped[$];
   logic [31:0] v;
   start_all();
-  cfg = '{REG_WRR0, REG_WRR1, REG_CE_THRESH, REG_SCRUB_PERIOD, REG_SCRUB_BACKLOG, REG_EXIT_MODE,
-          REG_IRQ_SPACING, REG_IRQ_ENABLE};
-  ro = '{REG_ID, REG_GEOMETRY, REG_ALARM, REG_FIRST_ADDR, REG_FIRST_SYN, REG_FIRST_INFO,
-         REG_LAST_ADDR, REG_LAST_SYN, REG_LAST_INFO, REG_BANK_RUN};
-  unmapped = '{12'h00c, 12'h030, 12'h03c, 12'h054, 12'h07c, 12'h080, 12'h0fc,
-               12'(12'h100 + 4 * BANKS), 12'h2fc, 12'h304, 12'hffc};
+  cfg = '{
+      REG_WRR0,
+      REG_WRR1,
+      REG_CE_THRESH,
+      REG_SCRUB_PERIOD,
+      REG_SCRUB_BACKLOG,
+      REG_EXIT_MODE,
+      REG_IRQ_SPACING,
+      REG_IRQ_ENABLE
+  };
+  ro = '{
+      REG_ID,
+      REG_GEOMETRY,
+      REG_ALARM,
+      REG_FIRST_ADDR,
+      REG_FIRST_SYN,
+      REG_FIRST_INFO,
+      REG_LAST_ADDR,
+      REG_LAST_SYN,
+      REG_LAST_INFO,
+      REG_BANK_RUN
+  };
+  unmapped = '{
+      12'h00c,
+      12'h030,
+      12'h03c,
+      12'h054,
+      12'h07c,
+      12'h080,
+      12'h0fc,
+      12'(12'h100 + 4 * BANKS),
+      12'h2fc,
+      12'h304,
+      12'hffc
+  };
   // reset values of everything mapped
   foreach (cfg[i]) apb_rd(cfg[i], v);
   foreach (ro[i]) apb_rd(ro[i], v);
@@ -86,7 +115,8 @@ task automatic t_qch_hold();
   qreqn_set[bank] = 1'b0;
   reset_dut();
   wait_running(all_banks() & ~(32'h1 << bank));
-  if (q_acceptn[bank] !== 1'b0) `SK_ERR(("qch: bank %0d held low left reset with qacceptn high", bank));
+  if (q_acceptn[bank] !== 1'b0)
+    `SK_ERR(("qch: bank %0d held low left reset with qacceptn high", bank));
   w = u_model.word_at(bank, 3);
   write_word(0, 1, w, rand_data());
   read_word(PORTS - 1, 2, u_model.word_at(bank, 4));
@@ -99,7 +129,8 @@ task automatic t_qch_hold();
     @(posedge clk);
     if (q_active[bank] === 1'b1) seen_active = 1;
   end
-  if (!seen_active) `SK_ERR(("qch: qactive of stopped bank %0d never rose with requests waiting", bank));
+  if (!seen_active)
+    `SK_ERR(("qch: qactive of stopped bank %0d never rose with requests waiting", bank));
   if (q_acceptn[bank] !== 1'b0) `SK_ERR(("qch: stopped bank %0d raised qacceptn", bank));
   if (pending(PORTS - 1) == 0) `SK_ERR(("qch: reads of stopped bank %0d completed", bank));
   // release: fill, then the waiting requests are served
@@ -125,7 +156,8 @@ task automatic t_qch_deny();
   repeat (12) @(posedge clk);
   bank = 1 % BANKS;
   q_request_stop(bank, acc, den);
-  if (acc || !den) `SK_ERR(("qch: filling bank %0d accepted %0d denied %0d, expected a deny", bank, acc, den));
+  if (acc || !den)
+    `SK_ERR(("qch: filling bank %0d accepted %0d denied %0d, expected a deny", bank, acc, den));
   q_request_run(bank);
   wait_running(all_banks());
   // running banks, with traffic before and after
@@ -133,7 +165,8 @@ task automatic t_qch_deny();
     bank = (3 + 5 * k) % BANKS;
     for (int p = 0; p < PORTS; p++) write_word(p, 1, u_model.word_at(bank, p + 8 * k), rand_data());
     q_request_stop(bank, acc, den);
-    if (acc || !den) `SK_ERR(("qch: running bank %0d accepted %0d denied %0d, expected a deny", bank, acc, den));
+    if (acc || !den)
+      `SK_ERR(("qch: running bank %0d accepted %0d denied %0d, expected a deny", bank, acc, den));
     quiesce();
     for (int p = 0; p < PORTS; p++) read_word(p, 2, u_model.word_at(bank, p + 8 * k));
     q_request_run(bank);
@@ -148,18 +181,19 @@ endtask
 // request is denied, the fill completes and every row reads zero
 task automatic t_model_fix6();
   int offsets[3];
-  int banks[3];
+  int banks  [3];
   bit acc;
   bit den;
   offsets = '{4, ROWS / 2, ROWS - 8};
-  banks = '{2 % BANKS, 7 % BANKS, 13 % BANKS};
+  banks   = '{2 % BANKS, 7 % BANKS, 13 % BANKS};
   for (int k = 0; k < 3; k++) begin
     set_all_reqn(1'b1);
     reset_dut();
     repeat (3 + offsets[k]) @(posedge clk);
     q_request_stop(banks[k], acc, den);
     if (acc || !den)
-      `SK_ERR(("model_fix6: bank %0d asked to stop %0d cycles into its fill: accepted %0d denied %0d",
+      `SK_ERR(
+          ("model_fix6: bank %0d asked to stop %0d cycles into its fill: accepted %0d denied %0d",
                banks[k], offsets[k], acc, den));
     q_request_run(banks[k]);
     wait_running(all_banks());
