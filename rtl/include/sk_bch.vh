@@ -26,6 +26,9 @@ localparam [255:0] BCH_SQUARE = sk_bch_square_matrix(GF_M);
 
 // elaboration helpers keep field elements in integers, of which only the low bits are used
 /* verilator lint_off UNUSEDSIGNAL */
+// the codec stage modules each include this file, and the linter reports every function here as
+// hiding its own declaration
+/* verilator lint_off VARHIDDEN */
 
 // primitive polynomial with its x^m term
 function integer sk_bch_prim(input integer gf_m);
@@ -277,3 +280,4 @@ function [GF_M-1:0] bch_gf_mul_matrix(input [GF_M-1:0] a, input [255:0] matrix);
     bch_gf_mul_matrix = bch_gf_mul_matrix ^ (matrix[i*16+:GF_M] & {GF_M{a[i]}});
   end
 endfunction
+/* verilator lint_on VARHIDDEN */
