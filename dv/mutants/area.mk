@@ -5,5 +5,6 @@ MUT_TOP_RUNS  := random rmw_random flips apb_regs illegal
 .PHONY: mut-codec mut-xbar mut-rmw mut-top
 mut-codec: test-codec-poppy-default test-codec-fv-gf5
 mut-xbar: $(addprefix test-xbar-poppy-,$(MUT_XBAR_RUNS))
-mut-rmw: test-rmw-poppy
+MUT_RMW_RUNS  := random.default.1 full.default.3 bar.default.4 parity.default.5
+mut-rmw: $(addprefix test-rmw-poppy-,$(MUT_RMW_RUNS))
 mut-top: $(addprefix test-top-poppy-,$(MUT_TOP_RUNS))

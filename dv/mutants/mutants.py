@@ -33,7 +33,7 @@ OPERATORS = [
 
 SKIP = re.compile(r"^\s*(//|/\*|\*|`|module|endmodule|input|output|inout|parameter|localparam|"
                   r"wire|reg|integer|genvar|function|endfunction|task|endtask|begin|end\b|else\b|"
-                  r"generate|endgenerate|case|endcase|default|\))")
+                  r"generate|endgenerate|case|endcase|default|for\b|\))")
 
 
 def load():
