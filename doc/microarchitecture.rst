@@ -385,7 +385,10 @@ When a lock is released, the requesters whose ``win_lock_wait`` bit for that ent
 scrubber if it waits on the word, are recorded for the word, and the intake may not allocate that
 word again until each of them has had an access accepted at the word's bank. The record covers
 entries that arrive in the release cycle, and any access of a recorded requester accepted at that
-bank clears its record. This bars the
+bank clears its record. While waiters are recorded, the entry keeps its slot and the word's record until each of
+them is served, so a bar shortens the table for those cycles. Entry data and codewords sit in two
+``sk_rf_1r1w`` arrays each, about 148 bits wide, because a single array of 16 words of 296 bits
+would exceed the flop-array limit of synthesis. This bars the
 livelock in which a stream of partial writes relocks a word every time it is released, so a read
 or a patrol read of the word is served within a bound.
 
