@@ -487,8 +487,9 @@ three-flop synchronizer whose reset value is low.
      - 1
      - QREQn is seen high, then QDENY falls
 
-QACTIVE is high while a request of any port, the read-modify-write engine or the scrubber waits
-for the bank. In this release a retention request on a running or filling bank is always denied.
+QACTIVE is high while an access in a port's read or write window, or an entry of the
+read-modify-write engine's table, is for the bank. A burst still in an AR or AW queue, or a write
+word still being assembled, is not seen until its word enters the window. In this release a retention request on a running or filling bank is always denied.
 Retention entry with drain, the exit pass and the deny rules of the architecture are not built yet.
 
 Error log, alarms and interrupt
