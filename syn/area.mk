@@ -7,3 +7,7 @@ synth:
 
 synth-pnr4:
 	SYNTH="$(SYNTH)" tools/synth_top.sh $(SYNTH_OUT)/pnr4 $(RTL)/build/pnr4.f syn/sk_ecc.sdc
+
+.PHONY: synth-xbar
+synth-xbar:
+	tools/synth_xbar.sh $(SYNTH_OUT)/xbar
