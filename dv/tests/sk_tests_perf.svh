@@ -22,9 +22,11 @@ task automatic t_latency(input bit corrected);
   int lat;
   int worst;
   int bound;
+  string kind;
   start_all();
   set_backpressure(100, 100, 100);
   worst = 0;
+  kind = corrected ? "corrected" : "clean";
   bound = corrected ? LAT_CORR_MAX : LAT_CLEAN_MAX;
   for (int k = 0; k < 2 * BANKS; k++) begin
     longint w;
@@ -36,15 +38,15 @@ task automatic t_latency(input bit corrected);
     if (lat > worst) worst = lat;
   end
   $display("latency: %s read, AR handshake to first RVALID %0d cycles (bound %0d)",
-           corrected ? "corrected" : "clean", worst, bound);
+           kind, worst, bound);
   if (worst > bound)
     `SK_ERR(
-        ("latency: %s read took %0d cycles, bound %0d", corrected ? "corrected" : "clean",
+        ("latency: %s read took %0d cycles, bound %0d", kind,
              worst, bound));
   check_log();
   summary = $sformatf(
       "unloaded AR to first R of a %s word: %0d cycles (bound %0d)",
-      corrected ? "corrected" : "clean",
+      kind,
       worst,
       bound
   );
