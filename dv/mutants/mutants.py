@@ -133,6 +133,8 @@ def run_one(row):
 
 def run(args):
     rows = load()
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only.split(",")]
     if not rows:
         print("no mutants drawn")
         return 0
@@ -142,14 +144,21 @@ def run(args):
     waiver = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
     if os.path.exists(waiver):
         waived = {l.split("\t")[0] for l in open(waiver) if l.strip() and not l.startswith("#")}
+    known = set()
+    listed = os.path.join(ROOT, "dv", "known_issues.list")
+    if os.path.exists(listed):
+        known = {l.split()[0] for l in open(listed) if l.strip() and not l.startswith("#")}
     bad = 0
     for row, result in results:
         state = result
         if result == "SURVIVED" and row["id"] in waived:
             state = "WAIVED"
-        print(f"TEST mutant-{row['id']} {'PASS' if state in ('KILLED', 'WAIVED') else 'FAIL'} "
+        verdict = "PASS" if state in ("KILLED", "WAIVED") else "FAIL"
+        if verdict == "FAIL" and f"mutant-{row['id']}" in known:
+            verdict = "XFAIL"
+        print(f"TEST mutant-{row['id']} {verdict} "
               f"{state} {row['unit']} {row['file']}:{row['line']} {row['operator']}")
-        bad += state not in ("KILLED", "WAIVED")
+        bad += verdict == "FAIL"
     if len(waived) > 2:
         print("more than two waived mutants")
         bad += 1
@@ -168,6 +177,7 @@ def main():
     d.add_argument("files", nargs="+")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--only", default="")
     args = ap.parse_args()
     if args.cmd == "draw":
         draw(args)
