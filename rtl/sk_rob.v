@@ -42,7 +42,7 @@ module sk_rob #(
   localparam ENTRY_W = DATA_W + PAR_W;
   localparam CNT_W = ROB_W + 1;
   localparam SKID_N = DEC_LAT;
-  localparam SKID_W = ROB_W + DATA_W;
+  localparam SKID_W = ROB_W + ENTRY_W;
 
   input clk;
   input rst_n;
@@ -99,13 +99,26 @@ module sk_rob #(
   reg [1:0] rob_resp_q[0:ROB_N-1];
   reg rob_rd_pend_q;
 
-  // r output register
+  // r output register, head of the r slice
   reg rob_rvalid_q;
   reg [ID_W-1:0] rob_rid_q;
   reg [DATA_W-1:0] rob_rdata_q;
   reg [1:0] rob_rresp_q;
   reg rob_rlast_q;
   reg rob_rpoison_q;
+
+  // second entry of the r slice
+  reg rob_held_q;
+  reg [ID_W-1:0] rob_held_id_q;
+  reg [DATA_W-1:0] rob_held_data_q;
+  reg [1:0] rob_held_resp_q;
+  reg rob_held_last_q;
+  reg rob_held_poison_q;
+
+  // beat that leaves the head
+  reg [1:0] rob_new_resp;
+  reg rob_new_poison;
+  wire [DATA_W-1:0] rob_new_data;
 
   wire [ENTRY_W-1:0] rob_rf_rd_data;
   wire rob_skid_valid;
@@ -121,6 +134,10 @@ module sk_rob #(
   wire rob_full_bad = !(rob_full_status == DEC_CLEAN || rob_full_status == DEC_CORR);
   wire [1:0] rob_full_resp = rob_full_bad ? RESP_SLVERR : RESP_OKAY;
 
+  // buffer parity per source, ahead of the write mux
+  wire [ENTRY_W-1:0] rob_full_entry = {rob_parity(rob_full_data), rob_full_data};
+  wire [ENTRY_W-1:0] rob_fast_entry = {rob_parity(rob_fast_data), rob_fast_data};
+
   // head state
   wire rob_head_avail = |rob_count_q;
   wire [ROB_W-1:0] rob_head_next = rob_head_q + 1'b1;
@@ -130,8 +147,9 @@ module sk_rob #(
   wire rob_next_fetch = rob_rdy_q[rob_head_next] && !rob_zero_q[rob_head_next];
   wire [1:0] rob_head_resp = rob_resp_q[rob_head_q];
 
-  // r register load, one source at most
-  wire rob_r_free = !rob_rvalid_q || s_axi_rready;
+  // head load, one source at most. The slice takes a beat whenever its second entry is free, so
+  // the load and every buffer write decision come from registers and never from rready.
+  wire rob_r_free = !rob_held_q;
   wire rob_head_open = rob_r_free && !rob_rd_pend_q && rob_head_avail && !rob_head_rdy;
   wire rob_full_hit = rob_full_valid && rob_full_slot == rob_head_q;
   wire rob_fast_hit = rob_fast_valid && rob_fast_slot == rob_head_q;
@@ -162,12 +180,11 @@ module sk_rob #(
   wire rob_skid_pop = rob_wr_skid;
 
   wire [ROB_W-1:0] rob_wr_slot;
-  wire [DATA_W-1:0] rob_wr_data;
-  assign {rob_wr_slot, rob_wr_data} =
-      rob_wr_full ? {rob_full_slot, rob_full_data} :
-      rob_wr_skid ? rob_skid_data : {rob_fast_slot, rob_fast_data};
+  wire [ENTRY_W-1:0] rob_wr_entry;
+  assign {rob_wr_slot, rob_wr_entry} =
+      rob_wr_full ? {rob_full_slot, rob_full_entry} :
+      rob_wr_skid ? rob_skid_data : {rob_fast_slot, rob_fast_entry};
   wire [1:0] rob_wr_resp = rob_wr_full ? rob_full_resp : RESP_OKAY;
-  wire [ENTRY_W-1:0] rob_wr_entry = {rob_parity(rob_wr_data), rob_wr_data};
 
   // skid for a fast beat that meets a full-path write. Each full-path word left the write port
   // free when it passed the fast output, fewer than DEC_LAT cycles earlier, so the skid never
@@ -179,7 +196,7 @@ module sk_rob #(
       .clk           (clk),
       .rst_n         (rst_n),
       .skid_push     (rob_skid_push),
-      .skid_push_data({rob_fast_slot, rob_fast_data}),
+      .skid_push_data({rob_fast_slot, rob_fast_entry}),
       .skid_pop      (rob_skid_pop),
       .skid_valid    (rob_skid_valid),
       .skid_data     (rob_skid_data)
@@ -254,42 +271,66 @@ module sk_rob #(
     end
   end
 
-  // r output register
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rob_rvalid_q  <= 1'b0;
-      rob_rid_q     <= {ID_W{1'b0}};
-      rob_rresp_q   <= RESP_OKAY;
-      rob_rlast_q   <= 1'b0;
-      rob_rpoison_q <= 1'b0;
-    end else if (rob_r_free) begin
-      rob_rvalid_q <= rob_advance;
-      if (rob_advance) begin
-        rob_rid_q   <= rob_id_q[rob_head_q];
-        rob_rlast_q <= rob_last_q[rob_head_q];
-        if (rob_ld_rf) begin
-          rob_rresp_q   <= rob_rf_bad ? RESP_SLVERR : RESP_OKAY;
-          rob_rpoison_q <= rob_rf_bad;
-        end else if (rob_ld_zero) begin
-          rob_rresp_q   <= rob_head_resp;
-          rob_rpoison_q <= 1'b0;
-        end else if (rob_ld_full) begin
-          rob_rresp_q   <= rob_full_resp;
-          rob_rpoison_q <= rob_full_bad;
-        end else begin
-          rob_rresp_q   <= RESP_OKAY;
-          rob_rpoison_q <= 1'b0;
-        end
-      end
+  // head beat response
+  always @(*) begin
+    if (rob_ld_rf) begin
+      rob_new_resp   = rob_rf_bad ? RESP_SLVERR : RESP_OKAY;
+      rob_new_poison = rob_rf_bad;
+    end else if (rob_ld_zero) begin
+      rob_new_resp   = rob_head_resp;
+      rob_new_poison = 1'b0;
+    end else if (rob_ld_full) begin
+      rob_new_resp   = rob_full_resp;
+      rob_new_poison = rob_full_bad;
+    end else begin
+      rob_new_resp   = RESP_OKAY;
+      rob_new_poison = 1'b0;
     end
   end
 
   // beats without bank access load zero data
+  assign rob_new_data = ({DATA_W{rob_ld_rf}} & rob_rf_data) |
+                        ({DATA_W{rob_ld_full}} & rob_full_data) |
+                        ({DATA_W{rob_ld_fast}} & rob_fast_data);
+
+  // r slice: the output register takes the held beat first, and a beat that meets a stalled
+  // output register waits in the second entry
+  wire rob_r_take = !rob_rvalid_q || s_axi_rready;
+  wire rob_r_load = rob_r_take && (rob_held_q || rob_advance);
+  wire rob_hold_load = rob_advance && !rob_r_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_rvalid_q  <= 1'b0;
+      rob_held_q    <= 1'b0;
+      rob_rid_q     <= {ID_W{1'b0}};
+      rob_rresp_q   <= RESP_OKAY;
+      rob_rlast_q   <= 1'b0;
+      rob_rpoison_q <= 1'b0;
+    end else begin
+      if (rob_r_take) begin
+        rob_rvalid_q <= rob_held_q || rob_advance;
+      end
+      rob_held_q <= (rob_held_q || rob_advance) && !rob_r_take;
+      if (rob_r_load) begin
+        rob_rid_q     <= rob_held_q ? rob_held_id_q : rob_id_q[rob_head_q];
+        rob_rresp_q   <= rob_held_q ? rob_held_resp_q : rob_new_resp;
+        rob_rlast_q   <= rob_held_q ? rob_held_last_q : rob_last_q[rob_head_q];
+        rob_rpoison_q <= rob_held_q ? rob_held_poison_q : rob_new_poison;
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (rob_r_free && rob_advance) begin
-      rob_rdata_q <= ({DATA_W{rob_ld_rf}} & rob_rf_data) |
-                     ({DATA_W{rob_ld_full}} & rob_full_data) |
-                     ({DATA_W{rob_ld_fast}} & rob_fast_data);
+    if (rob_r_load) begin
+      rob_rdata_q <= rob_held_q ? rob_held_data_q : rob_new_data;
+    end
+    if (rob_hold_load) begin
+      rob_held_id_q     <= rob_id_q[rob_head_q];
+      rob_held_data_q   <= rob_new_data;
+      rob_held_resp_q   <= rob_new_resp;
+      rob_held_last_q   <= rob_last_q[rob_head_q];
+      rob_held_poison_q <= rob_new_poison;
     end
   end
 

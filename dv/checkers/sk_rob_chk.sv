@@ -38,6 +38,7 @@ module sk_rob_chk #(
     rob_head_q,
     rob_rdy_q,
     rob_rd_pend_q,
+    rob_held_q,
     rob_rd_issue,
     rob_rd_slot,
     rob_wr_en,
@@ -85,6 +86,7 @@ module sk_rob_chk #(
   input logic [ROB_W-1:0] rob_head_q;
   input logic [ROB_N-1:0] rob_rdy_q;
   input logic rob_rd_pend_q;
+  input logic rob_held_q;
   input logic rob_rd_issue;
   input logic [ROB_W-1:0] rob_rd_slot;
   input logic rob_wr_en;
@@ -252,13 +254,26 @@ module sk_rob_chk #(
   a_rf_read_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rob_rd_issue |-> rob_rdy_q[rob_rd_slot]);
 
-  // progress: a ready head reaches r within two cycles, and a streaming buffer has no bubble
+  // progress: a ready head reaches r within two cycles, and a streaming buffer has no bubble.
+  // A beat that meets a stalled r register leaves the head at once into the slice's second
+  // entry, so the head waits only while that entry is full, and r has a beat all that time.
   a_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
       !s_axi_rvalid && rob_rdy_q[rob_head_q] && rob_count_q != 0 |-> ##[1:2] s_axi_rvalid);
   a_stream_no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_advance && rob_rdy_q[chk_head_next] |=> rob_advance || (s_axi_rvalid && !s_axi_rready));
+      rob_advance && rob_rdy_q[chk_head_next] |=> rob_advance || rob_held_q);
+  a_hold_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rob_held_q
+  ) |-> $past(
+      s_axi_rvalid && !s_axi_rready
+  ));
+  a_hold_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_held_q |-> s_axi_rvalid ##1 s_axi_rvalid);
+  a_hold_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_held_q && s_axi_rready |=> !rob_held_q);
 
   a_stall_no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -272,6 +287,8 @@ module sk_rob_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) rob_ld_fast);
   c_bypass_full :
   cover property (@(posedge clk) disable iff (!rst_n) rob_ld_full);
+  c_hold_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rob_held_q);
   c_buffer_read :
   cover property (@(posedge clk) disable iff (!rst_n) rob_ld_rf);
   c_full_stop :
@@ -318,6 +335,7 @@ bind sk_rob sk_rob_chk #(
     .rob_head_q     (rob_head_q),
     .rob_rdy_q      (rob_rdy_q),
     .rob_rd_pend_q  (rob_rd_pend_q),
+    .rob_held_q     (rob_held_q),
     .rob_rd_issue   (rob_rd_issue),
     .rob_rd_slot    (rob_rd_slot),
     .rob_wr_en      (rob_wr_en),
