@@ -106,9 +106,13 @@ def run_one(row):
     target = os.path.join(work, row["file"])
     with open(target) as f:
         lines = f.readlines()
+    # the row names its line by text; a line that moved is followed, a line that changed is gone
     n = int(row["line"]) - 1
     if n >= len(lines) or lines[n].strip() != row["old"]:
-        return row, "GONE"
+        same = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(same) != 1:
+            return row, "GONE"
+        n = same[0]
     indent = lines[n][: len(lines[n]) - len(lines[n].lstrip())]
     lines[n] = indent + row["new"] + "\n"
     with open(target, "w") as f:
