@@ -40,7 +40,8 @@ module sk_bch_dec #(
   localparam [BCH_SYN_W-1:0] POISON_SYN = POISON_SYN_FULL[BCH_SYN_W-1:0];
   localparam CARRY_W = BCH_STORED_W + FOLD_W + TAG_W + BCH_SYN_W;
   localparam LAMBDA_W = GF_M * (ECC_T + 1);
-  localparam LAMBDA_COPIES = 4;
+  localparam CHIEN_BLOCK = 16;
+  localparam CHIEN_BLOCKS = (BCH_N + CHIEN_BLOCK - 1) / CHIEN_BLOCK;
   localparam GROUP_BITS = 32;
   localparam GROUPS = (BCH_N + GROUP_BITS - 1) / GROUP_BITS;
   localparam integer FIXES_LIMIT = ECC_T;
@@ -116,8 +117,9 @@ module sk_bch_dec #(
     for (stage = 3; stage < ST_DECIDE; stage = stage + 1) dec_flag_q[stage] <= dec_flag_q[stage-1];
   end
 
-  // locator, lambda(x) = lambda_0 + lambda_1 x + ... scaled so that no divide is needed
-  wire [LAMBDA_COPIES*LAMBDA_W-1:0] dec_lambda_s4;
+  // locator, lambda(x) = lambda_0 + lambda_1 x + ... scaled so that no divide is needed,
+  // registered as one base per chien block, block 0 holds lambda itself
+  wire [CHIEN_BLOCKS*LAMBDA_W-1:0] dec_base_s4;
   wire dec_invalid_s4;
 
   sk_bch_loc #(
@@ -125,11 +127,12 @@ module sk_bch_dec #(
       .ECC_T (ECC_T),
       .DATA_W(DATA_W),
       .FOLD_W(FOLD_W),
-      .COPIES(LAMBDA_COPIES)
+      .BLOCK (CHIEN_BLOCK),
+      .BLOCKS(CHIEN_BLOCKS)
   ) u_loc (
       .clk           (clk),
       .loc_syn_s1    (dec_syn_s1[BCH_CHECK_W-1:0]),
-      .loc_lambda_s4 (dec_lambda_s4),
+      .loc_base_s4   (dec_base_s4),
       .loc_invalid_s4(dec_invalid_s4)
   );
 
@@ -146,16 +149,17 @@ module sk_bch_dec #(
       .ECC_T (ECC_T),
       .DATA_W(DATA_W),
       .FOLD_W(FOLD_W),
-      .COPIES(LAMBDA_COPIES)
+      .BLOCK (CHIEN_BLOCK),
+      .BLOCKS(CHIEN_BLOCKS)
   ) u_chien (
-      .chien_lambda(dec_lambda_s4),
-      .chien_root  (dec_root_in)
+      .chien_base(dec_base_s4),
+      .chien_root(dec_root_in)
   );
 
   always @* begin
     dec_degree_next = 2'd0;
     for (term = 1; term <= ECC_T; term = term + 1)
-    if (|dec_lambda_s4[term*GF_M+:GF_M]) dec_degree_next = term[1:0];
+    if (|dec_base_s4[term*GF_M+:GF_M]) dec_degree_next = term[1:0];
   end
 
   always @(posedge clk) begin

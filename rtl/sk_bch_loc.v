@@ -3,11 +3,12 @@ module sk_bch_loc #(
     parameter ECC_T  = 2,
     parameter DATA_W = 256,
     parameter FOLD_W = 17,
-    parameter COPIES = 1
+    parameter BLOCK  = 16,
+    parameter BLOCKS = 1
 ) (
     input  wire                             clk,
     input  wire [           GF_M*ECC_T-1:0] loc_syn_s1,
-    output wire [COPIES*GF_M*(ECC_T+1)-1:0] loc_lambda_s4,
+    output wire [BLOCKS*GF_M*(ECC_T+1)-1:0] loc_base_s4,
     output wire                             loc_invalid_s4
 );
 
@@ -99,15 +100,26 @@ module sk_bch_loc #(
     end
   endgenerate
 
-  // copies of the locator, each drives a share of the chien search
-  genvar copy;
+  // block bases lambda_k alpha^(-k jb), jb the first position of the block
+  genvar block;
+  genvar term;
   generate
-    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-      reg [LAMBDA_W-1:0] loc_lambda_copy_s4;
-      always @(posedge clk) begin
-        loc_lambda_copy_s4 <= loc_lambda_s3_next;
+    for (block = 0; block < BLOCKS; block = block + 1) begin : g_block
+      wire [LAMBDA_W-1:0] loc_base_s3;
+      reg  [LAMBDA_W-1:0] loc_base_copy_s4;
+      assign loc_base_s3[GF_M-1:0] = loc_lambda_s3_next[GF_M-1:0];
+      for (term = 1; term <= ECC_T; term = term + 1) begin : g_term
+        localparam [255:0] MATRIX = sk_bch_const_matrix(
+            GF_M, sk_bch_inv_pow_c(GF_M, term * block * BLOCK)
+        );
+        assign loc_base_s3[term*GF_M+:GF_M] = bch_gf_mul_matrix(
+            loc_lambda_s3_next[term*GF_M+:GF_M], MATRIX
+        );
       end
-      assign loc_lambda_s4[copy*LAMBDA_W+:LAMBDA_W] = loc_lambda_copy_s4;
+      always @(posedge clk) begin
+        loc_base_copy_s4 <= loc_base_s3;
+      end
+      assign loc_base_s4[block*LAMBDA_W+:LAMBDA_W] = loc_base_copy_s4;
     end
   endgenerate
 
