@@ -289,8 +289,9 @@ The decoder is split into stage modules. Its stages are:
    * - 1
      - syndromes and parity (``sk_bch_syn``), fast output register for a zero syndrome
    * - 2 to 4
-     - Peterson's locator without a divide (``sk_bch_loc``), with the locator register kept in four
-       copies to split the fan-out into the Chien search
+     - Peterson's locator without a divide (``sk_bch_loc``), registered as one base per block of
+       16 code positions (lambda_k alpha^(-k jb), with jb the block's first position), so that each
+       position of the Chien search multiplies its block base by a small constant
    * - 5
      - Chien search over every code position (``sk_bch_chien``)
    * - 6 and 7
