@@ -637,11 +637,13 @@ module sk_rmw #(
             ent_kind_q[h*KIND_W+:KIND_W] <= alloc_kind;
             ent_port_q[h*PORT_W+:PORT_W] <= alloc_port;
           end
-          // the new entry is the youngest
-          for (j = 0; j < HAZ_N; j = j + 1) begin
-            if (alloc_oh[j]) ent_older_q[h*HAZ_N+j] <= (h != j);
-            else if (alloc_oh[h]) ent_older_q[h*HAZ_N+j] <= 1'b0;
-          end
+        end
+      end
+      // the new entry is the youngest; without an allocation only a free entry's order changes
+      for (h = 0; h < HAZ_N; h = h + 1) begin
+        for (j = 0; j < HAZ_N; j = j + 1) begin
+          if (alloc_oh[j]) ent_older_q[h*HAZ_N+j] <= (h != j);
+          else if (alloc_oh[h]) ent_older_q[h*HAZ_N+j] <= 1'b0;
         end
       end
       if (s2_valid_q) ent_err_q[s2_idx_q] <= s2_poison_q;

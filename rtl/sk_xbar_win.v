@@ -120,6 +120,10 @@ module sk_xbar_win #(
   reg     [       WIN_N-1:0] win_reqd_q;
   reg     [       HAZ_N-1:0] win_wait_q;
 
+  // registered rmw offer
+  reg     [       WIN_N-1:0] win_roh_q;
+  reg     [      WORD_W-1:0] win_rword_q;
+
   // push slot
   reg     [       WIN_N-1:0] push_oh;
   wire                       push_fire;
@@ -129,19 +133,32 @@ module sk_xbar_win #(
   // accept and handoff
   reg     [       WIN_N-1:0] held;
   reg     [       WIN_N-1:0] acc_oh;
-  reg     [       WIN_N-1:0] rmw_oh;
+  wire    [       WIN_N-1:0] rmw_oh;
+  reg     [       WIN_N-1:0] keep0;
   reg     [       WIN_N-1:0] keep;
 
   // next state
+  reg     [       WIN_N-1:0] nxt_vld0;
+  reg     [       WIN_N-1:0] nxt_vld1;
   reg     [       WIN_N-1:0] nxt_vld;
   reg     [WIN_N*WORD_W-1:0] nxt_word;
   reg     [ WIN_N*BANKS-1:0] nxt_boh;
   reg     [       WIN_N-1:0] nxt_part;
   reg     [ WIN_N*WIN_N-1:0] nxt_older;
+  reg     [ WIN_N*WIN_N-1:0] nxt_blk;
+  reg     [       WIN_N-1:0] nxt_block0;
+  reg     [       WIN_N-1:0] nxt_block1;
   reg     [       WIN_N-1:0] nxt_block;
+  reg     [       WIN_N-1:0] pelig0;
+  reg     [       WIN_N-1:0] pelig1;
+  reg     [       WIN_N-1:0] roh0;
+  reg     [       WIN_N-1:0] roh1;
+  reg     [      WORD_W-1:0] rword0;
+  reg     [      WORD_W-1:0] rword1;
   reg     [       WIN_N-1:0] nxt_run;
   reg     [ WIN_N*HAZ_N-1:0] nxt_lmatch;
   reg     [       WIN_N-1:0] nxt_alloc;
+  reg     [       WIN_N-1:0] elig_pre;
   reg     [       WIN_N-1:0] elig_d;
   reg     [       WIN_N-1:0] pelig_d;
   reg     [       BANKS-1:0] ebank_d;
@@ -151,8 +168,6 @@ module sk_xbar_win #(
   // lock compare
   reg     [ WIN_N*HAZ_N-1:0] cur_lmatch;
   reg     [       HAZ_N-1:0] push_lmatch;
-  reg     [       WIN_N-1:0] cur_alloc;
-  wire                       push_alloc;
 
   // output muxes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,9 +179,24 @@ module sk_xbar_win #(
   reg     [       ROW_W-1:0] acc_row;
   reg     [       TAG_W-1:0] acc_tag;
   reg                        acc_we;
-  reg     [      WORD_W-1:0] rmw_word;
   reg     [       TAG_W-1:0] rmw_tag;
   reg     [       BANKS-1:0] pend;
+
+  // oldest entry of a set
+  function [WIN_N-1:0] sk_win_oldest;
+    input [WIN_N-1:0] vec;
+    input [WIN_N*WIN_N-1:0] older;
+    integer a;
+    integer b;
+    begin
+      for (a = 0; a < WIN_N; a = a + 1) begin
+        sk_win_oldest[a] = vec[a];
+        for (b = 0; b < WIN_N; b = b + 1) begin
+          if (b != a && vec[b] && older[b*WIN_N+a]) sk_win_oldest[a] = 1'b0;
+        end
+      end
+    end
+  endfunction
 
   // push into the lowest free entry
   always @* begin
@@ -201,60 +231,48 @@ module sk_xbar_win #(
     end
   end
 
-  // oldest partial entry with no older entry of its bank
-  always @* begin
-    for (i = 0; i < WIN_N; i = i + 1) begin
-      rmw_oh[i] = win_pelig_q[i];
-      for (j = 0; j < WIN_N; j = j + 1) begin
-        if (j != i && win_pelig_q[j] && win_older_q[j*WIN_N+i]) rmw_oh[i] = 1'b0;
-      end
-    end
-  end
-
+  // the offer is the oldest partial entry with no older entry of its bank, registered
   assign win_rmw_valid = |win_pelig_q;
+  assign rmw_oh        = win_roh_q;
 
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
-      keep[i] = win_vld_q[i] & ~acc_oh[i] & ~(rmw_oh[i] & win_rmw_ready);
+      keep0[i] = win_vld_q[i] & ~acc_oh[i];
+      keep[i]  = keep0[i] & ~(rmw_oh[i] & win_rmw_ready);
     end
   end
 
   // requests: every bank with an eligible entry that holds no grant
   assign win_req = win_ebank_q & ~win_gnt;
 
-  // lock compare on the stored words and the pushed word
+  // hazard-table compare on the stored words and the pushed word
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
       for (h = 0; h < HAZ_N; h = h + 1) begin
         cur_lmatch[i*HAZ_N+h] = lock_valid[h] &
             (win_word_q[i*WORD_W+:WORD_W] == lock_word[h*WORD_W+:WORD_W]);
       end
-      cur_alloc[i] = lock_alloc_valid & (win_word_q[i*WORD_W+:WORD_W] == lock_alloc_word);
     end
     for (h = 0; h < HAZ_N; h = h + 1) begin
       push_lmatch[h] = lock_valid[h] & (win_push_word == lock_word[h*WORD_W+:WORD_W]);
     end
   end
 
-  assign push_alloc = lock_alloc_valid & (win_push_word == lock_alloc_word);
-
   // next window state
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
       if (push_fire && push_oh[i]) begin
-        nxt_vld[i] = 1'b1;
+        nxt_vld0[i] = 1'b1;
         nxt_word[i*WORD_W+:WORD_W] = win_push_word;
         nxt_boh[i*BANKS+:BANKS] = push_boh;
         nxt_part[i] = win_push_partial;
         nxt_lmatch[i*HAZ_N+:HAZ_N] = push_lmatch;
-        nxt_alloc[i] = push_alloc;
       end else begin
-        nxt_vld[i] = keep[i];
+        nxt_vld0[i] = keep0[i];
         nxt_word[i*WORD_W+:WORD_W] = win_word_q[i*WORD_W+:WORD_W];
         nxt_boh[i*BANKS+:BANKS] = win_boh_q[i*BANKS+:BANKS];
         nxt_part[i] = win_part_q[i];
         nxt_lmatch[i*HAZ_N+:HAZ_N] = cur_lmatch[i*HAZ_N+:HAZ_N];
-        nxt_alloc[i] = cur_alloc[i];
       end
     end
 
@@ -268,19 +286,43 @@ module sk_xbar_win #(
     end
   end
 
+  // next state without and with the offered entry taken; ready selects last
+  always @* begin
+    nxt_vld1 = nxt_vld0 & ~rmw_oh;
+    nxt_vld  = nxt_vld1 | (nxt_vld0 & ~{WIN_N{win_rmw_ready}});
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      nxt_block0[i] = 1'b0;
+      nxt_block1[i] = 1'b0;
+      for (j = 0; j < WIN_N; j = j + 1) begin
+        nxt_blk[j*WIN_N+i] = (j != i) && nxt_older[j*WIN_N+i] &&
+            |(nxt_boh[i*BANKS+:BANKS] & nxt_boh[j*BANKS+:BANKS]);
+        if (nxt_vld0[j] && nxt_blk[j*WIN_N+i]) nxt_block0[i] = 1'b1;
+        if (nxt_vld1[j] && nxt_blk[j*WIN_N+i]) nxt_block1[i] = 1'b1;
+      end
+      nxt_block[i] = nxt_block1[i] | (nxt_block0[i] & ~win_rmw_ready);
+    end
+    pelig0 = nxt_vld0 & nxt_part & ~nxt_block0;
+    pelig1 = nxt_vld1 & nxt_part & ~nxt_block1;
+    roh0   = sk_win_oldest(pelig0, nxt_older);
+    roh1   = sk_win_oldest(pelig1, nxt_older);
+    rword0 = {WORD_W{1'b0}};
+    rword1 = {WORD_W{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (roh0[i]) rword0 = rword0 | nxt_word[i*WORD_W+:WORD_W];
+      if (roh1[i]) rword1 = rword1 | nxt_word[i*WORD_W+:WORD_W];
+    end
+  end
+
   // eligibility for the next cycle
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
-      nxt_block[i] = 1'b0;
-      for (j = 0; j < WIN_N; j = j + 1) begin
-        if (j != i && nxt_vld[j] && nxt_older[j*WIN_N+i] &&
-            |(nxt_boh[i*BANKS+:BANKS] & nxt_boh[j*BANKS+:BANKS]))
-          nxt_block[i] = 1'b1;
-      end
       nxt_run[i] = |(nxt_boh[i*BANKS+:BANKS] & bank_run);
-      elig_d[i] = nxt_vld[i] & ~nxt_part[i] & ~nxt_block[i] & nxt_run[i] &
-          ~|nxt_lmatch[i*HAZ_N+:HAZ_N] & ~nxt_alloc[i];
-      pelig_d[i] = nxt_vld[i] & nxt_part[i] & ~nxt_block[i];
+      elig_pre[i] = nxt_vld[i] & ~nxt_part[i] & ~nxt_block[i] & nxt_run[i] &
+          ~|nxt_lmatch[i*HAZ_N+:HAZ_N];
+      // the intake's word arrives last
+      nxt_alloc[i] = lock_alloc_valid & (nxt_word[i*WORD_W+:WORD_W] == lock_alloc_word);
+      elig_d[i] = elig_pre[i] & ~nxt_alloc[i];
+      pelig_d[i] = win_rmw_ready ? pelig1[i] : pelig0[i];
       reqd_d[i] = keep[i] & win_elig_q[i] & ~|(win_gnt & win_boh_q[i*BANKS+:BANKS]);
     end
 
@@ -311,6 +353,8 @@ module sk_xbar_win #(
       win_ebank_q <= {BANKS{1'b0}};
       win_reqd_q  <= {WIN_N{1'b0}};
       win_wait_q  <= {HAZ_N{1'b0}};
+      win_roh_q   <= {WIN_N{1'b0}};
+      win_rword_q <= {WORD_W{1'b0}};
     end else begin
       win_vld_q   <= nxt_vld;
       win_part_q  <= nxt_part;
@@ -322,6 +366,8 @@ module sk_xbar_win #(
       win_ebank_q <= ebank_d;
       win_reqd_q  <= reqd_d;
       win_wait_q  <= wait_d;
+      win_roh_q   <= win_rmw_ready ? roh1 : roh0;
+      win_rword_q <= win_rmw_ready ? rword1 : rword0;
       for (i = 0; i < WIN_N; i = i + 1) begin
         if (push_fire && push_oh[i]) begin
           win_we_q[i] <= win_push_we;
@@ -368,19 +414,17 @@ module sk_xbar_win #(
 
   // rmw offer mux
   always @* begin
-    rmw_pay  = {PAD_W{1'b0}};
-    rmw_word = {WORD_W{1'b0}};
-    rmw_tag  = {TAG_W{1'b0}};
+    rmw_pay = {PAD_W{1'b0}};
+    rmw_tag = {TAG_W{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
       if (rmw_oh[i]) begin
         rmw_pay[PAY_W-1:0] = rmw_pay[PAY_W-1:0] | win_pay_q[i*PAY_W+:PAY_W];
-        rmw_word = rmw_word | win_word_q[i*WORD_W+:WORD_W];
         rmw_tag = rmw_tag | win_tag_q[i*TAG_W+:TAG_W];
       end
     end
   end
 
-  assign win_rmw_word = rmw_word;
+  assign win_rmw_word = win_rword_q;
   assign win_rmw_data = rmw_pay[DATA_W-1:0];
   assign win_rmw_strb = rmw_pay[DATA_W+:STRB_W];
   assign win_rmw_tag  = rmw_tag;
