@@ -470,5 +470,10 @@ The behavioural models of the ASAP7 macros live under ``dv/models``. The bank ba
 ``flip_bit(row, col)``, ``peek(row, word)`` and ``poke(row, word)`` in physical columns, reached as
 ``tb.u_dut.g_bank[b].u_bank.u_sram.u_backdoor``. The reorder buffer's macros have the tasks
 ``flip(addr, mask)``, ``peek`` and ``poke``, reached as
-``tb.u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro``. The port views in
+``tb.u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro``. A slot's entry sits at the address
+equal to the slot number, with data bit i in tile i / 64 at bit i mod 64 and the eight parity bits
+in tile 4. At most two beats of a port sit in its R output slice, outside the buffer. The second
+copy of the configuration registers is ``tb.u_dut.u_regs.u_shadow``, whose register
+``sh_thresh_q`` holds the copy of ``CE_THRESH``; a test can force or deposit a value there to
+make the copies differ. The port views in
 ``syn/sk_macros_bb.v`` stand for the macros in elaboration and synthesis.
