@@ -22,7 +22,8 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
      - serious
      - A partial word keeps its write-window slot, reaches the RMW intake only when no older entry
        of its stream targets its bank, and leaves the window when its entry is allocated.
-     - top test ``rmw_same_id_order``; random shared-word traffic ``rmw_random``
+     - top tests ``rmw_same_id_order``, ``rmw_random`` and ``model_fix1``; ``make model`` with the
+       rule switched off finds the lost partial write
    * - 2
      - A poison word takes one upset on a flipped bit and then decodes as corrected, handing out
        known-bad data with OKAY.
@@ -43,33 +44,36 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
      - serious
      - No RMW intake and no grant for a bank that is not running. The exit scrub pass writes back
        directly under its exclusive access.
-     - ordering model; the top test waits for retention, which is not built
+     - ``make model`` (the run with the rule switched off finds the table holding a bank in its exit
+       pass); the top test waits for retention, which is not built
    * - 5
      - A patrol read finds an error and QREQn falls two cycles later. The bank drains and accepts,
        and the write-back arrives for a stopped bank.
      - serious
      - On QREQn fall the bank stops granting and waits until its accesses have left the lanes and
        any write-back is queued before applying the deny tests.
-     - ordering model; the top test waits for retention, which is not built
+     - ``make model`` (the run with a short drain finds a stop with a read in the lane); the top test
+       waits for retention, which is not built
    * - 6
      - QREQn falls during the reset fill. The bank accepts with rows unfilled, and random power-up
        words later read as data.
      - serious
      - Deny while the fill or exit pass is unfinished.
-     - top test ``qch_deny`` (every retention request is denied in this release)
+     - top tests ``qch_deny`` and ``model_fix6``; ``make model``
    * - 7
      - Request, grant, accept and the 275-bit bank mux in one cycle need about 2.45 ns against
        2.08 ns.
      - serious
      - Two-stage allocation with registered eligibility and a head bypass to the R register.
-     - top tests ``latency_clean`` and ``latency_corrected``; ``make synth-xbar`` and
-       ``make synth-codec``
+     - top tests ``latency_clean`` (9 cycles) and ``latency_corrected`` (19 cycles);
+       ``make synth-xbar`` and ``make synth-codec`` meet the clock, the whole design does not yet
+       (README known issues)
    * - 8
      - With registered grants a requester asks again for the entry it was just granted, so a
        contended bank does one access every two cycles.
      - serious
      - A requester leaves out entries that hold a registered grant.
-     - crossbar bench case ``no_dead_cycle``; top test ``throughput``
+     - crossbar bench runs ``dead.*`` (one access a cycle); top test ``throughput``
    * - 9
      - A stuck bit sends every word of one bank through the slow path, and each collision in the
        lane stops the port's allocation for about six cycles.
@@ -98,21 +102,22 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
      - Sequential and strided runs that are not aligned do not visit every bank.
      - minor
      - The claim is made for aligned runs only.
-     - crossbar bench case ``hash_aligned``; top test ``hash_runs``
+     - crossbar bench run ``hash.default.1``; top test ``hash_runs``
    * - 14
      - A stream of single-beat partial writes relocks a word the cycle after each release, and a
        read of the word from another port, or the patrol, can lose every time.
      - serious
      - At release, the requesters that waited only on that lock are recorded, and the intake may
        not lock the word again until each has had an access accepted at its bank.
-     - ordering model starvation check; RMW bench bar case; top test ``rmw_starve``
+     - ``make model`` (without the rule the read starves); RMW bench runs ``bar.*``; top tests
+       ``rmw_starve`` and ``model_starve``
    * - 15
      - Decoded data waits in the reorder buffer and the hazard-table data array without check
        bits, so a double upset there is returned or written as good data.
      - serious
      - Eight bits of interleaved parity in both arrays. A mismatch returns SLVERR with poison from
        the reorder buffer, and writes poison with a SLVERR B from the hazard table.
-     - top test ``rob_parity``; RMW bench parity case
+     - top test ``rob_parity``; RMW bench runs ``parity.*``
    * - 16
      - A two-bit strike on a poison word can leave it two errors from the original codeword, so
        it decodes as corrected.
