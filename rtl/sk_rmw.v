@@ -167,11 +167,14 @@ module sk_rmw #(
   reg     [  HAZ_N*NREQ-1:0] ent_wait_q;
   // bit i*HAZ_N+j: entry i was allocated before entry j
   reg     [ HAZ_N*HAZ_N-1:0] ent_older_q;
+  // registered state decode for the intake
+  reg     [       HAZ_N-1:0] ent_free_q;
+  reg     [       HAZ_N-1:0] ent_hold_q;
+  reg     [       HAZ_N-1:0] ent_rel_q;
 
   // decoded entry state
   reg     [       HAZ_N-1:0] ent_lock;
   reg     [       HAZ_N-1:0] ent_rel;
-  reg     [       HAZ_N-1:0] ent_bar;
   reg     [       HAZ_N-1:0] ent_rdreq;
   reg     [       HAZ_N-1:0] ent_wrreq;
   reg     [       HAZ_N-1:0] ent_any_wait;
@@ -352,7 +355,6 @@ module sk_rmw #(
       ent_lock[h] = ent_st_q[h*ST_W+:ST_W] == ST_RREQ || ent_st_q[h*ST_W+:ST_W] == ST_RWAIT ||
           ent_st_q[h*ST_W+:ST_W] == ST_MERGE || ent_st_q[h*ST_W+:ST_W] == ST_WREQ;
       ent_rel[h] = ent_st_q[h*ST_W+:ST_W] == ST_REL;
-      ent_bar[h] = ent_st_q[h*ST_W+:ST_W] == ST_BAR;
       ent_rdreq[h] = ent_st_q[h*ST_W+:ST_W] == ST_RREQ;
       ent_wrreq[h] = ent_st_q[h*ST_W+:ST_W] == ST_WREQ;
     end
@@ -377,8 +379,8 @@ module sk_rmw #(
   // a released entry with no waiter is free at once; one with waiters holds its word
   always @* begin
     for (h = 0; h < HAZ_N; h = h + 1) begin
-      ent_free[h] = ent_st_q[h*ST_W+:ST_W] == ST_FREE || (ent_rel[h] && !ent_any_wait[h]);
-      ent_held[h] = ent_lock[h] || ent_bar[h] || (ent_rel[h] && ent_any_wait[h]);
+      ent_free[h] = ent_free_q[h] || (ent_rel_q[h] && !ent_any_wait[h]);
+      ent_held[h] = ent_hold_q[h] || (ent_rel_q[h] && ent_any_wait[h]);
     end
   end
 
@@ -623,9 +625,17 @@ module sk_rmw #(
       ent_err_q   <= {HAZ_N{1'b0}};
       ent_wait_q  <= {HAZ_N * NREQ{1'b0}};
       ent_older_q <= {HAZ_N * HAZ_N{1'b0}};
+      ent_free_q  <= {HAZ_N{1'b1}};
+      ent_hold_q  <= {HAZ_N{1'b0}};
+      ent_rel_q   <= {HAZ_N{1'b0}};
       src_rr_q    <= {NSRC{1'b0}};
     end else begin
-      ent_st_q   <= st_d;
+      ent_st_q <= st_d;
+      for (h = 0; h < HAZ_N; h = h + 1) begin
+        ent_free_q[h] <= st_d[h*ST_W+:ST_W] == ST_FREE;
+        ent_hold_q[h] <= st_d[h*ST_W+:ST_W] != ST_FREE && st_d[h*ST_W+:ST_W] != ST_REL;
+        ent_rel_q[h]  <= st_d[h*ST_W+:ST_W] == ST_REL;
+      end
       ent_wait_q <= wait_d;
       if (alloc_fire) begin
         src_rr_q <= src_above;
