@@ -442,6 +442,7 @@ task automatic run_test(input string name);
     "latency_corrected": t_latency(1);
     "throughput": t_throughput();
     "stuck_bit_stream": t_stuck_bit();
+    "cfg_mismatch": t_cfg_mismatch();
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
     else `SK_ERR(("tb: unknown test %s", name));

@@ -203,3 +203,92 @@ task automatic t_model_fix6();
   check_log();
   summary = "retention requested early, midway and late in the fill: denied, every row reads zero";
 endtask
+
+// a value deposited in the second copy of CE_THRESH. The specification fixes that a mismatch of
+// the copies sets STATUS.CFG_MISMATCH and alarm_cfg, that the alarm is a level that stays set
+// until its STATUS bit is cleared, and that a register read returns the register's value, which
+// is the first copy. It gives no bound for the mismatch; the test takes the alarm bound of
+// 4 cycles. The model does not follow the deposit, so from the deposit on its register
+// predictions stand aside and this task checks STATUS and ALARM.
+localparam int CFG_ALARM_MAX = 4;
+
+task automatic cfg_wait_level(input bit lv, input string what);
+  longint t0;
+  t0 = cycle;
+  while (alarm_cfg !== lv && cycle - t0 < CFG_ALARM_MAX) @(posedge clk);
+  n_checks++;
+  if (alarm_cfg !== lv)
+    `SK_ERR(("cfg_mismatch: alarm_cfg not %0b %0d cycles after %s", lv, CFG_ALARM_MAX, what));
+  else $display("cfg_mismatch: alarm_cfg %0b %0d cycles after %s (bound %0d)", lv, cycle - t0,
+                what, CFG_ALARM_MAX);
+endtask
+
+task automatic cfg_hold_level(input bit lv, input int cycles, input string what);
+  for (int c = 0; c < cycles; c++) begin
+    @(posedge clk);
+    if (alarm_cfg !== lv) begin
+      `SK_ERR(("cfg_mismatch: alarm_cfg %0b %0d cycles into %s, expected %0b", alarm_cfg, c, what,
+               lv));
+      break;
+    end
+  end
+  n_checks++;
+endtask
+
+task automatic cfg_check_regs(input bit set, input string what);
+  logic [31:0] v;
+  apb_rd(REG_STATUS, v);
+  n_checks++;
+  if (v != {28'h0, set, 3'b000})
+    `SK_ERR(("cfg_mismatch: STATUS 0x%0h %s, expected 0x%0h", v, what, set ? 8 : 0));
+  apb_rd(REG_ALARM, v);
+  n_checks++;
+  if (v != {27'h0, set, set, 3'b000})
+    `SK_ERR(("cfg_mismatch: ALARM 0x%0h %s, expected 0x%0h", v, what, set ? 5'h18 : 0));
+endtask
+
+task automatic t_cfg_mismatch();
+  localparam logic [31:0] THRESH = 32'h0000_0123;
+  logic [31:0] v;
+  logic [31:0] orig;
+  logic [31:0] dep;
+  start_all();
+  apb_wr(REG_CE_THRESH, THRESH);
+  apb_wr(REG_IRQ_ENABLE, 32'h8);
+  repeat (8) @(posedge clk);
+  check_log();
+  // copies differ
+  @(negedge clk);
+  orig = 32'(u_dut.u_regs.u_shadow.sh_thresh_q);
+  dep  = orig ^ 32'h1;
+  u_dut.u_regs.u_shadow.sh_thresh_q = dep;
+  u_model.make_uncertain("a configuration mismatch deposited by the test");
+  u_safety.expect_by(3, cycle + CFG_ALARM_MAX, "configuration copies differ");
+  cfg_wait_level(1'b1, "the deposit");
+  cfg_hold_level(1'b1, 100, "the mismatch");
+  if (32'(u_dut.u_regs.u_shadow.sh_thresh_q) != dep)
+    `SK_ERR(("cfg_mismatch: second copy 0x%0h, deposited 0x%0h", u_dut.u_regs.u_shadow.sh_thresh_q,
+             dep));
+  apb_rd(REG_CE_THRESH, v);
+  n_checks++;
+  if (v != THRESH) `SK_ERR(("cfg_mismatch: CE_THRESH read 0x%0h, first copy 0x%0h", v, THRESH));
+  cfg_check_regs(1'b1, "with the copies differing");
+  // a clear while the copies still differ: set again
+  apb_wr(REG_STATUS, 32'h8);
+  u_safety.expect_by(3, cycle + CFG_ALARM_MAX, "configuration copies still differ");
+  cfg_wait_level(1'b1, "a clear during the mismatch");
+  cfg_hold_level(1'b1, 50, "the mismatch after a clear");
+  cfg_check_regs(1'b1, "after a clear during the mismatch");
+  // copies equal again: the alarm stays until cleared
+  @(negedge clk);
+  u_dut.u_regs.u_shadow.sh_thresh_q = orig;
+  cfg_hold_level(1'b1, 50, "equal copies before the clear");
+  cfg_check_regs(1'b1, "with equal copies before the clear");
+  apb_wr(REG_STATUS, 32'h8);
+  cfg_wait_level(1'b0, "the clear with equal copies");
+  cfg_hold_level(1'b0, 50, "equal copies after the clear");
+  cfg_check_regs(1'b0, "after the clear with equal copies");
+  apb_rd(REG_CE_THRESH, v);
+  check_log();
+  summary = "a deposit in the second CE_THRESH copy sets CFG_MISMATCH and alarm_cfg until cleared, the register reads the first copy";
+endtask
