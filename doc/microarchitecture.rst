@@ -472,7 +472,8 @@ The behavioural models of the ASAP7 macros live under ``dv/models``. The bank ba
 ``flip(addr, mask)``, ``peek`` and ``poke``, reached as
 ``tb.u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro``. A slot's entry sits at the address
 equal to the slot number, with data bit i in tile i / 64 at bit i mod 64 and the eight parity bits
-in tile 4. At most two beats of a port sit in its R output slice, outside the buffer. The second
+in tile 4. At most three beats of a port sit outside the buffer: the two entries of its R output slice
+and the buffer's read register. The second
 copy of the configuration registers is ``tb.u_dut.u_regs.u_shadow``, whose register
 ``sh_thresh_q`` holds the copy of ``CE_THRESH``; a test can force or deposit a value there to
 make the copies differ. The port views in

@@ -443,6 +443,7 @@ task automatic run_test(input string name);
     "throughput": t_throughput();
     "stuck_bit_stream": t_stuck_bit();
     "cfg_mismatch": t_cfg_mismatch();
+    "rob_parity": t_rob_parity();
     default:
     if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
     else `SK_ERR(("tb: unknown test %s", name));

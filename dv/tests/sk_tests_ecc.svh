@@ -356,3 +356,139 @@ task automatic t_vectors();
   n_checks += n;
   summary = $sformatf("%0d galois vectors of %s against the model", n, dir);
 endtask
+
+// reorder-buffer macros through their backdoor, one request at a time
+localparam int ROB_SLOTS = 64;
+localparam int ROB_TILE_W = 64;
+
+int          rb_port;
+int          rb_tile;
+int          rb_addr;
+logic [63:0] rb_mask;
+bit          rb_done;
+event        rb_go;
+
+`ifndef SK_NO_BACKDOOR
+for (genvar p = 0; p < PORTS; p++) begin : g_rob_bd
+  for (genvar k = 0; k < DATA_W / ROB_TILE_W; k++) begin : g_tile
+    always @(rb_go) begin
+      if (rb_port == p && rb_tile == k) begin
+        u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro.flip(6'(rb_addr), rb_mask);
+        rb_done = 1'b1;
+      end
+    end
+  end
+end
+`endif
+
+// flip data bit i of the entry at a slot address
+task automatic rob_flip(input int p, input int addr, input int i);
+`ifdef SK_NO_BACKDOOR
+  `SK_ERR(("tb: built without the macro backdoor, the test cannot run"));
+`else
+  rb_port = p;
+  rb_tile = i / ROB_TILE_W;
+  rb_addr = addr;
+  rb_mask = 64'h1 << (i % ROB_TILE_W);
+  rb_done = 1'b0;
+  ->rb_go;
+  wait (rb_done);
+`endif
+endtask
+
+// design-review finding 15: a parity error in a reorder-buffer entry answers SLVERR with poison.
+// The specification fixes that a beat with a buffer parity error is SLVERR with RPOISON and that
+// at most three beats of a port sit outside the buffer (the two R slice entries and the buffer's
+// read register); a clean word read
+// without one is OKAY with its data. Buffer parity is not a decode, so the model has no part in
+// those beats: its monitor is paused while they drain, this task checks them against the model's
+// word values, and the model's queue drops the 16 reads. The stored words are untouched, so later
+// reads go through the model again.
+task automatic t_rob_parity();
+  localparam int P = 0;
+  localparam int NREAD = 16;
+  localparam int ID_RD = 2;
+  longint      ws  [$];
+  longint      t0;
+  int          n;
+  int          n_ok;
+  int          n_bad;
+  logic [1:0]  resp;
+  start_all();
+  while (ws.size() < NREAD) begin
+    longint w;
+    bit     dup;
+    w   = $urandom_range(NWORDS - 1);
+    dup = 0;
+    foreach (ws[j]) if (ws[j] == w) dup = 1;
+    if (!dup) begin
+      ws.push_back(w);
+      write_word(P, 1, w, rand_data());
+    end
+  end
+  quiesce();
+  // rready low, every read returned to the buffer
+  k_rready_pct[P] = 0;
+  repeat (4) @(posedge clk);
+  foreach (ws[k]) read_word(P, ID_RD, ws[k]);
+  t0 = cycle;
+  while (c_ar_done[P] != c_ar_pushed[P] && cycle - t0 < 1000) @(posedge clk);
+  if (c_ar_done[P] != c_ar_pushed[P])
+    `SK_ERR(("rob_parity: %0d of %0d reads accepted", c_ar_done[P] - (c_ar_pushed[P] - NREAD),
+             NREAD));
+  repeat (200) @(posedge clk);
+  if (s_axi_rvalid[P] !== 1'b1) `SK_ERR(("rob_parity: no r beat waiting after 200 cycles"));
+  // one data bit of every slot address
+  // a clock passes now and then, the iterations of a time step are bounded
+  for (int s = 0; s < ROB_SLOTS; s++) begin
+    if (s % 16 == 15) @(negedge clk);
+    rob_flip(P, s, $urandom_range(DATA_W - 1));
+  end
+  // drain with the model paused
+  @(negedge clk);
+  armed = 1'b0;
+  g_axi[P].u_bfm.rready = 1'b1;
+  n = 0;
+  n_ok = 0;
+  n_bad = 0;
+  t0 = cycle;
+  while (n < NREAD && cycle - t0 < 2000) begin
+    if (s_axi_rvalid[P] && s_axi_rready[P]) begin
+      resp = s_axi_rresp[P*2+:2];
+      n_checks++;
+      if (s_axi_rid[P*ID_W+:ID_W] != ID_RD || s_axi_rlast[P] !== 1'b1)
+        `SK_ERR(("rob_parity: beat %0d rid %0h rlast %0b, expected %0h and 1", n,
+                 s_axi_rid[P*ID_W+:ID_W], s_axi_rlast[P], ID_RD));
+      if (resp == 2'b10 && s_axi_rpoison[P] === 1'b1) n_bad++;
+      else if (resp == 2'b00 && s_axi_rpoison[P] === 1'b0 && n < 3 &&
+               s_axi_rdata[P*DATA_W+:DATA_W] == u_model.value_of(ws[n]))
+        n_ok++;
+      else
+        `SK_ERR(("rob_parity: beat %0d word 0x%0h resp %0d poison %0b data %h; expected SLVERR with poison%s",
+                 n, ws[n], resp, s_axi_rpoison[P], s_axi_rdata[P*DATA_W+:DATA_W],
+                 (n < 3) ? $sformatf(" or OKAY data %h", u_model.value_of(ws[n])) :
+                 $sformatf(" (written data %h)", u_model.value_of(ws[n]))));
+      n++;
+    end
+    @(negedge clk);
+  end
+  g_axi[P].u_bfm.rready = 1'b0;
+  c_r_done[P] += n;
+  c_rlast_done[P] += n;
+  for (int k = 0; k < NREAD && u_model.rd_q[P].size() != 0; k++)
+    void'(u_model.rd_q[P].pop_front());
+  if (n != NREAD) `SK_ERR(("rob_parity: %0d of %0d beats after 2000 cycles", n, NREAD));
+  if (s_axi_rvalid[P] !== 1'b0) `SK_ERR(("rob_parity: an r beat beyond the 16 reads"));
+  if (n_bad < NREAD - 3)
+    `SK_ERR(("rob_parity: %0d of %0d beats SLVERR with poison, expected at least %0d", n_bad,
+             NREAD, NREAD - 2));
+  k_rready_pct[P] = 100;
+  armed = 1'b1;
+  // the stored words are untouched
+  foreach (ws[k]) read_word(P, 3, ws[k]);
+  foreach (ws[k]) read_word((P + 1) % PORTS, 4, ws[k]);
+  quiesce();
+  summary = $sformatf(
+      "%0d reads held in the reorder buffer, every slot flipped: %0d SLVERR with poison, %0d OKAY from the R slice; words read back clean",
+      NREAD, n_bad, n_ok);
+endtask
