@@ -45,12 +45,12 @@ test: $(TEST_TARGETS)
 
 # every single test run, for a parallel make of the whole suite
 LEAF_TESTS = codec-table-check \
-  $(foreach b,$(CODEC_BUILDS),test-codec-poppy-$(b)) \
+  $(foreach b,$(CODEC_BUILDS),test-codec-sim-$(b)) \
   $(foreach b,$(CODEC_VL_BUILDS),test-codec-verilator-$(b)) \
   test-codec-fv-gf5 test-codec-fv-gf6 \
-  $(foreach r,$(XB_RUNS),test-xbar-poppy-$(r) test-xbar-verilator-$(r)) \
-  $(foreach r,$(RMW_RUNS),test-rmw-poppy-$(r)) $(foreach r,$(RMW_VL_RUNS),test-rmw-verilator-$(r)) \
-  $(foreach t,$(TB_TESTS),test-top-poppy-$(t)) $(foreach t,$(TB_VL_TESTS),test-top-verilator-$(t))
+  $(foreach r,$(XB_RUNS),test-xbar-sim-$(r) test-xbar-verilator-$(r)) \
+  $(foreach r,$(RMW_RUNS),test-rmw-sim-$(r)) $(foreach r,$(RMW_VL_RUNS),test-rmw-verilator-$(r)) \
+  $(foreach t,$(TB_TESTS),test-top-sim-$(t)) $(foreach t,$(TB_VL_TESTS),test-top-verilator-$(t))
 
 .PHONY: print-leaf-tests
 print-leaf-tests:

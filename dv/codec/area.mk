@@ -26,7 +26,7 @@ codec_genargs  = --gf-m $(call codec_word,$(1),1) --ecc-t $(call codec_word,$(1)
 
 CODEC_VEC_FILES := $(foreach b,$(CODEC_BUILDS),$(call codec_vec,$(b))/directed.hex)
 
-.PHONY: tables vectors codec-table-check test-codec test-codec-poppy test-codec-verilator \
+.PHONY: tables vectors codec-table-check test-codec test-codec-sim test-codec-verilator \
         formal-codec synth-codec
 TEST_TARGETS += test-codec
 
@@ -43,10 +43,10 @@ define CODEC_BUILD_RULES
 $(call codec_vec,$(1))/directed.hex: $(CODEC_GEN) $(RTL)/include/sk_bch_tables.vh | $$(VENV)/.done
 	$$(VENV)/bin/python dv/gen/gen_vectors.py $(call codec_genargs,$(1)) --out $(call codec_vec,$(1))
 
-.PHONY: test-codec-poppy-$(1) test-codec-verilator-$(1)
-test-codec-poppy-$(1): $(call codec_vec,$(1))/directed.hex
+.PHONY: test-codec-sim-$(1) test-codec-verilator-$(1)
+test-codec-sim-$(1): $(call codec_vec,$(1))/directed.hex
 	@mkdir -p $(CODEC_OUT)
-	@LOG_DIR=$(abspath $(CODEC_OUT))/poppy dv/run_test.sh codec-$(1) -- \
+	@LOG_DIR=$(abspath $(CODEC_OUT))/sim dv/run_test.sh codec-$(1) -- \
 	  $$(SIM) $$(CODEC_SRC) -f dv/codec/codec.f --top tb_codec $(call codec_params,$(1)) \
 	  $$(SIM_RAND) --seed $$(SEED) +vectors=$(call codec_vec,$(1))
 
@@ -64,17 +64,17 @@ test-codec-verilator-$(1): $(CODEC_OUT)/vl-$(1)/Vtb $(call codec_vec,$(1))/direc
 endef
 $(foreach b,$(CODEC_BUILDS),$(eval $(call CODEC_BUILD_RULES,$(b))))
 
-test-codec-poppy test-codec-verilator: SIM_RAND_MODULE = sk_bch_dec
-test-codec-poppy-%: SIM_RAND_MODULE = sk_bch_dec
+test-codec-sim test-codec-verilator: SIM_RAND_MODULE = sk_bch_dec
+test-codec-sim-%: SIM_RAND_MODULE = sk_bch_dec
 
-test-codec: codec-table-check test-codec-poppy test-codec-verilator test-codec-fv
+test-codec: codec-table-check test-codec-sim test-codec-verilator test-codec-fv
 
 # the proof's properties as concurrent assertions, on random words in the simulator
 .PHONY: test-codec-fv test-codec-fv-gf5 test-codec-fv-gf6
 test-codec-fv-gf5 test-codec-fv-gf6: SIM_RAND_MODULE = sk_bch_dec
 test-codec-fv-gf5 test-codec-fv-gf6: test-codec-fv-%:
 	@mkdir -p $(CODEC_OUT)
-	@LOG_DIR=$(abspath $(CODEC_OUT))/poppy dv/run_test.sh codec-fv-$* -- \
+	@LOG_DIR=$(abspath $(CODEC_OUT))/sim dv/run_test.sh codec-fv-$* -- \
 	  $(SIM) $(CODEC_SRC) -f dv/codec/codec_fv.f --top tb_codec_fv $(call codec_params,$*) \
 	  $(SIM_RAND) --seed $(SEED)
 
@@ -87,7 +87,7 @@ test-codec-fv:
 	test $$fail -eq 0
 
 # every build runs, then the counts decide
-test-codec-poppy:
+test-codec-sim:
 	@pass=0; fail=0; \
 	for b in $(CODEC_BUILDS); do \
 	  if $(MAKE) --no-print-directory $@-$$b; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \

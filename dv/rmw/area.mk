@@ -1,5 +1,5 @@
-# rmw engine unit bench: make test-rmw (both simulators), test-rmw-poppy, test-rmw-verilator,
-# and single runs test-rmw-poppy-RUN, test-rmw-verilator-RUN with RUN = TEST.BUILD.SEED
+# rmw engine unit bench: make test-rmw (both simulators), test-rmw-sim, test-rmw-verilator,
+# and single runs test-rmw-sim-RUN, test-rmw-verilator-RUN with RUN = TEST.BUILD.SEED
 
 RMW_OUT   := $(BUILD)/rmw
 RMW_RTL    = +incdir+$(RTL)/include $(addprefix $(RTL)/,sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v \
@@ -32,15 +32,15 @@ RMW_VL_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_rmw -Wno-f
                 -Wno-style --x-initial unique --x-assign unique
 
 .SECONDEXPANSION:
-.PHONY: test-rmw test-rmw-poppy test-rmw-verilator
+.PHONY: test-rmw test-rmw-sim test-rmw-verilator
 TEST_TARGETS += test-rmw
 
-test-rmw: test-rmw-poppy test-rmw-verilator
+test-rmw: test-rmw-sim test-rmw-verilator
 
 # every run goes, then the counts decide
-test-rmw-poppy: RMW_RUN_LIST = $(RMW_RUNS)
+test-rmw-sim: RMW_RUN_LIST = $(RMW_RUNS)
 test-rmw-verilator: RMW_RUN_LIST = $(RMW_VL_RUNS)
-test-rmw-poppy test-rmw-verilator:
+test-rmw-sim test-rmw-verilator:
 	@pass=0; fail=0; \
 	for r in $(RMW_RUN_LIST); do \
 	  if $(MAKE) --no-print-directory $@-$$r; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
@@ -48,11 +48,11 @@ test-rmw-poppy test-rmw-verilator:
 	echo "$@: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-test-rmw-poppy-%: SIM_RAND_MODULE = sk_rmw
-test-rmw-poppy-%: SEED = $(call rmw_seed,$*)
-test-rmw-poppy-%:
-	@mkdir -p $(RMW_OUT)/poppy
-	@LOG_DIR=$(abspath $(RMW_OUT))/poppy dv/run_test.sh rmw-$* -- \
+test-rmw-sim-%: SIM_RAND_MODULE = sk_rmw
+test-rmw-sim-%: SEED = $(call rmw_seed,$*)
+test-rmw-sim-%:
+	@mkdir -p $(RMW_OUT)/sim
+	@LOG_DIR=$(abspath $(RMW_OUT))/sim dv/run_test.sh rmw-$* -- \
 	  $(SIM) $(RMW_FILES) --top tb_rmw $(RMW_ARGS_$(call rmw_build,$*)) \
 	  $(SIM_RAND) --seed $(call rmw_seed,$*) +TEST=$(call rmw_test,$*) +SEED=$(call rmw_seed,$*)
 

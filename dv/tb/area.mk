@@ -1,5 +1,5 @@
-# top-level testbench: make test-top, test-top-poppy, test-top-verilator,
-# test-top-poppy-NAME, test-top-verilator-NAME (NAME from dv/tb/tests.list)
+# top-level testbench: make test-top, test-top-sim, test-top-verilator,
+# test-top-sim-NAME, test-top-verilator-NAME (NAME from dv/tb/tests.list)
 
 TB_LIST    := dv/tb/tests.list
 TB_OUT     := $(BUILD)/tb
@@ -35,15 +35,15 @@ TB_VL_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb -Wno-fatal 
                --unroll-count 4 --unroll-stmts 64
 TB_VL_RUN   := +verilator+rand+reset+2 +verilator+error+limit+1000
 
-.PHONY: test-top test-top-poppy test-top-verilator
+.PHONY: test-top test-top-sim test-top-verilator
 TEST_TARGETS += test-top
 
-test-top: test-top-poppy test-top-verilator
+test-top: test-top-sim test-top-verilator
 
 # every test runs, then the counts decide
-test-top-poppy: TB_RUN_TESTS = $(TB_TESTS)
+test-top-sim: TB_RUN_TESTS = $(TB_TESTS)
 test-top-verilator: TB_RUN_TESTS = $(TB_VL_TESTS)
-test-top-poppy test-top-verilator:
+test-top-sim test-top-verilator:
 	@pass=0; fail=0; \
 	for t in $(TB_RUN_TESTS); do \
 	  if $(MAKE) --no-print-directory $@-$$t; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
@@ -51,13 +51,13 @@ test-top-poppy test-top-verilator:
 	echo "$@: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-test-top-poppy-%:
-	@mkdir -p $(TB_OUT)/poppy
-	@LOG_DIR=$(abspath $(TB_OUT))/poppy dv/run_test.sh top-$* -- \
+test-top-sim-%:
+	@mkdir -p $(TB_OUT)/sim
+	@LOG_DIR=$(abspath $(TB_OUT))/sim dv/run_test.sh top-$* -- \
 	  $(SIM) $(TB_FILES) --top tb $(TB_ARGS_$(call tb_build,$*)) \
 	  $(SIM_RAND) --seed $(SEED) +TEST=$* +SEED=$(SEED) $(call tb_plus,$*)
 
-test-top-poppy-%: SEED = $(call tb_seed,$*)
+test-top-sim-%: SEED = $(call tb_seed,$*)
 
 .SECONDEXPANSION:
 test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
@@ -66,7 +66,7 @@ test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
 	  $(call tb_plus,$*)
 
 # the galois vector files come from the codec's make target
-test-top-poppy-vectors test-top-verilator-vectors: vectors
+test-top-sim-vectors test-top-verilator-vectors: vectors
 
 $(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(TB_CHK) $(wildcard $(RTL)/*.v $(RTL)/include/*.vh $(RTL)/build/*.f) $$(wildcard dv/models/*)
 	@mkdir -p $(TB_OUT)/vl-$*

@@ -1,5 +1,5 @@
-# crossbar unit bench: make test-xbar (both simulators), test-xbar-poppy, test-xbar-verilator,
-# and single runs test-xbar-poppy-RUN, test-xbar-verilator-RUN with RUN = TEST.BUILD.SEED
+# crossbar unit bench: make test-xbar (both simulators), test-xbar-sim, test-xbar-verilator,
+# and single runs test-xbar-sim-RUN, test-xbar-verilator-RUN with RUN = TEST.BUILD.SEED
 
 XB_OUT   := $(BUILD)/xbar
 XB_FILES  = +incdir+$(RTL)/include $(addprefix $(RTL)/,sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v) \
@@ -27,13 +27,13 @@ XB_VL_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb_xbar -Wno-f
                -Wno-style --x-initial unique --x-assign unique
 
 .SECONDEXPANSION:
-.PHONY: test-xbar test-xbar-poppy test-xbar-verilator
+.PHONY: test-xbar test-xbar-sim test-xbar-verilator
 TEST_TARGETS += test-xbar
 
-test-xbar: test-xbar-poppy test-xbar-verilator
+test-xbar: test-xbar-sim test-xbar-verilator
 
 # every run goes, then the counts decide
-test-xbar-poppy test-xbar-verilator:
+test-xbar-sim test-xbar-verilator:
 	@pass=0; fail=0; \
 	for r in $(XB_RUNS); do \
 	  if $(MAKE) --no-print-directory $@-$$r; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
@@ -41,14 +41,14 @@ test-xbar-poppy test-xbar-verilator:
 	echo "$@: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-test-xbar-poppy-%: SIM_RAND_MODULE = sk_xbar_win
-test-xbar-poppy-%:
-	@mkdir -p $(XB_OUT)/poppy
-	@LOG_DIR=$(abspath $(XB_OUT))/poppy dv/run_test.sh xbar-$* -- \
+test-xbar-sim-%: SIM_RAND_MODULE = sk_xbar_win
+test-xbar-sim-%:
+	@mkdir -p $(XB_OUT)/sim
+	@LOG_DIR=$(abspath $(XB_OUT))/sim dv/run_test.sh xbar-$* -- \
 	  $(SIM) $(XB_FILES) --top tb_xbar $(XB_ARGS_$(call xb_build,$*)) \
 	  $(SIM_RAND) --seed $(call xb_seed,$*) +TEST=$(call xb_test,$*) +SEED=$(call xb_seed,$*)
 
-test-xbar-poppy-%: SEED = $(call xb_seed,$*)
+test-xbar-sim-%: SEED = $(call xb_seed,$*)
 
 test-xbar-verilator-%: $(XB_OUT)/vl-$$(call xb_build,$$*)/Vtb
 	@LOG_DIR=$(abspath $(XB_OUT))/verilator dv/run_test.sh xbar-vl-$* -- \
