@@ -8,7 +8,7 @@ JOBS   ?= $(shell nproc)
 BUILDS := default w128 t3 b4 b32 p1 pnr4
 MODELS := dv/models/models.f
 
-.PHONY: all lint lint-verilator lint-slang test elab synth vectors tables model mutants mutants-run venv clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants venv clean
 all: lint test elab
 
 # python environment with galois, made here and nowhere else
