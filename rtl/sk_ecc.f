@@ -23,6 +23,7 @@ sk_pwr.v
 sk_scrub.v
 sk_rob_skid.v
 sk_rob.v
+sk_inject.v
 sk_rmw.v
 sk_errlog.v
 sk_regs_shadow.v

@@ -95,16 +95,16 @@ module sk_ecc_top #(
   );
 
   // crossbar requester buses
-  wire [   NREQ*BANKS-1:0] xb_req;
-  wire [   NREQ*BANKS-1:0] xb_gnt;
-  wire [         NREQ-1:0] xb_acc_valid;
-  wire [  NREQ*BANK_W-1:0] xb_acc_bank;
-  wire [         NREQ-1:0] xb_acc_we;
-  wire [   NREQ*ROW_W-1:0] xb_acc_row;
-  wire [NREQ*STORED_W-1:0] xb_acc_code;
-  wire [   NREQ*TAG_W-1:0] xb_acc_tag;
-  wire [   NREQ*BANKS-1:0] req_pend;
-  wire [   NREQ*HAZ_N-1:0] req_lock_wait;
+  wire [    NREQ*BANKS-1:0] xb_req;
+  wire [    NREQ*BANKS-1:0] xb_gnt;
+  wire [          NREQ-1:0] xb_acc_valid;
+  wire [   NREQ*BANK_W-1:0] xb_acc_bank;
+  wire [          NREQ-1:0] xb_acc_we;
+  wire [    NREQ*ROW_W-1:0] xb_acc_row;
+  wire [ NREQ*STORED_W-1:0] xb_acc_code;
+  wire [    NREQ*TAG_W-1:0] xb_acc_tag;
+  wire [    NREQ*BANKS-1:0] req_pend;
+  wire [    NREQ*HAZ_N-1:0] req_lock_wait;
 
   // bank side of the crossbar
   wire [         BANKS-1:0] bk_in_valid;
@@ -139,72 +139,96 @@ module sk_ecc_top #(
   wire [   LANES*TAG_W-1:0] dec_out_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         LANES-1:0] ev_valid;
+  wire [         LANES-1:0] ev_inj;
+
+  // lane inputs after the read-return fault point
+  wire [         LANES-1:0] ln_flip_en;
+  wire [      STORED_W-1:0] ln_flip_code;
+  wire [        FOLD_W-1:0] ln_flip_fold;
 
   // hazard table broadcast
-  wire [      HAZ_N-1:0] lock_valid;
-  wire [HAZ_N*WORD_W-1:0] lock_word;
-  wire                   lock_alloc_valid;
-  wire [     WORD_W-1:0] lock_alloc_word;
-  wire [      BANKS-1:0] haz_bank_busy;
+  wire [         HAZ_N-1:0] lock_valid;
+  wire [  HAZ_N*WORD_W-1:0] lock_word;
+  wire                      lock_alloc_valid;
+  wire [        WORD_W-1:0] lock_alloc_word;
+  wire [         BANKS-1:0] haz_bank_busy;
 
   // rmw intake and completion
-  wire [       PORTS-1:0] rmw_in_valid;
-  wire [       PORTS-1:0] rmw_in_ready;
-  wire [PORTS*WORD_W-1:0] rmw_in_word;
-  wire [PORTS*DATA_W-1:0] rmw_in_data;
-  wire [PORTS*STRB_W-1:0] rmw_in_strb;
-  wire [ PORTS*TAG_W-1:0] rmw_in_tag;
-  wire [       PORTS-1:0] rmw_done_valid;
-  wire [ PORTS*TAG_W-1:0] rmw_done_tag;
-  wire [       PORTS-1:0] rmw_done_err;
+  wire [         PORTS-1:0] rmw_in_valid;
+  wire [         PORTS-1:0] rmw_in_ready;
+  wire [  PORTS*WORD_W-1:0] rmw_in_word;
+  wire [  PORTS*DATA_W-1:0] rmw_in_data;
+  wire [  PORTS*STRB_W-1:0] rmw_in_strb;
+  wire [   PORTS*TAG_W-1:0] rmw_in_tag;
+  wire [         PORTS-1:0] rmw_done_valid;
+  wire [   PORTS*TAG_W-1:0] rmw_done_tag;
+  wire [         PORTS-1:0] rmw_done_err;
 
   // scrubber write-back and injection intake
-  wire                scrub_wb_valid;
-  wire                scrub_wb_ready;
-  wire [  WORD_W-1:0] scrub_wb_word;
-  wire                scrub_urgent;
-  wire                inj_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // no injection unit to answer yet
-  wire                inj_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [  WORD_W-1:0] inj_word;
-  wire [STORED_W-1:0] inj_mask;
+  wire                      scrub_wb_valid;
+  wire                      scrub_wb_ready;
+  wire [        WORD_W-1:0] scrub_wb_word;
+  wire [         BANKS-1:0] scrub_wb_pend;
+  wire                      scrub_urgent;
+  wire                      inj_valid;
+  wire                      inj_ready;
+  wire [        WORD_W-1:0] inj_word;
+  wire [      STORED_W-1:0] inj_mask;
+  wire [         BANKS-1:0] bk_addr_flip_en;
+  wire [         ROW_W-1:0] bk_addr_flip;
 
   // bank state
-  wire [      BANKS-1:0] bank_run;
-  wire [      BANKS-1:0] bank_clk_en;
-  wire [      BANKS-1:0] bank_waiting;
-  wire [      BANKS-1:0] fill_start;
-  wire [      BANKS-1:0] fill_valid;
-  wire [BANKS*ROW_W-1:0] fill_row;
-  wire [      BANKS-1:0] fill_done;
+  wire [         BANKS-1:0] bank_run;
+  wire [         BANKS-1:0] bank_clk_en;
+  wire [         BANKS-1:0] bank_waiting;
+  wire [         BANKS-1:0] fill_start;
+  wire [         BANKS-1:0] fill_valid;
+  wire [   BANKS*ROW_W-1:0] fill_row;
+  wire [         BANKS-1:0] fill_done;
+  wire [         BANKS-1:0] exit_start;
+  wire [         BANKS-1:0] exit_done;
+  wire [         BANKS-1:0] bank_retained;
+  wire [         BANKS-1:0] bank_in_pass;
+  wire [         BANKS-1:0] bank_wr_valid;
+  wire [   BANKS*ROW_W-1:0] bank_wr_row;
 
   // configuration
-  wire [NREQ*4-1:0] cfg_weight;
-  wire [      15:0] cfg_ce_thresh;
-  wire [      23:0] cfg_scrub_period;
-  wire [      15:0] cfg_scrub_backlog;
-  wire [ BANKS-1:0] cfg_exit_mode;
-  wire [      15:0] cfg_irq_spacing;
-  wire [       4:0] cfg_irq_enable;
-  wire              cfg_mismatch;
+  wire [        NREQ*4-1:0] cfg_weight;
+  wire [              15:0] cfg_ce_thresh;
+  wire [              23:0] cfg_scrub_period;
+  wire [              15:0] cfg_scrub_backlog;
+  wire [         BANKS-1:0] cfg_exit_mode;
+  wire [              15:0] cfg_irq_spacing;
+  wire [               5:0] cfg_irq_enable;
+  wire                      cfg_scrub_enable;
+  wire                      cfg_mismatch;
 
-  // injection is not built: every fault point is idle
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read by the injection unit once it exists
-  wire              inj_strap_sync;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign inj_valid = 1'b0;
-  assign inj_word  = {WORD_W{1'b0}};
-  assign inj_mask  = {STORED_W{1'b0}};
+  // patrol status
+  wire [              31:0] sc_passes;
+  wire [              31:0] sc_last_cycles;
+  wire [        WORD_W-1:0] sc_pos;
+  wire                      sc_on;
+  wire                      sc_late;
+
+  // injection register window
+  wire                      inj_strap_sync;
+  wire                      ij_apb_wr;
+  wire                      ij_wr_en;
+  wire [               4:0] ij_wr_addr;
+  wire [              31:0] ij_wdata;
+  wire [               3:0] ij_wstrb;
+  wire [               4:0] ij_rd_addr;
+  wire [              31:0] ij_rd_data;
+  wire                      ij_rd_map;
+  wire                      ij_rd_ro;
+  wire                      ij_unlocked;
 
   sk_sync3 #(
       .RESET_VALUE(1'b0)
   ) u_strap_sync (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(top_rst_n),
-      .sync_in (inj_strap),
+      .sync_in(inj_strap),
       .sync_out(inj_strap_sync)
   );
 
@@ -212,13 +236,13 @@ module sk_ecc_top #(
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      wire            rob_alloc_valid;
-      wire            rob_alloc_ready;
+      wire             rob_alloc_valid;
+      wire             rob_alloc_ready;
       wire [ROB_W-1:0] rob_alloc_slot;
       wire [ ID_W-1:0] rob_alloc_id;
-      wire            rob_alloc_last;
-      wire            rob_alloc_done;
-      wire [     1:0] rob_alloc_resp;
+      wire             rob_alloc_last;
+      wire             rob_alloc_done;
+      wire [      1:0] rob_alloc_resp;
 
       sk_axi_port #(
           .DATA_W(DATA_W),
@@ -414,8 +438,8 @@ module sk_ecc_top #(
           .bk_in_tag      (bk_in_tag[b*TAG_W+:TAG_W]),
           .fill_valid     (fill_valid[b]),
           .fill_row       (fill_row[b*ROW_W+:ROW_W]),
-          .bk_addr_flip_en(1'b0),
-          .bk_addr_flip   ({ROW_W{1'b0}}),
+          .bk_addr_flip_en(bk_addr_flip_en[b]),
+          .bk_addr_flip   (bk_addr_flip),
           .bk_out_valid   (bk_out_valid[b]),
           .bk_out_src     (bk_out_src[b*REQ_W+:REQ_W]),
           .bk_out_tag     (bk_out_tag[b*TAG_W+:TAG_W]),
@@ -441,15 +465,27 @@ module sk_ecc_top #(
           .q_deny        (q_deny[b]),
           .q_active      (q_active[b]),
           .pwr_waiting   (bank_waiting[b]),
+          .pwr_haz_busy  (haz_bank_busy[b]),
+          .pwr_wb_pend   (scrub_wb_pend[b]),
+          .pwr_exit_mode (cfg_exit_mode[b]),
           .pwr_run       (bank_run[b]),
           .pwr_clk_en    (bank_clk_en[b]),
+          .pwr_retained  (bank_retained[b]),
+          .pwr_in_pass   (bank_in_pass[b]),
           .pwr_fill_start(fill_start[b]),
-          .pwr_fill_done (fill_done[b])
+          .pwr_fill_done (fill_done[b]),
+          .pwr_exit_start(exit_start[b]),
+          .pwr_exit_done (exit_done[b])
       );
+
+      // bank writes seen by repeat-address detection, fill rows included
+      assign bank_wr_valid[b] = fill_valid[b] || (bk_in_valid[b] && bk_in_we[b]);
+      assign bank_wr_row[b*ROW_W+:ROW_W] = fill_valid[b] ? fill_row[b*ROW_W+:ROW_W] :
+          bk_in_row[b*ROW_W+:ROW_W];
     end
   endgenerate
 
-  // scrubber: fill now, patrol later
+  // scrubber: fills, patrol and exit passes
   sk_scrub #(
       .DATA_W(DATA_W),
       .ECC_T (ECC_T),
@@ -466,6 +502,8 @@ module sk_ecc_top #(
       .fill_valid       (fill_valid),
       .fill_row         (fill_row),
       .fill_done        (fill_done),
+      .exit_start       (exit_start),
+      .exit_done        (exit_done),
       .bank_run         (bank_run),
       .sc_req           (xb_req[REQ_SCRUB*BANKS+:BANKS]),
       .sc_gnt           (xb_gnt[REQ_SCRUB*BANKS+:BANKS]),
@@ -477,15 +515,23 @@ module sk_ecc_top #(
       .sc_acc_tag       (xb_acc_tag[REQ_SCRUB*TAG_W+:TAG_W]),
       .sc_ln_valid      (dec_out_valid[LANE_SCRUB]),
       .sc_ln_status     (dec_out_status[LANE_SCRUB*3+:3]),
+      .sc_ln_data       (dec_out_data[LANE_SCRUB*DATA_W+:DATA_W]),
+      .sc_ln_raw        (dec_out_raw[LANE_SCRUB*STORED_W+:STORED_W]),
       .sc_ln_fold       (dec_out_fold[LANE_SCRUB*FOLD_W+:FOLD_W]),
       .sc_ln_tag        (dec_out_tag[LANE_SCRUB*TAG_W+:TAG_W]),
       .sc_wb_valid      (scrub_wb_valid),
       .sc_wb_ready      (scrub_wb_ready),
       .sc_wb_word       (scrub_wb_word),
+      .sc_wb_pend       (scrub_wb_pend),
       .scrub_urgent     (scrub_urgent),
+      .cfg_scrub_enable (cfg_scrub_enable),
       .cfg_scrub_period (cfg_scrub_period),
       .cfg_scrub_backlog(cfg_scrub_backlog),
-      .cfg_exit_mode    (cfg_exit_mode)
+      .sc_passes        (sc_passes),
+      .sc_last_cycles   (sc_last_cycles),
+      .sc_pos           (sc_pos),
+      .sc_on            (sc_on),
+      .sc_late          (sc_late)
   );
   assign req_pend[REQ_SCRUB*BANKS+:BANKS]      = {BANKS{1'b0}};
   assign req_lock_wait[REQ_SCRUB*HAZ_N+:HAZ_N] = {HAZ_N{1'b0}};
@@ -494,6 +540,16 @@ module sk_ecc_top #(
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      // read-return fault point; the tag's top bit marks the word for the error log
+      wire [STORED_W-1:0] ln_in_code;
+      wire [  FOLD_W-1:0] ln_in_fold;
+      wire [   TAG_W-1:0] ln_in_tag;
+
+      assign ln_in_code = ln_code[l*STORED_W+:STORED_W] ^
+          (ln_flip_code & {STORED_W{ln_flip_en[l]}});
+      assign ln_in_fold = ln_fold[l*FOLD_W+:FOLD_W] ^ (ln_flip_fold & {FOLD_W{ln_flip_en[l]}});
+      assign ln_in_tag = ln_tag[l*TAG_W+:TAG_W] | ({{(TAG_W - 1) {1'b0}}, ln_flip_en[l]} << TAG_INJ);
+
       sk_bch_dec #(
           .GF_M  (GF_M),
           .ECC_T (ECC_T),
@@ -504,9 +560,9 @@ module sk_ecc_top #(
           .clk             (clk),
           .rst_n           (top_rst_n),
           .dec_in_valid    (ln_valid[l]),
-          .dec_in_code     (ln_code[l*STORED_W+:STORED_W]),
-          .dec_in_fold     (ln_fold[l*FOLD_W+:FOLD_W]),
-          .dec_in_tag      (ln_tag[l*TAG_W+:TAG_W]),
+          .dec_in_code     (ln_in_code),
+          .dec_in_fold     (ln_in_fold),
+          .dec_in_tag      (ln_in_tag),
           .dec_fast_valid  (dec_fast_valid[l]),
           .dec_fast_data   (dec_fast_data[l*DATA_W+:DATA_W]),
           .dec_fast_tag    (dec_fast_tag[l*TAG_W+:TAG_W]),
@@ -520,8 +576,50 @@ module sk_ecc_top #(
           .dec_out_tag     (dec_out_tag[l*TAG_W+:TAG_W])
       );
       assign ev_valid[l] = dec_out_valid[l] && (dec_out_status[l*3+:3] != DEC_CLEAN);
+      assign ev_inj[l]   = dec_out_tag[l*TAG_W+TAG_INJ];
     end
   endgenerate
+
+  // error injection
+  sk_inject #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_inject (
+      .clk            (clk),
+      .rst_n          (top_rst_n),
+      .inj_strap      (inj_strap_sync),
+      .ij_apb_wr      (ij_apb_wr),
+      .ij_wr_en       (ij_wr_en),
+      .ij_wr_addr     (ij_wr_addr),
+      .ij_wdata       (ij_wdata),
+      .ij_wstrb       (ij_wstrb),
+      .ij_rd_addr     (ij_rd_addr),
+      .ij_rd_data     (ij_rd_data),
+      .ij_rd_map      (ij_rd_map),
+      .ij_rd_ro       (ij_rd_ro),
+      .ij_unlocked    (ij_unlocked),
+      .bk_in_valid    (bk_in_valid),
+      .bk_in_src      (bk_in_src),
+      .bk_in_row      (bk_in_row),
+      .bk_out_valid   (bk_out_valid),
+      .bk_out_src     (bk_out_src),
+      .bk_out_row     (bk_out_row),
+      .inj_valid      (inj_valid),
+      .inj_ready      (inj_ready),
+      .inj_word       (inj_word),
+      .inj_mask       (inj_mask),
+      .ln_flip_en     (ln_flip_en),
+      .ln_flip_code   (ln_flip_code),
+      .ln_flip_fold   (ln_flip_fold),
+      .bk_addr_flip_en(bk_addr_flip_en),
+      .bk_addr_flip   (bk_addr_flip)
+  );
 
   // read-modify-write engine and hazard table
   sk_rmw #(
@@ -579,30 +677,37 @@ module sk_ecc_top #(
   assign req_lock_wait[REQ_RMW*HAZ_N+:HAZ_N] = {HAZ_N{1'b0}};
 
   // error log and registers
-  wire                  el_status_w1c;
-  wire [           4:0] el_status_w1c_mask;
-  wire [     BANKS-1:0] el_ce_clr;
-  wire                  el_ue_clr;
-  wire                  el_addr_clr;
-  wire                  el_poison_clr;
-  wire                  el_first_clr;
-  wire                  el_last_clr;
-  wire [  BANKS*16-1:0] el_ce_count;
-  wire [          15:0] el_ue_count;
-  wire [          15:0] el_addr_count;
-  wire [          15:0] el_poison_count;
-  wire                  el_first_valid;
-  wire [           2:0] el_first_kind;
-  wire [           3:0] el_first_src;
-  wire [    FOLD_W-1:0] el_first_addr;
-  wire [     SYN_W-1:0] el_first_syn;
-  wire                  el_last_valid;
-  wire [           2:0] el_last_kind;
-  wire [           3:0] el_last_src;
-  wire [    FOLD_W-1:0] el_last_addr;
-  wire [     SYN_W-1:0] el_last_syn;
-  wire [           4:0] el_status;
-  wire [       LANES*3-1:0] ev_status;
+  wire                     el_status_w1c;
+  wire [              5:0] el_status_w1c_mask;
+  wire [        BANKS-1:0] el_ce_clr;
+  wire                     el_ue_clr;
+  wire                     el_addr_clr;
+  wire                     el_poison_clr;
+  wire                     el_first_clr;
+  wire                     el_last_clr;
+  wire                     el_hard_clr;
+  wire                     el_hard_list_clr;
+  wire [             15:0] el_hard_count;
+  wire [         HARD_W:0] el_hard_n;
+  wire                     el_hard_ovf;
+  wire [       HARD_N-1:0] el_hard_valid;
+  wire [HARD_N*FOLD_W-1:0] el_hard_addr;
+  wire [     BANKS*16-1:0] el_ce_count;
+  wire [             15:0] el_ue_count;
+  wire [             15:0] el_addr_count;
+  wire [             15:0] el_poison_count;
+  wire                     el_first_valid;
+  wire [              2:0] el_first_kind;
+  wire [              3:0] el_first_src;
+  wire [       FOLD_W-1:0] el_first_addr;
+  wire [        SYN_W-1:0] el_first_syn;
+  wire                     el_last_valid;
+  wire [              2:0] el_last_kind;
+  wire [              3:0] el_last_src;
+  wire [       FOLD_W-1:0] el_last_addr;
+  wire [        SYN_W-1:0] el_last_syn;
+  wire [              5:0] el_status;
+  wire [      LANES*3-1:0] ev_status;
 
   assign ev_status = dec_out_status;
 
@@ -622,6 +727,10 @@ module sk_ecc_top #(
       .ev_status         (ev_status),
       .ev_fold           (dec_out_fold),
       .ev_syn            (dec_out_syndrome),
+      .ev_inj            (ev_inj),
+      .ev_scrub_late     (sc_late),
+      .el_wr_valid       (bank_wr_valid),
+      .el_wr_row         (bank_wr_row),
       .cfg_ce_thresh     (cfg_ce_thresh),
       .cfg_irq_enable    (cfg_irq_enable),
       .cfg_irq_spacing   (cfg_irq_spacing),
@@ -634,6 +743,8 @@ module sk_ecc_top #(
       .el_poison_clr     (el_poison_clr),
       .el_first_clr      (el_first_clr),
       .el_last_clr       (el_last_clr),
+      .el_hard_clr       (el_hard_clr),
+      .el_hard_list_clr  (el_hard_list_clr),
       .el_ce_count       (el_ce_count),
       .el_ue_count       (el_ue_count),
       .el_addr_count     (el_addr_count),
@@ -648,6 +759,11 @@ module sk_ecc_top #(
       .el_last_src       (el_last_src),
       .el_last_addr      (el_last_addr),
       .el_last_syn       (el_last_syn),
+      .el_hard_count     (el_hard_count),
+      .el_hard_n         (el_hard_n),
+      .el_hard_ovf       (el_hard_ovf),
+      .el_hard_valid     (el_hard_valid),
+      .el_hard_addr      (el_hard_addr),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),
@@ -685,8 +801,25 @@ module sk_ecc_top #(
       .cfg_exit_mode     (cfg_exit_mode),
       .cfg_irq_spacing   (cfg_irq_spacing),
       .cfg_irq_enable    (cfg_irq_enable),
+      .cfg_scrub_enable  (cfg_scrub_enable),
       .cfg_mismatch      (cfg_mismatch),
       .bank_run          (bank_run),
+      .bank_retained     (bank_retained),
+      .bank_in_pass      (bank_in_pass),
+      .sc_passes         (sc_passes),
+      .sc_last_cycles    (sc_last_cycles),
+      .sc_pos            (sc_pos),
+      .sc_on             (sc_on),
+      .ij_apb_wr         (ij_apb_wr),
+      .ij_wr_en          (ij_wr_en),
+      .ij_wr_addr        (ij_wr_addr),
+      .ij_wdata          (ij_wdata),
+      .ij_wstrb          (ij_wstrb),
+      .ij_rd_addr        (ij_rd_addr),
+      .ij_rd_data        (ij_rd_data),
+      .ij_rd_map         (ij_rd_map),
+      .ij_rd_ro          (ij_rd_ro),
+      .ij_unlocked       (ij_unlocked),
       .el_status_w1c     (el_status_w1c),
       .el_status_w1c_mask(el_status_w1c_mask),
       .el_ce_clr         (el_ce_clr),
@@ -695,6 +828,8 @@ module sk_ecc_top #(
       .el_poison_clr     (el_poison_clr),
       .el_first_clr      (el_first_clr),
       .el_last_clr       (el_last_clr),
+      .el_hard_clr       (el_hard_clr),
+      .el_hard_list_clr  (el_hard_list_clr),
       .el_ce_count       (el_ce_count),
       .el_ue_count       (el_ue_count),
       .el_addr_count     (el_addr_count),
@@ -709,6 +844,11 @@ module sk_ecc_top #(
       .el_last_src       (el_last_src),
       .el_last_addr      (el_last_addr),
       .el_last_syn       (el_last_syn),
+      .el_hard_count     (el_hard_count),
+      .el_hard_n         (el_hard_n),
+      .el_hard_ovf       (el_hard_ovf),
+      .el_hard_valid     (el_hard_valid),
+      .el_hard_addr      (el_hard_addr),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),

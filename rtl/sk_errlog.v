@@ -17,6 +17,10 @@ module sk_errlog #(
     ev_status,
     ev_fold,
     ev_syn,
+    ev_inj,
+    ev_scrub_late,
+    el_wr_valid,
+    el_wr_row,
     cfg_ce_thresh,
     cfg_irq_enable,
     cfg_irq_spacing,
@@ -29,6 +33,8 @@ module sk_errlog #(
     el_poison_clr,
     el_first_clr,
     el_last_clr,
+    el_hard_clr,
+    el_hard_list_clr,
     el_ce_count,
     el_ue_count,
     el_addr_count,
@@ -43,6 +49,11 @@ module sk_errlog #(
     el_last_src,
     el_last_addr,
     el_last_syn,
+    el_hard_count,
+    el_hard_n,
+    el_hard_ovf,
+    el_hard_valid,
+    el_hard_addr,
     el_status,
     alarm_ce,
     alarm_ue,
@@ -65,6 +76,15 @@ module sk_errlog #(
   input [LANES*RG_KIND_W-1:0] ev_status;
   input [LANES*FOLD_W-1:0] ev_fold;
   input [LANES*SYN_W-1:0] ev_syn;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read-return fault marks, patrol overrun and bank writes, not yet used
+  input [LANES-1:0] ev_inj;
+  input ev_scrub_late;
+  input [BANKS-1:0] el_wr_valid;
+  input [BANKS*ROW_W-1:0] el_wr_row;
+  input el_hard_clr;
+  input el_hard_list_clr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // configuration
   input [RG_THRESH_W-1:0] cfg_ce_thresh;
@@ -102,6 +122,13 @@ module sk_errlog #(
   output [RG_SRC_W-1:0] el_last_src;
   output [FOLD_W-1:0] el_last_addr;
   output [SYN_W-1:0] el_last_syn;
+
+  // hard-fault list
+  output [RG_COUNT_W-1:0] el_hard_count;
+  output [HARD_W:0] el_hard_n;
+  output el_hard_ovf;
+  output [HARD_N-1:0] el_hard_valid;
+  output [HARD_N*FOLD_W-1:0] el_hard_addr;
 
   // status, alarms and interrupt
   output [ST_W-1:0] el_status;
@@ -348,6 +375,12 @@ module sk_errlog #(
   assign el_status_set_s2[ST_HARD] = el_hard_hit_s2;
   assign el_status_set_s2[ST_CFG] = cfg_mismatch;
   assign el_status_set_s2[ST_OVF] = el_ovf_hit_s2;
+  assign el_status_set_s2[ST_LATE] = 1'b0;
+  assign el_hard_count = {RG_COUNT_W{1'b0}};
+  assign el_hard_n = {(HARD_W + 1) {1'b0}};
+  assign el_hard_ovf = 1'b0;
+  assign el_hard_valid = {HARD_N{1'b0}};
+  assign el_hard_addr = {HARD_N * FOLD_W{1'b0}};
 
   assign el_status_clr = el_status_w1c ? el_status_w1c_mask : {ST_W{1'b0}};
 

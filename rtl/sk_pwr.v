@@ -23,10 +23,17 @@ module sk_pwr #(
 
     // bank side
     input      pwr_waiting,
+    input      pwr_haz_busy,
+    input      pwr_wb_pend,
+    input      pwr_exit_mode,
     output     pwr_run,
     output     pwr_clk_en,
+    output     pwr_retained,
+    output     pwr_in_pass,
     output reg pwr_fill_start,
-    input      pwr_fill_done
+    input      pwr_fill_done,
+    output reg pwr_exit_start,
+    input      pwr_exit_done
 );
 
   // states; codes above ST_DENY_RUN are left for drain, accept, retained and exit pass
@@ -98,16 +105,24 @@ module sk_pwr #(
       q_deny         <= 1'b0;
       q_active       <= 1'b0;
       pwr_fill_start <= 1'b0;
+      pwr_exit_start <= 1'b0;
     end else begin
       pwr_state_q    <= pwr_state_next;
       q_acceptn      <= pwr_state_next != ST_STOPPED;
       q_deny         <= pwr_state_next == ST_DENY_FILL || pwr_state_next == ST_DENY_RUN;
       q_active       <= pwr_waiting;
       pwr_fill_start <= pwr_state_q == ST_STOPPED && pwr_state_next == ST_FILL;
+      pwr_exit_start <= 1'b0;
     end
   end
 
   assign pwr_run    = pwr_state_q == ST_RUN || pwr_state_q == ST_DENY_RUN;
   assign pwr_clk_en = pwr_state_q != ST_STOPPED;
+  assign pwr_retained = 1'b0;
+  assign pwr_in_pass = pwr_state_q == ST_FILL || pwr_state_q == ST_DENY_FILL;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pwr_unused = pwr_haz_busy | pwr_wb_pend | pwr_exit_mode | pwr_exit_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -30,8 +30,25 @@ module sk_regs #(
     cfg_exit_mode,
     cfg_irq_spacing,
     cfg_irq_enable,
+    cfg_scrub_enable,
     cfg_mismatch,
     bank_run,
+    bank_retained,
+    bank_in_pass,
+    sc_passes,
+    sc_last_cycles,
+    sc_pos,
+    sc_on,
+    ij_apb_wr,
+    ij_wr_en,
+    ij_wr_addr,
+    ij_wdata,
+    ij_wstrb,
+    ij_rd_addr,
+    ij_rd_data,
+    ij_rd_map,
+    ij_rd_ro,
+    ij_unlocked,
     el_status_w1c,
     el_status_w1c_mask,
     el_ce_clr,
@@ -40,6 +57,8 @@ module sk_regs #(
     el_poison_clr,
     el_first_clr,
     el_last_clr,
+    el_hard_clr,
+    el_hard_list_clr,
     el_ce_count,
     el_ue_count,
     el_addr_count,
@@ -54,6 +73,11 @@ module sk_regs #(
     el_last_src,
     el_last_addr,
     el_last_syn,
+    el_hard_count,
+    el_hard_n,
+    el_hard_ovf,
+    el_hard_valid,
+    el_hard_addr,
     el_status,
     alarm_ce,
     alarm_ue,
@@ -100,9 +124,29 @@ module sk_regs #(
   output [BANKS-1:0] cfg_exit_mode;
   output [RG_SPACING_W-1:0] cfg_irq_spacing;
   output [ST_W-1:0] cfg_irq_enable;
+  output cfg_scrub_enable;
   output cfg_mismatch;
 
+  // bank and patrol state
   input [BANKS-1:0] bank_run;
+  input [BANKS-1:0] bank_retained;
+  input [BANKS-1:0] bank_in_pass;
+  input [31:0] sc_passes;
+  input [31:0] sc_last_cycles;
+  input [WORD_W-1:0] sc_pos;
+  input sc_on;
+
+  // injection register window
+  output ij_apb_wr;
+  output ij_wr_en;
+  output [IJ_IDX_W-1:0] ij_wr_addr;
+  output [RG_DATA_W-1:0] ij_wdata;
+  output [RG_STRB_W-1:0] ij_wstrb;
+  output [IJ_IDX_W-1:0] ij_rd_addr;
+  input [RG_DATA_W-1:0] ij_rd_data;
+  input ij_rd_map;
+  input ij_rd_ro;
+  input ij_unlocked;
 
   // error log controls
   output el_status_w1c;
@@ -113,6 +157,8 @@ module sk_regs #(
   output el_poison_clr;
   output el_first_clr;
   output el_last_clr;
+  output el_hard_clr;
+  output el_hard_list_clr;
 
   // error log read-back
   input [BANKS*RG_COUNT_W-1:0] el_ce_count;
@@ -129,6 +175,11 @@ module sk_regs #(
   input [RG_SRC_W-1:0] el_last_src;
   input [FOLD_W-1:0] el_last_addr;
   input [SYN_W-1:0] el_last_syn;
+  input [RG_COUNT_W-1:0] el_hard_count;
+  input [HARD_W:0] el_hard_n;
+  input el_hard_ovf;
+  input [HARD_N-1:0] el_hard_valid;
+  input [HARD_N*FOLD_W-1:0] el_hard_addr;
   input [ST_W-1:0] el_status;
   input alarm_ce;
   input alarm_ue;
@@ -143,13 +194,16 @@ module sk_regs #(
   localparam CL_CFG = 2'd3;
 
   // control write selects
-  localparam CS_N = 6;
+  localparam CS_N = 9;
   localparam CS_STATUS = 0;
   localparam CS_UE = 1;
   localparam CS_ADDR = 2;
   localparam CS_POISON = 3;
   localparam CS_CAPTURE = 4;
   localparam CS_CE = 5;
+  localparam CS_HARD = 6;
+  localparam CS_HARD_CLR = 7;
+  localparam CS_INJ = 8;
 
   wire [RG_IDX_W-1:0] rg_idx;
   wire rg_capture;
@@ -163,6 +217,9 @@ module sk_regs #(
   reg [RG_DATA_W-1:0] rg_rdata;
   wire rg_ce_hit;
   wire [BANK_W-1:0] rg_ce_bank;
+  wire rg_hard_hit;
+  wire [HARD_W-1:0] rg_hard_idx;
+  wire rg_inj_hit;
   wire rg_err;
 
   // registered decode, used in the access phase
@@ -171,6 +228,7 @@ module sk_regs #(
   reg [CFG_N-1:0] rg_cfg_sel_q;
   reg [CS_N-1:0] rg_ctl_sel_q;
   reg [BANK_W-1:0] rg_ce_bank_q;
+  reg [IJ_IDX_W-1:0] rg_inj_idx_q;
   reg [RG_DATA_W-1:0] rg_rdata_q;
 
   // configuration copy A
@@ -182,6 +240,7 @@ module sk_regs #(
   reg [BANKS-1:0] rg_exit_q;
   reg [RG_SPACING_W-1:0] rg_spacing_q;
   reg [ST_W-1:0] rg_irq_en_q;
+  reg rg_scrub_en_q;
 
   // register views and byte merges
   reg [RG_WEIGHT_VIEW_W-1:0] rg_weight_view;
@@ -196,6 +255,10 @@ module sk_regs #(
   reg [RG_DATA_W-1:0] rg_first_syn_view;
   reg [RG_DATA_W-1:0] rg_last_addr_view;
   reg [RG_DATA_W-1:0] rg_last_syn_view;
+  reg [RG_DATA_W-1:0] rg_retained_view;
+  reg [RG_DATA_W-1:0] rg_in_pass_view;
+  reg [RG_DATA_W-1:0] rg_pos_view;
+  reg [RG_DATA_W-1:0] rg_hard_view;
   // reserved bits above each field are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   reg [RG_WEIGHT_VIEW_W-1:0] rg_weight_next;
@@ -219,6 +282,7 @@ module sk_regs #(
   wire [BANKS-1:0] sh_exit_mode;
   wire [RG_SPACING_W-1:0] sh_irq_spacing;
   wire [ST_W-1:0] sh_irq_enable;
+  wire sh_scrub_enable;
   wire rg_differ;
   reg rg_mismatch_q;
 
@@ -235,6 +299,13 @@ module sk_regs #(
       ({26'd0, rg_idx[5:0]} < BANKS);
   assign rg_ce_bank = rg_idx[BANK_W-1:0];
 
+  // HARD_ADDR[k] at 0x180 + 4k, injection window at 0x080
+  assign rg_hard_hit = rg_idx[RG_IDX_W-1:HARD_W] == RG_HARD_ADDR[RG_IDX_W-1:HARD_W];
+  assign rg_hard_idx = rg_idx[HARD_W-1:0];
+  assign rg_inj_hit = (rg_idx[RG_IDX_W-1:IJ_IDX_W] == RG_INJ_BASE[RG_IDX_W-1:IJ_IDX_W]) &&
+      ij_rd_map;
+  assign ij_rd_addr = rg_idx[IJ_IDX_W-1:0];
+
   // views of stored fields as 32-bit registers
   always @* begin
     rg_weight_view = {RG_WEIGHT_VIEW_W{1'b0}};
@@ -249,6 +320,10 @@ module sk_regs #(
     rg_first_syn_view = {RG_DATA_W{1'b0}};
     rg_last_addr_view = {RG_DATA_W{1'b0}};
     rg_last_syn_view = {RG_DATA_W{1'b0}};
+    rg_retained_view = {RG_DATA_W{1'b0}};
+    rg_in_pass_view = {RG_DATA_W{1'b0}};
+    rg_pos_view = {RG_DATA_W{1'b0}};
+    rg_hard_view = {RG_DATA_W{1'b0}};
     rg_weight_view[WEIGHT_BITS-1:0] = rg_weight_q;
     rg_thresh_view[RG_THRESH_W-1:0] = rg_thresh_q;
     rg_period_view[RG_PERIOD_W-1:0] = rg_period_q;
@@ -261,6 +336,12 @@ module sk_regs #(
     rg_first_syn_view[SYN_W-1:0] = el_first_syn;
     rg_last_addr_view[FOLD_W-1:0] = el_last_addr;
     rg_last_syn_view[SYN_W-1:0] = el_last_syn;
+    rg_retained_view[BANKS-1:0] = bank_retained;
+    rg_in_pass_view[BANKS-1:0] = bank_in_pass;
+    rg_pos_view[WORD_W-1:0] = sc_pos;
+    rg_pos_view[31] = sc_on;
+    rg_hard_view[FOLD_W-1:0] = el_hard_addr[rg_hard_idx*FOLD_W+:FOLD_W];
+    rg_hard_view[31] = el_hard_valid[rg_hard_idx];
   end
 
   // offset decode and read data
@@ -323,6 +404,23 @@ module sk_regs #(
         rg_cfg_sel[CFG_IRQ_EN] = 1'b1;
         rg_rdata = rg_irq_en_view;
       end
+      RG_SCRUB_CTRL: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_SCRUB] = 1'b1;
+        rg_rdata[0] = rg_scrub_en_q;
+      end
+      RG_SCRUB_PASSES: begin
+        rg_class = CL_RO;
+        rg_rdata = sc_passes;
+      end
+      RG_SCRUB_LAST: begin
+        rg_class = CL_RO;
+        rg_rdata = sc_last_cycles;
+      end
+      RG_SCRUB_POS: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_pos_view;
+      end
       RG_STATUS: begin
         rg_class = CL_CTL;
         rg_ctl_sel[CS_STATUS] = 1'b1;
@@ -330,7 +428,7 @@ module sk_regs #(
       end
       RG_ALARM: begin
         rg_class = CL_RO;
-        rg_rdata[ST_W-1:0] = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+        rg_rdata[ALARM_W-1:0] = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
       end
       RG_UE_COUNT: begin
         rg_class = CL_CTL;
@@ -346,6 +444,20 @@ module sk_regs #(
         rg_class = CL_CTL;
         rg_ctl_sel[CS_POISON] = 1'b1;
         rg_rdata[RG_COUNT_W-1:0] = el_poison_count;
+      end
+      RG_HARD_COUNT: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_HARD] = 1'b1;
+        rg_rdata[RG_COUNT_W-1:0] = el_hard_count;
+      end
+      RG_HARD_INFO: begin
+        rg_class = CL_RO;
+        rg_rdata[HARD_W:0] = el_hard_n;
+        rg_rdata[8] = el_hard_ovf;
+      end
+      RG_HARD_CLEAR: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_HARD_CLR] = 1'b1;
       end
       RG_FIRST_ADDR: begin
         rg_class = CL_RO;
@@ -379,19 +491,35 @@ module sk_regs #(
         rg_class = CL_RO;
         rg_rdata = rg_bank_run_view;
       end
+      RG_BANK_RETAINED: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_retained_view;
+      end
+      RG_BANK_PASS: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_in_pass_view;
+      end
       default: begin
         if (rg_ce_hit) begin
           rg_class = CL_CTL;
           rg_ctl_sel[CS_CE] = 1'b1;
           rg_rdata[RG_COUNT_W-1:0] = el_ce_count[rg_ce_bank*RG_COUNT_W+:RG_COUNT_W];
+        end else if (rg_hard_hit) begin
+          rg_class = CL_RO;
+          rg_rdata = rg_hard_view;
+        end else if (rg_inj_hit) begin
+          rg_class = ij_rd_ro ? CL_RO : CL_CTL;
+          rg_ctl_sel[CS_INJ] = !ij_rd_ro;
+          rg_rdata = ij_rd_data;
         end
       end
     endcase
   end
 
-  // refusals: unmapped, locked configuration, unprivileged write
+  // refusals: unmapped, locked configuration, locked injection unit, unprivileged write
   assign rg_err = (rg_class == CL_NONE) ||
       (apb_pwrite && rg_class == CL_CFG && rg_lock_q) ||
+      (apb_pwrite && rg_ctl_sel[CS_INJ] && ij_rd_addr != IJ_KEY && !ij_unlocked) ||
       (apb_pwrite && (rg_class == CL_CFG || rg_class == CL_CTL) && !apb_pprot[0]);
 
   // The decode is captured in the setup phase, so the access phase only gates it. PREADY stays
@@ -404,6 +532,7 @@ module sk_regs #(
       rg_cfg_sel_q <= {CFG_N{1'b0}};
       rg_ctl_sel_q <= {CS_N{1'b0}};
       rg_ce_bank_q <= {BANK_W{1'b0}};
+      rg_inj_idx_q <= {IJ_IDX_W{1'b0}};
       rg_rdata_q   <= {RG_DATA_W{1'b0}};
     end else begin
       rg_up_q <= 1'b1;
@@ -412,6 +541,7 @@ module sk_regs #(
         rg_cfg_sel_q <= rg_cfg_sel;
         rg_ctl_sel_q <= rg_ctl_sel;
         rg_ce_bank_q <= rg_ce_bank;
+        rg_inj_idx_q <= rg_idx[IJ_IDX_W-1:0];
         rg_rdata_q   <= rg_rdata;
       end
     end
@@ -448,6 +578,7 @@ module sk_regs #(
       rg_exit_q    <= {BANKS{1'b0}};
       rg_spacing_q <= RG_SPACING_RST;
       rg_irq_en_q  <= {ST_W{1'b0}};
+      rg_scrub_en_q <= 1'b0;
     end else begin
       if (rg_cfg_we[CFG_CTRL] && apb_pstrb[0] && apb_pwdata[0]) rg_lock_q <= 1'b1;
       if (rg_cfg_we[CFG_THRESH]) rg_thresh_q <= rg_thresh_next[RG_THRESH_W-1:0];
@@ -456,6 +587,7 @@ module sk_regs #(
       if (rg_cfg_we[CFG_EXIT]) rg_exit_q <= rg_exit_next[BANKS-1:0];
       if (rg_cfg_we[CFG_SPACING]) rg_spacing_q <= rg_spacing_next[RG_SPACING_W-1:0];
       if (rg_cfg_we[CFG_IRQ_EN]) rg_irq_en_q <= rg_irq_en_next[ST_W-1:0];
+      if (rg_cfg_we[CFG_SCRUB] && apb_pstrb[0]) rg_scrub_en_q <= apb_pwdata[0];
     end
   end
 
@@ -493,14 +625,16 @@ module sk_regs #(
       .sh_scrub_backlog(sh_scrub_backlog),
       .sh_exit_mode    (sh_exit_mode),
       .sh_irq_spacing  (sh_irq_spacing),
-      .sh_irq_enable   (sh_irq_enable)
+      .sh_irq_enable   (sh_irq_enable),
+      .sh_scrub_enable (sh_scrub_enable)
   );
 
   // copies compared every cycle
   assign rg_differ = (rg_lock_q != sh_lock) || (rg_weight_q != sh_weight) ||
       (rg_thresh_q != sh_ce_thresh) || (rg_period_q != sh_scrub_period) ||
       (rg_backlog_q != sh_scrub_backlog) || (rg_exit_q != sh_exit_mode) ||
-      (rg_spacing_q != sh_irq_spacing) || (rg_irq_en_q != sh_irq_enable);
+      (rg_spacing_q != sh_irq_spacing) || (rg_irq_en_q != sh_irq_enable) ||
+      (rg_scrub_en_q != sh_scrub_enable);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,23 +644,33 @@ module sk_regs #(
     end
   end
 
-  assign cfg_mismatch       = rg_mismatch_q;
-  assign cfg_weight         = rg_weight_q;
-  assign cfg_ce_thresh      = rg_thresh_q;
-  assign cfg_scrub_period   = rg_period_q;
-  assign cfg_scrub_backlog  = rg_backlog_q;
-  assign cfg_exit_mode      = rg_exit_q;
-  assign cfg_irq_spacing    = rg_spacing_q;
-  assign cfg_irq_enable     = rg_irq_en_q;
+  assign cfg_mismatch = rg_mismatch_q;
+  assign cfg_weight = rg_weight_q;
+  assign cfg_ce_thresh = rg_thresh_q;
+  assign cfg_scrub_period = rg_period_q;
+  assign cfg_scrub_backlog = rg_backlog_q;
+  assign cfg_exit_mode = rg_exit_q;
+  assign cfg_irq_spacing = rg_spacing_q;
+  assign cfg_irq_enable = rg_irq_en_q;
+  assign cfg_scrub_enable = rg_scrub_en_q;
 
   // error log controls, in the access phase of an accepted write
-  assign el_status_w1c      = rg_write && rg_ctl_sel_q[CS_STATUS] && apb_pstrb[0];
+  assign el_status_w1c = rg_write && rg_ctl_sel_q[CS_STATUS] && apb_pstrb[0];
   assign el_status_w1c_mask = apb_pwdata[ST_W-1:0];
-  assign el_ue_clr          = rg_write && rg_ctl_sel_q[CS_UE] && (|apb_pstrb);
-  assign el_addr_clr        = rg_write && rg_ctl_sel_q[CS_ADDR] && (|apb_pstrb);
-  assign el_poison_clr      = rg_write && rg_ctl_sel_q[CS_POISON] && (|apb_pstrb);
-  assign el_first_clr       = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[0];
-  assign el_last_clr        = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[1];
+  assign el_ue_clr = rg_write && rg_ctl_sel_q[CS_UE] && (|apb_pstrb);
+  assign el_addr_clr = rg_write && rg_ctl_sel_q[CS_ADDR] && (|apb_pstrb);
+  assign el_poison_clr = rg_write && rg_ctl_sel_q[CS_POISON] && (|apb_pstrb);
+  assign el_first_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[0];
+  assign el_last_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[1];
+  assign el_hard_clr = rg_write && rg_ctl_sel_q[CS_HARD] && (|apb_pstrb);
+  assign el_hard_list_clr = rg_write && rg_ctl_sel_q[CS_HARD_CLR] && apb_pstrb[0] && apb_pwdata[0];
+
+  // injection window: every completed write drives its unlock sequence
+  assign ij_apb_wr = rg_access && apb_pwrite;
+  assign ij_wr_en = rg_write && rg_ctl_sel_q[CS_INJ];
+  assign ij_wr_addr = rg_inj_idx_q;
+  assign ij_wdata = apb_pwdata;
+  assign ij_wstrb = apb_pstrb;
 
   generate
     genvar gb;

@@ -28,7 +28,8 @@ module sk_regs_shadow #(
     sh_scrub_backlog,
     sh_exit_mode,
     sh_irq_spacing,
-    sh_irq_enable
+    sh_irq_enable,
+    sh_scrub_enable
 );
 
   `include "sk_params.vh"
@@ -51,6 +52,7 @@ module sk_regs_shadow #(
   output [BANKS-1:0] sh_exit_mode;
   output [RG_SPACING_W-1:0] sh_irq_spacing;
   output [ST_W-1:0] sh_irq_enable;
+  output sh_scrub_enable;
 
   localparam WEIGHT_BITS = NREQ * RG_WEIGHT_W;
 
@@ -62,6 +64,7 @@ module sk_regs_shadow #(
   (* keep = "true" *)reg     [           BANKS-1:0] sh_exit_q;
   (* keep = "true" *)reg     [    RG_SPACING_W-1:0] sh_spacing_q;
   (* keep = "true" *)reg     [            ST_W-1:0] sh_irq_en_q;
+  (* keep = "true" *)reg                            sh_scrub_en_q;
 
   reg     [RG_WEIGHT_VIEW_W-1:0] sh_weight_view;
   // reserved bits above each field are dropped
@@ -131,6 +134,7 @@ module sk_regs_shadow #(
       sh_exit_q    <= {BANKS{1'b0}};
       sh_spacing_q <= RG_SPACING_RST;
       sh_irq_en_q  <= {ST_W{1'b0}};
+      sh_scrub_en_q <= 1'b0;
     end else begin
       if (sh_cfg_we[CFG_CTRL] && sh_wstrb[0] && sh_wdata[0]) sh_lock_q <= 1'b1;
       if (sh_cfg_we[CFG_THRESH]) sh_thresh_q <= sh_thresh_next[RG_THRESH_W-1:0];
@@ -139,6 +143,7 @@ module sk_regs_shadow #(
       if (sh_cfg_we[CFG_EXIT]) sh_exit_q <= sh_exit_next[BANKS-1:0];
       if (sh_cfg_we[CFG_SPACING]) sh_spacing_q <= sh_spacing_next[RG_SPACING_W-1:0];
       if (sh_cfg_we[CFG_IRQ_EN]) sh_irq_en_q <= sh_irq_en_next[ST_W-1:0];
+      if (sh_cfg_we[CFG_SCRUB] && sh_wstrb[0]) sh_scrub_en_q <= sh_wdata[0];
     end
   end
 
@@ -160,5 +165,6 @@ module sk_regs_shadow #(
   assign sh_exit_mode     = sh_exit_q;
   assign sh_irq_spacing   = sh_spacing_q;
   assign sh_irq_enable    = sh_irq_en_q;
+  assign sh_scrub_enable  = sh_scrub_en_q;
 
 endmodule

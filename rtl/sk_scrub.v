@@ -17,6 +17,8 @@ module sk_scrub #(
     fill_valid,
     fill_row,
     fill_done,
+    exit_start,
+    exit_done,
     bank_run,
     sc_req,
     sc_gnt,
@@ -28,15 +30,23 @@ module sk_scrub #(
     sc_acc_tag,
     sc_ln_valid,
     sc_ln_status,
+    sc_ln_data,
+    sc_ln_raw,
     sc_ln_fold,
     sc_ln_tag,
     sc_wb_valid,
     sc_wb_ready,
     sc_wb_word,
+    sc_wb_pend,
     scrub_urgent,
+    cfg_scrub_enable,
     cfg_scrub_period,
     cfg_scrub_backlog,
-    cfg_exit_mode
+    sc_passes,
+    sc_last_cycles,
+    sc_pos,
+    sc_on,
+    sc_late
 );
 
   `include "sk_params.vh"
@@ -51,7 +61,9 @@ module sk_scrub #(
   output [BANKS-1:0] fill_done;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // patrol ports, present and inactive because the patrol is not built in this release
+  // patrol and exit ports, tied off until built
+  input [BANKS-1:0] exit_start;
+  output [BANKS-1:0] exit_done;
   input [BANKS-1:0] bank_run;
 
   // crossbar requester
@@ -67,6 +79,8 @@ module sk_scrub #(
   // scrub lane, full decoder output
   input sc_ln_valid;
   input [2:0] sc_ln_status;
+  input [DATA_W-1:0] sc_ln_data;
+  input [STORED_W-1:0] sc_ln_raw;
   input [FOLD_W-1:0] sc_ln_fold;
   input [TAG_W-1:0] sc_ln_tag;
 
@@ -74,14 +88,22 @@ module sk_scrub #(
   output sc_wb_valid;
   input sc_wb_ready;
   output [WORD_W-1:0] sc_wb_word;
+  output [BANKS-1:0] sc_wb_pend;
 
   // guaranteed slot
   output scrub_urgent;
 
   // configuration
+  input cfg_scrub_enable;
   input [23:0] cfg_scrub_period;
   input [15:0] cfg_scrub_backlog;
-  input [BANKS-1:0] cfg_exit_mode;
+
+  // patrol status
+  output [31:0] sc_passes;
+  output [31:0] sc_last_cycles;
+  output [WORD_W-1:0] sc_pos;
+  output sc_on;
+  output sc_late;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
@@ -120,15 +142,22 @@ module sk_scrub #(
   endgenerate
 
   // patrol tied off
-  assign sc_req       = {BANKS{1'b0}};
-  assign sc_acc_valid = 1'b0;
-  assign sc_acc_bank  = {BANK_W{1'b0}};
-  assign sc_acc_we    = 1'b0;
-  assign sc_acc_row   = {ROW_W{1'b0}};
-  assign sc_acc_code  = {STORED_W{1'b0}};
-  assign sc_acc_tag   = {TAG_W{1'b0}};
-  assign sc_wb_valid  = 1'b0;
-  assign sc_wb_word   = {WORD_W{1'b0}};
-  assign scrub_urgent = 1'b0;
+  assign sc_req         = {BANKS{1'b0}};
+  assign sc_acc_valid   = 1'b0;
+  assign sc_acc_bank    = {BANK_W{1'b0}};
+  assign sc_acc_we      = 1'b0;
+  assign sc_acc_row     = {ROW_W{1'b0}};
+  assign sc_acc_code    = {STORED_W{1'b0}};
+  assign sc_acc_tag     = {TAG_W{1'b0}};
+  assign sc_wb_valid    = 1'b0;
+  assign sc_wb_word     = {WORD_W{1'b0}};
+  assign scrub_urgent   = 1'b0;
+  assign sc_wb_pend     = {BANKS{1'b0}};
+  assign exit_done      = {BANKS{1'b0}};
+  assign sc_passes      = 32'd0;
+  assign sc_last_cycles = 32'd0;
+  assign sc_pos         = {WORD_W{1'b0}};
+  assign sc_on          = 1'b0;
+  assign sc_late        = 1'b0;
 
 endmodule

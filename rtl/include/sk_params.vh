@@ -35,8 +35,19 @@ localparam HAZ_W      = 4;
 localparam BTRK_N     = 16;
 localparam BTRK_W     = 4;
 
-// access tag carried from requester through bank to lane
+// access tag carried from requester through bank to lane; the top bit marks a read-return fault
 localparam TAG_W      = 8;
+localparam TAG_INJ    = TAG_W - 1;
+
+// patrol, retention and fault lists
+localparam NWORDS     = BANKS * ROWS;
+localparam SC_WBQ_N   = 4;
+localparam SC_CREDIT_W = 16;
+localparam HARD_N     = 8;
+localparam HARD_W     = 3;
+localparam REPEAT_N   = 8;
+localparam INJ_REGS   = 20;
+localparam INJ_MASK_N = 9;
 
 // decoder outcome codes
 localparam DEC_CLEAN   = 3'd0;

@@ -14,11 +14,18 @@ localparam RG_SCRUB_BACKLOG = 10'h008;
 localparam RG_EXIT_MODE = 10'h009;
 localparam RG_IRQ_SPACING = 10'h00A;
 localparam RG_IRQ_ENABLE = 10'h00B;
+localparam RG_SCRUB_CTRL = 10'h00C;
+localparam RG_SCRUB_PASSES = 10'h00D;
+localparam RG_SCRUB_LAST = 10'h00E;
+localparam RG_SCRUB_POS = 10'h00F;
 localparam RG_STATUS = 10'h010;
 localparam RG_ALARM = 10'h011;
 localparam RG_UE_COUNT = 10'h012;
 localparam RG_ADDR_COUNT = 10'h013;
 localparam RG_POISON_COUNT = 10'h014;
+localparam RG_HARD_COUNT = 10'h015;
+localparam RG_HARD_INFO = 10'h016;
+localparam RG_HARD_CLEAR = 10'h017;
 localparam RG_FIRST_ADDR = 10'h018;
 localparam RG_FIRST_SYN = 10'h019;
 localparam RG_FIRST_INFO = 10'h01A;
@@ -26,11 +33,32 @@ localparam RG_CAPTURE_CLEAR = 10'h01B;
 localparam RG_LAST_ADDR = 10'h01C;
 localparam RG_LAST_SYN = 10'h01D;
 localparam RG_LAST_INFO = 10'h01E;
+localparam RG_INJ_BASE = 10'h020;
 localparam RG_CE_COUNT = 10'h040;
+localparam RG_HARD_ADDR = 10'h060;
 localparam RG_BANK_RUN = 10'h0C0;
+localparam RG_BANK_RETAINED = 10'h0C1;
+localparam RG_BANK_PASS = 10'h0C2;
+
+// injection window, word index within it
+localparam IJ_IDX_W = 5;
+localparam IJ_KEY = 5'd0;
+localparam IJ_CTRL = 5'd1;
+localparam IJ_MATCH = 5'd2;
+localparam IJ_MATCH_MASK = 5'd3;
+localparam IJ_NTH = 5'd4;
+localparam IJ_SEED = 5'd5;
+localparam IJ_ROW_FLIP = 5'd6;
+localparam IJ_FOLD_FLIP = 5'd7;
+localparam IJ_MASK0 = 5'd8;
+localparam IJ_STATUS = 5'd17;
+localparam IJ_FIRED = 5'd18;
+localparam IJ_LAST = 5'd19;
+localparam [31:0] IJ_KEY1 = 32'h494E4A31;
+localparam [31:0] IJ_KEY2 = 32'h494E4A32;
 
 // configuration write enables, one per register
-localparam CFG_N = 9;
+localparam CFG_N = 10;
 localparam CFG_CTRL = 0;
 localparam CFG_WEIGHT0 = 1;
 localparam CFG_WEIGHT1 = 2;
@@ -40,6 +68,7 @@ localparam CFG_BACKLOG = 5;
 localparam CFG_EXIT = 6;
 localparam CFG_SPACING = 7;
 localparam CFG_IRQ_EN = 8;
+localparam CFG_SCRUB = 9;
 
 // field widths
 localparam RG_DATA_W = 32;
@@ -63,12 +92,14 @@ localparam [15:0] RG_BACKLOG_RST = 16'h0004;
 localparam [15:0] RG_SPACING_RST = 16'h0000;
 
 // status and alarm bits
-localparam ST_W = 5;
+localparam ST_W = 6;
 localparam ST_CE = 0;
 localparam ST_UE = 1;
 localparam ST_HARD = 2;
 localparam ST_CFG = 3;
 localparam ST_OVF = 4;
+localparam ST_LATE = 5;
+localparam ALARM_W = 5;
 /* verilator lint_on UNUSEDPARAM */
 
 // byte-masked write of a 32-bit register
