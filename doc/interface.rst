@@ -413,9 +413,15 @@ Ordering
        write, and concurrent partial writes never lose each other's bytes
    * - a partial write and a full write of different ports
      - free order; the result is the full word, or the full word with the partial bytes merged
-   * - a scrub write-back and a partial write
-     - serialized by the lock; the partial bytes are never lost and the scrub never writes stale
+   * - a patrol write-back and a partial write
+     - serialized by the lock; the partial bytes are never lost and the patrol never writes stale
        data
+   * - a stored fault and a partial write or patrol write-back
+     - serialized by the lock; the fault's mask is applied to the word as it stands when the fault
+       takes the lock
+   * - a patrol read and a write
+     - free order; a patrol read never changes the word, and its write-back re-reads the word
+       under the lock
 
 No request waits without bound. In particular a stream of partial writes from one port to a word
 cannot hold off a read of that word from another port or the patrol: once such a read waits only
@@ -437,8 +443,13 @@ pending work always makes progress. Each design-review fix was switched off once
 was found. The pipeline model leaves out retention, a second bank, dropped grants, injection, the
 scrubber's guaranteed slot and multi-beat bursts. The message model leaves out cycle timing, more
 than one outstanding access per stream and the anti-starvation rule. Each counterexample is a
-top-level test (``model_starve``, ``model_fix1``, ``model_fix6``). The retention cases of fixes 4
-and 5 wait for retention, which is not built.
+top-level test (``model_starve``, ``model_fix1``, ``model_fix6``).
+
+The port windows compute their eligibility without the word that the read-modify-write intake
+allocates in the same cycle, so a port access requested in the cycle after an allocation can still
+be granted and is then performed before the engine's own read. Only the lock owner reaches a locked
+word from the second cycle after allocation. The pipeline model was written for the earlier rule,
+in which the owner rule started one cycle sooner.
 
 Reset
 -----
@@ -461,43 +472,164 @@ Q-channels
 ----------
 
 Each bank has QREQn (input), QACCEPTn, QDENY and QACTIVE (outputs). QREQn passes through a
-three-flop synchronizer whose reset value is low.
+three-flop synchronizer whose reset value is low, and the state machine below acts on the
+synchronized value. All three outputs come from flops.
 
-.. list-table:: Q-channel behaviour of a bank
+.. list-table:: Q-channel states of a bank
    :header-rows: 1
 
    * - State
      - QACCEPTn
      - QDENY
+     - Serves requests
+     - Macro clock
      - Left when
-   * - stopped after reset
+   * - stopped (after reset)
      - 0
      - 0
-     - QREQn is seen high: QACCEPTn rises and the zero fill starts
-   * - filling
+     - no
+     - gated
+     - QREQn is seen high: fill
+   * - fill
      - 1
      - 0
-     - the fill ends
+     - no
+     - running
+     - the zero fill ends: running; QREQn is seen low: fill, denying
+   * - fill, denying
+     - 1
+     - 1
+     - no
+     - running
+     - QREQn is seen high: fill; the fill ends: running, denying
    * - running
      - 1
      - 0
-     - QREQn is seen low
-   * - denying
+     - yes
+     - running
+     - QREQn is seen low: drain
+   * - drain
+     - 1
+     - 0
+     - no
+     - running
+     - QREQn is seen high: running; ``DRAIN_CYCLES`` cycles after entry: running, denying when a
+       deny condition holds, otherwise retained
+   * - running, denying
      - 1
      - 1
-     - QREQn is seen high, then QDENY falls
+     - yes
+     - running
+     - QREQn is seen high: running
+   * - retained
+     - 0
+     - 0
+     - no
+     - gated
+     - QREQn is seen high: exit pass when ``EXIT_MODE`` bit b is 0, fill when it is 1
+   * - exit pass
+     - 1
+     - 0
+     - no
+     - running
+     - the exit pass ends: running; QREQn is seen low: exit pass, denying
+   * - exit pass, denying
+     - 1
+     - 1
+     - no
+     - running
+     - QREQn is seen high: exit pass; the exit pass ends: running, denying
+
+A bank that does not serve requests is not granted to any port stream, the read-modify-write
+engine takes no entry for it, and the patrol skips it. Requests for it wait in the windows and are
+never dropped or answered with an error.
+
+In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 8`` cycles, so that every access it was
+granted before has left the decoder lanes and every patrol write-back that such an access caused
+is queued. It then denies when any of these holds: the read-modify-write table holds an entry of
+the bank, a patrol write-back for the bank is queued in the scrubber, or QACTIVE is high. Otherwise
+it accepts, QACCEPTn falls and the macro clock is gated. No partial write and no patrol correction
+of the bank is pending when QACCEPTn falls. A request in the fill or in an exit pass is denied at
+once, and the pass goes on.
 
 QACTIVE is high while an access in a port's read or write window, or an entry of the
-read-modify-write engine's table, is for the bank. A burst still in an AR or AW queue, or a write
-word still being assembled, is not seen until its word enters the window. In this release a retention request on a running or filling bank is always denied.
-Retention entry with drain, the exit pass and the deny rules of the architecture are not built yet.
+read-modify-write table, is for the bank, in every state. A burst still in an AR or AW queue, or a
+write word still being assembled, is not seen until its word enters the window.
+
+The exit pass reads every row of the bank in row order through the scrub lane and, with exclusive
+access to the bank, writes a corrected word back as corrected, and an uncorrectable or
+address-error word as poison over its raw data. Clean and poison words are left as they are. Every
+decode of the pass that is not clean is an error-log event with the scrubber as source. Exit passes
+of several banks run one after another, lowest bank first, and share the scrubber's one access a
+cycle with the patrol, ahead of it. A zero fill writes every row with the encoded zero word, one row
+a cycle, in every filling bank at once.
+
+QREQn rising in the drain before a response withdraws the request: the bank returns to running
+with QACCEPTn high and QDENY low. A block reset while a bank is retained leaves the bank stopped
+with QACCEPTn low, so its macro is not clocked until QREQn is seen high, and the bank then fills.
+
+Patrol scrubber
+---------------
+
+The patrol reads every word of the cube once per interval of ``SCRUB_PERIOD x BANKS x ROWS``
+cycles and corrects what it finds. It is on while ``SCRUB_CTRL.ENABLE`` is 1 and ``SCRUB_PERIOD``
+is not zero. Turning it on starts a pass at word 0. Turning it off ends the pass in progress at
+once, without counting it. Patrol reads already issued complete and their write-backs still go
+ahead. A new ``SCRUB_PERIOD`` written while the patrol is on takes effect at the start of the next
+pass. ``SCRUB_BACKLOG`` takes effect at once.
+
+A pass visits the word addresses 0 to ``BANKS x ROWS - 1`` in order. Each visit spends one credit.
+A credit is earned in the first cycle of a pass and then every ``SCRUB_PERIOD`` cycles, counted
+from the pass's first cycle. Credits left over at the end of a pass are kept for the next one, up
+to 65,535. A visit to a word of a bank that serves requests is a patrol read, made through the
+scrubber's own crossbar requester and decoded on the scrub lane. A visit to a word of a bank that
+does not serve requests is skipped without an access. A pass ends when its last visit is done (the
+read accepted at the bank, or skipped), and the next pass starts in the following cycle.
+
+The scrubber's request takes the bank's weighted round-robin turn like any other requester. While
+its unspent credits are at least ``SCRUB_BACKLOG`` (a value of 0 never), it is urgent until the
+credits fall to zero: every bank it requests grants it ahead of the weighted order, and that access
+is not counted in the bank's round. The lock still applies, and the read-modify-write engine's
+anti-starvation rule lets a waiting patrol read through as it does a port's.
+
+A patrol read's outcome decides what follows:
+
+.. list-table:: Patrol outcomes
+   :header-rows: 1
+
+   * - Outcome
+     - Action
+   * - clean
+     - none
+   * - corrected
+     - a write-back request for the word is queued to the read-modify-write engine
+   * - uncorrectable or address error
+     - a write-back request for the word is queued to the read-modify-write engine
+   * - poison
+     - none; the word stays poison
+
+The scrubber queues up to ``SC_WBQ_N = 4`` write-back requests and makes no patrol read while the
+queue is full. The read-modify-write engine reads the word again under its lock and acts on that
+second outcome: clean retires without a write, corrected writes the corrected word,
+uncorrectable or address error writes poison over the raw data, and poison retires without a
+write. A partial write that meets a patrol write-back on one word is therefore serialized by the
+lock. Its bytes are never lost and the patrol never writes stale data. Every patrol decode that is
+not clean, and every read-modify-write decode, is an error-log event.
+
+``SCRUB_PASSES`` counts completed passes. ``SCRUB_LAST`` holds the number of cycles of the last
+completed pass, from its first cycle to the cycle of its last visit, both counted. A pass that has
+not ended ``SCRUB_PERIOD x BANKS x ROWS`` cycles after it started is late: ``STATUS.SCRUB_LATE`` is
+set once for that pass, which can raise ``irq``. ``SCRUB_POS`` shows the word address of the next
+visit and whether the patrol is on.
 
 Error log, alarms and interrupt
 -------------------------------
 
-Every decode on a port read, a read-modify-write read or a patrol read that is not clean is an
-event with its bank, fold address, syndrome, outcome and source. The sources are numbered as the
-decoder lanes: port 0 to ``PORTS - 1``, then the read-modify-write engine, then the scrubber.
+Every decode on a port read, a read-modify-write read, a patrol read or an exit-pass read that is
+not clean is an event with its bank, fold address, syndrome, outcome and source. The sources are
+numbered as the decoder lanes: port 0 to ``PORTS - 1``, then the read-modify-write engine, then the
+scrubber. Source bit 3 is set when a read-return fault was injected into the word (see Error
+injection), so an injected event reads as source ``8 + p``.
 
 .. list-table:: Event effects
    :header-rows: 1
@@ -526,9 +658,130 @@ The overflow bit is set by every event that finds the first capture full.
 The alarms are levels. Each is set by its event, or by a configuration mismatch for ``alarm_cfg``,
 and stays set until its ``STATUS`` bit is cleared. An alarm rises no later than 4 cycles after the
 decode that caused it. For a port read with RREADY high and no older beat pending, that is no later
-than 3 cycles after RVALID rises on the beat. ``alarm_hard`` is reserved for repeat-address
-detection and stays low in this release. ``irq`` is high while any ``STATUS`` bit that is enabled in
-``IRQ_ENABLE`` is set. Its rate limit is not built in this release.
+than 3 cycles after RVALID rises on the beat.
+
+Repeat-address detection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error log keeps a list of the fold addresses of the last ``REPEAT_N = 8`` distinct words that
+had a corrected, uncorrectable or address-error event, each with a rewritten flag. Poison events
+take no part. Every such event is compared with the list:
+
+- an address not in the list is entered with its flag clear, replacing the entries in round-robin
+  order; at most one address is entered a cycle, that of the lowest-numbered source;
+- an address in the list with its flag clear changes nothing;
+- an address in the list with its flag set is a hard fault, and the flag is cleared.
+
+The flag of an entry is set by any write accepted at that bank and row after the entry was made:
+a port's full write, a read-modify-write write (partial write, patrol write-back, stored fault), an
+exit-pass write or a fill row. A write and an event at one address in the same cycle are taken
+write first. An error that comes back after the word was written back or rewritten is therefore a
+hard fault, while an error seen again before any rewrite is not.
+
+A hard fault adds one to ``HARD_COUNT`` (saturating, every hard fault of a cycle counted), sets
+``STATUS.HARD_FAULT`` and ``alarm_hard``, and enters the fold address in the hard-fault list of
+``HARD_N = 8`` entries (``HARD_ADDR[k]``) unless it is already there. Entries fill from index 0
+upward. A hard fault that finds the list full and its address absent sets ``HARD_INFO.OVERFLOW``.
+A write of 1 to ``HARD_CLEAR[0]`` empties the list and clears the overflow bit. Like the other
+alarms, ``alarm_hard`` rises no later than 4 cycles after the decode that caused it.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high while any ``STATUS`` bit that is enabled in ``IRQ_ENABLE`` is set, subject to the
+rate limit. When ``irq`` falls, it cannot rise again for ``IRQ_SPACING`` cycles: a spacing counter
+is loaded with ``IRQ_SPACING`` in the cycle after ``irq`` falls, counts down once a cycle, and
+``irq`` may rise only while it is zero. A spacing of 0 leaves the interrupt unlimited. The ``STATUS``
+bits record every event whatever the spacing, and the alarms are never rate-limited.
+
+
+Error injection
+---------------
+
+The injection unit corrupts stored codewords, single read returns or bank row addresses for fault
+campaigns. It acts only while the synchronized ``inj_strap`` is high and the unit is unlocked.
+
+Lock
+~~~~
+
+The unit leaves reset locked. It is unlocked by two consecutive APB writes to ``INJ_KEY``, the
+first of 0x494E4A31 and the second of 0x494E4A32, each with every PSTRB bit set, while the strap is
+high. Any other APB write between the two, to any offset and whether refused or not, cancels the
+sequence. While unlocked, any write to ``INJ_KEY`` locks it again, and a write of the first key
+also starts a new sequence. The strap falling and a reset lock it as well. Locking disarms the unit
+and drops a stored fault that is waiting for the read-modify-write engine. While locked, writes to
+``INJ_CTRL`` through ``INJ_MASK8`` are refused with PSLVERR and change nothing, and the unit never
+injects. The injection registers are not configuration registers: they have one copy, and
+``CFG_LOCK`` does not freeze them. Unprivileged writes are refused as for every writable register.
+
+Targets and triggers
+~~~~~~~~~~~~~~~~~~~~
+
+``INJ_CTRL.KIND`` selects the fault. A matching access is one of the following, where the fold
+address {row, bank} of the access, before any address fault, must equal ``INJ_MATCH`` in the bits
+set in ``INJ_MATCH_MASK``, and the access must come from a port selected in ``INJ_CTRL.PORTS``:
+
+.. list-table:: Fault kinds
+   :header-rows: 1
+
+   * - KIND
+     - Matching access
+     - Fault
+   * - 0, stored
+     - a read or write of a port's read or write stream, accepted at its bank
+     - the stored codeword of the accessed word is XORed with the stored mask through the
+       read-modify-write engine, under the lock, on top of whatever error it already holds
+   * - 1, read return
+     - a word read for a port, entering that port's decoder lane
+     - that one word is XORed with the stored mask and its expected fold address with the fold
+       mask before decoding; the stored word is untouched
+   * - 2, address
+     - a read or write of a port's read or write stream, accepted at its bank
+     - ``INJ_ROW_FLIP`` is XORed into the row address of that access at the macro
+   * - 3
+     - none
+     - none
+
+The unit is armed by writing ``INJ_CTRL`` with ``ARM`` set and is disarmed by a write with ``ARM``
+clear. While armed it counts matching accesses, at most one a cycle. When several match in one
+cycle only the one at the lowest bank (lowest lane for read-return faults) counts. The Nth matching
+access fires, with N = ``INJ_NTH`` (0 taken as 1), and the count restarts. With ``EVERY`` clear the
+unit disarms when it fires. With ``EVERY`` set it stays armed. A stored fault waits in the unit
+until the read-modify-write engine takes it, and matching accesses are not counted meanwhile. The
+engine takes it only when the word is not locked and its bank serves requests. ``INJ_FIRED``
+counts faults applied: a stored fault when the engine takes it, the others when they fire.
+``INJ_LAST`` records the fold address and kind of the last one.
+
+The stored mask holds one bit per logical stored bit (``INJ_MASK0`` bit 0 is stored bit 0,
+``INJ_MASK0`` bit 31 is stored bit 31, and so on up to ``STORED_W - 1``). The fold mask is
+``INJ_FOLD_FLIP``. It is used by read-return faults only. A stored fault cannot reach the fold
+address, which is not stored.
+
+With ``INJ_CTRL.LFSR`` clear the masks are taken from the registers as written. With it set, the
+unit draws ``INJ_CTRL.BITS`` distinct positions (0 taken as 1, more than ``ECC_T + 1`` taken as
+``ECC_T + 1``, more than the region's size taken as that size) in the region selected by
+``INJ_CTRL.REGION`` and writes them into the masks, clearing the rest, when it is armed and again
+after every firing. The regions are: 0 any stored bit (0 to ``STORED_W - 1``), 1 data bits (0 to
+``DATA_W - 1``), 2 check bits (``DATA_W`` to ``DATA_W + CHECK_W - 1``), 3 the parity bit
+(``DATA_W + CHECK_W``), 4 fold address bits (0 to ``FOLD_W - 1`` of the fold mask), and 5 to 7 as
+0. The draw uses a 16-bit register s, loaded from ``INJ_SEED`` (0 taken as 1) at reset value 1 and
+at every write of ``INJ_SEED``, and kept from one draw to the next. Each cycle of a draw steps it
+as s = {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]} and then takes the candidate c = s[K-1:0], where K
+is the smallest number with 2^K at least the region's size (K = 0 and c = 0 for the parity bit).
+A candidate below the region's size whose position was not yet drawn is taken as the position
+region base + c. The draw ends when the count is reached. Matching accesses are not counted while
+a draw runs, and ``INJ_STATUS.DRAWING`` is high.
+
+Limits
+~~~~~~
+
+An address fault on a read returns the word of the flipped row, whose fold address differs from the
+expected one in the flipped bits, so it decodes as an address error when at most ``ECC_T`` row bits
+are flipped and never as clean or corrected when ``ECC_T + 1`` are. An address fault on a full
+write stores the new word in the flipped row, the victim, and leaves the intended row with its old
+codeword. The intended row then reads back clean with its old data, which the code cannot see, and
+the victim row reads as an address error. The B response of that write is OKAY. An address fault on
+a read-modify-write's own accesses is not possible, because only port accesses match.
 
 Registers
 ---------
@@ -618,12 +871,33 @@ Every configuration register is held in two copies that are compared every cycle
      - IRQ_ENABLE
      - RW, config
      - 0
-     - [4:0] enable of the ``STATUS`` bits [4:0]
+     - [5:0] enable of the ``STATUS`` bits [5:0]
+   * - 0x030
+     - SCRUB_CTRL
+     - RW, config
+     - 0
+     - [0] ``ENABLE`` of the patrol
+   * - 0x034
+     - SCRUB_PASSES
+     - RO
+     - 0
+     - completed patrol passes, wrapping
+   * - 0x038
+     - SCRUB_LAST
+     - RO
+     - 0
+     - cycles of the last completed pass, saturating at 0xFFFFFFFF
+   * - 0x03C
+     - SCRUB_POS
+     - RO
+     - 0
+     - [``WORD_W``-1:0] word address of the next visit, [31] patrol on
    * - 0x040
      - STATUS
      - W1C
      - 0
-     - [0] ``CE_THRESH``, [1] ``UE``, [2] ``HARD_FAULT``, [3] ``CFG_MISMATCH``, [4] ``OVERFLOW``
+     - [0] ``CE_THRESH``, [1] ``UE``, [2] ``HARD_FAULT``, [3] ``CFG_MISMATCH``, [4] ``OVERFLOW``,
+       [5] ``SCRUB_LATE``
    * - 0x044
      - ALARM
      - RO
@@ -644,6 +918,21 @@ Every configuration register is held in two copies that are compared every cycle
      - RW
      - 0
      - [15:0] poison events, a write clears
+   * - 0x054
+     - HARD_COUNT
+     - RW
+     - 0
+     - [15:0] hard faults, a write clears
+   * - 0x058
+     - HARD_INFO
+     - RO
+     - 0
+     - [3:0] entries in the hard-fault list, [8] ``OVERFLOW``
+   * - 0x05C
+     - HARD_CLEAR
+     - WO
+     -
+     - write 1 to [0] empties the hard-fault list and clears ``OVERFLOW``
    * - 0x060
      - FIRST_ADDR
      - RO
@@ -679,24 +968,92 @@ Every configuration register is held in two copies that are compared every cycle
      - RO
      - 0
      - as FIRST_INFO
+   * - 0x080
+     - INJ_KEY
+     - RW, injection
+     - 0
+     - writes drive the unlock sequence; reads give [0] unlocked, [1] synchronized strap
+   * - 0x084
+     - INJ_CTRL
+     - RW, injection, locked
+     - 0
+     - [1:0] ``KIND``, [2] ``EVERY``, [3] ``LFSR``, [6:4] ``BITS``, [10:8] ``REGION``,
+       [19:16] ``PORTS`` (bit p for port p), [31] ``ARM`` (reads 1 while armed)
+   * - 0x088
+     - INJ_MATCH
+     - RW, injection, locked
+     - 0
+     - [``FOLD_W``-1:0] fold address {row, bank} to match
+   * - 0x08C
+     - INJ_MATCH_MASK
+     - RW, injection, locked
+     - 0
+     - [``FOLD_W``-1:0] bits of ``INJ_MATCH`` that are compared
+   * - 0x090
+     - INJ_NTH
+     - RW, injection, locked
+     - 0
+     - [15:0] N, the matching access that fires (0 as 1)
+   * - 0x094
+     - INJ_SEED
+     - RW, injection, locked
+     - 0x0001
+     - [15:0] position draw seed; a write also loads the draw register
+   * - 0x098
+     - INJ_ROW_FLIP
+     - RW, injection, locked
+     - 0
+     - [``ROW_W``-1:0] row bits flipped by an address fault
+   * - 0x09C
+     - INJ_FOLD_FLIP
+     - RW, injection, locked
+     - 0
+     - [``FOLD_W``-1:0] fold mask of read-return faults
+   * - 0x0A0 + 4k
+     - INJ_MASK[k], k = 0 to 8
+     - RW, injection, locked
+     - 0
+     - stored bits 32k to 32k + 31 of the stored mask; bits at or above ``STORED_W`` read zero
+   * - 0x0C4
+     - INJ_STATUS
+     - RO
+     - 0
+     - [0] armed, [1] unlocked, [2] synchronized strap, [3] ``DRAWING``, [4] stored fault waiting
+   * - 0x0C8
+     - INJ_FIRED
+     - RO
+     - 0
+     - faults applied, saturating at 0xFFFFFFFF
+   * - 0x0CC
+     - INJ_LAST
+     - RO
+     - 0
+     - [``FOLD_W``-1:0] fold address of the last fault, [25:24] its kind, [31] valid
    * - 0x100 + 4b
      - CE_COUNT[b]
      - RW
      - 0
      - [15:0] correctable events of bank b, a write clears
+   * - 0x180 + 4k
+     - HARD_ADDR[k], k = 0 to 7
+     - RO
+     - 0
+     - [``FOLD_W``-1:0] fold address of hard-fault entry k, [31] valid
    * - 0x300
      - BANK_RUN
      - RO
      - 0
-     - bit b set while bank b is running
+     - bit b set while bank b serves requests (running, or running and denying)
+   * - 0x304
+     - BANK_RETAINED
+     - RO
+     - 0
+     - bit b set while bank b is retained
+   * - 0x308
+     - BANK_PASS
+     - RO
+     - 0
+     - bit b set while bank b runs a fill or an exit pass
 
 Outcome codes in the captures are 0 clean, 1 corrected, 2 uncorrectable, 3 address error and
 4 poison. The C header ``sw/sk_ecc_regs.h`` gives the same offsets and fields.
-
-Features not built in this release
-----------------------------------
-
-The patrol scrubber, retention entry and exit passes, the error-injection unit, repeat-address
-detection and the interrupt's rate limit are not built. Their register fields exist and read back
-as written. The injection strap input is synchronized and otherwise unused. See the README's
-known-issues list.
