@@ -987,6 +987,9 @@ module sk_ecc_model #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // injection unit and its registers
+  `include "sk_model_inject.svh"
+
   // registers
 
   function automatic bit quiet();
@@ -1081,6 +1084,10 @@ module sk_ecc_model #(
     bit          chk;
     a = {paddr[11:2], 2'b00};
     apb_checks++;
+    if (a >= 12'h080 && a < 12'h100) begin
+      inj_apb_xfer(a);
+      return;
+    end
     exp_err = !is_mapped(a);
     if (pwrite && is_config(a) && cfg_lock) exp_err = 1;
     if (pwrite && is_writable(a) && !pprot[0]) exp_err = 1;

@@ -444,8 +444,18 @@ task automatic run_test(input string name);
     "stuck_bit_stream": t_stuck_bit();
     "cfg_mismatch": t_cfg_mismatch();
     "rob_parity": t_rob_parity();
-    default:
-    if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
-    else `SK_ERR(("tb: unknown test %s", name));
+    default: begin
+      bit found;
+      found = 0;
+      t_dispatch_scrub(name, found);
+      t_dispatch_inject(name, found);
+      t_dispatch_dev_scrub(name, found);
+      t_dispatch_dev_pwr(name, found);
+      t_dispatch_dev_inject(name, found);
+      t_dispatch_dev_errlog(name, found);
+      if (found);
+      else if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
+      else `SK_ERR(("tb: unknown test %s", name));
+    end
   endcase
 endtask

@@ -452,6 +452,12 @@ module tb #(
   `include "sk_tests_ecc.svh"
   `include "sk_tests_regs.svh"
   `include "sk_tests_perf.svh"
+  `include "sk_tests_scrub.svh"
+  `include "sk_tests_inject.svh"
+  `include "sk_tests_dev_scrub.svh"
+  `include "sk_tests_dev_pwr.svh"
+  `include "sk_tests_dev_inject.svh"
+  `include "sk_tests_dev_errlog.svh"
 
   initial begin
     n_err = 0;

@@ -1,0 +1,5 @@
+task automatic t_dispatch_dev_errlog(input string name, inout bit found);
+  case (name)
+    default: ;
+  endcase
+endtask

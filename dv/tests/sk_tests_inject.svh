@@ -1,0 +1,5 @@
+task automatic t_dispatch_inject(input string name, inout bit found);
+  case (name)
+    default: ;
+  endcase
+endtask
