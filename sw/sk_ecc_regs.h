@@ -13,11 +13,18 @@
 #define SK_ECC_EXIT_MODE            0x024u
 #define SK_ECC_IRQ_SPACING          0x028u
 #define SK_ECC_IRQ_ENABLE           0x02Cu
+#define SK_ECC_SCRUB_CTRL           0x030u
+#define SK_ECC_SCRUB_PASSES         0x034u
+#define SK_ECC_SCRUB_LAST           0x038u
+#define SK_ECC_SCRUB_POS            0x03Cu
 #define SK_ECC_STATUS               0x040u
 #define SK_ECC_ALARM                0x044u
 #define SK_ECC_UE_COUNT             0x048u
 #define SK_ECC_ADDR_COUNT           0x04Cu
 #define SK_ECC_POISON_COUNT         0x050u
+#define SK_ECC_HARD_COUNT           0x054u
+#define SK_ECC_HARD_INFO            0x058u
+#define SK_ECC_HARD_CLEAR           0x05Cu
 #define SK_ECC_FIRST_ADDR           0x060u
 #define SK_ECC_FIRST_SYN            0x064u
 #define SK_ECC_FIRST_INFO           0x068u
@@ -25,8 +32,23 @@
 #define SK_ECC_LAST_ADDR            0x070u
 #define SK_ECC_LAST_SYN             0x074u
 #define SK_ECC_LAST_INFO            0x078u
+#define SK_ECC_INJ_KEY              0x080u
+#define SK_ECC_INJ_CTRL             0x084u
+#define SK_ECC_INJ_MATCH            0x088u
+#define SK_ECC_INJ_MATCH_MASK       0x08Cu
+#define SK_ECC_INJ_NTH              0x090u
+#define SK_ECC_INJ_SEED             0x094u
+#define SK_ECC_INJ_ROW_FLIP         0x098u
+#define SK_ECC_INJ_FOLD_FLIP        0x09Cu
+#define SK_ECC_INJ_MASK(k)          (0x0A0u + 4u * (unsigned)(k))
+#define SK_ECC_INJ_STATUS           0x0C4u
+#define SK_ECC_INJ_FIRED            0x0C8u
+#define SK_ECC_INJ_LAST             0x0CCu
 #define SK_ECC_CE_COUNT(b)          (0x100u + 4u * (unsigned)(b))
+#define SK_ECC_HARD_ADDR(k)         (0x180u + 4u * (unsigned)(k))
 #define SK_ECC_BANK_RUN             0x300u
+#define SK_ECC_BANK_RETAINED        0x304u
+#define SK_ECC_BANK_PASS            0x308u
 
 /* reset values */
 #define SK_ECC_ID_RESET             0x534B4543u
@@ -39,6 +61,8 @@
 #define SK_ECC_EXIT_MODE_RESET      0x00000000u
 #define SK_ECC_IRQ_SPACING_RESET    0x00000000u
 #define SK_ECC_IRQ_ENABLE_RESET     0x00000000u
+#define SK_ECC_SCRUB_CTRL_RESET     0x00000000u
+#define SK_ECC_INJ_SEED_RESET       0x00000001u
 #define SK_ECC_STATUS_RESET         0x00000000u
 #define SK_ECC_ALARM_RESET          0x00000000u
 #define SK_ECC_UE_COUNT_RESET       0x00000000u
@@ -91,7 +115,56 @@
 #define SK_ECC_STATUS_HARD_FAULT    0x00000004u
 #define SK_ECC_STATUS_CFG_MISMATCH  0x00000008u
 #define SK_ECC_STATUS_OVERFLOW      0x00000010u
-#define SK_ECC_IRQ_ENABLE_MASK      0x0000001Fu
+#define SK_ECC_STATUS_SCRUB_LATE    0x00000020u
+#define SK_ECC_IRQ_ENABLE_MASK      0x0000003Fu
+
+/* SCRUB_CTRL and SCRUB_POS */
+#define SK_ECC_SCRUB_CTRL_ENABLE    0x00000001u
+#define SK_ECC_SCRUB_POS_ON         0x80000000u
+
+/* HARD_INFO, HARD_CLEAR and HARD_ADDR */
+#define SK_ECC_HARD_INFO_COUNT_MASK 0x0000000Fu
+#define SK_ECC_HARD_INFO_OVERFLOW   0x00000100u
+#define SK_ECC_HARD_CLEAR_LIST      0x00000001u
+#define SK_ECC_HARD_ADDR_VALID      0x80000000u
+#define SK_ECC_HARD_LIST_LEN        8u
+
+/* injection unlock keys */
+#define SK_ECC_INJ_KEY1             0x494E4A31u
+#define SK_ECC_INJ_KEY2             0x494E4A32u
+#define SK_ECC_INJ_KEY_UNLOCKED     0x00000001u
+#define SK_ECC_INJ_KEY_STRAP        0x00000002u
+
+/* INJ_CTRL */
+#define SK_ECC_INJ_CTRL_KIND_SHIFT    0
+#define SK_ECC_INJ_CTRL_KIND_MASK     0x00000003u
+#define SK_ECC_INJ_KIND_STORED        0u
+#define SK_ECC_INJ_KIND_READ_RETURN   1u
+#define SK_ECC_INJ_KIND_ADDRESS       2u
+#define SK_ECC_INJ_CTRL_EVERY         0x00000004u
+#define SK_ECC_INJ_CTRL_LFSR          0x00000008u
+#define SK_ECC_INJ_CTRL_BITS_SHIFT    4
+#define SK_ECC_INJ_CTRL_BITS_MASK     0x00000070u
+#define SK_ECC_INJ_CTRL_REGION_SHIFT  8
+#define SK_ECC_INJ_CTRL_REGION_MASK   0x00000700u
+#define SK_ECC_INJ_REGION_ANY         0u
+#define SK_ECC_INJ_REGION_DATA        1u
+#define SK_ECC_INJ_REGION_CHECK       2u
+#define SK_ECC_INJ_REGION_PARITY      3u
+#define SK_ECC_INJ_REGION_FOLD        4u
+#define SK_ECC_INJ_CTRL_PORTS_SHIFT   16
+#define SK_ECC_INJ_CTRL_PORTS_MASK    0x000F0000u
+#define SK_ECC_INJ_CTRL_ARM           0x80000000u
+
+/* INJ_STATUS and INJ_LAST */
+#define SK_ECC_INJ_STATUS_ARMED     0x00000001u
+#define SK_ECC_INJ_STATUS_UNLOCKED  0x00000002u
+#define SK_ECC_INJ_STATUS_STRAP     0x00000004u
+#define SK_ECC_INJ_STATUS_DRAWING   0x00000008u
+#define SK_ECC_INJ_STATUS_WAITING   0x00000010u
+#define SK_ECC_INJ_LAST_KIND_SHIFT  24
+#define SK_ECC_INJ_LAST_KIND_MASK   0x03000000u
+#define SK_ECC_INJ_LAST_VALID       0x80000000u
 
 /* ALARM */
 #define SK_ECC_ALARM_CE             0x00000001u
