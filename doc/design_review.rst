@@ -2,7 +2,9 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and had only the
-requirements and the plan. A second review of the plan later added cases 14 to 17. Each finding
+requirements and the plan. A second review of the plan later added cases 14 to 17. Cases 18 to 20
+come from a review of the change to the allocation pipeline that moved the partial-word hand-off a
+cycle later and let a requester stream on one bank. Each finding
 was worked as a concrete case and the plan was changed as stated. The last column names the test
 or run that covers the fixed behaviour, and says so where it does not exist yet.
 
@@ -131,3 +133,29 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
      - serious
      - The second copy lives in its own module kept whole through synthesis.
      - the netlist test that flips one flop of a copy is part of ``make pnr``, which is not built
+   * - 18
+     - A window holds grants for banks a and b, accepts a and drops b. If a requester may ask again
+       for a bank whose first entry holds a grant, it asks for both banks again, both grant it, and
+       the pattern repeats: each bank idles every second cycle and the other requesters of those
+       banks starve.
+     - serious
+     - A second entry of a bank is requested only when the bank's first entry is accepted in that
+       cycle. A dropped grant is asked for again one cycle later, as before.
+     - crossbar bench runs of two requesters at 15:1, 8:8 and 1:15 and of one streaming
+       requester; top test ``wrr_shares``
+   * - 19
+     - The eligible bits are computed from the window before the cycle's accept, so the entry
+       accepted in that cycle still counts as older, and a single stream reaches one bank only two
+       cycles in four.
+     - serious
+     - The registered eligible, second and lock-wait bits are computed from the window after the
+       cycle's accept and hand-off.
+     - as case 18
+   * - 20
+     - With the hand-off registered, the broadcast of the word the intake allocates still reaches
+       every window's eligible bits in the same cycle, so half of the failing timing path remains.
+     - serious
+     - The windows no longer look at the allocation in its own cycle. A port access requested then
+       is performed before the engine's read, and the table covers the word from the next cycle.
+       The specification states that only the owner reaches a locked word from the second cycle.
+     - ``make synth``; top tests ``rmw_random``, ``rmw_same_id_order``, ``read_after_b``
