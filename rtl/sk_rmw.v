@@ -192,6 +192,7 @@ module sk_rmw #(
   reg     [        NSRC-1:0] src_pick;
   reg     [        NSRC-1:0] src_above;
   reg     [        NSRC-1:0] src_rr_q;
+  reg     [       PORTS-1:0] port_ack_q;
   reg     [       HAZ_N-1:0] alloc_oh;
   reg     [       HAZ_W-1:0] alloc_idx;
   wire                       alloc_fire;
@@ -384,8 +385,10 @@ module sk_rmw #(
     end
   end
 
-  // intake: a source is allocated when its word is not held, its bank runs and a slot is free
-  assign src_valid = {in_inj_valid, in_scrub_valid, in_port_valid};
+  // intake: a source is allocated when its word is not held, its bank runs and a slot is free.
+  // A port learns of its hand-off from the registered ready one cycle later and still offers
+  // the same entry in that cycle, so its offer is ignored then.
+  assign src_valid = {in_inj_valid, in_scrub_valid, in_port_valid & ~port_ack_q};
   assign src_word  = {in_inj_word, in_scrub_word, in_port_word};
 
   always @* begin
@@ -445,7 +448,7 @@ module sk_rmw #(
     else alloc_kind = KIND_PART;
   end
 
-  assign in_port_ready    = src_pick[PORTS-1:0];
+  assign in_port_ready    = port_ack_q;
   assign in_scrub_ready   = src_pick[SRC_SCRUB];
   assign in_inj_ready     = src_pick[SRC_INJ];
   assign lock_alloc_valid = alloc_fire;
@@ -629,8 +632,10 @@ module sk_rmw #(
       ent_hold_q  <= {HAZ_N{1'b0}};
       ent_rel_q   <= {HAZ_N{1'b0}};
       src_rr_q    <= {NSRC{1'b0}};
+      port_ack_q  <= {PORTS{1'b0}};
     end else begin
-      ent_st_q <= st_d;
+      ent_st_q   <= st_d;
+      port_ack_q <= src_pick[PORTS-1:0];
       for (h = 0; h < HAZ_N; h = h + 1) begin
         ent_free_q[h] <= st_d[h*ST_W+:ST_W] == ST_FREE;
         ent_hold_q[h] <= st_d[h*ST_W+:ST_W] != ST_FREE && st_d[h*ST_W+:ST_W] != ST_REL;

@@ -114,15 +114,16 @@ module sk_xbar_win #(
   reg     [ WIN_N*WIN_N-1:0] win_older_q;
 
   // registered eligibility
-  reg     [       WIN_N-1:0] win_elig_q;
   reg     [       WIN_N-1:0] win_pelig_q;
   reg     [       BANKS-1:0] win_ebank_q;
-  reg     [       WIN_N-1:0] win_reqd_q;
+  reg     [       BANKS-1:0] win_sbank_q;
+  reg     [       WIN_N-1:0] win_first_q;
   reg     [       HAZ_N-1:0] win_wait_q;
 
-  // registered rmw offer
+  // registered rmw offer, and the entry offered last cycle
   reg     [       WIN_N-1:0] win_roh_q;
   reg     [      WORD_W-1:0] win_rword_q;
+  reg     [       WIN_N-1:0] win_off_q;
 
   // push slot
   reg     [       WIN_N-1:0] push_oh;
@@ -134,35 +135,33 @@ module sk_xbar_win #(
   reg     [       WIN_N-1:0] held;
   reg     [       WIN_N-1:0] acc_oh;
   wire    [       WIN_N-1:0] rmw_oh;
-  reg     [       WIN_N-1:0] keep0;
   reg     [       WIN_N-1:0] keep;
 
   // next state
-  reg     [       WIN_N-1:0] nxt_vld0;
-  reg     [       WIN_N-1:0] nxt_vld1;
   reg     [       WIN_N-1:0] nxt_vld;
   reg     [WIN_N*WORD_W-1:0] nxt_word;
   reg     [ WIN_N*BANKS-1:0] nxt_boh;
   reg     [       WIN_N-1:0] nxt_part;
   reg     [ WIN_N*WIN_N-1:0] nxt_older;
-  reg     [ WIN_N*WIN_N-1:0] nxt_blk;
-  reg     [       WIN_N-1:0] nxt_block0;
-  reg     [       WIN_N-1:0] nxt_block1;
+  reg     [ WIN_N*WIN_N-1:0] cur_blk;
+  reg     [       WIN_N-1:0] cur_block;
+  reg     [       WIN_N-1:0] cur_block2;
+  reg     [       WIN_N-1:0] push_blk;
+  reg                        push_block;
+  reg                        push_block2;
   reg     [       WIN_N-1:0] nxt_block;
-  reg     [       WIN_N-1:0] pelig0;
-  reg     [       WIN_N-1:0] pelig1;
-  reg     [       WIN_N-1:0] roh0;
-  reg     [       WIN_N-1:0] roh1;
-  reg     [      WORD_W-1:0] rword0;
-  reg     [      WORD_W-1:0] rword1;
+  reg     [       WIN_N-1:0] nxt_block2;
+  reg     [       WIN_N-1:0] roh_d;
+  reg     [      WORD_W-1:0] rword_d;
   reg     [       WIN_N-1:0] nxt_run;
   reg     [ WIN_N*HAZ_N-1:0] nxt_lmatch;
   reg     [       WIN_N-1:0] nxt_alloc;
   reg     [       WIN_N-1:0] elig_pre;
   reg     [       WIN_N-1:0] elig_d;
+  reg     [       WIN_N-1:0] sec_pre;
   reg     [       WIN_N-1:0] pelig_d;
   reg     [       BANKS-1:0] ebank_d;
-  reg     [       WIN_N-1:0] reqd_d;
+  reg     [       BANKS-1:0] sbank_pre;
   reg     [       HAZ_N-1:0] wait_d;
 
   // lock compare
@@ -218,10 +217,10 @@ module sk_xbar_win #(
     push_boh[push_bank] = 1'b1;
   end
 
-  // oldest entry holding a grant
+  // the grant of a bank goes to the oldest entry of that bank; the oldest holder is accepted
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
-      held[i] = win_reqd_q[i] & |(win_gnt & win_boh_q[i*BANKS+:BANKS]);
+      held[i] = win_first_q[i] & |(win_gnt & win_boh_q[i*BANKS+:BANKS]);
     end
     for (i = 0; i < WIN_N; i = i + 1) begin
       acc_oh[i] = held[i];
@@ -231,19 +230,20 @@ module sk_xbar_win #(
     end
   end
 
-  // the offer is the oldest partial entry with no older entry of its bank, registered
+  // the offer is the oldest partial entry with no older entry of its bank, registered. The
+  // ready is registered in the intake, so it removes the entry offered last cycle.
   assign win_rmw_valid = |win_pelig_q;
   assign rmw_oh        = win_roh_q;
 
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
-      keep0[i] = win_vld_q[i] & ~acc_oh[i];
-      keep[i]  = keep0[i] & ~(rmw_oh[i] & win_rmw_ready);
+      keep[i] = win_vld_q[i] & ~acc_oh[i] & ~(win_off_q[i] & win_rmw_ready);
     end
   end
 
-  // requests: every bank with an eligible entry that holds no grant
-  assign win_req = win_ebank_q & ~win_gnt;
+  // requests: a bank whose oldest entry is eligible without a grant, or whose oldest entry
+  // holds a grant while the second entry of the bank can follow it
+  assign win_req = win_ebank_q & (~win_gnt | win_sbank_q);
 
   // hazard-table compare on the stored words and the pushed word
   always @* begin
@@ -258,17 +258,18 @@ module sk_xbar_win #(
     end
   end
 
-  // next window state
+  // next window state; the free slot takes the pushed fields whether or not the push fires,
+  // so that only the valid bit waits for the push handshake
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
-      if (push_fire && push_oh[i]) begin
-        nxt_vld0[i] = 1'b1;
+      if (push_oh[i]) begin
+        nxt_vld[i] = push_fire;
         nxt_word[i*WORD_W+:WORD_W] = win_push_word;
         nxt_boh[i*BANKS+:BANKS] = push_boh;
         nxt_part[i] = win_push_partial;
         nxt_lmatch[i*HAZ_N+:HAZ_N] = push_lmatch;
       end else begin
-        nxt_vld0[i] = keep0[i];
+        nxt_vld[i] = keep[i];
         nxt_word[i*WORD_W+:WORD_W] = win_word_q[i*WORD_W+:WORD_W];
         nxt_boh[i*BANKS+:BANKS] = win_boh_q[i*BANKS+:BANKS];
         nxt_part[i] = win_part_q[i];
@@ -279,37 +280,44 @@ module sk_xbar_win #(
     // the pushed entry is the youngest
     for (i = 0; i < WIN_N; i = i + 1) begin
       for (j = 0; j < WIN_N; j = j + 1) begin
-        if (push_fire && push_oh[j]) nxt_older[i*WIN_N+j] = (i != j);
-        else if (push_fire && push_oh[i]) nxt_older[i*WIN_N+j] = 1'b0;
+        if (push_oh[j]) nxt_older[i*WIN_N+j] = (i != j);
+        else if (push_oh[i]) nxt_older[i*WIN_N+j] = 1'b0;
         else nxt_older[i*WIN_N+j] = win_older_q[i*WIN_N+j];
       end
     end
   end
 
-  // next state without and with the offered entry taken; ready selects last
+  // order blocks: one older entry of the bank, and two or more. The pushed entry is the
+  // youngest and blocks no other, so the kept entries' blocks do not wait for the push.
   always @* begin
-    nxt_vld1 = nxt_vld0 & ~rmw_oh;
-    nxt_vld  = nxt_vld1 | (nxt_vld0 & ~{WIN_N{win_rmw_ready}});
     for (i = 0; i < WIN_N; i = i + 1) begin
-      nxt_block0[i] = 1'b0;
-      nxt_block1[i] = 1'b0;
       for (j = 0; j < WIN_N; j = j + 1) begin
-        nxt_blk[j*WIN_N+i] = (j != i) && nxt_older[j*WIN_N+i] &&
-            |(nxt_boh[i*BANKS+:BANKS] & nxt_boh[j*BANKS+:BANKS]);
-        if (nxt_vld0[j] && nxt_blk[j*WIN_N+i]) nxt_block0[i] = 1'b1;
-        if (nxt_vld1[j] && nxt_blk[j*WIN_N+i]) nxt_block1[i] = 1'b1;
+        cur_blk[j*WIN_N+i] = keep[j] && (j != i) && win_older_q[j*WIN_N+i] &&
+            |(win_boh_q[i*BANKS+:BANKS] & win_boh_q[j*BANKS+:BANKS]);
       end
-      nxt_block[i] = nxt_block1[i] | (nxt_block0[i] & ~win_rmw_ready);
+      push_blk[i] = keep[i] && |(push_boh & win_boh_q[i*BANKS+:BANKS]);
     end
-    pelig0 = nxt_vld0 & nxt_part & ~nxt_block0;
-    pelig1 = nxt_vld1 & nxt_part & ~nxt_block1;
-    roh0   = sk_win_oldest(pelig0, nxt_older);
-    roh1   = sk_win_oldest(pelig1, nxt_older);
-    rword0 = {WORD_W{1'b0}};
-    rword1 = {WORD_W{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
-      if (roh0[i]) rword0 = rword0 | nxt_word[i*WORD_W+:WORD_W];
-      if (roh1[i]) rword1 = rword1 | nxt_word[i*WORD_W+:WORD_W];
+      cur_block[i] = 1'b0;
+      for (j = 0; j < WIN_N; j = j + 1) begin
+        if (cur_blk[j*WIN_N+i]) cur_block[i] = 1'b1;
+      end
+    end
+    push_block  = |push_blk;
+    push_block2 = |(push_blk & cur_block);
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      cur_block2[i] = 1'b0;
+      for (j = 0; j < WIN_N; j = j + 1) begin
+        if (cur_blk[j*WIN_N+i] && cur_block[j]) cur_block2[i] = 1'b1;
+      end
+      nxt_block[i]  = push_oh[i] ? push_block : cur_block[i];
+      nxt_block2[i] = push_oh[i] ? push_block2 : cur_block2[i];
+    end
+    pelig_d = nxt_vld & nxt_part & ~nxt_block;
+    roh_d   = sk_win_oldest(pelig_d, nxt_older);
+    rword_d = {WORD_W{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (roh_d[i]) rword_d = rword_d | nxt_word[i*WORD_W+:WORD_W];
     end
   end
 
@@ -322,13 +330,18 @@ module sk_xbar_win #(
       // the intake's word arrives last
       nxt_alloc[i] = lock_alloc_valid & (nxt_word[i*WORD_W+:WORD_W] == lock_alloc_word);
       elig_d[i] = elig_pre[i] & ~nxt_alloc[i];
-      pelig_d[i] = win_rmw_ready ? pelig1[i] : pelig0[i];
-      reqd_d[i] = keep[i] & win_elig_q[i] & ~|(win_gnt & win_boh_q[i*BANKS+:BANKS]);
+      // second entry of its bank, behind exactly one older entry
+      sec_pre[i] = nxt_vld[i] & ~nxt_part[i] & nxt_block[i] & ~nxt_block2[i] & nxt_run[i] &
+          ~|nxt_lmatch[i*HAZ_N+:HAZ_N] & ~nxt_alloc[i];
     end
 
-    ebank_d = {BANKS{1'b0}};
+    // the older entry of a second entry is the oldest of the bank, so the second bit is this
+    // bank bit with the bank's eligible bit, taken together in the request
+    ebank_d   = {BANKS{1'b0}};
+    sbank_pre = {BANKS{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
       if (elig_d[i]) ebank_d = ebank_d | nxt_boh[i*BANKS+:BANKS];
+      if (sec_pre[i]) sbank_pre = sbank_pre | nxt_boh[i*BANKS+:BANKS];
     end
 
     wait_d = {HAZ_N{1'b0}};
@@ -348,26 +361,28 @@ module sk_xbar_win #(
       win_boh_q   <= {WIN_N * BANKS{1'b0}};
       win_word_q  <= {WIN_N * WORD_W{1'b0}};
       win_older_q <= {WIN_N * WIN_N{1'b0}};
-      win_elig_q  <= {WIN_N{1'b0}};
       win_pelig_q <= {WIN_N{1'b0}};
       win_ebank_q <= {BANKS{1'b0}};
-      win_reqd_q  <= {WIN_N{1'b0}};
+      win_sbank_q <= {BANKS{1'b0}};
+      win_first_q <= {WIN_N{1'b0}};
       win_wait_q  <= {HAZ_N{1'b0}};
       win_roh_q   <= {WIN_N{1'b0}};
       win_rword_q <= {WORD_W{1'b0}};
+      win_off_q   <= {WIN_N{1'b0}};
     end else begin
       win_vld_q   <= nxt_vld;
       win_part_q  <= nxt_part;
       win_boh_q   <= nxt_boh;
       win_word_q  <= nxt_word;
       win_older_q <= nxt_older;
-      win_elig_q  <= elig_d;
       win_pelig_q <= pelig_d;
       win_ebank_q <= ebank_d;
-      win_reqd_q  <= reqd_d;
+      win_sbank_q <= sbank_pre;
+      win_first_q <= nxt_vld & ~nxt_block;
       win_wait_q  <= wait_d;
-      win_roh_q   <= win_rmw_ready ? roh1 : roh0;
-      win_rword_q <= win_rmw_ready ? rword1 : rword0;
+      win_roh_q   <= roh_d;
+      win_rword_q <= rword_d;
+      win_off_q   <= win_roh_q;
       for (i = 0; i < WIN_N; i = i + 1) begin
         if (push_fire && push_oh[i]) begin
           win_we_q[i] <= win_push_we;

@@ -45,6 +45,7 @@ module sk_rmw_chk #(
     ent_held,
     ent_free,
     alloc_oh,
+    src_pick,
     issue_valid,
     issue_idx,
     last_idx_q
@@ -71,6 +72,7 @@ module sk_rmw_chk #(
   input logic rst_n;
   input logic [PORTS-1:0] in_port_valid;
   input logic [PORTS-1:0] in_port_ready;
+  input logic [PORTS+1:0] src_pick;
   input logic in_scrub_valid;
   input logic in_scrub_ready;
   input logic in_inj_valid;
@@ -115,6 +117,7 @@ module sk_rmw_chk #(
   logic [ST_W-1:0] chk_acc_st;
   logic [ST_W-1:0] chk_ln_st;
   logic [HAZ_N-1:0] chk_alloc_q;
+  logic [PORTS-1:0] chk_port_q;
   logic chk_live;
   logic chk_acc_part;
 
@@ -122,15 +125,17 @@ module sk_rmw_chk #(
     if (!rst_n) begin
       chk_live    <= 1'b0;
       chk_alloc_q <= '0;
+      chk_port_q  <= '0;
     end else begin
       chk_live    <= 1'b1;
       chk_alloc_q <= lock_alloc_valid ? alloc_oh : '0;
+      chk_port_q  <= src_pick[PORTS-1:0];
     end
   end
 
   always_comb begin
-    chk_ready = {in_inj_ready, in_scrub_ready, in_port_ready};
-    chk_valid = {in_inj_valid, in_scrub_valid, in_port_valid};
+    chk_ready = src_pick;
+    chk_valid = {in_inj_valid, in_scrub_valid, in_port_valid & ~in_port_ready};
     chk_busy  = '0;
     for (int h = 0; h < HAZ_N; h++) begin
       if (ent_st_q[h*ST_W+:ST_W] != ST_FREE) chk_busy[ent_bank_q[h*BANK_W+:BANK_W]] = 1'b1;
@@ -141,6 +146,12 @@ module sk_rmw_chk #(
     chk_acc_part = rmw_acc_valid && rmw_acc_we &&
         ent_kind_q[rmw_acc_tag[HAZ_W-1:0]*KIND_W+:KIND_W] == KIND_PART;
   end
+
+  // a port's ready is its allocation of last cycle, and that port is not allocated again then;
+  // the scrub and injection sources are answered in the allocation cycle
+  assert property (@(posedge clk) disable iff (!rst_n) in_port_ready == chk_port_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   {in_inj_ready, in_scrub_ready} == src_pick[PORTS+:2]);
 
   // intake handshake: one source a cycle, only a valid one, only into a free slot
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_ready));
@@ -309,6 +320,7 @@ bind sk_rmw sk_rmw_chk #(
     .ent_held        (ent_held),
     .ent_free        (ent_free),
     .alloc_oh        (alloc_oh),
+    .src_pick        (src_pick),
     .issue_valid     (issue_valid),
     .issue_idx       (issue_idx),
     .last_idx_q      (last_idx_q)

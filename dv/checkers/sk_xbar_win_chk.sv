@@ -34,10 +34,11 @@ module sk_xbar_win_chk #(
     win_bank_q,
     win_part_q,
     win_older_q,
-    win_elig_q,
     win_pelig_q,
     win_ebank_q,
-    win_reqd_q,
+    win_sbank_q,
+    win_first_q,
+    win_off_q,
     acc_oh,
     rmw_oh,
     push_oh,
@@ -68,10 +69,11 @@ module sk_xbar_win_chk #(
   input logic [WIN_N*BANK_W-1:0] win_bank_q;
   input logic [WIN_N-1:0] win_part_q;
   input logic [WIN_N*WIN_N-1:0] win_older_q;
-  input logic [WIN_N-1:0] win_elig_q;
   input logic [WIN_N-1:0] win_pelig_q;
   input logic [BANKS-1:0] win_ebank_q;
-  input logic [WIN_N-1:0] win_reqd_q;
+  input logic [BANKS-1:0] win_sbank_q;
+  input logic [WIN_N-1:0] win_first_q;
+  input logic [WIN_N-1:0] win_off_q;
   input logic [WIN_N-1:0] acc_oh;
   input logic [WIN_N-1:0] rmw_oh;
   input logic [WIN_N-1:0] push_oh;
@@ -92,6 +94,8 @@ module sk_xbar_win_chk #(
   logic chk_live;
 
   logic [WIN_N-1:0] chk_block;
+  logic [WIN_N-1:0] chk_second;
+  logic [BANKS-1:0] chk_sbank;
   logic [WIN_N-1:0] chk_locked1;
   logic [WIN_N-1:0] chk_locked2;
   logic [WIN_N-1:0] chk_run_ok1;
@@ -136,6 +140,7 @@ module sk_xbar_win_chk #(
   // the eligibility rule, from the present entries and last cycle's inputs
   always_comb begin
     chk_ebank = '0;
+    chk_sbank = '0;
     chk_wait  = '0;
     chk_pend  = '0;
     for (int i = 0; i < WIN_N; i++) begin
@@ -165,22 +170,41 @@ module sk_xbar_win_chk #(
             chk_lock_v1[h] && chk_lock_w1[h*WORD_W+:WORD_W] == win_word_q[i*WORD_W+:WORD_W])
           chk_wait[h] = 1'b1;
       end
-      chk_held[i] = win_reqd_q[i] && win_gnt[win_bank_q[i*BANK_W+:BANK_W]];
+    end
+    // second entry: a bank access behind exactly one older entry of its bank, which is eligible
+    for (int i = 0; i < WIN_N; i++) begin
+      int n_older;
+      bit older_ok;
+      n_older  = 0;
+      older_ok = 1'b0;
+      for (int j = 0; j < WIN_N; j++) begin
+        if (j != i && win_vld_q[j] && win_older_q[j*WIN_N+i] &&
+            win_bank_q[j*BANK_W+:BANK_W] == win_bank_q[i*BANK_W+:BANK_W]) begin
+          n_older++;
+          older_ok = chk_elig[j];
+        end
+      end
+      chk_second[i] = win_vld_q[i] && !win_part_q[i] && !chk_locked1[i] && chk_run_ok1[i] &&
+          n_older == 1 && older_ok;
+      if (chk_second[i]) chk_sbank[win_bank_q[i*BANK_W+:BANK_W]] = 1'b1;
+      chk_held[i] = win_vld_q[i] && !chk_block[i] && win_gnt[win_bank_q[i*BANK_W+:BANK_W]];
     end
     chk_count = 4'($countones(win_vld_q));
   end
 
   // eligibility registers equal their definition one cycle later
-  assert property (@(posedge clk) disable iff (!rst_n) win_elig_q == chk_elig);
   assert property (@(posedge clk) disable iff (!rst_n) win_pelig_q == chk_pelig);
   assert property (@(posedge clk) disable iff (!rst_n) win_ebank_q == chk_ebank);
+  assert property (@(posedge clk) disable iff (!rst_n) (win_sbank_q & win_ebank_q) == chk_sbank);
+  assert property (@(posedge clk) disable iff (!rst_n) win_first_q == (win_vld_q & ~chk_block));
   assert property (@(posedge clk) disable iff (!rst_n) win_lock_wait == chk_wait);
 
   // outputs derived from the entries
   assert property (@(posedge clk) disable iff (!rst_n) win_pend == chk_pend);
   assert property (@(posedge clk) disable iff (!rst_n) win_push_ready == !(&win_vld_q));
   assert property (@(posedge clk) disable iff (!rst_n) win_rmw_valid == |win_pelig_q);
-  assert property (@(posedge clk) disable iff (!rst_n) win_req == (win_ebank_q & ~win_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   win_req == ((chk_ebank & ~win_gnt) | (chk_sbank & win_gnt)));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {win_req, win_acc_valid, win_rmw_valid, win_push_ready}
   ));
@@ -210,8 +234,14 @@ module sk_xbar_win_chk #(
   )) - 4'($past(
       win_acc_valid
   )) - 4'($past(
-      win_rmw_valid && win_rmw_ready
+      win_rmw_ready
   )));
+
+  // the registered ready removes the entry offered last cycle, still valid and partial
+  assert property (@(posedge clk) disable iff (!rst_n) chk_live |-> win_off_q == $past(rmw_oh));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   win_rmw_ready |-> $onehot(win_off_q) && (win_off_q & ~win_vld_q) == '0 &&
+                       (win_off_q & ~win_part_q) == '0);
 
   generate
     for (genvar gi = 0; gi < WIN_N; gi++) begin : g_entry
@@ -229,7 +259,7 @@ module sk_xbar_win_chk #(
 
       // an entry that is not removed stays, with its word, bank and kind
       assert property (@(posedge clk) disable iff (!rst_n)
-                       win_vld_q[gi] && !acc_oh[gi] && !(rmw_oh[gi] && win_rmw_ready) |=>
+                       win_vld_q[gi] && !acc_oh[gi] && !(win_off_q[gi] && win_rmw_ready) |=>
                            win_vld_q[gi] && $stable(
           win_word_q[gi*WORD_W+:WORD_W]
       ) && $stable(
@@ -239,6 +269,9 @@ module sk_xbar_win_chk #(
       ) && $stable(
           win_part_q[gi]
       ));
+
+      // a grant is held by the oldest entry of its bank, a bank access
+      assert property (@(posedge clk) disable iff (!rst_n) chk_held[gi] |-> !win_part_q[gi]);
 
       // the accepted entry: valid, a bank access, holding a grant, oldest of its bank and
       // oldest of the granted ones
@@ -262,13 +295,12 @@ module sk_xbar_win_chk #(
     end
   endgenerate
 
-  // finding 8: an entry holding a grant is never requested again
-  assert property (@(posedge clk) disable iff (!rst_n) (win_req & win_gnt) == '0);
-
   cover property (@(posedge clk) disable iff (!rst_n) win_acc_valid && win_rmw_valid && win_rmw_ready);
   cover property (@(posedge clk) disable iff (!rst_n) win_acc_valid && $countones(win_gnt) > 1);
   cover property (@(posedge clk) disable iff (!rst_n) |win_lock_wait);
   cover property (@(posedge clk) disable iff (!rst_n) &win_vld_q && push_fire == 1'b0);
+  cover property (@(posedge clk) disable iff (!rst_n) win_acc_valid && |(win_req & win_gnt));
+  cover property (@(posedge clk) disable iff (!rst_n) win_rmw_valid && win_rmw_ready);
 
 endmodule
 
@@ -305,10 +337,11 @@ bind sk_xbar_win sk_xbar_win_chk #(
     .win_bank_q      (win_bank_q),
     .win_part_q      (win_part_q),
     .win_older_q     (win_older_q),
-    .win_elig_q      (win_elig_q),
     .win_pelig_q     (win_pelig_q),
     .win_ebank_q     (win_ebank_q),
-    .win_reqd_q      (win_reqd_q),
+    .win_sbank_q     (win_sbank_q),
+    .win_first_q     (win_first_q),
+    .win_off_q       (win_off_q),
     .acc_oh          (acc_oh),
     .rmw_oh          (rmw_oh),
     .push_oh         (push_oh),

@@ -127,6 +127,12 @@ int st_relock_now;
 int st_first_alloc;
 bit first_cycle;
 
+// a port allocation waits for its registered ready, one cycle later
+bit pa_v;
+int pa_word;
+part_t pa_offer[PORTS];
+bit pa_valid[PORTS];
+
 function automatic logic [BANK_W-1:0] m_bank_of(input logic [WORD_W-1:0] w);
   logic [BANK_W-1:0] b;
   b = '0;
@@ -241,6 +247,7 @@ endtask
 
 // reset: every entry, lane word, wait and completion in flight is dropped
 task automatic model_reset();
+  pa_v = 1'b0;
   for (int i = 0; i < NW; i++) begin
     if (if_v[i] && !(if_wr[i] || (if_ln[i] && !if_exp_wr[i]))) ref_ok[i] = 1'b0;
     if (if_v[i]) begin
@@ -300,11 +307,36 @@ task automatic expect_write(input int i, input logic [STORED_W-1:0] raw);
   endcase
 endtask
 
-// intake: which source was allocated, and the lock rules at allocation
+// intake: which source was allocated, and the lock rules at allocation. A port learns of its
+// allocation from its ready in the next cycle, so a port allocation is completed then.
 task automatic sample_alloc();
   int src;
   int i;
   int n_ready;
+  // the port allocated last cycle raises its ready now
+  if (pa_v) begin
+    pa_v = 1'b0;
+    src  = -1;
+    if ($countones(in_port_ready) != 1) begin
+      fail($sformatf("port ready %b after a port allocation", in_port_ready));
+    end else begin
+      for (int p = 0; p < PORTS; p++) if (in_port_ready[p]) src = p;
+      i = widx(pa_word);
+      if (!pa_valid[src] || pa_offer[src].word != pa_word) begin
+        fail("allocation does not match the port's offer");
+      end else if (i >= 0) begin
+        if_port[i] = src;
+        if_tag[i]  = pa_offer[src].tag;
+        if_data[i] = pa_offer[src].data;
+        if_strb[i] = pa_offer[src].strb;
+        for (int k = 0; k < STRB_W; k++) if (if_strb[i][k]) ref_d[i][k*8+:8] = if_data[i][k*8+:8];
+        if_ref[i] = ref_d[i];
+        port_pop(src);
+      end
+    end
+  end else if (in_port_ready != '0) begin
+    fail($sformatf("port ready %b without a port allocation", in_port_ready));
+  end
   // the first cycle after a reset takes an offer
   if (first_cycle) begin
     first_cycle = 1'b0;
@@ -313,12 +345,11 @@ task automatic sample_alloc();
       else st_first_alloc++;
     end
   end
-  n_ready = $countones({in_inj_ready, in_scrub_ready, in_port_ready});
-  if (n_ready != (lock_alloc_valid ? 1 : 0)) fail("intake ready and allocation disagree");
+  n_ready = $countones({in_inj_ready, in_scrub_ready});
+  if (n_ready > (lock_alloc_valid ? 1 : 0)) fail("intake ready and allocation disagree");
   if (!lock_alloc_valid) return;
   last_progress = cycle;
   src = -1;
-  for (int p = 0; p < PORTS; p++) if (in_port_ready[p]) src = p;
   if (in_scrub_ready) src = PORTS;
   if (in_inj_ready) src = PORTS + 1;
   i = widx(lock_alloc_word);
@@ -328,17 +359,18 @@ task automatic sample_alloc();
   end
   if (if_v[i]) fail($sformatf("word %0d allocated while an entry holds it", i));
   if (!bank_run[wd_bank[i]]) fail($sformatf("word %0d allocated while its bank is stopped", i));
-  if (src < PORTS) begin
-    if (!in_port_valid[src] || in_port_word[src*WORD_W+:WORD_W] != lock_alloc_word)
-      fail("allocation does not match the port's offer");
+  if (src < 0) begin
+    // a port's offer; which port is known from next cycle's ready
+    pa_v = 1'b1;
+    pa_word = int'(lock_alloc_word);
+    for (int p = 0; p < PORTS; p++) begin
+      pa_valid[p] = in_port_valid[p];
+      pa_offer[p].word = in_port_word[p*WORD_W+:WORD_W];
+      pa_offer[p].data = in_port_data[p*DATA_W+:DATA_W];
+      pa_offer[p].strb = in_port_strb[p*STRB_W+:STRB_W];
+      pa_offer[p].tag = in_port_tag[p*TAG_W+:TAG_W];
+    end
     if_kind[i] = K_PART;
-    if_port[i] = src;
-    if_tag[i]  = in_port_tag[src*TAG_W+:TAG_W];
-    if_data[i] = in_port_data[src*DATA_W+:DATA_W];
-    if_strb[i] = in_port_strb[src*STRB_W+:STRB_W];
-    for (int k = 0; k < STRB_W; k++) if (if_strb[i][k]) ref_d[i][k*8+:8] = if_data[i][k*8+:8];
-    if_ref[i] = ref_d[i];
-    port_pop(src);
   end else if (src == PORTS) begin
     if (!in_scrub_valid || in_scrub_word != lock_alloc_word)
       fail("allocation does not match the scrub offer");

@@ -59,8 +59,11 @@ typedef struct {
 
 ent_t sh[NWIN][WIN_N];
 int sh_n[NWIN];
-int req_tag1[NWIN][BANKS];
 int tag_next[NWIN];
+
+// partial entry allocated last cycle, removed when the registered ready arrives
+bit rm_pend[NWIN];
+int rm_tag[NWIN];
 
 // inputs one and two cycles ago
 logic [HAZ_N-1:0] lv1;
@@ -106,6 +109,7 @@ bit e_reqd[2];
 bit e_refuse[2];
 
 // lock table and intake of the bench
+logic [NWIN-1:0] rmw_pick;
 bit intake_en;
 int intake_rr;
 bit ralloc_v;
@@ -139,7 +143,7 @@ endfunction
 task automatic model_clear();
   for (int w = 0; w < NWIN; w++) begin
     sh_n[w] = 0;
-    for (int b = 0; b < BANKS; b++) req_tag1[w][b] = NONE;
+    rm_pend[w] = 1'b0;
   end
   for (int b = 0; b < BANKS; b++) begin
     for (int r = 0; r < NREQ; r++) begin
@@ -180,11 +184,17 @@ always_comb begin
   end
 end
 
-// rmw intake of the bench: one partial word a cycle, else a random lock
+// rmw intake of the bench: one partial word a cycle, else a random lock. The ready is
+// registered, and a window's offer is ignored in the cycle after its allocation.
+always_ff @(posedge clk or negedge rst_n) begin
+  if (!rst_n) rmw_ready <= '0;
+  else rmw_ready <= rmw_pick;
+end
+
 always_comb begin
   int pick;
   int free_n;
-  rmw_ready = '0;
+  rmw_pick = '0;
   lock_alloc_valid = 1'b0;
   lock_alloc_word = '0;
   pick = NONE;
@@ -193,7 +203,7 @@ always_comb begin
     for (int k = 0; k < NWIN; k++) begin
       int w;
       w = (intake_rr + k) % NWIN;
-      if (pick == NONE && rmw_valid[w] && bank_run[m_bank_of(
+      if (pick == NONE && rmw_valid[w] && !rmw_ready[w] && bank_run[m_bank_of(
               int'(rmw_word[w*WORD_W+:WORD_W])
           )] && !m_locked(
               lock_valid, lock_word, int'(rmw_word[w*WORD_W+:WORD_W])
@@ -202,7 +212,7 @@ always_comb begin
     end
   end
   if (pick != NONE) begin
-    rmw_ready[pick]  = 1'b1;
+    rmw_pick[pick]   = 1'b1;
     lock_alloc_valid = 1'b1;
     lock_alloc_word  = rmw_word[pick*WORD_W+:WORD_W];
   end else if (ralloc_v && free_n > 0 && !m_locked(lock_valid, lock_word, ralloc_w)) begin
@@ -215,44 +225,60 @@ end
 task automatic check_window(input int w);
   bit blocked[WIN_N];
   bit elig[WIN_N];
+  bit open[WIN_N];
+  int first[BANKS];
+  int second[BANKS];
   logic [BANKS-1:0] exp_req;
   logic [BANKS-1:0] exp_pend;
   logic [HAZ_N-1:0] exp_wait;
-  int req_tag[BANKS];
   int acc_i;
   int rmw_i;
+  int pick_tag;
   int n;
 
   n = sh_n[w];
   exp_req = '0;
   exp_pend = '0;
   exp_wait = '0;
-  for (int b = 0; b < BANKS; b++) req_tag[b] = NONE;
+  for (int b = 0; b < BANKS; b++) begin
+    first[b]  = NONE;
+    second[b] = NONE;
+  end
   acc_i = NONE;
   rmw_i = NONE;
 
   for (int i = 0; i < n; i++) begin
-    blocked[i] = 1'b0;
-    for (int j = 0; j < i; j++) if (sh[w][j].bank == sh[w][i].bank) blocked[i] = 1'b1;
-    elig[i] = !sh[w][i].part && !blocked[i] && run1[sh[w][i].bank] &&
-        !m_locked(lv1, lw1, sh[w][i].word) && !(av1 && aw1 == sh[w][i].word);
-    exp_pend[sh[w][i].bank] = 1'b1;
-    if (elig[i] && !xb_gnt[w*BANKS+sh[w][i].bank]) begin
-      exp_req[sh[w][i].bank] = 1'b1;
-      req_tag[sh[w][i].bank] = sh[w][i].tag;
-    end
+    int b;
+    b = sh[w][i].bank;
+    blocked[i] = first[b] != NONE;
+    if (first[b] == NONE) first[b] = i;
+    else if (second[b] == NONE) second[b] = i;
+    // a bank access whose word was free and whose bank ran last cycle
+    open[i] = !sh[w][i].part && run1[b] && !m_locked(lv1, lw1, sh[w][i].word) &&
+        !(av1 && aw1 == sh[w][i].word);
+    elig[i] = open[i] && !blocked[i];
+    exp_pend[b] = 1'b1;
     if (!sh[w][i].part && !blocked[i] && run1[sh[w][i].bank]) begin
       for (int h = 0; h < HAZ_N; h++) begin
         if (lv1[h] && int'(lw1[h*WORD_W+:WORD_W]) == sh[w][i].word) exp_wait[h] = 1'b1;
       end
     end
-    if (acc_i == NONE && req_tag1[w][sh[w][i].bank] == sh[w][i].tag &&
-        xb_gnt[w*BANKS+sh[w][i].bank])
+    // the grant of a bank goes to its oldest entry; the oldest holder is accepted
+    if (acc_i == NONE && !blocked[i] && xb_gnt[w*BANKS+b]) begin
       acc_i = i;
+      if (sh[w][i].part) fail($sformatf("window %0d: grant of bank %0d to a partial entry", w, b));
+    end
     if (rmw_i == NONE && sh[w][i].part && !blocked[i]) rmw_i = i;
     if (cycle - sh[w][i].born > k_age_limit)
       fail($sformatf(
            "window %0d: entry tag %0d waits %0d cycles", w, sh[w][i].tag, cycle - sh[w][i].born));
+  end
+
+  // request: the oldest entry of the bank without a grant, or the second behind a held grant
+  for (int b = 0; b < BANKS; b++) begin
+    if (first[b] == NONE) continue;
+    if (!xb_gnt[w*BANKS+b]) exp_req[b] = elig[first[b]];
+    else exp_req[b] = elig[first[b]] && second[b] != NONE && open[second[b]];
   end
 
   if (xb_req[w*BANKS+:BANKS] !== exp_req)
@@ -311,13 +337,23 @@ task automatic check_window(input int w);
            ));
   end
 
-  // next shadow state
-  for (int b = 0; b < BANKS; b++) req_tag1[w][b] = req_tag[b];
-  if (rmw_i != NONE && rmw_ready[w]) begin
-    if (acc_i != NONE && acc_i > rmw_i) acc_i--;
-    for (int i = rmw_i; i < n - 1; i++) sh[w][i] = sh[w][i+1];
-    n--;
+  // next shadow state: the entry allocated last cycle leaves with the registered ready
+  pick_tag = (rmw_i != NONE) ? sh[w][rmw_i].tag : NONE;
+  if (rmw_ready[w] !== rm_pend[w]) fail($sformatf("window %0d: rmw ready %b", w, rmw_ready[w]));
+  if (rm_pend[w]) begin
+    int k;
+    k = NONE;
+    for (int i = 0; i < n; i++) if (sh[w][i].tag == rm_tag[w] && sh[w][i].part) k = i;
+    if (k == NONE) begin
+      fail($sformatf("window %0d: allocated partial entry tag %0d is gone", w, rm_tag[w]));
+    end else begin
+      if (acc_i != NONE && acc_i > k) acc_i--;
+      for (int i = k; i < n - 1; i++) sh[w][i] = sh[w][i+1];
+      n--;
+    end
   end
+  rm_pend[w] = rmw_i != NONE && rmw_pick[w];
+  if (rm_pend[w]) rm_tag[w] = pick_tag;
   if (acc_i != NONE) begin
     for (int i = acc_i; i < n - 1; i++) sh[w][i] = sh[w][i+1];
     n--;
@@ -519,7 +555,7 @@ task automatic drive_next();
     lock_valid[h] <= 1'b1;
     lock_word[h*WORD_W+:WORD_W] <= lock_alloc_word;
   end
-  for (int w = 0; w < NWIN; w++) if (rmw_ready[w]) intake_rr <= (w + 1) % NWIN;
+  for (int w = 0; w < NWIN; w++) if (rmw_pick[w]) intake_rr <= (w + 1) % NWIN;
   intake_en <= m_chance(k_intake);
   ralloc_v  <= m_chance(k_lock_alloc);
   ralloc_w  <= pick_word();
