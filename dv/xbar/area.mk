@@ -16,8 +16,8 @@ XB_ARGS_w128    := -GBANKS=16 -GROWS=256 -GPORTS=4 -GDATA_W=128
 XB_ARGS_t3      := -GBANKS=16 -GROWS=256 -GPORTS=4 -GECC_T=3
 
 XB_RUNS := random.default.1 random.default.2 reset.default.3 dead.default.1 share.default.1 \
-           stop.default.1 hash.default.1 random.b4.4 random.b32.5 random.p1.6 reset.w128.7 \
-           random.t3.8 dead.b4.2 dead.p1.3 share.p1.2
+           wrr.default.1 stop.default.1 hash.default.1 random.b4.4 random.b32.5 random.p1.6 \
+           reset.w128.7 random.t3.8 dead.b4.2 dead.p1.3 share.p1.2 wrr.p1.2
 
 xb_test  = $(word 1,$(subst ., ,$(1)))
 xb_build = $(word 2,$(subst ., ,$(1)))

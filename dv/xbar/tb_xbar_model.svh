@@ -720,17 +720,48 @@ task automatic test_dead_cycle();
   run_cycles(2000);
   $display("dead-cycle: one requester on bank 0, %0d accesses in %0d cycles (%0.3f per cycle)",
            st_bank_acc[0], st_cycles, real'(st_bank_acc[0]) / real'(st_cycles));
+  if (st_bank_acc[0] != st_cycles) fail("one requester streaming on one bank left dead cycles");
   k_win_mask = 0;
   run_cycles(50);
+endtask
+
+// two requesters saturating one bank share it by their weights, each within 5% of its share
+task automatic test_wrr();
+  int wa[3] = '{15, 8, 1};
+  traffic_off();
+  k_fix_bank0 = 1'b1;
+  k_row_span = ROWS;
+  k_push = 100;
+  for (int s = 0; s < 3; s++) begin
+    for (int r = 0; r < NREQ; r++) xb_weight[r*WT_W+:WT_W] = 4'd1;
+    xb_weight[0+:WT_W] = WT_W'(wa[s]);
+    xb_weight[WT_W+:WT_W] = WT_W'(16 - wa[s]);
+    k_win_mask = 3;
+    run_cycles(300);
+    stats_clear();
+    run_cycles(16000);
+    for (int r = 0; r < 2; r++) begin
+      real share;
+      real want;
+      share = real'(st_acc[r]) / real'(st_bank_acc[0]);
+      want  = real'(m_weight(r)) / 16.0;
+      $display("wrr: weights %0d:%0d requester %0d share %0.4f ideal %0.4f, bank busy %0.3f",
+               wa[s], 16 - wa[s], r, share, want, real'(st_bank_acc[0]) / real'(st_cycles));
+      if (share < 0.95 * want || share > 1.05 * want)
+        fail($sformatf("weights %0d:%0d: requester %0d share %0.4f, ideal %0.4f", wa[s],
+                       16 - wa[s], r, share, want));
+    end
+    k_win_mask = 0;
+    run_cycles(50);
+  end
+  traffic_off();
 endtask
 
 // weighted shares of every requester streaming to one bank
 task automatic test_share();
   int  sets;
   real tol;
-  real share_domain;
   tol = 0.035;
-  share_domain = 0.34;
   traffic_off();
   k_fix_bank0 = 1'b1;
   k_row_span = ROWS;
@@ -771,16 +802,9 @@ task automatic test_share();
       $display("share: set %0d requester %0d weight %0d share %0.4f ideal %0.4f", s, r, m_weight(r
                ), share, want);
     end
-    // the tolerance holds while no ideal share passes one third, because a requester takes at
-    // most every second access of a bank and loses the rest of a round it ends in that gap
     $display("share: set %0d bank 0 busy %0.3f, largest deviation %0.4f, largest ideal %0.3f", s,
              real'(st_bank_acc[0]) / real'(st_cycles), worst, top);
-    if (top <= share_domain && worst > tol)
-      fail($sformatf("weight set %0d: share deviation %0.4f", s, worst));
-    else if (top > share_domain)
-      $display(
-          "share: set %0d has an ideal share above %0.3f, deviation not checked", s, share_domain
-      );
+    if (worst > tol) fail($sformatf("weight set %0d: share deviation %0.4f", s, worst));
   end
   traffic_off();
   run_cycles(50);
@@ -847,6 +871,7 @@ initial begin
     "reset":  test_random(n, 1'b1);
     "dead":   test_dead_cycle();
     "share":  test_share();
+    "wrr":    test_wrr();
     "stop":   test_stop();
     "hash":   test_hash();
     default:  fail($sformatf("unknown test %s", test_name));
