@@ -97,13 +97,20 @@ used in cycle c + 1. An entry is eligible when:
 - its bank is running,
 - no older entry of the window targets the same bank.
 
-The window requests, in cycle c + 1, every bank for which it has an eligible entry that does not
-hold a registered grant. The grant of bank b to this window arrives registered. In the cycle a
-grant is seen, the window accepts its oldest entry holding a grant, drives its row, command,
-codeword and tag to the crossbar, and removes the entry. Grants of other banks in that cycle are
-dropped. An entry whose word becomes locked after it was requested may still be accepted in the
-next cycle. Such an access is performed before the RMW entry's own read, because the RMW engine
-cannot be granted before that cycle.
+Each entry also keeps a registered second bit, computed in the same way. It is set when the entry
+is a bank access, its word is not locked, its bank is running, and exactly one older entry of the
+window targets its bank and that entry is eligible.
+
+In cycle c + 1 the window requests bank b when its oldest entry for b is eligible and holds no
+registered grant, or when its oldest entry for b holds a registered grant and the second entry for
+b has the second bit. The grant of bank b to this window arrives registered and belongs to the
+oldest entry of bank b at that time: the second entry when the first was accepted in the cycle
+before, or the first entry again when its earlier grant was dropped. In the cycle a grant is seen,
+the window accepts its oldest entry holding a grant, drives its row, command, codeword and tag to
+the crossbar, and removes the entry. Grants of other banks in that cycle are dropped. A window can
+therefore use one bank every cycle. An entry whose word becomes locked after it was requested may
+still be accepted in the next cycle. Such an access is performed before the RMW entry's own read,
+because the RMW engine cannot be granted before that cycle.
 
 .. list-table:: ``sk_xbar_win`` ports (parameters: the top set plus ``PAY_W``)
    :header-rows: 1
@@ -167,7 +174,8 @@ cannot be granted before that cycle.
    * - ``win_rmw_valid``, ``win_rmw_ready``
      - out, in
      - 1
-     - oldest eligible partial entry offered to the RMW intake, allocated when ready is high
+     - oldest eligible partial entry offered to the RMW intake; ready is registered and is high in
+       the cycle after the offer was allocated
    * - ``win_rmw_word``, ``win_rmw_data``, ``win_rmw_strb``, ``win_rmw_tag``
      - out
      - ``WORD_W``, ``DATA_W``, ``STRB_W``, ``TAG_W``
@@ -183,7 +191,12 @@ cannot be granted before that cycle.
        hazard entry h (registered like the eligible bits)
 
 A partial entry is offered only when no older entry targets its bank, and among those the oldest
-is offered. The lock is checked by the RMW intake, not by the window.
+is offered. The lock is checked by the RMW intake, not by the window. The window records the entry
+it offers in cycle c. When the intake allocates it in cycle c, ready is high in cycle c + 1 and the
+window removes that entry at the end of c + 1. In c + 1 the entry is still valid, so younger entries
+of its bank stay blocked by the window-order rule, and from c + 2 they are blocked by the lock. The
+offer of cycle c + 1 was computed before the hand-off was known and is ignored by the intake, so a
+port hands off at most one partial word every second cycle.
 
 Crossbar (``sk_xbar``)
 ----------------------
@@ -199,11 +212,12 @@ with the state it will have if the registered grant is accepted, and commits tha
 the grant is accepted. In the accept cycle the crossbar steers each bank's input mux from the
 requester that accepted it, and the bank's input register is loaded.
 
-An owner-and-count rule, in which one requester keeps priority for ``WEIGHT[r]`` accesses in a row,
-cannot work here, because a requester never asks for a bank in the cycle after it was granted that
-bank. A requester therefore takes at most every second access of one bank, and the shares follow
-the weights while no share exceeds about one third. The crossbar bench measured a largest deviation
-of 0.015 from the weighted share in that range (``make test-xbar``).
+Because a window asks again for a bank while its oldest entry holds that bank's grant, a requester
+with accesses queued for one bank can use it every cycle, and the shares of requesters that keep a
+bank busy follow their weights over the whole range. The crossbar bench measures two saturating
+requesters on one bank at weights 15:1, 8:8 and 1:15, a single requester streaming on one bank, and
+all requesters on one bank at four weight sets (``make test-xbar``, runs ``wrr``, ``dead`` and
+``share``).
 
 The RMW engine and the scrubber use the same requester interface as a window: a request vector, a
 registered grant vector and an accept with its access.
@@ -374,7 +388,10 @@ The hazard table has ``HAZ_N = 16`` entries. The intake allocates at most one en
 the port windows' partial words, the scrubber's write-back requests and the injection unit's stored
 faults, in round-robin order among the sources that can be allocated. A source can be allocated
 when its word is not locked, its bank is running, a free entry exists, and the word is not barred.
-The word is locked from the cycle of allocation. The entry requests its read through the crossbar,
+The word is locked from the cycle of allocation. The ready to a port window is registered, so
+the window learns of the allocation in the next cycle, and the intake ignores that port's offer in
+that cycle. The scrub and injection sources are answered in the allocation cycle. The entry requests
+its read through the crossbar,
 receives the word on the RMW lane, acts on the outcome as in the architecture's table, encodes and
 requests its write. The RMW engine requests one bank a cycle and prefers writes. The lock is
 released in the cycle after the write is accepted, or when the entry retires without a write.
