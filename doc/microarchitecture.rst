@@ -447,13 +447,44 @@ or a patrol read of the word is served within a bound.
 Error log (``sk_errlog``) and registers (``sk_regs``)
 -----------------------------------------------------
 
-Each lane's full output, when not clean, is an event with the lane number as source. The error log
-registers the events in the cycle after decode, adds them to the counters in the next, and sets the
+Each lane's full output, when not clean, is an event with the lane number as source, and with
+source bit 3 when the lane's tag carries the read-return fault mark. The error log registers the
+events in the cycle after decode (D + 1), adds them to the counters in the next, and sets the
 status bits and alarms in the cycle after that, three cycles in all. A bank's correctable counter
-adds the number of same-bank events of the cycle, so none is lost. The register block holds two
-copies of every configuration register. The second copy is the module ``sk_regs_shadow``, kept
-apart from the first through synthesis by a keep attribute and its own hierarchy, so that the two
-copies cannot be merged and the comparison stays in the netlist.
+adds the number of same-bank events of the cycle, so none is lost.
+
+Repeat-address detection keeps its ``REPEAT_N`` entries (fold, valid, rewritten flag) in flops.
+The bank writes come from the crossbar accept mux and the fill rows on a long combinational path,
+so they are registered on entry, like the events. A write accepted in cycle W and an event decoded
+in cycle D therefore meet in the same stage when W = D, and the specified order (a write first
+when both fall in one cycle) holds for every write accepted up to and including the decode cycle.
+A port or RMW read accepted at its bank in cycle A decodes no earlier than A + 14 (lane input in
+A + 3, then ``DEC_LAT`` = 11), so the writes that can meet its event are those accepted in that
+window. In D + 1 every event fold is compared with every entry, and each entry compares its row
+with the registered write of its own bank (an entry of bank b can only be hit by bank b's write),
+so the compares are ``LANES x REPEAT_N`` and ``REPEAT_N`` row compares, registered. In D + 2 the
+entries are updated: a write hit sets the flag, an event hit on a set flag (including a flag set by
+a write of the same cycle) is a hard fault and clears it, and the lowest source without a hit is
+entered at the round-robin pointer. The entry made in the previous cycle is not yet seen by the
+registered compares, so the D + 1 compares also take the folds of the events then in D + 2, and
+the slot entered last cycle takes its matches from them.
+
+Hard faults are counted in D + 3, where ``STATUS.HARD_FAULT`` is set, so ``alarm_hard`` is high in
+D + 4, the limit. Faults of one cycle on the same address are reduced to the lowest source, and
+each is compared with the hard-fault list. In D + 4 the addresses not in the list are entered in
+source order from the first free entry, and the rest set the overflow. The entries made at the end
+of D + 3 are supplied by a compare with the folds then in D + 4. Both outcomes of the list update,
+with and without a ``HARD_CLEAR`` in that cycle, are built and the clear selects one at the
+registers, because the clear arrives late from the APB decode.
+
+``irq`` is a flop loaded with the enabled bits of the next status, so it rises in the cycle the
+status bit is set. The spacing counter is loaded with ``IRQ_SPACING`` in the cycle after ``irq``
+falls and counts down to zero, and ``irq`` may rise only in a cycle in which the counter is zero.
+A change of ``IRQ_ENABLE`` reaches ``irq`` one cycle after the register.
+
+The register block holds two copies of every configuration register. The second copy is the module
+``sk_regs_shadow``, kept apart from the first through synthesis by a keep attribute and its own
+hierarchy, so that the two copies cannot be merged and the comparison stays in the netlist.
 
 Wrappers
 --------

@@ -66,6 +66,9 @@ module sk_errlog #(
   `include "sk_regs_map.vh"
 
   localparam INC_W = $clog2(LANES + 1);
+  localparam RP_W = $clog2(REPEAT_N);
+  localparam POS_W = HARD_W + 2;
+  localparam [POS_W-1:0] HL_FULL = HARD_N;
   localparam [RG_COUNT_W-1:0] COUNT_MAX = {RG_COUNT_W{1'b1}};
 
   input clk;
@@ -76,23 +79,19 @@ module sk_errlog #(
   input [LANES*RG_KIND_W-1:0] ev_status;
   input [LANES*FOLD_W-1:0] ev_fold;
   input [LANES*SYN_W-1:0] ev_syn;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read-return fault marks, patrol overrun and bank writes, not yet used
   input [LANES-1:0] ev_inj;
+
+  // patrol overrun pulse
   input ev_scrub_late;
+
+  // bank writes accepted this cycle, from the accept mux
   input [BANKS-1:0] el_wr_valid;
   input [BANKS*ROW_W-1:0] el_wr_row;
-  input el_hard_clr;
-  input el_hard_list_clr;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // configuration
   input [RG_THRESH_W-1:0] cfg_ce_thresh;
   input [ST_W-1:0] cfg_irq_enable;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // interrupt rate limit is not built in this release
   input [RG_SPACING_W-1:0] cfg_irq_spacing;
-  /* verilator lint_on UNUSEDSIGNAL */
   input cfg_mismatch;
 
   // register-side controls
@@ -104,6 +103,8 @@ module sk_errlog #(
   input el_poison_clr;
   input el_first_clr;
   input el_last_clr;
+  input el_hard_clr;
+  input el_hard_list_clr;
 
   // counters
   output [BANKS*RG_COUNT_W-1:0] el_ce_count;
@@ -154,6 +155,10 @@ module sk_errlog #(
   reg     [ LANES*RG_KIND_W-1:0] el_status_s1;
   reg     [    LANES*FOLD_W-1:0] el_fold_s1;
   reg     [     LANES*SYN_W-1:0] el_syn_s1;
+  reg     [           LANES-1:0] el_inj_s1;
+  reg                            el_late_s1;
+  reg     [           BANKS-1:0] el_wr_valid_s1;
+  reg     [     BANKS*ROW_W-1:0] el_wr_row_s1;
 
   // stage 1 decode
   reg     [     BANKS*INC_W-1:0] el_ce_inc_s1;
@@ -182,7 +187,7 @@ module sk_errlog #(
   reg     [           BANKS-1:0] el_ce_hit_s2;
   reg                            el_ue_hit_s2;
   reg                            el_ovf_hit_s2;
-  wire                           el_hard_hit_s2;
+  wire                           el_hard_hit_s3;
 
   // captures
   reg                            el_first_valid_q;
@@ -202,15 +207,86 @@ module sk_errlog #(
   wire    [            ST_W-1:0] el_status_clr;
   reg     [            ST_W-1:0] el_status_q;
 
+  // repeat list, compared in stage 1, decided in stage 2
+  reg     [        REPEAT_N-1:0] rp_valid_q;
+  reg     [        REPEAT_N-1:0] rp_flag_q;
+  reg     [ REPEAT_N*FOLD_W-1:0] rp_fold_q;
+  reg     [            RP_W-1:0] rp_ptr_q;
+  reg     [        REPEAT_N-1:0] rp_repl_q;
+  reg     [           LANES-1:0] rp_enter_lane_q;
+  reg     [           LANES-1:0] rp_cand_s1;
+  reg     [  LANES*REPEAT_N-1:0] rp_ev_match_s1;
+  reg     [     LANES*LANES-1:0] rp_ev_prev_s1;
+  reg     [        REPEAT_N-1:0] rp_wr_match_s1;
+  reg     [           LANES-1:0] rp_wr_prev_s1;
+  reg     [           LANES-1:0] rp_cand_s2;
+  reg     [    LANES*FOLD_W-1:0] rp_fold_s2;
+  reg     [  LANES*REPEAT_N-1:0] rp_ev_match_s2;
+  reg     [     LANES*LANES-1:0] rp_ev_prev_s2;
+  reg     [        REPEAT_N-1:0] rp_wr_match_s2;
+  reg     [           LANES-1:0] rp_wr_prev_s2;
+  reg     [  LANES*REPEAT_N-1:0] rp_hit_s2;
+  reg     [        REPEAT_N-1:0] rp_wr_hit_s2;
+  reg     [        REPEAT_N-1:0] rp_flag_s2;
+  reg     [        REPEAT_N-1:0] rp_used_s2;
+  reg     [           LANES-1:0] rp_hard_s2;
+  reg     [           LANES-1:0] rp_enter_lane_s2;
+  reg     [          FOLD_W-1:0] rp_enter_fold_s2;
+  reg                            rp_enter_s2;
+
+  // hard faults, counted in stage 3, entered in the list in stage 4
+  reg     [           LANES-1:0] hd_valid_s3;
+  reg     [    LANES*FOLD_W-1:0] hd_fold_s3;
+  reg     [           INC_W-1:0] hd_inc_s3;
+  reg     [      RG_COUNT_W-1:0] hd_count_q;
+  reg     [           LANES-1:0] hl_cand_s3;
+  reg     [           LANES-1:0] hl_in_s3;
+  reg     [     LANES*LANES-1:0] hl_prev_s3;
+  reg     [           LANES-1:0] hl_cand_s4;
+  reg     [           LANES-1:0] hl_in_s4;
+  reg     [     LANES*LANES-1:0] hl_prev_s4;
+  reg     [    LANES*FOLD_W-1:0] hl_fold_s4;
+  reg                            hl_clr_s4;
+  reg     [           LANES-1:0] hl_ins_q;
+  reg     [          HARD_N-1:0] hl_valid_q;
+  reg     [   HARD_N*FOLD_W-1:0] hl_addr_q;
+  reg     [            HARD_W:0] hl_n_q;
+  reg                            hl_ovf_q;
+  reg     [         2*LANES-1:0] hl_new_s4;
+  reg     [         2*LANES-1:0] hl_ins_s4;
+  reg     [   2*LANES*POS_W-1:0] hl_pos_s4;
+  reg     [           POS_W-1:0] hl_base_s4;
+  reg     [           POS_W-1:0] hl_rank;
+  reg     [                 1:0] hl_ovf_s4;
+  reg     [        2*HARD_N-1:0] hl_wr_s4;
+  reg     [ 2*HARD_N*FOLD_W-1:0] hl_wr_addr_s4;
+  reg     [    2*(HARD_W+1)-1:0] hl_n_s4;
+  reg     [           POS_W-1:0] hl_sum_s4;
+
+  // interrupt spacing
+  wire    [            ST_W-1:0] el_status_d;
+  reg                            irq_q;
+  reg                            irq_prev_q;
+  reg     [    RG_SPACING_W-1:0] irq_space_q;
+  wire                           irq_fell;
+  wire                           irq_space_zero_d;
+
   integer                        l;
+  integer                        l2;
   integer                        b;
+  integer                        k;
+  integer                        v;
 
   // stage 1 registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      el_valid_s1 <= {LANES{1'b0}};
+      el_valid_s1    <= {LANES{1'b0}};
+      el_late_s1     <= 1'b0;
+      el_wr_valid_s1 <= {BANKS{1'b0}};
     end else begin
-      el_valid_s1 <= ev_valid;
+      el_valid_s1    <= ev_valid;
+      el_late_s1     <= ev_scrub_late;
+      el_wr_valid_s1 <= el_wr_valid;
     end
   end
 
@@ -218,6 +294,8 @@ module sk_errlog #(
     el_status_s1 <= ev_status;
     el_fold_s1   <= ev_fold;
     el_syn_s1    <= ev_syn;
+    el_inj_s1    <= ev_inj;
+    el_wr_row_s1 <= el_wr_row;
   end
 
   // per-kind and per-bank event counts
@@ -263,7 +341,7 @@ module sk_errlog #(
     for (l = LANES - 1; l >= 0; l = l - 1) begin
       if (el_valid_s1[l]) begin
         el_low_kind_s1 = el_status_s1[l*RG_KIND_W+:RG_KIND_W];
-        el_low_src_s1  = l[RG_SRC_W-1:0];
+        el_low_src_s1  = {el_inj_s1[l], l[RG_SRC_W-2:0]};
         el_low_fold_s1 = el_fold_s1[l*FOLD_W+:FOLD_W];
         el_low_syn_s1  = el_syn_s1[l*SYN_W+:SYN_W];
       end
@@ -271,7 +349,7 @@ module sk_errlog #(
     for (l = 0; l < LANES; l = l + 1) begin
       if (el_valid_s1[l]) begin
         el_high_kind_s1 = el_status_s1[l*RG_KIND_W+:RG_KIND_W];
-        el_high_src_s1  = l[RG_SRC_W-1:0];
+        el_high_src_s1  = {el_inj_s1[l], l[RG_SRC_W-2:0]};
         el_high_fold_s1 = el_fold_s1[l*FOLD_W+:FOLD_W];
         el_high_syn_s1  = el_syn_s1[l*SYN_W+:SYN_W];
       end
@@ -367,39 +445,289 @@ module sk_errlog #(
     end
   end
 
-  // repeat-address detection is not built in this release
-  assign el_hard_hit_s2 = 1'b0;
+  // repeat list compares: events and writes of one cycle against the list and against the
+  // folds of the stage 2 events, whose entry the list does not show yet
+  always @* begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      rp_cand_s1[l] = el_valid_s1[l] && el_status_s1[l*RG_KIND_W+:RG_KIND_W] != DEC_POISON;
+      for (k = 0; k < REPEAT_N; k = k + 1) begin
+        rp_ev_match_s1[l*REPEAT_N+k] = rp_cand_s1[l] && rp_valid_q[k] &&
+            el_fold_s1[l*FOLD_W+:FOLD_W] == rp_fold_q[k*FOLD_W+:FOLD_W];
+      end
+      for (l2 = 0; l2 < LANES; l2 = l2 + 1) begin
+        rp_ev_prev_s1[l*LANES+l2] = rp_cand_s1[l] &&
+            el_fold_s1[l*FOLD_W+:FOLD_W] == rp_fold_s2[l2*FOLD_W+:FOLD_W];
+      end
+    end
+  end
+
+  // a write can only hit an entry of its own bank, so each entry selects that bank's write
+  always @* begin
+    for (k = 0; k < REPEAT_N; k = k + 1) begin
+      rp_wr_match_s1[k] = rp_valid_q[k] &&
+          el_wr_valid_s1[rp_fold_q[k*FOLD_W+:BANK_W]] &&
+          el_wr_row_s1[rp_fold_q[k*FOLD_W+:BANK_W]*ROW_W+:ROW_W] ==
+          rp_fold_q[k*FOLD_W+BANK_W+:ROW_W];
+    end
+    for (l2 = 0; l2 < LANES; l2 = l2 + 1) begin
+      rp_wr_prev_s1[l2] = el_wr_valid_s1[rp_fold_s2[l2*FOLD_W+:BANK_W]] &&
+          el_wr_row_s1[rp_fold_s2[l2*FOLD_W+:BANK_W]*ROW_W+:ROW_W] ==
+          rp_fold_s2[l2*FOLD_W+BANK_W+:ROW_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_cand_s2     <= {LANES{1'b0}};
+      rp_ev_match_s2 <= {LANES * REPEAT_N{1'b0}};
+      rp_ev_prev_s2  <= {LANES * LANES{1'b0}};
+      rp_wr_match_s2 <= {REPEAT_N{1'b0}};
+      rp_wr_prev_s2  <= {LANES{1'b0}};
+    end else begin
+      rp_cand_s2     <= rp_cand_s1;
+      rp_ev_match_s2 <= rp_ev_match_s1;
+      rp_ev_prev_s2  <= rp_ev_prev_s1;
+      rp_wr_match_s2 <= rp_wr_match_s1;
+      rp_wr_prev_s2  <= rp_wr_prev_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    rp_fold_s2 <= el_fold_s1;
+  end
+
+  // Stage 2 decision. The slot entered in the previous cycle takes its matches from the compare
+  // with the entering event's fold. A write of the same cycle sets the flag before the events
+  // look at it.
+  always @* begin
+    for (k = 0; k < REPEAT_N; k = k + 1) begin
+      rp_wr_hit_s2[k] = rp_repl_q[k] ? |(rp_wr_prev_s2 & rp_enter_lane_q) : rp_wr_match_s2[k];
+      rp_flag_s2[k]   = rp_flag_q[k] || rp_wr_hit_s2[k];
+      rp_used_s2[k]   = 1'b0;
+    end
+    rp_enter_lane_s2 = {LANES{1'b0}};
+    rp_enter_fold_s2 = {FOLD_W{1'b0}};
+    rp_enter_s2      = 1'b0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      rp_hard_s2[l] = 1'b0;
+      for (k = 0; k < REPEAT_N; k = k + 1) begin
+        rp_hit_s2[l*REPEAT_N+k] = rp_repl_q[k] ?
+            |(rp_ev_prev_s2[l*LANES+:LANES] & rp_enter_lane_q) : rp_ev_match_s2[l*REPEAT_N+k];
+        rp_hard_s2[l] = rp_hard_s2[l] || (rp_hit_s2[l*REPEAT_N+k] && rp_flag_s2[k]);
+        rp_used_s2[k] = rp_used_s2[k] || rp_hit_s2[l*REPEAT_N+k];
+      end
+    end
+    for (l = LANES - 1; l >= 0; l = l - 1) begin
+      if (rp_cand_s2[l] && rp_hit_s2[l*REPEAT_N+:REPEAT_N] == {REPEAT_N{1'b0}}) begin
+        rp_enter_lane_s2 = {LANES{1'b0}};
+        rp_enter_lane_s2[l] = 1'b1;
+        rp_enter_fold_s2 = rp_fold_s2[l*FOLD_W+:FOLD_W];
+        rp_enter_s2 = 1'b1;
+      end
+    end
+  end
+
+  // list update: a hit clears the flag (a hard fault when it was set), an entry replaces the
+  // slot at the round-robin pointer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_valid_q      <= {REPEAT_N{1'b0}};
+      rp_flag_q       <= {REPEAT_N{1'b0}};
+      rp_fold_q       <= {REPEAT_N * FOLD_W{1'b0}};
+      rp_ptr_q        <= {RP_W{1'b0}};
+      rp_repl_q       <= {REPEAT_N{1'b0}};
+      rp_enter_lane_q <= {LANES{1'b0}};
+    end else begin
+      for (k = 0; k < REPEAT_N; k = k + 1) begin
+        if (rp_enter_s2 && rp_ptr_q == k[RP_W-1:0]) begin
+          rp_valid_q[k]               <= 1'b1;
+          rp_flag_q[k]                <= 1'b0;
+          rp_fold_q[k*FOLD_W+:FOLD_W] <= rp_enter_fold_s2;
+          rp_repl_q[k]                <= 1'b1;
+        end else begin
+          rp_flag_q[k] <= rp_flag_s2[k] && !rp_used_s2[k];
+          rp_repl_q[k] <= 1'b0;
+        end
+      end
+      rp_ptr_q        <= rp_ptr_q + {{(RP_W - 1) {1'b0}}, rp_enter_s2};
+      rp_enter_lane_q <= rp_enter_lane_s2;
+    end
+  end
+
+  // stage 3: hard faults counted, duplicates of one cycle dropped, list compared
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_valid_s3 <= {LANES{1'b0}};
+    end else begin
+      hd_valid_s3 <= rp_hard_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    hd_fold_s3 <= rp_fold_s2;
+  end
+
+  always @* begin
+    hd_inc_s3 = {INC_W{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      hd_inc_s3     = hd_inc_s3 + {{(INC_W - 1) {1'b0}}, hd_valid_s3[l]};
+      hl_cand_s3[l] = hd_valid_s3[l];
+      for (l2 = 0; l2 < l; l2 = l2 + 1) begin
+        if (hd_valid_s3[l2] && hd_fold_s3[l2*FOLD_W+:FOLD_W] == hd_fold_s3[l*FOLD_W+:FOLD_W]) begin
+          hl_cand_s3[l] = 1'b0;
+        end
+      end
+      hl_in_s3[l] = 1'b0;
+      for (k = 0; k < HARD_N; k = k + 1) begin
+        hl_in_s3[l] = hl_in_s3[l] || (hl_valid_q[k] &&
+            hl_addr_q[k*FOLD_W+:FOLD_W] == hd_fold_s3[l*FOLD_W+:FOLD_W]);
+      end
+      for (l2 = 0; l2 < LANES; l2 = l2 + 1) begin
+        hl_prev_s3[l*LANES+l2] = hd_fold_s3[l*FOLD_W+:FOLD_W] == hl_fold_s4[l2*FOLD_W+:FOLD_W];
+      end
+    end
+  end
+
+  // hard-fault count: a clear takes effect before the same cycle's faults are added
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_count_q <= {RG_COUNT_W{1'b0}};
+      hl_cand_s4 <= {LANES{1'b0}};
+      hl_in_s4   <= {LANES{1'b0}};
+      hl_prev_s4 <= {LANES * LANES{1'b0}};
+      hl_clr_s4  <= 1'b0;
+    end else begin
+      hd_count_q <= el_sat_add(el_hard_clr ? {RG_COUNT_W{1'b0}} : hd_count_q, hd_inc_s3);
+      hl_cand_s4 <= hl_cand_s3;
+      hl_in_s4   <= hl_in_s3;
+      hl_prev_s4 <= hl_prev_s3;
+      hl_clr_s4  <= el_hard_list_clr;
+    end
+  end
+
+  always @(posedge clk) begin
+    hl_fold_s4 <= hd_fold_s3;
+  end
+
+  // Stage 4: the list compare of stage 3 missed the addresses entered at the end of that cycle,
+  // which the compare with the stage 4 folds supplies. A clear empties the list before the
+  // cycle's entries are made. Both outcomes are built, variant 1 for a clear, and the clear
+  // selects one at the registers, because it arrives late from the APB decode.
+  always @* begin
+    for (v = 0; v < 2; v = v + 1) begin
+      hl_base_s4 = (v == 1) ? {POS_W{1'b0}} : {{(POS_W - HARD_W - 1) {1'b0}}, hl_n_q};
+      hl_rank = {POS_W{1'b0}};
+      hl_ovf_s4[v] = 1'b0;
+      for (l = 0; l < LANES; l = l + 1) begin
+        hl_new_s4[v*LANES+l] = hl_cand_s4[l] && ((v == 1) || !((hl_in_s4[l] && !hl_clr_s4) ||
+            (|(hl_prev_s4[l*LANES+:LANES] & hl_ins_q))));
+        hl_pos_s4[(v*LANES+l)*POS_W+:POS_W] = hl_base_s4 + hl_rank;
+        hl_ins_s4[v*LANES+l] = hl_new_s4[v*LANES+l] && (hl_base_s4 + hl_rank < HL_FULL);
+        hl_ovf_s4[v] = hl_ovf_s4[v] || (hl_new_s4[v*LANES+l] && !hl_ins_s4[v*LANES+l]);
+        hl_rank = hl_rank + {{(POS_W - 1) {1'b0}}, hl_new_s4[v*LANES+l]};
+      end
+      hl_sum_s4 = hl_base_s4 + hl_rank;
+      hl_n_s4[v*(HARD_W+1)+:HARD_W+1] = (hl_sum_s4 < HL_FULL) ? hl_sum_s4[HARD_W:0] :
+          HL_FULL[HARD_W:0];
+      for (k = 0; k < HARD_N; k = k + 1) begin
+        hl_wr_s4[v*HARD_N+k] = 1'b0;
+        hl_wr_addr_s4[(v*HARD_N+k)*FOLD_W+:FOLD_W] = {FOLD_W{1'b0}};
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (hl_ins_s4[v*LANES+l] && hl_pos_s4[(v*LANES+l)*POS_W+:POS_W] == k[POS_W-1:0]) begin
+            hl_wr_s4[v*HARD_N+k] = 1'b1;
+            hl_wr_addr_s4[(v*HARD_N+k)*FOLD_W+:FOLD_W] = hl_fold_s4[l*FOLD_W+:FOLD_W];
+          end
+        end
+      end
+    end
+  end
+
+  // hard-fault list
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hl_valid_q <= {HARD_N{1'b0}};
+      hl_addr_q  <= {HARD_N * FOLD_W{1'b0}};
+      hl_n_q     <= {(HARD_W + 1) {1'b0}};
+      hl_ovf_q   <= 1'b0;
+      hl_ins_q   <= {LANES{1'b0}};
+    end else if (el_hard_list_clr) begin
+      for (k = 0; k < HARD_N; k = k + 1) begin
+        hl_valid_q[k]               <= hl_wr_s4[HARD_N+k];
+        hl_addr_q[k*FOLD_W+:FOLD_W] <= hl_wr_addr_s4[(HARD_N+k)*FOLD_W+:FOLD_W];
+      end
+      hl_n_q   <= hl_n_s4[HARD_W+1+:HARD_W+1];
+      hl_ovf_q <= hl_ovf_s4[1];
+      hl_ins_q <= hl_ins_s4[LANES+:LANES];
+    end else begin
+      for (k = 0; k < HARD_N; k = k + 1) begin
+        if (hl_wr_s4[k]) begin
+          hl_valid_q[k]               <= 1'b1;
+          hl_addr_q[k*FOLD_W+:FOLD_W] <= hl_wr_addr_s4[k*FOLD_W+:FOLD_W];
+        end
+      end
+      hl_n_q   <= hl_n_s4[HARD_W:0];
+      hl_ovf_q <= hl_ovf_q || hl_ovf_s4[0];
+      hl_ins_q <= hl_ins_s4[LANES-1:0];
+    end
+  end
+
+  assign el_hard_hit_s3 = |hd_valid_s3;
 
   assign el_status_set_s2[ST_CE] = (|el_ce_over_s2) && (cfg_ce_thresh != {RG_THRESH_W{1'b0}});
   assign el_status_set_s2[ST_UE] = el_ue_hit_s2;
-  assign el_status_set_s2[ST_HARD] = el_hard_hit_s2;
+  assign el_status_set_s2[ST_HARD] = el_hard_hit_s3;
   assign el_status_set_s2[ST_CFG] = cfg_mismatch;
   assign el_status_set_s2[ST_OVF] = el_ovf_hit_s2;
-  assign el_status_set_s2[ST_LATE] = 1'b0;
-  assign el_hard_count = {RG_COUNT_W{1'b0}};
-  assign el_hard_n = {(HARD_W + 1) {1'b0}};
-  assign el_hard_ovf = 1'b0;
-  assign el_hard_valid = {HARD_N{1'b0}};
-  assign el_hard_addr = {HARD_N * FOLD_W{1'b0}};
+  assign el_status_set_s2[ST_LATE] = el_late_s1;
 
   assign el_status_clr = el_status_w1c ? el_status_w1c_mask : {ST_W{1'b0}};
+  assign el_status_d = (el_status_q & ~el_status_clr) | el_status_set_s2;
 
   // status: a set in the same cycle wins over a write-one-to-clear
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       el_status_q <= {ST_W{1'b0}};
     end else begin
-      el_status_q <= (el_status_q & ~el_status_clr) | el_status_set_s2;
+      el_status_q <= el_status_d;
     end
   end
 
   // Event in cycle D, stage 1 register in D+1, counters and hit flags in D+2, status and alarms
-  // in D+3. The limit is D+4, so one cycle of margin is left.
-  assign alarm_ce        = el_status_q[ST_CE];
-  assign alarm_ue        = el_status_q[ST_UE];
-  assign alarm_hard      = el_status_q[ST_HARD];
-  assign alarm_cfg       = el_status_q[ST_CFG];
-  assign irq             = |(el_status_q & cfg_irq_enable);
+  // in D+3. A hard fault is decided in D+2 and counted in D+3, so its status and alarm_hard
+  // follow in D+4, the limit.
+  assign alarm_ce = el_status_q[ST_CE];
+  assign alarm_ue = el_status_q[ST_UE];
+  assign alarm_hard = el_status_q[ST_HARD];
+  assign alarm_cfg = el_status_q[ST_CFG];
+
+  // spacing counter, loaded in the cycle after irq falls
+  assign irq_fell = irq_prev_q && !irq_q;
+  assign irq_space_zero_d = irq_fell ? (cfg_irq_spacing == {RG_SPACING_W{1'b0}}) :
+      (irq_space_q <= {{(RG_SPACING_W - 1) {1'b0}}, 1'b1});
+
+  // irq follows the next status, so it rises in the same cycle as the status bit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q       <= 1'b0;
+      irq_prev_q  <= 1'b0;
+      irq_space_q <= {RG_SPACING_W{1'b0}};
+    end else begin
+      irq_q      <= (|(el_status_d & cfg_irq_enable)) && (irq_q || irq_space_zero_d);
+      irq_prev_q <= irq_q;
+      if (irq_fell) begin
+        irq_space_q <= cfg_irq_spacing;
+      end else if (irq_space_q != {RG_SPACING_W{1'b0}}) begin
+        irq_space_q <= irq_space_q - 1'b1;
+      end
+    end
+  end
+
+  assign irq             = irq_q;
+  assign el_hard_count   = hd_count_q;
+  assign el_hard_n       = hl_n_q;
+  assign el_hard_ovf     = hl_ovf_q;
+  assign el_hard_valid   = hl_valid_q;
+  assign el_hard_addr    = hl_addr_q;
 
   assign el_status       = el_status_q;
   assign el_ce_count     = el_ce_count_q;

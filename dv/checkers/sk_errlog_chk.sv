@@ -16,8 +16,11 @@ module sk_errlog_chk #(
     ev_valid,
     ev_status,
     ev_fold,
+    el_wr_valid,
+    el_wr_row,
     cfg_ce_thresh,
     cfg_irq_enable,
+    cfg_irq_spacing,
     cfg_mismatch,
     el_status_w1c,
     el_status_w1c_mask,
@@ -27,6 +30,7 @@ module sk_errlog_chk #(
     el_poison_clr,
     el_first_clr,
     el_last_clr,
+    el_hard_clr,
     el_ce_count,
     el_ue_count,
     el_addr_count,
@@ -37,6 +41,10 @@ module sk_errlog_chk #(
     el_first_addr,
     el_first_syn,
     el_last_valid,
+    el_hard_count,
+    el_hard_n,
+    el_hard_valid,
+    el_hard_addr,
     el_status,
     el_status_set,
     alarm_ce,
@@ -57,8 +65,11 @@ module sk_errlog_chk #(
   input [LANES-1:0] ev_valid;
   input [LANES*RG_KIND_W-1:0] ev_status;
   input [LANES*FOLD_W-1:0] ev_fold;
+  input [BANKS-1:0] el_wr_valid;
+  input [BANKS*ROW_W-1:0] el_wr_row;
   input [RG_THRESH_W-1:0] cfg_ce_thresh;
   input [ST_W-1:0] cfg_irq_enable;
+  input [RG_SPACING_W-1:0] cfg_irq_spacing;
   input cfg_mismatch;
   input el_status_w1c;
   input [ST_W-1:0] el_status_w1c_mask;
@@ -68,6 +79,7 @@ module sk_errlog_chk #(
   input el_poison_clr;
   input el_first_clr;
   input el_last_clr;
+  input el_hard_clr;
   input [BANKS*RG_COUNT_W-1:0] el_ce_count;
   input [RG_COUNT_W-1:0] el_ue_count;
   input [RG_COUNT_W-1:0] el_addr_count;
@@ -78,6 +90,10 @@ module sk_errlog_chk #(
   input [FOLD_W-1:0] el_first_addr;
   input [SYN_W-1:0] el_first_syn;
   input el_last_valid;
+  input [RG_COUNT_W-1:0] el_hard_count;
+  input [HARD_W:0] el_hard_n;
+  input [HARD_N-1:0] el_hard_valid;
+  input [HARD_N*FOLD_W-1:0] el_hard_addr;
   input [ST_W-1:0] el_status;
   input [ST_W-1:0] el_status_set;
   input alarm_ce;
@@ -120,12 +136,77 @@ module sk_errlog_chk #(
   end
 
   // cycles since reset, so that $past reaches valid history
-  logic [1:0] up_q;
+  logic [2:0] up_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) up_q <= '0;
-    else if (up_q != 2'd3) up_q <= up_q + 2'd1;
+    else if (up_q != 3'd7) up_q <= up_q + 3'd1;
   end
-  wire hist2 = up_q == 2'd3;
+  wire hist2 = up_q >= 3'd3;
+  wire hist4 = up_q >= 3'd5;
+
+  // reference repeat list, taken at the decode cycle with that cycle's writes first
+  logic [REPEAT_N-1:0] ref_valid_q, ref_flag_q, ref_flag, ref_used;
+  logic [FOLD_W-1:0] ref_fold_q[REPEAT_N];
+  int ref_ptr_q;
+  int ref_enter;
+  logic [CNT_W-1:0] n_hard;
+  always_comb begin
+    ref_flag = ref_flag_q;
+    for (int k = 0; k < REPEAT_N; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (el_wr_valid[b] && ref_valid_q[k] &&
+            ref_fold_q[k] == {el_wr_row[b*ROW_W+:ROW_W], BANK_W'(b)})
+          ref_flag[k] = 1'b1;
+      end
+    end
+    ref_used  = '0;
+    ref_enter = -1;
+    n_hard    = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (ev_valid[l] && ev_status[l*RG_KIND_W+:RG_KIND_W] != DEC_POISON) begin
+        bit hit;
+        hit = 0;
+        for (int k = 0; k < REPEAT_N; k++) begin
+          if (ref_valid_q[k] && ref_fold_q[k] == ev_fold[l*FOLD_W+:FOLD_W]) begin
+            hit = 1;
+            ref_used[k] = 1'b1;
+            if (ref_flag[k]) n_hard++;
+          end
+        end
+        if (!hit && ref_enter < 0) ref_enter = l;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid_q <= '0;
+      ref_flag_q  <= '0;
+      ref_ptr_q   <= 0;
+    end else begin
+      ref_flag_q <= ref_flag & ~ref_used;
+      if (ref_enter >= 0) begin
+        ref_valid_q[ref_ptr_q] <= 1'b1;
+        ref_flag_q[ref_ptr_q]  <= 1'b0;
+        ref_fold_q[ref_ptr_q]  <= ev_fold[ref_enter*FOLD_W+:FOLD_W];
+        ref_ptr_q              <= (ref_ptr_q + 1) % REPEAT_N;
+      end
+    end
+  end
+
+  // reference spacing counter, loaded in the cycle after irq falls
+  logic irq_prev_q;
+  logic [RG_SPACING_W-1:0] space_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_prev_q <= 1'b0;
+      space_q    <= '0;
+    end else begin
+      irq_prev_q <= irq;
+      if (irq_prev_q && !irq) space_q <= cfg_irq_spacing;
+      else if (space_q != 0) space_q <= space_q - 1'b1;
+    end
+  end
 
   // events carry a non-clean outcome code
   for (genvar gl = 0; gl < LANES; gl++) begin : g_lane
@@ -183,15 +264,59 @@ module sk_errlog_chk #(
   ));
   a_cfg_alarm :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_mismatch |=> alarm_cfg);
-  a_hard_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !alarm_hard);
+
+  // hard faults: alarm within 4 cycles of the decode, none without one, every fault counted
+  a_hard_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n) (n_hard != 0) |-> ##[1:4] alarm_hard);
+  a_hard_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) hist4 && $rose(
+      alarm_hard
+  ) |-> $past(
+      n_hard != 0, 4
+  ));
+  a_hard_count :
+  assert property (@(posedge clk) disable iff (!rst_n) hist4 |-> el_hard_count == sat_add(
+      $past(el_hard_clr) ? '0 : $past(el_hard_count), $past(n_hard, 4)
+  ));
+
+  // hard-fault list: filled from entry 0, no address twice, the count matches
+  logic list_dup;
+  logic list_holes;
+  always_comb begin
+    list_dup   = 1'b0;
+    list_holes = 1'b0;
+    for (int j = 0; j < HARD_N; j++) begin
+      if (j > 0 && el_hard_valid[j] && !el_hard_valid[j-1]) list_holes = 1'b1;
+      for (int i = 0; i < j; i++) begin
+        if (el_hard_valid[i] && el_hard_valid[j] &&
+            el_hard_addr[i*FOLD_W+:FOLD_W] == el_hard_addr[j*FOLD_W+:FOLD_W])
+          list_dup = 1'b1;
+      end
+    end
+  end
+  a_hard_no_dup :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_dup);
+  a_hard_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_holes);
+  a_hard_n :
+  assert property (@(posedge clk) disable iff (!rst_n) el_hard_n == $countones(el_hard_valid));
   a_alarm_map :
   assert property (@(posedge clk) disable iff (!rst_n)
     {alarm_cfg, alarm_hard, alarm_ue, alarm_ce} == el_status[ST_CFG:ST_CE]);
+
+  // irq follows the enabled status bits, rises only while the spacing counter is zero, and is
+  // held low no longer than the spacing
+  a_irq_space :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(irq) |-> space_q == 0);
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(el_status & cfg_irq_enable));
+  assert property (@(posedge clk) disable iff (!rst_n) hist2 |-> irq == (|(el_status & $past(
+      cfg_irq_enable
+  )) && ($past(
+      irq
+  ) || space_q == 0)));
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !irq && !alarm_ce && !alarm_ue && !alarm_cfg);
+  assert property (@(posedge clk)
+    !rst_n |-> !irq && !alarm_ce && !alarm_ue && !alarm_hard && !alarm_cfg);
 
   // status is write-one-to-clear, and a set wins
   for (genvar gs = 0; gs < ST_W; gs++) begin : g_status
@@ -248,8 +373,11 @@ bind sk_errlog sk_errlog_chk #(
     .ev_valid          (ev_valid),
     .ev_status         (ev_status),
     .ev_fold           (ev_fold),
+    .el_wr_valid       (el_wr_valid),
+    .el_wr_row         (el_wr_row),
     .cfg_ce_thresh     (cfg_ce_thresh),
     .cfg_irq_enable    (cfg_irq_enable),
+    .cfg_irq_spacing   (cfg_irq_spacing),
     .cfg_mismatch      (cfg_mismatch),
     .el_status_w1c     (el_status_w1c),
     .el_status_w1c_mask(el_status_w1c_mask),
@@ -259,6 +387,7 @@ bind sk_errlog sk_errlog_chk #(
     .el_poison_clr     (el_poison_clr),
     .el_first_clr      (el_first_clr),
     .el_last_clr       (el_last_clr),
+    .el_hard_clr       (el_hard_clr),
     .el_ce_count       (el_ce_count),
     .el_ue_count       (el_ue_count),
     .el_addr_count     (el_addr_count),
@@ -269,6 +398,10 @@ bind sk_errlog sk_errlog_chk #(
     .el_first_addr     (el_first_addr),
     .el_first_syn      (el_first_syn),
     .el_last_valid     (el_last_valid),
+    .el_hard_count     (el_hard_count),
+    .el_hard_n         (el_hard_n),
+    .el_hard_valid     (el_hard_valid),
+    .el_hard_addr      (el_hard_addr),
     .el_status         (el_status),
     .el_status_set     (el_status_set_s2),
     .alarm_ce          (alarm_ce),
