@@ -46,10 +46,16 @@ module sk_scrub #(
     sc_last_cycles,
     sc_pos,
     sc_on,
-    sc_late
+    sc_late,
+    lock_valid,
+    lock_word,
+    lock_alloc_valid,
+    lock_alloc_word,
+    sc_lock_wait
 );
 
   `include "sk_params.vh"
+  `include "sk_hash.vh"
 
   input clk;
   input rst_n;
@@ -60,8 +66,7 @@ module sk_scrub #(
   output [BANKS*ROW_W-1:0] fill_row;
   output [BANKS-1:0] fill_done;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // patrol and exit ports, tied off until built
+  // exit passes
   input [BANKS-1:0] exit_start;
   output [BANKS-1:0] exit_done;
   input [BANKS-1:0] bank_run;
@@ -80,9 +85,12 @@ module sk_scrub #(
   input sc_ln_valid;
   input [2:0] sc_ln_status;
   input [DATA_W-1:0] sc_ln_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the data bits of the raw word and the kind bit of the tag are used
   input [STORED_W-1:0] sc_ln_raw;
   input [FOLD_W-1:0] sc_ln_fold;
   input [TAG_W-1:0] sc_ln_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // write-back requests to the rmw intake
   output sc_wb_valid;
@@ -104,9 +112,157 @@ module sk_scrub #(
   output [WORD_W-1:0] sc_pos;
   output sc_on;
   output sc_late;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // hazard table broadcast and the patrol's wait on it
+  input [HAZ_N-1:0] lock_valid;
+  input [HAZ_N*WORD_W-1:0] lock_word;
+  input lock_alloc_valid;
+  input [WORD_W-1:0] lock_alloc_word;
+  output [HAZ_N-1:0] sc_lock_wait;
+
+
+  // exit write buffer depth, and pointer widths
+  localparam EXQ_N = 4;
+  localparam QP_W = $clog2(SC_WBQ_N);
+  localparam XP_W = $clog2(EXQ_N);
+  localparam CNT_W = QP_W + 1;
+  localparam XCNT_W = XP_W + 1;
 
   localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
+  localparam [WORD_W-1:0] LAST_WORD = {WORD_W{1'b1}};
+  localparam [SC_CREDIT_W-1:0] CREDIT_MAX = {SC_CREDIT_W{1'b1}};
+  localparam [CNT_W-1:0] WBQ_SLOTS = SC_WBQ_N;
+  localparam [XCNT_W-1:0] EXQ_SLOTS = EXQ_N;
+
+  // access kinds, the exit read is marked in tag bit 0
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_PATROL = 2'd0;
+  localparam [KIND_W-1:0] KIND_EXIT_RD = 2'd1;
+  localparam [KIND_W-1:0] KIND_EXIT_WR = 2'd2;
+
+  integer                      h;
+  integer                      q;
+
+  // request of this cycle, chosen last cycle
+  reg                          rq_valid_q;
+  reg     [        KIND_W-1:0] rq_kind_q;
+  reg     [        BANK_W-1:0] rq_bank_q;
+  reg     [         BANKS-1:0] rq_boh_q;
+  reg     [         ROW_W-1:0] rq_row_q;
+  reg     [          XP_W-1:0] rq_xidx_q;
+  reg                          rq_on_q;
+
+  // request made last cycle, whose grant arrives this cycle
+  reg     [         BANKS-1:0] ls_boh_q;
+  reg     [        KIND_W-1:0] ls_kind_q;
+  reg     [        BANK_W-1:0] ls_bank_q;
+  reg     [         ROW_W-1:0] ls_row_q;
+  reg     [          XP_W-1:0] ls_xidx_q;
+  reg                          ls_on_q;
+
+  wire                         gnt_hit;
+  wire                         acc_patrol;
+  wire                         acc_exit_rd;
+  wire                         acc_exit_wr;
+  wire    [         BANKS-1:0] req_now;
+
+  // patrol state
+  reg                          pt_on_q;
+  reg                          pt_first_q;
+  reg     [        WORD_W-1:0] pt_pos_q;
+  reg     [        BANK_W-1:0] pt_bank_q;
+  reg     [        WORD_W-1:0] pt_next_q;
+  reg     [        BANK_W-1:0] pt_nbank_q;
+  reg     [   SC_CREDIT_W-1:0] pt_credit_q;
+  reg                          pt_urgent_q;
+  reg     [              23:0] pt_tick_q;
+  reg     [              23:0] pt_pm1_q;
+  reg     [              31:0] pt_cycles_q;
+  reg     [          WORD_W:0] pt_earned_q;
+  reg                          pt_late_sent_q;
+  reg                          pt_late_q;
+  reg     [              31:0] pt_passes_q;
+  reg     [              31:0] pt_last_q;
+  reg                          pt_commit_q;
+  reg     [         CNT_W-1:0] pt_res_q;
+  reg     [         HAZ_N-1:0] pt_wait_q;
+
+  wire                         pt_on_d;
+  wire                         pt_turn_on;
+  wire                         pt_earn;
+  wire                         pt_visit_acc;
+  wire                         pt_skip;
+  wire                         pt_visit;
+  wire                         pt_pass_end;
+  wire                         pt_start;
+  reg     [   SC_CREDIT_W-1:0] pt_credit_d;
+  wire                         pt_urgent_d;
+  wire    [        WORD_W-1:0] pt_next_inc;
+  wire    [        WORD_W-1:0] hd_word;
+  wire    [        BANK_W-1:0] hd_bank;
+  reg     [         HAZ_N-1:0] hd_lmatch;
+  wire                         hd_locked;
+  wire                         pt_want;
+  wire    [         CNT_W-1:0] pt_res_d;
+  wire                         pt_room;
+  wire                         pt_ok;
+  wire    [         HAZ_N-1:0] pt_wait_d;
+
+  // write-back queue
+  reg     [      SC_WBQ_N-1:0] wbq_vld_q;
+  reg     [           QP_W-1:0] wbq_wr_q;
+  reg     [           QP_W-1:0] wbq_rd_q;
+  reg     [SC_WBQ_N*WORD_W-1:0] wbq_word_q;
+  reg     [ SC_WBQ_N*BANKS-1:0] wbq_boh_q;
+  wire                         wbq_push;
+  wire                         wbq_pop;
+  reg     [         BANKS-1:0] wbq_pend;
+
+  // exit passes
+  reg     [         BANKS-1:0] ex_pend_q;
+  reg                          ex_act_q;
+  reg     [        BANK_W-1:0] ex_bank_q;
+  reg     [         BANKS-1:0] ex_boh_q;
+  reg     [         ROW_W-1:0] ex_row_q;
+  reg                          ex_rdall_q;
+  reg     [        XCNT_W-1:0] ex_res_q;
+  reg     [         BANKS-1:0] ex_done_q;
+  reg     [         BANKS-1:0] ex_first;
+  reg     [        BANK_W-1:0] ex_first_idx;
+  wire                         ex_begin;
+  wire                         ex_finish;
+  wire    [         ROW_W-1:0] ex_row_d;
+  wire                         ex_rdall_d;
+  wire    [        XCNT_W-1:0] ex_res_d;
+  wire                         xr_ok;
+  wire                         xw_ok;
+
+  // exit write buffer
+  reg     [         EXQ_N-1:0] exq_vld_q;
+  reg     [          XP_W-1:0] exq_wr_q;
+  reg     [          XP_W-1:0] exq_rd_q;
+  reg     [   EXQ_N*ROW_W-1:0] exq_row_q;
+  reg     [EXQ_N*STORED_W-1:0] exq_code_q;
+  wire    [          XP_W-1:0] exq_rd_d;
+  wire                         exq_any_d;
+
+  // lane outcome and the exit encode stage
+  wire                         ln_exit;
+  wire                         ln_fix;
+  wire    [         ROW_W-1:0] ln_row;
+  wire    [        WORD_W-1:0] ln_word;
+  reg                          en_valid_q;
+  reg                          en_poison_q;
+  reg     [        DATA_W-1:0] en_data_q;
+  reg     [        FOLD_W-1:0] en_fold_q;
+  wire    [      STORED_W-1:0] en_code;
+
+  // request selection
+  reg                          sel_valid;
+  reg     [        KIND_W-1:0] sel_kind;
+  reg     [        BANK_W-1:0] sel_bank;
+  reg     [         ROW_W-1:0] sel_row;
+  reg     [         BANKS-1:0] sel_boh;
 
   // fill counters
   genvar bank;
@@ -141,23 +297,350 @@ module sk_scrub #(
     end
   endgenerate
 
-  // patrol tied off
-  assign sc_req         = {BANKS{1'b0}};
-  assign sc_acc_valid   = 1'b0;
-  assign sc_acc_bank    = {BANK_W{1'b0}};
-  assign sc_acc_we      = 1'b0;
-  assign sc_acc_row     = {ROW_W{1'b0}};
-  assign sc_acc_code    = {STORED_W{1'b0}};
-  assign sc_acc_tag     = {TAG_W{1'b0}};
-  assign sc_wb_valid    = 1'b0;
-  assign sc_wb_word     = {WORD_W{1'b0}};
-  assign scrub_urgent   = 1'b0;
-  assign sc_wb_pend     = {BANKS{1'b0}};
-  assign exit_done      = {BANKS{1'b0}};
-  assign sc_passes      = 32'd0;
-  assign sc_last_cycles = 32'd0;
-  assign sc_pos         = {WORD_W{1'b0}};
-  assign sc_on          = 1'b0;
-  assign sc_late        = 1'b0;
+  // accept of the grant for last cycle's request; nothing is requested in that cycle
+  assign gnt_hit     = |(sc_gnt & ls_boh_q);
+  assign acc_patrol  = gnt_hit && ls_kind_q == KIND_PATROL;
+  assign acc_exit_rd = gnt_hit && ls_kind_q == KIND_EXIT_RD;
+  assign acc_exit_wr = gnt_hit && ls_kind_q == KIND_EXIT_WR;
+  assign req_now     = rq_boh_q & {BANKS{rq_valid_q & ~gnt_hit}};
+
+  assign sc_req       = req_now;
+  assign sc_acc_valid = gnt_hit;
+  assign sc_acc_bank  = ls_bank_q;
+  assign sc_acc_we    = ls_kind_q == KIND_EXIT_WR;
+  assign sc_acc_row   = ls_row_q;
+  assign sc_acc_code  = exq_code_q[ls_xidx_q*STORED_W+:STORED_W] & {STORED_W{sc_acc_we}};
+  assign sc_acc_tag   = {{(TAG_W - 1) {1'b0}}, ls_kind_q == KIND_EXIT_RD};
+
+  // patrol on, pass start and credits
+  assign pt_on_d      = cfg_scrub_enable && cfg_scrub_period != 24'd0;
+  assign pt_turn_on   = pt_on_d & ~pt_on_q;
+  assign pt_earn      = pt_on_q && (pt_first_q || pt_tick_q == 24'd0);
+
+  // a read counts as a visit when it was requested and accepted with the patrol on
+  assign pt_visit_acc = acc_patrol & ls_on_q & pt_on_q;
+  assign pt_skip = pt_on_q && pt_credit_q != {SC_CREDIT_W{1'b0}} && !bank_run[pt_bank_q] &&
+      !(rq_valid_q && rq_kind_q == KIND_PATROL && !gnt_hit) && !pt_visit_acc;
+  assign pt_visit = pt_visit_acc | pt_skip;
+  assign pt_pass_end = pt_visit && pt_pos_q == LAST_WORD;
+  assign pt_start = pt_turn_on | (pt_on_q & pt_on_d & pt_pass_end);
+
+  always @* begin
+    if (!pt_on_q) pt_credit_d = {SC_CREDIT_W{1'b0}};
+    else if (pt_earn && !pt_visit && pt_credit_q != CREDIT_MAX) pt_credit_d = pt_credit_q + 1'b1;
+    else if (!pt_earn && pt_visit) pt_credit_d = pt_credit_q - 1'b1;
+    else pt_credit_d = pt_credit_q;
+  end
+
+  // urgent from the backlog until the credits are spent
+  assign pt_urgent_d = (cfg_scrub_backlog != 16'd0 && pt_credit_d >= cfg_scrub_backlog) ||
+      (pt_urgent_q && pt_credit_d != {SC_CREDIT_W{1'b0}});
+
+  // next visit's word and bank, the following one kept ahead
+  assign pt_next_inc = pt_next_q + 1'b1;
+  assign hd_word = pt_visit ? pt_next_q : pt_pos_q;
+  assign hd_bank = pt_visit ? pt_nbank_q : pt_bank_q;
+
+  always @* begin
+    for (h = 0; h < HAZ_N; h = h + 1) begin
+      hd_lmatch[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == hd_word;
+    end
+  end
+
+  assign hd_locked = |hd_lmatch || (lock_alloc_valid && lock_alloc_word == hd_word);
+
+  // read slots: reads in flight and queued write-backs
+  assign pt_res_d = pt_res_q + {{(CNT_W - 1) {1'b0}}, acc_patrol} -
+      {{(CNT_W - 1) {1'b0}}, sc_ln_valid & ~ln_exit & ~ln_fix} -
+      {{(CNT_W - 1) {1'b0}}, wbq_pop};
+  assign pt_room = pt_res_d < WBQ_SLOTS;
+
+  // a word whose lock the patrol waited on is read even if the patrol stops, to end the bar
+  assign pt_want = (pt_on_q && pt_on_d && !pt_turn_on) ? pt_credit_d != {SC_CREDIT_W{1'b0}} :
+      pt_commit_q & ~pt_on_d;
+  assign pt_ok = pt_want && pt_room && bank_run[hd_bank] && !hd_locked;
+  assign pt_wait_d = hd_lmatch & {HAZ_N{pt_want & pt_room & bank_run[hd_bank]}};
+
+  // exit passes run one at a time, lowest bank first
+  always @* begin
+    ex_first = {BANKS{1'b0}};
+    ex_first_idx = {BANK_W{1'b0}};
+    for (q = BANKS - 1; q >= 0; q = q - 1) begin
+      if (ex_pend_q[q]) begin
+        ex_first = {BANKS{1'b0}};
+        ex_first[q] = 1'b1;
+        ex_first_idx = q[BANK_W-1:0];
+      end
+    end
+  end
+
+  assign ex_begin = !ex_act_q && |ex_pend_q;
+  assign ex_finish = ex_act_q && ex_rdall_q && ex_res_q == {XCNT_W{1'b0}};
+  assign ex_row_d = acc_exit_rd ? ex_row_q + 1'b1 : ex_row_q;
+  assign ex_rdall_d = ex_rdall_q | (acc_exit_rd && ex_row_q == LAST_ROW);
+  assign ex_res_d = ex_res_q + {{(XCNT_W - 1) {1'b0}}, acc_exit_rd} -
+      {{(XCNT_W - 1) {1'b0}}, sc_ln_valid & ln_exit & ~ln_fix} -
+      {{(XCNT_W - 1) {1'b0}}, acc_exit_wr};
+  assign xr_ok = ex_act_q && !ex_finish && !ex_rdall_d && ex_res_d < EXQ_SLOTS;
+
+  // exit writes first, then exit reads, then the patrol
+  assign exq_rd_d = acc_exit_wr ? exq_rd_q + 1'b1 : exq_rd_q;
+  assign exq_any_d = |(exq_vld_q & ~({{(EXQ_N - 1) {1'b0}}, acc_exit_wr} << exq_rd_q));
+  assign xw_ok = exq_any_d;
+
+  always @* begin
+    sel_valid = 1'b1;
+    sel_kind  = KIND_PATROL;
+    sel_bank  = hd_bank;
+    sel_row   = sk_row_of(hd_word);
+    if (xw_ok) begin
+      sel_kind = KIND_EXIT_WR;
+      sel_bank = ex_bank_q;
+      sel_row  = exq_row_q[exq_rd_d*ROW_W+:ROW_W];
+    end else if (xr_ok) begin
+      sel_kind = KIND_EXIT_RD;
+      sel_bank = ex_bank_q;
+      sel_row  = ex_row_d;
+    end else if (!pt_ok) begin
+      sel_valid = 1'b0;
+    end
+    sel_boh = {BANKS{1'b0}};
+    sel_boh[sel_bank] = sel_valid;
+  end
+
+  // request registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid_q <= 1'b0;
+      rq_kind_q  <= KIND_PATROL;
+      rq_bank_q  <= {BANK_W{1'b0}};
+      rq_boh_q   <= {BANKS{1'b0}};
+      rq_row_q   <= {ROW_W{1'b0}};
+      rq_xidx_q  <= {XP_W{1'b0}};
+      rq_on_q    <= 1'b0;
+      ls_boh_q   <= {BANKS{1'b0}};
+      ls_kind_q  <= KIND_PATROL;
+      ls_bank_q  <= {BANK_W{1'b0}};
+      ls_row_q   <= {ROW_W{1'b0}};
+      ls_xidx_q  <= {XP_W{1'b0}};
+      ls_on_q    <= 1'b0;
+    end else begin
+      rq_valid_q <= sel_valid;
+      rq_kind_q  <= sel_kind;
+      rq_bank_q  <= sel_bank;
+      rq_boh_q   <= sel_boh;
+      rq_row_q   <= sel_row;
+      rq_xidx_q  <= exq_rd_d;
+      rq_on_q    <= pt_on_q & pt_on_d & ~pt_turn_on;
+      ls_boh_q   <= req_now;
+      ls_kind_q  <= rq_kind_q;
+      ls_bank_q  <= rq_bank_q;
+      ls_row_q   <= rq_row_q;
+      ls_xidx_q  <= rq_xidx_q;
+      ls_on_q    <= rq_on_q & pt_on_q;
+    end
+  end
+
+  // patrol registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pt_on_q        <= 1'b0;
+      pt_first_q     <= 1'b0;
+      pt_pos_q       <= {WORD_W{1'b0}};
+      pt_bank_q      <= {BANK_W{1'b0}};
+      pt_next_q      <= {WORD_W{1'b0}};
+      pt_nbank_q     <= {BANK_W{1'b0}};
+      pt_credit_q    <= {SC_CREDIT_W{1'b0}};
+      pt_urgent_q    <= 1'b0;
+      pt_tick_q      <= 24'd0;
+      pt_pm1_q       <= 24'd0;
+      pt_cycles_q    <= 32'd0;
+      pt_earned_q    <= {(WORD_W + 1) {1'b0}};
+      pt_late_sent_q <= 1'b0;
+      pt_late_q      <= 1'b0;
+      pt_passes_q    <= 32'd0;
+      pt_last_q      <= 32'd0;
+      pt_commit_q    <= 1'b0;
+      pt_res_q       <= {CNT_W{1'b0}};
+      pt_wait_q      <= {HAZ_N{1'b0}};
+    end else begin
+      pt_on_q     <= pt_on_d;
+      pt_first_q  <= pt_start;
+      pt_credit_q <= pt_credit_d;
+      pt_urgent_q <= pt_urgent_d;
+      pt_res_q    <= pt_res_d;
+      pt_wait_q   <= pt_wait_d;
+      pt_late_q   <= pt_earn && pt_earned_q[WORD_W] && !pt_late_sent_q;
+      pt_commit_q <= ~pt_turn_on & ((pt_commit_q & ~acc_patrol) | |pt_wait_d);
+
+      // word order, the bank of the following word computed a visit ahead
+      if (pt_turn_on) begin
+        pt_pos_q   <= {WORD_W{1'b0}};
+        pt_bank_q  <= {BANK_W{1'b0}};
+        pt_next_q  <= {{(WORD_W - 1) {1'b0}}, 1'b1};
+        pt_nbank_q <= sk_bank_of({{(WORD_W - 1) {1'b0}}, 1'b1});
+      end else if (pt_visit) begin
+        pt_pos_q   <= pt_next_q;
+        pt_bank_q  <= pt_nbank_q;
+        pt_next_q  <= pt_next_inc;
+        pt_nbank_q <= sk_bank_of(pt_next_inc);
+      end
+
+      // credit tick, pass cycles and credits earned in the pass
+      if (pt_start) pt_pm1_q <= cfg_scrub_period - 1'b1;
+      if (pt_first_q || pt_tick_q == 24'd0) pt_tick_q <= pt_pm1_q;
+      else pt_tick_q <= pt_tick_q - 1'b1;
+      if (pt_start) begin
+        pt_cycles_q    <= 32'd1;
+        pt_earned_q    <= {(WORD_W + 1) {1'b0}};
+        pt_late_sent_q <= 1'b0;
+      end else begin
+        if (pt_cycles_q != 32'hffffffff) pt_cycles_q <= pt_cycles_q + 1'b1;
+        if (pt_earn && !pt_earned_q[WORD_W]) pt_earned_q <= pt_earned_q + 1'b1;
+        if (pt_earn && pt_earned_q[WORD_W]) pt_late_sent_q <= 1'b1;
+      end
+
+      // completed passes
+      if (pt_on_q && pt_pass_end) begin
+        pt_passes_q <= pt_passes_q + 1'b1;
+        pt_last_q   <= pt_cycles_q;
+      end
+    end
+  end
+
+  assign scrub_urgent   = pt_urgent_q;
+  assign sc_passes      = pt_passes_q;
+  assign sc_last_cycles = pt_last_q;
+  assign sc_pos         = pt_pos_q & {WORD_W{pt_on_q}};
+  assign sc_on          = pt_on_q;
+  assign sc_late        = pt_late_q;
+  assign sc_lock_wait   = pt_wait_q;
+
+  // lane outcome: corrected, uncorrectable and address-error words are written back
+  assign ln_exit = sc_ln_tag[0];
+  assign ln_fix = sc_ln_status == DEC_CORR || sc_ln_status == DEC_UNCORR ||
+      sc_ln_status == DEC_ADDRERR;
+  assign ln_row = sc_ln_fold[FOLD_W-1:BANK_W];
+  assign ln_word = {ln_row, sc_ln_fold[BANK_W-1:0] ^ sk_bank_of({ln_row, {BANK_W{1'b0}}})};
+
+  // patrol write-back queue
+  assign wbq_push = sc_ln_valid & ~ln_exit & ln_fix;
+  assign wbq_pop = sc_wb_valid & sc_wb_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbq_vld_q  <= {SC_WBQ_N{1'b0}};
+      wbq_wr_q   <= {QP_W{1'b0}};
+      wbq_rd_q   <= {QP_W{1'b0}};
+      wbq_word_q <= {SC_WBQ_N * WORD_W{1'b0}};
+      wbq_boh_q  <= {SC_WBQ_N * BANKS{1'b0}};
+    end else begin
+      if (wbq_pop) begin
+        wbq_vld_q[wbq_rd_q] <= 1'b0;
+        wbq_rd_q <= wbq_rd_q + 1'b1;
+      end
+      if (wbq_push) begin
+        wbq_vld_q[wbq_wr_q] <= 1'b1;
+        wbq_wr_q <= wbq_wr_q + 1'b1;
+        wbq_word_q[wbq_wr_q*WORD_W+:WORD_W] <= ln_word;
+        wbq_boh_q[wbq_wr_q*BANKS+:BANKS] <= {{(BANKS - 1) {1'b0}}, 1'b1} << sc_ln_fold[BANK_W-1:0];
+      end
+    end
+  end
+
+  always @* begin
+    wbq_pend = {BANKS{1'b0}};
+    for (q = 0; q < SC_WBQ_N; q = q + 1) begin
+      if (wbq_vld_q[q]) wbq_pend = wbq_pend | wbq_boh_q[q*BANKS+:BANKS];
+    end
+  end
+
+  assign sc_wb_valid = wbq_vld_q[wbq_rd_q];
+  assign sc_wb_word  = wbq_word_q[wbq_rd_q*WORD_W+:WORD_W];
+  assign sc_wb_pend  = wbq_pend;
+
+  // exit pass registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex_pend_q  <= {BANKS{1'b0}};
+      ex_act_q   <= 1'b0;
+      ex_bank_q  <= {BANK_W{1'b0}};
+      ex_boh_q   <= {BANKS{1'b0}};
+      ex_row_q   <= {ROW_W{1'b0}};
+      ex_rdall_q <= 1'b0;
+      ex_res_q   <= {XCNT_W{1'b0}};
+      ex_done_q  <= {BANKS{1'b0}};
+    end else begin
+      ex_pend_q <= (ex_pend_q & ~(ex_first & {BANKS{ex_begin}})) | exit_start;
+      ex_res_q  <= ex_res_d;
+      ex_done_q <= ex_boh_q & {BANKS{ex_finish}};
+      if (ex_begin) begin
+        ex_act_q   <= 1'b1;
+        ex_bank_q  <= ex_first_idx;
+        ex_boh_q   <= ex_first;
+        ex_row_q   <= {ROW_W{1'b0}};
+        ex_rdall_q <= 1'b0;
+      end else begin
+        if (ex_finish) ex_act_q <= 1'b0;
+        ex_row_q   <= ex_row_d;
+        ex_rdall_q <= ex_rdall_d;
+      end
+    end
+  end
+
+  assign exit_done = ex_done_q;
+
+  // exit encode: corrected data, or poison over the raw data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_valid_q  <= 1'b0;
+      en_poison_q <= 1'b0;
+    end else begin
+      en_valid_q  <= sc_ln_valid & ln_exit & ln_fix;
+      en_poison_q <= sc_ln_status != DEC_CORR;
+    end
+  end
+
+  always @(posedge clk) begin
+    en_data_q <= (sc_ln_status == DEC_CORR) ? sc_ln_data : sc_ln_raw[DATA_W-1:0];
+    en_fold_q <= sc_ln_fold;
+  end
+
+  sk_bch_enc #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_exit_enc (
+      .enc_data  (en_data_q),
+      .enc_fold  (en_fold_q),
+      .enc_poison(en_poison_q),
+      .enc_code  (en_code)
+  );
+
+  // exit write buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exq_vld_q <= {EXQ_N{1'b0}};
+      exq_wr_q  <= {XP_W{1'b0}};
+      exq_rd_q  <= {XP_W{1'b0}};
+      exq_row_q <= {EXQ_N * ROW_W{1'b0}};
+    end else begin
+      if (acc_exit_wr) begin
+        exq_vld_q[exq_rd_q] <= 1'b0;
+        exq_rd_q <= exq_rd_d;
+      end
+      if (en_valid_q) begin
+        exq_vld_q[exq_wr_q] <= 1'b1;
+        exq_wr_q <= exq_wr_q + 1'b1;
+        exq_row_q[exq_wr_q*ROW_W+:ROW_W] <= en_fold_q[FOLD_W-1:BANK_W];
+      end
+    end
+  end
+
+  // codewords, no reset
+  always @(posedge clk) begin
+    if (en_valid_q) exq_code_q[exq_wr_q*STORED_W+:STORED_W] <= en_code;
+  end
 
 endmodule
