@@ -160,10 +160,13 @@ module sk_scrub_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sc_req));
   a_acc_granted :
   assert property (@(posedge clk) disable iff (!rst_n) sc_acc_valid |-> sc_gnt[sc_acc_bank]);
+  logic [BANKS-1:0] chk_req_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_req_q <= '0;
+    else chk_req_q <= sc_req;
+  end
   a_acc_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) sc_acc_valid |-> $past(
-      sc_req[sc_acc_bank]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) sc_acc_valid |-> chk_req_q[sc_acc_bank]);
   a_no_rerequest :
   assert property (@(posedge clk) disable iff (!rst_n) (sc_req & sc_gnt) == '0);
   a_tag_inj_clear :
