@@ -106,6 +106,26 @@ task automatic sc_one_pass(input int period, input string what);
   repeat (100) @(posedge clk);
 endtask
 
+// the exit pass reads every row with at most four reads in flight; its length is not specified,
+// so the wait allows eight cycles a row
+task automatic sc_wait_exit(input int bank);
+  logic   [31:0] v;
+  longint        t0;
+  t0 = cycle;
+  u_model.bank_run_known = 0;
+  do begin
+    repeat (16) @(posedge clk);
+    apb_rd(REG_BANK_RUN, v);
+  end while (v[bank] !== 1'b1 && cycle - t0 < 8 * ROWS + 200);
+  n_checks++;
+  if (v != all_banks())
+    `SK_ERR(("exit pass: BANK_RUN 0x%0h %0d cycles after release, expected 0x%0h", v, cycle - t0,
+             all_banks()));
+  $display("exit pass: bank %0d running %0d cycles after release", bank, cycle - t0);
+  u_model.bank_run_expect = all_banks();
+  u_model.bank_run_known  = 1;
+endtask
+
 // words far apart and clear of the first words, which the next pass reaches before the stop
 function automatic longint sc_spread(input int k, input int n);
   return 256 + longint'(k) * ((NWORDS - 512) / n) + $urandom_range(64);
@@ -179,10 +199,76 @@ task automatic t_sc_patrol_poison();
                       ue.size(), po.size());
 endtask
 
+// a bank retained and released runs its exit pass: corrected words rewritten, uncorrectable
+// words written as poison over their raw data, poison and clean words left; one event each
+task automatic t_sc_exit_scrub();
+  int     bank;
+  longint ws  [$];
+  int     bits[$];
+  bit     acc;
+  bit     den;
+  start_all();
+  bank = 3 % BANKS;
+  // rows in increasing order, so the events are told to the model in pass order
+  for (int k = 0; k < 8; k++) begin
+    longint w;
+    w = u_model.word_at(bank, 5 + k * (ROWS / 8 - 1));
+    write_word(k % PORTS, 1, w, rand_data());
+    ws.push_back(w);
+  end
+  quiesce();
+  // corrected, uncorrectable, poison and clean words
+  for (int k = 0; k < 8; k++) begin
+    case (k % 4)
+      0: pick_bits(1 + (k / 4) % ECC_T, bits);
+      1, 2: pick_bits(ECC_T + 1, bits);
+      default: bits.delete();
+    endcase
+    foreach (bits[i]) flip_word_bit(ws[k], bits[i]);
+    if (k % 4 == 2) begin
+      write_partial(0, 3, ws[k], rand_data(), STRB_W'(1));
+      quiesce();
+    end
+  end
+  check_log();
+  u_model.bank_run_known = 0;
+  q_request_stop(bank, acc, den);
+  if (!acc || den)
+    `SK_ERR(("exit_scrub: idle bank %0d accepted %0d denied %0d, expected an accept", bank, acc,
+             den));
+  repeat (50) @(posedge clk);
+  // a flip while retained is found by the pass as well
+  flip_word_bit(ws[3], 0);
+  q_request_run(bank);
+  sc_wait_exit(bank);
+  foreach (ws[k]) begin
+    logic [4:0] om;
+    om = sc_outcome(ws[k]);
+    sc_event(ws[k], SC_LANE_SCRUB);
+    if (om == 5'b00010) begin
+      u_model.sts[ws[k]][0].flips = '0;
+    end else if (om != 5'b00001 && (om & 5'b10011) == 5'b00000) begin
+      u_model.sts[ws[k]][0].val = u_model.sts[ws[k]][0].val ^
+          u_model.sts[ws[k]][0].flips[DATA_W-1:0];
+      u_model.sts[ws[k]][0].flips = '0;
+      u_model.sts[ws[k]][0].poison = 1'b1;
+    end else if (om != 5'b00001 && om != 5'b10000) begin
+      u_model.make_uncertain("an exit-pass read of unpredictable outcome");
+    end
+  end
+  foreach (ws[k]) sc_check_stored(ws[k], "exit_scrub");
+  check_log();
+  foreach (ws[k]) read_word(k % PORTS, 2, ws[k]);
+  quiesce();
+  check_log();
+  summary = $sformatf("bank %0d retained and released: exit pass over %0d rows", bank, ROWS);
+endtask
+
 task automatic t_dispatch_dev_scrub(input string name, inout bit found);
   case (name)
     "patrol_basic": begin t_sc_patrol_basic(); found = 1; end
     "patrol_poison": begin t_sc_patrol_poison(); found = 1; end
+    "exit_scrub": begin t_sc_exit_scrub(); found = 1; end
     default: ;
   endcase
 endtask
