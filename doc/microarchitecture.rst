@@ -272,9 +272,136 @@ Power control (``sk_pwr``) and fill
 -----------------------------------
 
 One ``sk_pwr`` per bank synchronizes QREQn through ``sk_sync3`` and runs the state machine of the
-Q-channel table in the interface specification. It asks the scrubber for the zero fill on the
-first exit from reset and reports ``bank_run``. The scrubber keeps one fill row counter per bank,
-so every bank fills in parallel.
+Q-channel table in the interface specification. It reports ``bank_run`` and asks the scrubber for
+a zero fill (``fill_start``) on the first exit from reset and on a retention exit with
+``EXIT_MODE`` bit b set, or for an exit pass (``exit_start``) when the bit is clear. The scrubber
+answers with a one-cycle ``fill_done`` or ``exit_done``. It keeps one fill row counter per bank,
+so every bank fills in parallel, one row a cycle, through the bank's own fill port. Power control
+takes ``sc_wb_pend`` into its deny condition, so a bank with a queued patrol write-back is not
+retained.
+
+Scrubber (``sk_scrub``)
+-----------------------
+
+The scrubber holds the fill counters, the patrol and the exit passes. Patrol reads and exit-pass
+reads and writes share one crossbar requester, which makes at most one access a cycle. Every
+cycle the scrubber chooses the access it will request in the next cycle from registered state, in
+this order: an exit-pass write, an exit-pass read, a patrol read. The request stays up until its
+grant arrives. The grant is accepted in the cycle it arrives and nothing is requested in that
+cycle, so the requester makes one access every second cycle at most. This does not limit the
+patrol or the exit pass, because both are bounded by the reads they may have in flight.
+
+A patrol read carries tag 0 and an exit-pass read tag 1 (``TAG_INJ`` stays clear). Both return on
+the scrub lane, and the word is known again from the lane's fold address {row, bank}.
+
+The patrol keeps the word address of its next visit and, a visit ahead, the bank of the word after
+it, so the hash is never on the request path. A credit counter of ``SC_CREDIT_W`` bits is loaded
+with the credit of a pass's first cycle and then with one credit each time a down counter of the
+latched ``SCRUB_PERIOD`` reaches zero. It is cleared while the patrol is off. A visit needs a
+credit. The next word is requested when its bank ran, it matches no hazard-table entry and not the
+word allocated this cycle (all sampled in the cycle before the request, as the windows do), and
+fewer than ``SC_WBQ_N`` reads are in flight or queued. A word whose bank did not run is skipped
+without an access, at most one visit a cycle. While the next word waits only on a hazard-table
+entry, the scrubber raises that entry's bit in ``sc_lock_wait`` for the engine's anti-starvation
+record. Having raised it, the scrubber reads that word even if the patrol is turned off meanwhile,
+so that the record is always cleared.
+
+``scrub_urgent`` is a flop, set from the next credit count when it reaches ``SCRUB_BACKLOG`` (not
+zero) and held until the count is zero. The pass's cycle counter (32 bits, saturating) gives
+``SCRUB_LAST``. A count of the credits earned in the pass, which stops at ``BANKS x ROWS``, gives
+the late rule without a multiplier: the pass is late in the cycle that earns a credit after
+``BANKS x ROWS`` credits were earned, which is ``SCRUB_PERIOD x BANKS x ROWS`` cycles after its
+first cycle. ``sc_late`` pulses once for that pass. While the patrol is off, ``sc_pos`` reads zero.
+
+The lane outcome decides what follows. A patrol word that is corrected, uncorrectable or an
+address error is pushed into the write-back queue, a FIFO of ``SC_WBQ_N`` word addresses offered
+to the RMW intake from its head. Each queue entry holds the one-hot bank of its word, and
+``sc_wb_pend`` is their OR. Reads in flight and queued write-backs are counted together in one
+reservation counter, so the queue cannot overflow.
+
+An exit pass starts for the lowest bank whose ``exit_start`` is pending and reads its rows in
+order. A corrected word is re-encoded with its corrected data, and an uncorrectable or
+address-error word is encoded as poison over its raw data, in a one-stage encoder (``sk_bch_enc``)
+after a lane register. The codeword goes into a four-entry exit write buffer, and the buffer's
+writes go ahead of the pass's reads. Reads in flight and buffered writes share a reservation
+counter of four, so the pass reads about one row every four to five cycles (1,121 cycles for 256
+rows in test ``exit_scrub``). ``exit_done`` pulses once the last row has been read, decoded and,
+if needed, written.
+
+.. list-table:: ``sk_scrub`` ports (parameters: the top set)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``fill_start``, ``fill_done``
+     - in, out
+     - ``BANKS``
+     - start of a zero fill of bank b, and its end one cycle after the last row
+   * - ``fill_valid``, ``fill_row``
+     - out
+     - ``BANKS``, ``BANKS x ROW_W``
+     - the fill port of each bank
+   * - ``exit_start``, ``exit_done``
+     - in, out
+     - ``BANKS``
+     - start of the exit pass of bank b, and its end
+   * - ``bank_run``
+     - in
+     - ``BANKS``
+     - banks that serve requests
+   * - ``sc_req``, ``sc_gnt``
+     - out, in
+     - ``BANKS``
+     - request vector and registered grants
+   * - ``sc_acc_valid``, ``sc_acc_bank``, ``sc_acc_we``, ``sc_acc_row``, ``sc_acc_code``,
+       ``sc_acc_tag``
+     - out
+     - 1, ``BANK_W``, 1, ``ROW_W``, ``STORED_W``, ``TAG_W``
+     - the accepted access
+   * - ``sc_ln_valid``, ``sc_ln_status``, ``sc_ln_data``, ``sc_ln_raw``, ``sc_ln_fold``,
+       ``sc_ln_tag``
+     - in
+     - scrub lane full output
+     - outcome, corrected data, raw word, fold address and tag of a read
+   * - ``sc_wb_valid``, ``sc_wb_ready``, ``sc_wb_word``
+     - out, in, out
+     - 1, 1, ``WORD_W``
+     - write-back request at the head of the queue
+   * - ``sc_wb_pend``
+     - out
+     - ``BANKS``
+     - the queue holds a write-back of bank b
+   * - ``scrub_urgent``
+     - out
+     - 1
+     - guaranteed slot at the crossbar
+   * - ``cfg_scrub_enable``, ``cfg_scrub_period``, ``cfg_scrub_backlog``
+     - in
+     - 1, 24, 16
+     - ``SCRUB_CTRL.ENABLE``, ``SCRUB_PERIOD``, ``SCRUB_BACKLOG``
+   * - ``sc_passes``, ``sc_last_cycles``, ``sc_pos``, ``sc_on``
+     - out
+     - 32, 32, ``WORD_W``, 1
+     - ``SCRUB_PASSES``, ``SCRUB_LAST``, ``SCRUB_POS``
+   * - ``sc_late``
+     - out
+     - 1
+     - a pass became late (to ``STATUS.SCRUB_LATE``)
+   * - ``lock_valid``, ``lock_word``, ``lock_alloc_valid``, ``lock_alloc_word``
+     - in
+     - as the window
+     - the lock broadcast
+   * - ``sc_lock_wait``
+     - out
+     - ``HAZ_N``
+     - bit h: the next patrol read waits only on the lock of hazard entry h
+
+The checker ``sk_scrub_chk`` bounds the guaranteed slot: while ``scrub_urgent`` is high, the
+patrol is on, no exit pass is active or pending, a read slot is free, and the next word's bank
+runs and its word is not locked, a credit is spent within three cycles (the request in the next
+cycle and the urgent grant in the one after).
 
 Decoder (``sk_bch_dec``)
 ------------------------
