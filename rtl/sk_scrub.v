@@ -326,7 +326,7 @@ module sk_scrub #(
   assign pt_start = pt_turn_on | (pt_on_q & pt_on_d & pt_pass_end);
 
   always @* begin
-    if (!pt_on_q) pt_credit_d = {SC_CREDIT_W{1'b0}};
+    if (!pt_on_q || !pt_on_d) pt_credit_d = {SC_CREDIT_W{1'b0}};
     else if (pt_earn && !pt_visit && pt_credit_q != CREDIT_MAX) pt_credit_d = pt_credit_q + 1'b1;
     else if (!pt_earn && pt_visit) pt_credit_d = pt_credit_q - 1'b1;
     else pt_credit_d = pt_credit_q;
