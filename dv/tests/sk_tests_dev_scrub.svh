@@ -199,6 +199,34 @@ task automatic t_sc_patrol_poison();
                       ue.size(), po.size());
 endtask
 
+// a period below the patrol's read rate: credits pile up, the slot turns urgent, the pass is late
+task automatic t_sc_patrol_late();
+  logic   [31:0] v;
+  longint        t0;
+  start_all();
+  apb_wr(REG_SCRUB_BACKLOG, 2);
+  apb_wr(REG_SCRUB_PERIOD, 1);
+  sc_wr(REG_SCRUB_CTRL, 32'h1);
+  t0 = cycle;
+  do begin
+    repeat (64) @(posedge clk);
+    sc_rd(REG_SCRUB_PASSES, v);
+  end while (v == 0 && cycle - t0 < 16 * NWORDS);
+  sc_wr(REG_SCRUB_CTRL, 32'h0);
+  n_checks++;
+  if (v != 1) `SK_ERR(("patrol_late: SCRUB_PASSES %0d, expected 1", v));
+  sc_rd(REG_SCRUB_LAST, v);
+  n_checks++;
+  if (v <= NWORDS) `SK_ERR(("patrol_late: SCRUB_LAST %0d, expected more than %0d", v, NWORDS));
+  sc_rd(REG_STATUS, v);
+  n_checks++;
+  if (v[5] !== 1'b1) `SK_ERR(("patrol_late: STATUS 0x%0h, expected SCRUB_LATE set", v));
+  sc_wr(REG_STATUS, 32'h20);
+  sc_rd(REG_STATUS, v);
+  if (v[5] !== 1'b0) `SK_ERR(("patrol_late: STATUS 0x%0h after its clear", v));
+  summary = "period 1: urgent slot, pass late and SCRUB_LATE set once";
+endtask
+
 // a bank retained and released runs its exit pass: corrected words rewritten, uncorrectable
 // words written as poison over their raw data, poison and clean words left; one event each
 task automatic t_sc_exit_scrub();
@@ -268,6 +296,7 @@ task automatic t_dispatch_dev_scrub(input string name, inout bit found);
   case (name)
     "patrol_basic": begin t_sc_patrol_basic(); found = 1; end
     "patrol_poison": begin t_sc_patrol_poison(); found = 1; end
+    "patrol_late": begin t_sc_patrol_late(); found = 1; end
     "exit_scrub": begin t_sc_exit_scrub(); found = 1; end
     default: ;
   endcase
