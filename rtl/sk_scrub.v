@@ -140,129 +140,129 @@ module sk_scrub #(
   localparam [KIND_W-1:0] KIND_EXIT_RD = 2'd1;
   localparam [KIND_W-1:0] KIND_EXIT_WR = 2'd2;
 
-  integer                      h;
-  integer                      q;
+  integer                       h;
+  integer                       q;
 
   // request of this cycle, chosen last cycle
-  reg                          rq_valid_q;
-  reg     [        KIND_W-1:0] rq_kind_q;
-  reg     [        BANK_W-1:0] rq_bank_q;
-  reg     [         BANKS-1:0] rq_boh_q;
-  reg     [         ROW_W-1:0] rq_row_q;
-  reg     [          XP_W-1:0] rq_xidx_q;
-  reg                          rq_on_q;
+  reg                           rq_valid_q;
+  reg     [         KIND_W-1:0] rq_kind_q;
+  reg     [         BANK_W-1:0] rq_bank_q;
+  reg     [          BANKS-1:0] rq_boh_q;
+  reg     [          ROW_W-1:0] rq_row_q;
+  reg     [           XP_W-1:0] rq_xidx_q;
+  reg                           rq_on_q;
 
   // request made last cycle, whose grant arrives this cycle
-  reg     [         BANKS-1:0] ls_boh_q;
-  reg     [        KIND_W-1:0] ls_kind_q;
-  reg     [        BANK_W-1:0] ls_bank_q;
-  reg     [         ROW_W-1:0] ls_row_q;
-  reg     [          XP_W-1:0] ls_xidx_q;
-  reg                          ls_on_q;
+  reg     [          BANKS-1:0] ls_boh_q;
+  reg     [         KIND_W-1:0] ls_kind_q;
+  reg     [         BANK_W-1:0] ls_bank_q;
+  reg     [          ROW_W-1:0] ls_row_q;
+  reg     [           XP_W-1:0] ls_xidx_q;
+  reg                           ls_on_q;
 
-  wire                         gnt_hit;
-  wire                         acc_patrol;
-  wire                         acc_exit_rd;
-  wire                         acc_exit_wr;
-  wire    [         BANKS-1:0] req_now;
+  wire                          gnt_hit;
+  wire                          acc_patrol;
+  wire                          acc_exit_rd;
+  wire                          acc_exit_wr;
+  wire    [          BANKS-1:0] req_now;
 
   // patrol state
-  reg                          pt_on_q;
-  reg                          pt_first_q;
-  reg     [        WORD_W-1:0] pt_pos_q;
-  reg     [        BANK_W-1:0] pt_bank_q;
-  reg     [        WORD_W-1:0] pt_next_q;
-  reg     [        BANK_W-1:0] pt_nbank_q;
-  reg     [   SC_CREDIT_W-1:0] pt_credit_q;
-  reg                          pt_urgent_q;
-  reg     [              23:0] pt_tick_q;
-  reg     [              23:0] pt_pm1_q;
-  reg     [              31:0] pt_cycles_q;
-  reg     [          WORD_W:0] pt_earned_q;
-  reg                          pt_late_sent_q;
-  reg                          pt_late_q;
-  reg     [              31:0] pt_passes_q;
-  reg     [              31:0] pt_last_q;
-  reg                          pt_commit_q;
-  reg     [         CNT_W-1:0] pt_res_q;
-  reg     [         HAZ_N-1:0] pt_wait_q;
+  reg                           pt_on_q;
+  reg                           pt_first_q;
+  reg     [         WORD_W-1:0] pt_pos_q;
+  reg     [         BANK_W-1:0] pt_bank_q;
+  reg     [         WORD_W-1:0] pt_next_q;
+  reg     [         BANK_W-1:0] pt_nbank_q;
+  reg     [    SC_CREDIT_W-1:0] pt_credit_q;
+  reg                           pt_urgent_q;
+  reg     [               23:0] pt_tick_q;
+  reg     [               23:0] pt_pm1_q;
+  reg     [               31:0] pt_cycles_q;
+  reg     [           WORD_W:0] pt_earned_q;
+  reg                           pt_late_sent_q;
+  reg                           pt_late_q;
+  reg     [               31:0] pt_passes_q;
+  reg     [               31:0] pt_last_q;
+  reg                           pt_commit_q;
+  reg     [          CNT_W-1:0] pt_res_q;
+  reg     [          HAZ_N-1:0] pt_wait_q;
 
-  wire                         pt_on_d;
-  wire                         pt_turn_on;
-  wire                         pt_earn;
-  wire                         pt_visit_acc;
-  wire                         pt_skip;
-  wire                         pt_visit;
-  wire                         pt_pass_end;
-  wire                         pt_start;
-  reg     [   SC_CREDIT_W-1:0] pt_credit_d;
-  wire                         pt_urgent_d;
-  wire    [        WORD_W-1:0] pt_next_inc;
-  wire    [        WORD_W-1:0] hd_word;
-  wire    [        BANK_W-1:0] hd_bank;
-  reg     [         HAZ_N-1:0] hd_lmatch;
-  wire                         hd_locked;
-  wire                         pt_want;
-  wire    [         CNT_W-1:0] pt_res_d;
-  wire                         pt_room;
-  wire                         pt_ok;
-  wire    [         HAZ_N-1:0] pt_wait_d;
+  wire                          pt_on_d;
+  wire                          pt_turn_on;
+  wire                          pt_earn;
+  wire                          pt_visit_acc;
+  wire                          pt_skip;
+  wire                          pt_visit;
+  wire                          pt_pass_end;
+  wire                          pt_start;
+  reg     [    SC_CREDIT_W-1:0] pt_credit_d;
+  wire                          pt_urgent_d;
+  wire    [         WORD_W-1:0] pt_next_inc;
+  wire    [         WORD_W-1:0] hd_word;
+  wire    [         BANK_W-1:0] hd_bank;
+  reg     [          HAZ_N-1:0] hd_lmatch;
+  wire                          hd_locked;
+  wire                          pt_want;
+  wire    [          CNT_W-1:0] pt_res_d;
+  wire                          pt_room;
+  wire                          pt_ok;
+  wire    [          HAZ_N-1:0] pt_wait_d;
 
   // write-back queue
-  reg     [      SC_WBQ_N-1:0] wbq_vld_q;
+  reg     [       SC_WBQ_N-1:0] wbq_vld_q;
   reg     [           QP_W-1:0] wbq_wr_q;
   reg     [           QP_W-1:0] wbq_rd_q;
   reg     [SC_WBQ_N*WORD_W-1:0] wbq_word_q;
   reg     [ SC_WBQ_N*BANKS-1:0] wbq_boh_q;
-  wire                         wbq_push;
-  wire                         wbq_pop;
-  reg     [         BANKS-1:0] wbq_pend;
+  wire                          wbq_push;
+  wire                          wbq_pop;
+  reg     [          BANKS-1:0] wbq_pend;
 
   // exit passes
-  reg     [         BANKS-1:0] ex_pend_q;
-  reg                          ex_act_q;
-  reg     [        BANK_W-1:0] ex_bank_q;
-  reg     [         BANKS-1:0] ex_boh_q;
-  reg     [         ROW_W-1:0] ex_row_q;
-  reg                          ex_rdall_q;
-  reg     [        XCNT_W-1:0] ex_res_q;
-  reg     [         BANKS-1:0] ex_done_q;
-  reg     [         BANKS-1:0] ex_first;
-  reg     [        BANK_W-1:0] ex_first_idx;
-  wire                         ex_begin;
-  wire                         ex_finish;
-  wire    [         ROW_W-1:0] ex_row_d;
-  wire                         ex_rdall_d;
-  wire    [        XCNT_W-1:0] ex_res_d;
-  wire                         xr_ok;
-  wire                         xw_ok;
+  reg     [          BANKS-1:0] ex_pend_q;
+  reg                           ex_act_q;
+  reg     [         BANK_W-1:0] ex_bank_q;
+  reg     [          BANKS-1:0] ex_boh_q;
+  reg     [          ROW_W-1:0] ex_row_q;
+  reg                           ex_rdall_q;
+  reg     [         XCNT_W-1:0] ex_res_q;
+  reg     [          BANKS-1:0] ex_done_q;
+  reg     [          BANKS-1:0] ex_first;
+  reg     [         BANK_W-1:0] ex_first_idx;
+  wire                          ex_begin;
+  wire                          ex_finish;
+  wire    [          ROW_W-1:0] ex_row_d;
+  wire                          ex_rdall_d;
+  wire    [         XCNT_W-1:0] ex_res_d;
+  wire                          xr_ok;
+  wire                          xw_ok;
 
   // exit write buffer
-  reg     [         EXQ_N-1:0] exq_vld_q;
-  reg     [          XP_W-1:0] exq_wr_q;
-  reg     [          XP_W-1:0] exq_rd_q;
-  reg     [   EXQ_N*ROW_W-1:0] exq_row_q;
-  reg     [EXQ_N*STORED_W-1:0] exq_code_q;
-  wire    [          XP_W-1:0] exq_rd_d;
-  wire                         exq_any_d;
+  reg     [          EXQ_N-1:0] exq_vld_q;
+  reg     [           XP_W-1:0] exq_wr_q;
+  reg     [           XP_W-1:0] exq_rd_q;
+  reg     [    EXQ_N*ROW_W-1:0] exq_row_q;
+  reg     [ EXQ_N*STORED_W-1:0] exq_code_q;
+  wire    [           XP_W-1:0] exq_rd_d;
+  wire                          exq_any_d;
 
   // lane outcome and the exit encode stage
-  wire                         ln_exit;
-  wire                         ln_fix;
-  wire    [         ROW_W-1:0] ln_row;
-  wire    [        WORD_W-1:0] ln_word;
-  reg                          en_valid_q;
-  reg                          en_poison_q;
-  reg     [        DATA_W-1:0] en_data_q;
-  reg     [        FOLD_W-1:0] en_fold_q;
-  wire    [      STORED_W-1:0] en_code;
+  wire                          ln_exit;
+  wire                          ln_fix;
+  wire    [          ROW_W-1:0] ln_row;
+  wire    [         WORD_W-1:0] ln_word;
+  reg                           en_valid_q;
+  reg                           en_poison_q;
+  reg     [         DATA_W-1:0] en_data_q;
+  reg     [         FOLD_W-1:0] en_fold_q;
+  wire    [       STORED_W-1:0] en_code;
 
   // request selection
-  reg                          sel_valid;
-  reg     [        KIND_W-1:0] sel_kind;
-  reg     [        BANK_W-1:0] sel_bank;
-  reg     [         ROW_W-1:0] sel_row;
-  reg     [         BANKS-1:0] sel_boh;
+  reg                           sel_valid;
+  reg     [         KIND_W-1:0] sel_kind;
+  reg     [         BANK_W-1:0] sel_bank;
+  reg     [          ROW_W-1:0] sel_row;
+  reg     [          BANKS-1:0] sel_boh;
 
   // fill counters
   genvar bank;
@@ -298,24 +298,24 @@ module sk_scrub #(
   endgenerate
 
   // accept of the grant for last cycle's request; nothing is requested in that cycle
-  assign gnt_hit     = |(sc_gnt & ls_boh_q);
-  assign acc_patrol  = gnt_hit && ls_kind_q == KIND_PATROL;
+  assign gnt_hit = |(sc_gnt & ls_boh_q);
+  assign acc_patrol = gnt_hit && ls_kind_q == KIND_PATROL;
   assign acc_exit_rd = gnt_hit && ls_kind_q == KIND_EXIT_RD;
   assign acc_exit_wr = gnt_hit && ls_kind_q == KIND_EXIT_WR;
-  assign req_now     = rq_boh_q & {BANKS{rq_valid_q & ~gnt_hit}};
+  assign req_now = rq_boh_q & {BANKS{rq_valid_q & ~gnt_hit}};
 
-  assign sc_req       = req_now;
+  assign sc_req = req_now;
   assign sc_acc_valid = gnt_hit;
-  assign sc_acc_bank  = ls_bank_q;
-  assign sc_acc_we    = ls_kind_q == KIND_EXIT_WR;
-  assign sc_acc_row   = ls_row_q;
-  assign sc_acc_code  = exq_code_q[ls_xidx_q*STORED_W+:STORED_W] & {STORED_W{sc_acc_we}};
-  assign sc_acc_tag   = {{(TAG_W - 1) {1'b0}}, ls_kind_q == KIND_EXIT_RD};
+  assign sc_acc_bank = ls_bank_q;
+  assign sc_acc_we = ls_kind_q == KIND_EXIT_WR;
+  assign sc_acc_row = ls_row_q;
+  assign sc_acc_code = exq_code_q[ls_xidx_q*STORED_W+:STORED_W] & {STORED_W{sc_acc_we}};
+  assign sc_acc_tag = {{(TAG_W - 1) {1'b0}}, ls_kind_q == KIND_EXIT_RD};
 
   // patrol on, pass start and credits
-  assign pt_on_d      = cfg_scrub_enable && cfg_scrub_period != 24'd0;
-  assign pt_turn_on   = pt_on_d & ~pt_on_q;
-  assign pt_earn      = pt_on_q && (pt_first_q || pt_tick_q == 24'd0);
+  assign pt_on_d = cfg_scrub_enable && cfg_scrub_period != 24'd0;
+  assign pt_turn_on = pt_on_d & ~pt_on_q;
+  assign pt_earn = pt_on_q && (pt_first_q || pt_tick_q == 24'd0);
 
   // a read counts as a visit when it was requested and accepted with the patrol on
   assign pt_visit_acc = acc_patrol & ls_on_q & pt_on_q;
@@ -508,13 +508,13 @@ module sk_scrub #(
     end
   end
 
-  assign scrub_urgent   = pt_urgent_q;
-  assign sc_passes      = pt_passes_q;
+  assign scrub_urgent = pt_urgent_q;
+  assign sc_passes = pt_passes_q;
   assign sc_last_cycles = pt_last_q;
-  assign sc_pos         = pt_pos_q & {WORD_W{pt_on_q}};
-  assign sc_on          = pt_on_q;
-  assign sc_late        = pt_late_q;
-  assign sc_lock_wait   = pt_wait_q;
+  assign sc_pos = pt_pos_q & {WORD_W{pt_on_q}};
+  assign sc_on = pt_on_q;
+  assign sc_late = pt_late_q;
+  assign sc_lock_wait = pt_wait_q;
 
   // lane outcome: corrected, uncorrectable and address-error words are written back
   assign ln_exit = sc_ln_tag[0];
@@ -571,7 +571,7 @@ module sk_scrub #(
       ex_res_q   <= {XCNT_W{1'b0}};
       ex_done_q  <= {BANKS{1'b0}};
     end else begin
-      ex_pend_q <= (ex_pend_q & ~(ex_first & {BANKS{ex_begin}})) | exit_start;
+      ex_pend_q <= (ex_pend_q & ~(ex_first &{BANKS{ex_begin}})) | exit_start;
       ex_res_q  <= ex_res_d;
       ex_done_q <= ex_boh_q & {BANKS{ex_finish}};
       if (ex_begin) begin
