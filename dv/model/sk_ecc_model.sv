@@ -84,6 +84,14 @@ module sk_ecc_model #(
   localparam logic [1:0] R_SLVERR = 2'b10;
   localparam logic [1:0] R_DECERR = 2'b11;
 
+  // patrol: on since reset, words it may visit, events not yet accounted
+  bit           scrub_ever;
+  bit           scrub_live;
+  bit           scrub_unsettled;
+  bit           late_known;
+  logic  [31:0] passes_last;
+  logic  [31:0] passes_read;
+
   `include "sk_axi_beats.svh"
   `include "sk_gf.svh"
 `ifdef SK_HAVE_TABLES
@@ -316,6 +324,26 @@ module sk_ecc_model #(
     return ns;
   endfunction
 
+  // a patrol or exit-pass write-back of a state: corrected rewritten, bad words poisoned over the
+  // raw data, clean and poison words left
+  function automatic st_t scrub_of(input st_t s, input longint w);
+    st_t ns;
+    logic [4:0] om;
+    ns = s;
+    om = classify(s, w);
+    if (om == 5'b00001 || om == 5'b10000 || om == OM_ANY) return ns;
+    if (om == 5'b00010) begin
+      ns.flips = '0;
+      ns.fsrc  = fold_of(w);
+      return ns;
+    end
+    ns.val    = s.val ^ s.flips[DATA_W-1:0];
+    ns.poison = 1'b1;
+    ns.flips  = '0;
+    ns.fsrc   = fold_of(w);
+    return ns;
+  endfunction
+
   // close the state set of word w under every pending write
   function automatic void expand(input longint w);
     bit seen[string];
@@ -329,6 +357,15 @@ module sk_ecc_model #(
     end
     while (work.size() != 0) begin
       s = work.pop_front();
+      if (scrub_live) begin
+        ns = scrub_of(s, w);
+        k  = $sformatf("%h", ns);
+        if (!seen.exists(k)) begin
+          seen[k] = 1;
+          sts[w].push_back(ns);
+          work.push_back(ns);
+        end
+      end
       for (int q = 0; q < PORTS; q++) begin
         longint key;
         longint idx;
@@ -359,6 +396,10 @@ module sk_ecc_model #(
     longint key;
     int     id;
     touch(w);
+    if (scrub_live)
+      for (int i = 0; i < sts[w].size(); i++)
+      if (scrub_of(sts[w][i], w) != sts[w][i])
+        make_uncertain("a write to a word with an error that the patrol may visit");
     x = '0;
     x.word = w;
     x.port = port;
@@ -491,7 +532,7 @@ module sk_ecc_model #(
   ev_t          first_ev;
   bit           last_valid;
   ev_t          last_ev;
-  logic  [ 4:0] status;
+  logic  [ 5:0] status;
   bit           uncertain;
   string        uncertain_why;
   int           events;
@@ -505,9 +546,14 @@ module sk_ecc_model #(
   logic  [15:0] r_scrub_backlog;
   logic  [31:0] r_exit_mode;
   logic  [15:0] r_irq_spacing;
-  logic  [ 4:0] r_irq_enable;
+  logic  [ 5:0] r_irq_enable;
+  logic         r_scrub_enable;
   logic  [31:0] bank_run_expect;
   bit           bank_run_known;
+  logic  [31:0] bank_ret_expect;
+  bit           bank_ret_known;
+  logic  [31:0] bank_pass_expect;
+  bit           bank_pass_known;
 
   int           apb_checks;
   int           beats_checked;
@@ -531,7 +577,16 @@ module sk_ecc_model #(
     r_exit_mode     = '0;
     r_irq_spacing   = '0;
     r_irq_enable    = '0;
+    r_scrub_enable  = 0;
     status          = '0;
+    scrub_ever      = 0;
+    scrub_live      = 0;
+    scrub_unsettled = 0;
+    late_known      = 1;
+    passes_last     = 0;
+    passes_read     = 0;
+    bank_ret_known  = 0;
+    bank_pass_known = 0;
     for (int b = 0; b < 32; b++) ce_count[b] = 0;
     ue_count     = 0;
     addr_count   = 0;
@@ -999,7 +1054,8 @@ module sk_ecc_model #(
 
   function automatic bit is_config(input logic [11:0] a);
     case (a)
-      12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c: return 1;
+      12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c, 12'h030:
+      return 1;
       default: return 0;
     endcase
   endfunction
@@ -1008,7 +1064,7 @@ module sk_ecc_model #(
   function automatic bit is_writable(input logic [11:0] a);
     if (is_config(a)) return 1;
     case (a)
-      12'h040, 12'h048, 12'h04c, 12'h050, 12'h06c: return 1;
+      12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c: return 1;
       default: ;
     endcase
     return a >= 12'h100 && a < 12'h100 + 4 * BANKS;
@@ -1017,12 +1073,14 @@ module sk_ecc_model #(
   function automatic bit is_mapped(input logic [11:0] a);
     if (is_config(a)) return 1;
     case (a)
-      12'h000, 12'h004, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050, 12'h060, 12'h064, 12'h068,
-      12'h06c, 12'h070, 12'h074, 12'h078, 12'h300:
+      12'h000, 12'h004, 12'h034, 12'h038, 12'h03c, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050,
+      12'h054, 12'h058, 12'h05c, 12'h060, 12'h064, 12'h068, 12'h06c, 12'h070, 12'h074, 12'h078,
+      12'h300, 12'h304, 12'h308:
       return 1;
       default: ;
     endcase
     if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && a[1:0] == 2'b00) return 1;
+    if (a >= 12'h180 && a < 12'h1a0) return 1;
     return 0;
   endfunction
 
@@ -1051,7 +1109,7 @@ module sk_ecc_model #(
     ev_t e;
     valid = (a < 12'h070) ? first_valid : last_valid;
     e     = (a < 12'h070) ? first_ev : last_ev;
-    if (uncertain || !quiet()) return;
+    if (uncertain || scrub_unsettled || !quiet()) return;
     if (!valid) begin
       if (v != 0) `SK_ERR(("model: empty capture register 0x%03h read 0x%0h, expected 0", a, v));
       return;
@@ -1108,8 +1166,9 @@ module sk_ecc_model #(
         r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) &
             ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
         12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
-        12'h02c: r_irq_enable = 5'(strobed({27'h0, r_irq_enable}, pwdata, pstrb));
-        12'h040: if (pstrb[0]) status = status & ~pwdata[4:0];
+        12'h02c: r_irq_enable = 6'(strobed({26'h0, r_irq_enable}, pwdata, pstrb));
+        12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
+        12'h040: if (pstrb[0]) status = status & ~pwdata[5:0];
         12'h048: if (pstrb != 0) ue_count = 0;
         12'h04c: if (pstrb != 0) addr_count = 0;
         12'h050: if (pstrb != 0) poison_count = 0;
@@ -1121,6 +1180,7 @@ module sk_ecc_model #(
         if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && pstrb != 0) ce_count[(a-12'h100)>>2] = 0;
       endcase
       if ((a == 12'h048 || a == 12'h04c) && pstrb != 0) amb_count = 0;
+      if (a == 12'h030 || a == 12'h01c) scrub_update();
       return;
     end
     chk = 1;
@@ -1136,18 +1196,39 @@ module sk_ecc_model #(
       12'h020: exp = {16'h0, r_scrub_backlog};
       12'h024: exp = r_exit_mode;
       12'h028: exp = {16'h0, r_irq_spacing};
-      12'h02c: exp = {27'h0, r_irq_enable};
+      12'h02c: exp = {26'h0, r_irq_enable};
+      12'h030: exp = {31'h0, r_scrub_enable};
+      12'h034: begin
+        chk = 0;
+        check_passes(prdata);
+      end
+      12'h038: begin
+        exp = 0;
+        chk = !scrub_ever;
+      end
+      12'h03c: begin
+        chk = 0;
+        if (prdata[30:WORD_W] != 0 || prdata[31] != scrub_on())
+          `SK_ERR(("model: SCRUB_POS 0x%08h, expected reserved bits zero and patrol on %0d",
+                   prdata, scrub_on()));
+      end
       12'h040: begin
-        exp = {27'h0, status};
-        chk = quiet() && !uncertain;
+        exp = {26'h0, status};
+        chk = quiet() && !uncertain && !scrub_unsettled;
+        if (!late_known) begin
+          exp[5] = prdata[5];
+          if (prdata[5] !== 1'b0 && prdata[5] !== 1'b1) exp[5] = 1'b0;
+        end
       end
       12'h044: begin
         exp = {27'h0, alarm_levels()};
-        chk = quiet() && !uncertain;
+        chk = quiet() && !uncertain && !scrub_unsettled && (late_known || !r_irq_enable[5]);
       end
+      // hard-fault values are predicted with the injection unit
+      12'h054, 12'h058, 12'h05c: chk = 0;
       12'h048, 12'h04c: begin
         chk = 0;
-        if (quiet() && !uncertain) begin
+        if (quiet() && !uncertain && !scrub_unsettled) begin
           int v;
           int lo;
           v = (a == 12'h048) ? ue_count : addr_count;
@@ -1159,7 +1240,7 @@ module sk_ecc_model #(
       end
       12'h050: begin
         exp = {16'h0, 16'(poison_count)};
-        chk = quiet() && !uncertain;
+        chk = quiet() && !uncertain && !scrub_unsettled;
       end
       12'h060, 12'h064, 12'h068, 12'h070, 12'h074, 12'h078: begin
         chk = 0;
@@ -1170,9 +1251,21 @@ module sk_ecc_model #(
         exp = bank_run_expect;
         chk = bank_run_known;
       end
+      12'h304: begin
+        exp = bank_ret_expect;
+        chk = bank_ret_known;
+      end
+      12'h308: begin
+        exp = bank_pass_expect;
+        chk = bank_pass_known;
+      end
       default: begin
+        if (a >= 12'h180 && a < 12'h1a0) begin
+          chk = 0;
+        end else begin
         exp = {16'h0, 16'(ce_count[(a-12'h100)>>2])};
-        chk = quiet() && !uncertain;
+        chk = quiet() && !uncertain && !scrub_unsettled;
+        end
       end
     endcase
     if (chk && prdata !== exp)
@@ -1181,7 +1274,7 @@ module sk_ecc_model #(
 
   // ue and addr counters read together
   function automatic void check_ue_sum(input int ue, input int ad);
-    if (uncertain) return;
+    if (uncertain || scrub_unsettled) return;
     if (ue < ue_count || ad < addr_count || ue + ad != ue_count + addr_count + amb_count)
       `SK_ERR(
           ("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
@@ -1192,7 +1285,7 @@ module sk_ecc_model #(
   function automatic void check_alarms();
     logic [4:0] lv;
     lv = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
-    if (uncertain) return;
+    if (uncertain || scrub_unsettled || (!late_known && r_irq_enable[5])) return;
     if (lv !== alarm_levels())
       `SK_ERR(("model: alarms {irq, cfg, hard, ue, ce} = %b, expected %b", lv, alarm_levels()));
   endfunction
@@ -1209,6 +1302,7 @@ module sk_ecc_model #(
     touch(w);
     if (!word_quiet(w)) `SK_ERR(("model: backdoor flip on word 0x%0h with writes in flight", w));
     sts[w][0].flips[i] = ~sts[w][0].flips[i];
+    if (scrub_live) expand(w);
     if (w == trace_word) $display("trace %0d: word 0x%0h flip stored bit %0d", cycle, w, i);
   endfunction
 
@@ -1232,6 +1326,7 @@ module sk_ecc_model #(
     s = sts[src][0];
     s.pre = sts[dst][0].pre;
     sts[dst][0] = s;
+    if (scrub_live) expand(dst);
   endfunction
 
   // expected stored word of a quiet word in logical bit order
@@ -1240,6 +1335,141 @@ module sk_ecc_model #(
     touch(w);
     s = sts[w][0];
     return gf_encode(s.val, s.fsrc) ^ err_of(s);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // patrol, exit passes and fills
+
+  function automatic bit scrub_on();
+    return r_scrub_enable && r_scrub_period != 0;
+  endfunction
+
+  // the patrol turned on: every word with an error may be written back from now on
+  function automatic void scrub_update();
+    longint ws[$];
+    if (!scrub_on() || scrub_live) return;
+    scrub_ever      = 1;
+    scrub_live      = 1;
+    scrub_unsettled = 1;
+    late_known      = 0;
+    foreach (sts[w]) ws.push_back(w);
+    foreach (ws[i]) expand(ws[i]);
+  endfunction
+
+  function automatic void check_passes(input logic [31:0] v);
+    if (!scrub_ever && v != 0)
+      `SK_ERR(("model: SCRUB_PASSES %0d with the patrol never on since reset", v));
+    if (v < passes_last)
+      `SK_ERR(("model: SCRUB_PASSES went back from %0d to %0d", passes_last, v));
+    passes_last = v;
+    passes_read = v;
+  endfunction
+
+  // states of word w that are not the write-back image of another state
+  function automatic void base_states(input longint w, output st_t base[$]);
+    base.delete();
+    for (int i = 0; i < sts[w].size(); i++) begin
+      bit image;
+      image = 0;
+      for (int j = 0; j < sts[w].size(); j++)
+      if (j != i && sts[w][j] != sts[w][i] && scrub_of(sts[w][j], w) == sts[w][i]) image = 1;
+      if (!image) base.push_back(sts[w][i]);
+    end
+  endfunction
+
+  // the test knows the patrol is off and made exactly visits passes over every word below upto
+  // since it was turned on, skipping the banks in skip; its events are added in visiting order
+  function automatic void patrol_settle(input int visits, input logic [31:0] skip = 0,
+                                       input longint upto = -1);
+    longint ws  [$];
+    st_t    cur [longint];
+    if (scrub_on()) `SK_ERR(("model: patrol settled while it is still on"));
+    foreach (sts[w]) ws.push_back(w);
+    foreach (ws[i]) begin
+      longint w;
+      st_t    base[$];
+      w = ws[i];
+      base_states(w, base);
+      if (visits == 0 || skip[bank_of(w)] || (upto >= 0 && w >= upto)) begin
+        sts[w] = base;
+        continue;
+      end
+      if (base.size() == 1) cur[w] = base[0];
+      else
+        foreach (base[k])
+        if (classify(base[k], w) != 5'b00001)
+          make_uncertain("the patrol met a word with several possible states");
+      for (int k = 0; k < sts[w].size(); k++) sts[w][k] = scrub_of(sts[w][k], w);
+      begin
+        st_t uniq[$];
+        bit  seen[string];
+        for (int k = 0; k < sts[w].size(); k++) begin
+          string key;
+          key = $sformatf("%h", sts[w][k]);
+          if (!seen.exists(key)) uniq.push_back(sts[w][k]);
+          seen[key] = 1;
+        end
+        sts[w] = uniq;
+      end
+    end
+    for (int v = 0; v < visits; v++) begin
+      foreach (cur[w]) begin
+        logic [4:0] om;
+        om = classify(cur[w], w);
+        if (om == 5'b00001) continue;
+        event_in(make_event(cur[w], w, PORTS + 1, om), cycle + 4);
+        if (om == 5'b10000 || om == OM_ANY) continue;
+        event_in(make_event(cur[w], w, PORTS, om), cycle + 4);
+        cur[w] = scrub_of(cur[w], w);
+      end
+    end
+    scrub_live      = 0;
+    scrub_unsettled = 0;
+  endfunction
+
+  // states of bank b's words with no pending write applied
+  function automatic void bank_bases(input longint w, output st_t base[$]);
+    longint lo[4];
+    base.delete();
+    for (int q = 0; q < 4; q++) begin
+      lo[q] = sts[w][0].pre[q];
+      for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo[q]) lo[q] = sts[w][i].pre[q];
+    end
+    for (int i = 0; i < sts[w].size(); i++) begin
+      bit ok;
+      ok = 1;
+      for (int q = 0; q < 4; q++) if (sts[w][i].pre[q] != lo[q]) ok = 0;
+      if (ok) base.push_back(sts[w][i]);
+    end
+  endfunction
+
+  // exit scrub pass of bank b done (fill: zero fill); writes waiting for the bank apply after it
+  function automatic void bank_pass(input int b, input bit fill, input longint slack = 4);
+    longint ws[$];
+    foreach (sts[w]) if (bank_of(w) == b) ws.push_back(w);
+    foreach (ws[i]) begin
+      longint w;
+      st_t    base[$];
+      st_t    nb;
+      w = ws[i];
+      bank_bases(w, base);
+      if (base.size() != 1) begin
+        make_uncertain("an exit pass over a word with several possible states");
+        continue;
+      end
+      if (fill) begin
+        nb = default_state(w);
+        nb.pre = base[0].pre;
+      end else begin
+        logic [4:0] om;
+        om = classify(base[0], w);
+        if (om != 5'b00001) event_in(make_event(base[0], w, PORTS + 1, om), cycle + slack);
+        nb = scrub_of(base[0], w);
+      end
+      sts[w].delete();
+      sts[w].push_back(nb);
+      expand(w);
+    end
   endfunction
 
   function automatic logic [DATA_W-1:0] value_of(input longint w);

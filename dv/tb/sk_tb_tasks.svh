@@ -459,3 +459,122 @@ task automatic run_test(input string name);
     end
   endcase
 endtask
+
+// patrol, retention and error-log helpers
+localparam logic [11:0] REG_SCRUB_CTRL = 12'h030;
+localparam logic [11:0] REG_SCRUB_PASSES = 12'h034;
+localparam logic [11:0] REG_SCRUB_LAST = 12'h038;
+localparam logic [11:0] REG_SCRUB_POS = 12'h03c;
+localparam logic [11:0] REG_HARD_COUNT = 12'h054;
+localparam logic [11:0] REG_BANK_RETAINED = 12'h304;
+localparam logic [11:0] REG_BANK_PASS = 12'h308;
+localparam int SRC_RMW = PORTS;
+localparam int SRC_SCRUB = PORTS + 1;
+localparam real PATROL_SHARE = 1.1;
+
+task automatic scrub_start(input int period, input int backlog = -1);
+  if (backlog >= 0) apb_wr(REG_SCRUB_BACKLOG, backlog);
+  apb_wr(REG_SCRUB_PERIOD, period);
+  apb_wr(REG_SCRUB_CTRL, 32'h1);
+endtask
+
+task automatic scrub_stop();
+  apb_wr(REG_SCRUB_CTRL, 32'h0);
+endtask
+
+// poll SCRUB_PASSES until it reaches n
+task automatic scrub_wait_passes(input int n, input longint limit, output logic [31:0] passes);
+  longint t0;
+  t0 = cycle;
+  do begin
+    repeat (16) @(posedge clk);
+    apb_rd(REG_SCRUB_PASSES, passes);
+  end while (passes < n && cycle - t0 < limit);
+  n_checks++;
+  if (passes < n)
+    `SK_ERR(("patrol: SCRUB_PASSES %0d after %0d cycles, expected %0d", passes, limit, n));
+endtask
+
+// stored codeword of a quiet word against the model
+task automatic check_stored(input longint w, input string what);
+  logic [STORED_W-1:0] ph;
+  logic [STORED_W-1:0] lg;
+  logic [STORED_W-1:0] ex;
+  bd_peek(u_model.bank_of(w), u_model.row_of(w), ph);
+  lg = phys_to_logical(ph);
+  ex = u_model.stored_of(w);
+  n_checks++;
+  if (lg !== ex)
+    `SK_ERR(("%s: word 0x%0h stored %h, expected %h (differs in %h)", what, w, lg, ex, lg ^ ex));
+endtask
+
+// logical stored bit held in physical column c
+function automatic int bit_of_col(input int c);
+  for (int i = 0; i < STORED_W; i++) if (u_model.col_of(i) == c) return i;
+  return -1;
+endfunction
+
+// a fresh word with nbits stored data bits flipped
+task automatic plant_data(input longint w, input int nbits, input int first_bit = 0);
+  write_word(0, 7, w, rand_data());
+  quiesce();
+  for (int k = 0; k < nbits; k++) flip_word_bit(w, (first_bit + 37 * k) % DATA_W);
+endtask
+
+// a word made poison by a partial write over an uncorrectable word
+task automatic make_poison(input longint w);
+  logic [STRB_W-1:0] s;
+  plant_data(w, ECC_T + 1, 5);
+  s = '0;
+  s[3] = 1'b1;
+  s[STRB_W-1] = 1'b1;
+  write_partial(1 % PORTS, 6, w, rand_data(), s);
+  quiesce();
+endtask
+
+// the bank's q-channel outputs against a state of the table
+task automatic q_expect(input int b, input bit acceptn, input bit deny, input string what);
+  n_checks++;
+  if (q_acceptn[b] !== acceptn || q_deny[b] !== deny)
+    `SK_ERR(("qch bank %0d %s: qacceptn %b qdeny %b, expected %b %b", b, what, q_acceptn[b],
+             q_deny[b], acceptn, deny));
+endtask
+
+// a register read against a value the test knows
+task automatic reg_expect(input logic [11:0] a, input logic [31:0] mask, input logic [31:0] exp,
+                          input string what);
+  logic [31:0] v;
+  apb_rd(a, v);
+  n_checks++;
+  if ((v & mask) !== (exp & mask))
+    `SK_ERR(("%s: register 0x%03h read 0x%08h, expected 0x%08h in mask 0x%08h", what, a, v, exp,
+             mask));
+endtask
+
+// retention of bank b from idle: accepted by the deny rules
+task automatic retain_bank(input int b);
+  bit acc;
+  bit den;
+  u_model.bank_run_known = 0;
+  q_request_stop(b, acc, den);
+  n_checks++;
+  if (!acc || den)
+    `SK_ERR(("qch: idle bank %0d asked to retain: accepted %0d denied %0d, expected accept", b,
+             acc, den));
+  repeat (4) @(posedge clk);
+  reg_expect(REG_BANK_RETAINED, 32'h1 << b, 32'h1 << b, "retained bank");
+  reg_expect(REG_BANK_RUN, 32'h1 << b, 32'h0, "retained bank");
+endtask
+
+// bring bank b back with the given exit mode and wait until it serves; the model applies the pass
+task automatic exit_bank(input int b, input bit fill);
+  logic [31:0] m;
+  apb_rd(REG_EXIT_MODE, m);
+  m[b] = fill;
+  apb_wr(REG_EXIT_MODE, m);
+  u_model.bank_pass(b, fill, 4 * ROWS + 2000);
+  q_request_run(b);
+  wait_running(all_banks());
+  reg_expect(REG_BANK_RETAINED, 32'h1 << b, 32'h0, "bank after exit");
+  reg_expect(REG_BANK_PASS, 32'h1 << b, 32'h0, "bank after exit");
+endtask
