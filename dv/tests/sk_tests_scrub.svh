@@ -477,7 +477,7 @@ task automatic t_patrol_late();
     load_run();
   join_none
   scrub_start(1);
-  scrub_wait_passes(1, 20 * NWORDS, passes);
+  scrub_wait_passes(1, 8 * NWORDS, passes);
   load_on = 0;
   scrub_stop();
   quiesce();
@@ -520,7 +520,7 @@ task automatic t_patrol_starve();
       load_run();
     join_none
     scrub_start(period);
-    scrub_wait_passes(1, 40 * period * NWORDS, passes);
+    scrub_wait_passes(1, 4 * period * NWORDS, passes);
     load_on = 0;
     scrub_stop();
     quiesce();
@@ -873,11 +873,10 @@ task automatic t_reset_first_cycle();
       read_word(p, 2, 8 * p);
       read_word(p, 3, 8 * p + 1);
     end
-    apb_rd(REG_ID, v);
-    apb_rd(REG_SCRUB_CTRL, v);
     u_model.bank_run_known = 0;
     quiesce();
     wait_running(all_banks());
+    apb_rd(REG_SCRUB_CTRL, v);
     reg_expect(REG_SCRUB_PASSES, '1, 0, "reset_first_cycle: after reset");
     reg_expect(REG_BANK_RETAINED, '1, 0, "reset_first_cycle: after reset");
     for (int p = 0; p < PORTS; p++) axi_read(p, 4, 0, 15, MAX_SIZE, B_INCR);
@@ -1026,6 +1025,7 @@ task automatic t_throughput_cube();
   logic [31:0] v;
   real         worst;
   longint      interval;
+  longint      t_on;
   if (!$value$plusargs("PERIOD=%d", period)) period = 8;
   if (!$value$plusargs("PASSES=%d", npass)) npass = 1;
   nchan = int'(CUBE_BYTES / CUBE_CHAN_B);
@@ -1045,6 +1045,7 @@ task automatic t_throughput_cube();
   end
   repeat (200) @(posedge clk);
   scrub_start(period);
+  t_on  = cycle;
   seen  = 0;
   worst = 0.0;
   do begin
@@ -1061,7 +1062,7 @@ task automatic t_throughput_cube();
       if (real'(v) > PATROL_SHARE * real'(interval))
         `SK_ERR(("throughput_cube: pass of %0d cycles, bound %.0f", v, PATROL_SHARE * interval));
     end
-  end while (passes < npass && cycle < watchdog - 100000);
+  end while (passes < npass && cycle - t_on < longint'(npass + 2) * interval);
   cube_feed = 0;
   quiesce();
   tp_stop(2 * PORTS, share, steady);
