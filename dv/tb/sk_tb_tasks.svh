@@ -461,13 +461,13 @@ task automatic run_test(input string name);
 endtask
 
 // patrol, retention and error-log helpers
-localparam logic [11:0] REG_SCRUB_CTRL = 12'h030;
-localparam logic [11:0] REG_SCRUB_PASSES = 12'h034;
-localparam logic [11:0] REG_SCRUB_LAST = 12'h038;
-localparam logic [11:0] REG_SCRUB_POS = 12'h03c;
-localparam logic [11:0] REG_HARD_COUNT = 12'h054;
-localparam logic [11:0] REG_BANK_RETAINED = 12'h304;
-localparam logic [11:0] REG_BANK_PASS = 12'h308;
+localparam logic [11:0] REG_PATROL_CTRL = 12'h030;
+localparam logic [11:0] REG_PATROL_PASSES = 12'h034;
+localparam logic [11:0] REG_PATROL_LAST = 12'h038;
+localparam logic [11:0] REG_PATROL_POS = 12'h03c;
+localparam logic [11:0] REG_HARD_FAULTS = 12'h054;
+localparam logic [11:0] REG_RETAINED = 12'h304;
+localparam logic [11:0] REG_IN_PASS = 12'h308;
 localparam int SRC_RMW = PORTS;
 localparam int SRC_SCRUB = PORTS + 1;
 localparam real PATROL_SHARE = 1.1;
@@ -475,11 +475,11 @@ localparam real PATROL_SHARE = 1.1;
 task automatic scrub_start(input int period, input int backlog = -1);
   if (backlog >= 0) apb_wr(REG_SCRUB_BACKLOG, backlog);
   apb_wr(REG_SCRUB_PERIOD, period);
-  apb_wr(REG_SCRUB_CTRL, 32'h1);
+  apb_wr(REG_PATROL_CTRL, 32'h1);
 endtask
 
 task automatic scrub_stop();
-  apb_wr(REG_SCRUB_CTRL, 32'h0);
+  apb_wr(REG_PATROL_CTRL, 32'h0);
 endtask
 
 // poll SCRUB_PASSES until it reaches n
@@ -488,7 +488,7 @@ task automatic scrub_wait_passes(input int n, input longint limit, output logic 
   t0 = cycle;
   do begin
     repeat (16) @(posedge clk);
-    apb_rd(REG_SCRUB_PASSES, passes);
+    apb_rd(REG_PATROL_PASSES, passes);
   end while (passes < n && cycle - t0 < limit);
   n_checks++;
   if (passes < n)
@@ -562,7 +562,7 @@ task automatic retain_bank(input int b);
     `SK_ERR(("qch: idle bank %0d asked to retain: accepted %0d denied %0d, expected accept", b,
              acc, den));
   repeat (4) @(posedge clk);
-  reg_expect(REG_BANK_RETAINED, 32'h1 << b, 32'h1 << b, "retained bank");
+  reg_expect(REG_RETAINED, 32'h1 << b, 32'h1 << b, "retained bank");
   reg_expect(REG_BANK_RUN, 32'h1 << b, 32'h0, "retained bank");
 endtask
 
@@ -575,6 +575,6 @@ task automatic exit_bank(input int b, input bit fill);
   u_model.bank_pass(b, fill, 4 * ROWS + 2000);
   q_request_run(b);
   wait_running(all_banks());
-  reg_expect(REG_BANK_RETAINED, 32'h1 << b, 32'h0, "bank after exit");
-  reg_expect(REG_BANK_PASS, 32'h1 << b, 32'h0, "bank after exit");
+  reg_expect(REG_RETAINED, 32'h1 << b, 32'h0, "bank after exit");
+  reg_expect(REG_IN_PASS, 32'h1 << b, 32'h0, "bank after exit");
 endtask
