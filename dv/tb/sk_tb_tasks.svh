@@ -478,8 +478,10 @@ task automatic scrub_start(input int period, input int backlog = -1);
   apb_wr(REG_PATROL_CTRL, 32'h1);
 endtask
 
+// reads already issued finish and their write-backs go ahead after the stop
 task automatic scrub_stop();
   apb_wr(REG_PATROL_CTRL, 32'h0);
+  repeat (200) @(posedge clk);
 endtask
 
 // poll SCRUB_PASSES until it reaches n
