@@ -296,7 +296,7 @@ task automatic t_dispatch_dev_scrub(input string name, inout bit found);
   case (name)
     "patrol_basic": begin t_sc_patrol_basic(); found = 1; end
     "patrol_poison": begin t_sc_patrol_poison(); found = 1; end
-    "patrol_late": begin t_sc_patrol_late(); found = 1; end
+    "patrol_late_urgent": begin t_sc_patrol_late(); found = 1; end
     "exit_scrub": begin t_sc_exit_scrub(); found = 1; end
     default: ;
   endcase
