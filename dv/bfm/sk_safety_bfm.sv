@@ -72,7 +72,6 @@ module sk_safety_bfm (
           due[a] = 1'b0;
         end
       end
-      if (alarm_hard) `SK_ERR(("safety: alarm_hard rose, reserved and low in this release"));
     end
   end
 

@@ -56,7 +56,8 @@ module sk_ecc_model #(
     input logic                      alarm_ue,
     input logic                      alarm_hard,
     input logic                      alarm_cfg,
-    input logic                      irq
+    input logic                      irq,
+    input logic                      inj_strap  // injection hook
 );
 
   // geometry from the specification
@@ -150,6 +151,7 @@ module sk_ecc_model #(
     logic [M_STORED_W-1:0] flips;
     logic [M_FOLD_W-1:0]   fsrc;
     logic [DATA_W-1:0]     val;
+    logic                  inj;  // injection hook: stored fault applied
   } st_t;
 
   typedef struct packed {
@@ -491,7 +493,7 @@ module sk_ecc_model #(
   ev_t          first_ev;
   bit           last_valid;
   ev_t          last_ev;
-  logic  [ 4:0] status;
+  logic  [ 5:0] status;  // injection hook: bit 5
   bit           uncertain;
   string        uncertain_why;
   int           events;
@@ -505,7 +507,7 @@ module sk_ecc_model #(
   logic  [15:0] r_scrub_backlog;
   logic  [31:0] r_exit_mode;
   logic  [15:0] r_irq_spacing;
-  logic  [ 4:0] r_irq_enable;
+  logic  [ 5:0] r_irq_enable;  // injection hook: bit 5
   logic  [31:0] bank_run_expect;
   bit           bank_run_known;
 
@@ -543,6 +545,7 @@ module sk_ecc_model #(
     last_ev      = '0;
     uncertain    = 0;
     events       = 0;
+    inj_reset();  // injection hook
   endfunction
 
   function automatic void sat_inc(ref int c);
@@ -558,6 +561,7 @@ module sk_ecc_model #(
   // record one decode event, due: cycle by which its alarm must be high
   function automatic void event_in(input ev_t e, input longint due);
     events++;
+    el_event(e, due);  // injection hook: repeat-address detection
     case (e.om)
       5'b00010: begin
         sat_inc(ce_count[e.bank]);
@@ -634,7 +638,8 @@ module sk_ecc_model #(
   endfunction
 
   function automatic void close_group(input int p, input int i);
-    if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr)
+    if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr &&
+        !inj_port_write(p, wb_q[p][i].gword, wb_q[p][i].gdata, wb_q[p][i].gmask))  // injection hook
       bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(
           add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask));
     wb_q[p][i].gopen = 0;
@@ -759,6 +764,7 @@ module sk_ecc_model #(
       om = classify(s, w.word);
       if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3);
     end
+    foreach (wids[k]) el_written(wrs[wids[k]].word);  // injection hook: rewritten flags
     bcount[p]++;
   endfunction
 
@@ -774,6 +780,8 @@ module sk_ecc_model #(
     bit     matched;
     bit     ev_have;
     ev_t    ev;
+    int     inj_rb;
+    inj_rb = inj_rbeat(p, d, resp, poison);  // injection hook
     if (rd_q[p].size() == 0) begin
       `SK_ERR(("model: port %0d r beat with no read outstanding", p));
       return;
@@ -802,6 +810,7 @@ module sk_ecc_model #(
         for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
         if (ok) cand.push_back(sts[w][i]);
       end
+      if (inj_rb >= 0) inj_cand(p, inj_rb, w, cand);  // injection hook
       matched = 0;
       ev_have = 0;
       if (w == trace_word)
@@ -831,7 +840,7 @@ module sk_ecc_model #(
         end
         if (hit) begin
           ev_t e;
-          e = make_event(cand[i], w, p, (eom == OM_ANY) ? OM_ANY : eom);
+          e = make_event(cand[i], w, inj_src(p, inj_rb), (eom == OM_ANY) ? OM_ANY : eom);  // injection hook
           if (!matched) begin
             ev = e;
             ev_have = (eom != 5'b00001);
@@ -944,6 +953,7 @@ module sk_ecc_model #(
           x.beat = 0;
           x.acc_cycle = cycle;
           rd_q[p].push_back(x);
+          inj_port_read(p, x);  // injection hook
         end
       end
       for (int p = 0; p < PORTS; p++) begin
@@ -1041,7 +1051,7 @@ module sk_ecc_model #(
   function automatic logic [4:0] alarm_levels();
     logic [4:0] a;
     a[3:0] = status[3:0];
-    a[4]   = |(status & r_irq_enable);
+    a[4]   = el_irq_level(|(status & r_irq_enable));  // injection hook: spacing
     return a;
   endfunction
 
@@ -1084,6 +1094,8 @@ module sk_ecc_model #(
     bit          chk;
     a = {paddr[11:2], 2'b00};
     apb_checks++;
+    if (pwrite) inj_apb_write_seen(a);  // injection hook
+    if (el_apb_xfer(a)) return;  // injection hook
     if (a >= 12'h080 && a < 12'h100) begin
       inj_apb_xfer(a);
       return;
@@ -1108,8 +1120,8 @@ module sk_ecc_model #(
         r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) &
             ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
         12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
-        12'h02c: r_irq_enable = 5'(strobed({27'h0, r_irq_enable}, pwdata, pstrb));
-        12'h040: if (pstrb[0]) status = status & ~pwdata[4:0];
+        12'h02c: r_irq_enable = 6'(strobed({26'h0, r_irq_enable}, pwdata, pstrb));  // injection hook
+        12'h040: if (pstrb[0]) status = status & ~pwdata[5:0];  // injection hook
         12'h048: if (pstrb != 0) ue_count = 0;
         12'h04c: if (pstrb != 0) addr_count = 0;
         12'h050: if (pstrb != 0) poison_count = 0;
@@ -1136,9 +1148,9 @@ module sk_ecc_model #(
       12'h020: exp = {16'h0, r_scrub_backlog};
       12'h024: exp = r_exit_mode;
       12'h028: exp = {16'h0, r_irq_spacing};
-      12'h02c: exp = {27'h0, r_irq_enable};
+      12'h02c: exp = {26'h0, r_irq_enable};  // injection hook
       12'h040: begin
-        exp = {27'h0, status};
+        exp = {26'h0, status};  // injection hook
         chk = quiet() && !uncertain;
       end
       12'h044: begin

@@ -340,7 +340,8 @@ module tb #(
       .alarm_ue  (alarm_ue),
       .alarm_hard(alarm_hard),
       .alarm_cfg (alarm_cfg),
-      .irq       (irq)
+      .irq       (irq),
+      .inj_strap (inj_strap)  // injection hook
   );
 
   // ---------------------------------------------------------------------------------------------
