@@ -736,9 +736,8 @@ function automatic void inj_apb_xfer(input logic [11:0] a);
     exp = inj_reg_value(a, chk);
     chk = 1;
   end
-  if (a == 12'h084 && PORTS < 4) begin
-    exp[19:16+PORTS] = prdata[19:16+PORTS];
-  end
+  // port-select bits of ports that do not exist are not specified as reserved
+  if (a == 12'h084) for (int b = 16 + PORTS; b < 20; b++) exp[b] = prdata[b];
   if (chk && prdata !== exp)
     `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
 endfunction
