@@ -427,7 +427,7 @@ function automatic void inj_cand(input int p, input int s, input longint w, ref 
   end else begin
     touch(f.victim);
     cand.delete();
-    foreach (sts[f.victim][i]) cand.push_back(sts[f.victim][i]);
+    for (int i = 0; i < sts[f.victim].size(); i++) cand.push_back(sts[f.victim][i]);
   end
 endfunction
 
@@ -448,7 +448,7 @@ function automatic void inj_open_variants();
   w = inj_wait_word;
   touch(w);
   key = key_of(w, inj_wait_port);
-  foreach (sts[w][i]) have[$sformatf("%h", sts[w][i])] = 1;
+  for (int i = 0; i < sts[w].size(); i++) have[$sformatf("%h", sts[w][i])] = 1;
   n = sts[w].size();
   for (int i = 0; i < n; i++) begin
     if (sts[w][i].inj) continue;
@@ -472,7 +472,7 @@ function automatic void inj_resolve(input bit taken);
   st_t    pre[$];
   w = inj_wait_word;
   if (taken) inj_open_variants();
-  foreach (sts[w][i]) begin
+  for (int i = 0; i < sts[w].size(); i++) begin
     if (sts[w][i].inj == taken) keep.push_back(sts[w][i]);
     else pre.push_back(sts[w][i]);
   end

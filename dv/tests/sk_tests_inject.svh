@@ -1,21 +1,21 @@
 // fault campaigns through the injection unit, and the hard-fault list and interrupt spacing
 
-localparam logic [11:0] REG_HARD_COUNT = 12'h054;
-localparam logic [11:0] REG_HARD_INFO = 12'h058;
-localparam logic [11:0] REG_HARD_CLEAR = 12'h05c;
-localparam logic [11:0] REG_INJ_KEY = 12'h080;
-localparam logic [11:0] REG_INJ_CTRL = 12'h084;
-localparam logic [11:0] REG_INJ_MATCH = 12'h088;
-localparam logic [11:0] REG_INJ_MATCH_MASK = 12'h08c;
-localparam logic [11:0] REG_INJ_NTH = 12'h090;
-localparam logic [11:0] REG_INJ_SEED = 12'h094;
-localparam logic [11:0] REG_INJ_ROW_FLIP = 12'h098;
-localparam logic [11:0] REG_INJ_FOLD_FLIP = 12'h09c;
-localparam logic [11:0] REG_INJ_MASK0 = 12'h0a0;
-localparam logic [11:0] REG_INJ_STATUS = 12'h0c4;
-localparam logic [11:0] REG_INJ_FIRED = 12'h0c8;
-localparam logic [11:0] REG_INJ_LAST = 12'h0cc;
-localparam logic [11:0] REG_HARD_ADDR0 = 12'h180;
+localparam logic [11:0] IR_HARD_COUNT = 12'h054;
+localparam logic [11:0] IR_HARD_INFO = 12'h058;
+localparam logic [11:0] IR_HARD_CLEAR = 12'h05c;
+localparam logic [11:0] IR_INJ_KEY = 12'h080;
+localparam logic [11:0] IR_INJ_CTRL = 12'h084;
+localparam logic [11:0] IR_INJ_MATCH = 12'h088;
+localparam logic [11:0] IR_INJ_MATCH_MASK = 12'h08c;
+localparam logic [11:0] IR_INJ_NTH = 12'h090;
+localparam logic [11:0] IR_INJ_SEED = 12'h094;
+localparam logic [11:0] IR_INJ_ROW_FLIP = 12'h098;
+localparam logic [11:0] IR_INJ_FOLD_FLIP = 12'h09c;
+localparam logic [11:0] IR_INJ_MASK0 = 12'h0a0;
+localparam logic [11:0] IR_INJ_STATUS = 12'h0c4;
+localparam logic [11:0] IR_INJ_FIRED = 12'h0c8;
+localparam logic [11:0] IR_INJ_LAST = 12'h0cc;
+localparam logic [11:0] IR_HARD_ADDR0 = 12'h180;
 localparam int INJ_CHECK_W = GF_M * ECC_T;
 localparam int INJ_PARITY = DATA_W + INJ_CHECK_W;
 localparam int KIND_STORED = 0;
@@ -38,13 +38,13 @@ endtask
 
 task automatic inj_unlock();
   if (inj_strap !== 1'b1) strap_set(1'b1);
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
 endtask
 
 task automatic inj_set_masks(input smask_t m, input fmask_t f);
-  for (int k = 0; k < 9; k++) apb_wr(REG_INJ_MASK0 + 4 * k, 32'(m >> (32 * k)));
-  apb_wr(REG_INJ_FOLD_FLIP, 32'(f));
+  for (int k = 0; k < 9; k++) apb_wr(IR_INJ_MASK0 + 4 * k, 32'(m >> (32 * k)));
+  apb_wr(IR_INJ_FOLD_FLIP, 32'(f));
 endtask
 
 function automatic logic [31:0] inj_ctrl_of(input int kind, input bit every, input bit lfsr,
@@ -59,24 +59,24 @@ endfunction
 
 // match exactly word w
 task automatic inj_target(input longint w, input int nth = 1);
-  apb_wr(REG_INJ_MATCH, 32'(u_model.fold_of(w)));
-  apb_wr(REG_INJ_MATCH_MASK, 32'(fmask_t'('1)));
-  apb_wr(REG_INJ_NTH, nth);
+  apb_wr(IR_INJ_MATCH, 32'(u_model.fold_of(w)));
+  apb_wr(IR_INJ_MATCH_MASK, 32'(fmask_t'('1)));
+  apb_wr(IR_INJ_NTH, nth);
 endtask
 
 // configure disarmed, then arm, and let a position draw end
 task automatic inj_arm(input logic [31:0] ctrl);
   logic [31:0] v;
-  apb_wr(REG_INJ_CTRL, ctrl);
-  apb_wr(REG_INJ_CTRL, ctrl | 32'h8000_0000);
+  apb_wr(IR_INJ_CTRL, ctrl);
+  apb_wr(IR_INJ_CTRL, ctrl | 32'h8000_0000);
   repeat (60) @(posedge clk);
-  apb_rd(REG_INJ_STATUS, v);
-  for (int k = 0; k < 9; k++) apb_rd(REG_INJ_MASK0 + 4 * k, v);
-  apb_rd(REG_INJ_FOLD_FLIP, v);
+  apb_rd(IR_INJ_STATUS, v);
+  for (int k = 0; k < 9; k++) apb_rd(IR_INJ_MASK0 + 4 * k, v);
+  apb_rd(IR_INJ_FOLD_FLIP, v);
 endtask
 
 task automatic inj_disarm();
-  apb_wr(REG_INJ_CTRL, 32'h0);
+  apb_wr(IR_INJ_CTRL, 32'h0);
 endtask
 
 // wait for the read-modify-write engine to take a stored fault
@@ -85,12 +85,12 @@ task automatic inj_wait_taken();
   int n;
   n = 0;
   do begin
-    apb_rd(REG_INJ_STATUS, v);
+    apb_rd(IR_INJ_STATUS, v);
     n++;
   end while (v[4] === 1'b1 && n < 100);
   if (v[4] !== 1'b0) `SK_ERR(("inject: stored fault still waiting after %0d status reads", n));
-  apb_rd(REG_INJ_FIRED, v);
-  apb_rd(REG_INJ_LAST, v);
+  apb_rd(IR_INJ_FIRED, v);
+  apb_rd(IR_INJ_LAST, v);
   quiesce();
 endtask
 
@@ -279,7 +279,7 @@ task automatic t_inj_addr_sweep();
       write_word(p, 1, w, rand_data());
       write_word(p, 1, vw, rand_data());
       quiesce();
-      apb_wr(REG_INJ_ROW_FLIP, 32'(flip));
+      apb_wr(IR_INJ_ROW_FLIP, 32'(flip));
       inj_target(w);
       inj_arm(inj_ctrl_of(KIND_ADDR, 0, 0, 0, 0, port_bit(p)));
       if (op == 0) begin
@@ -297,8 +297,8 @@ task automatic t_inj_addr_sweep();
         quiesce();
         read_one(p, vw);
       end
-      apb_rd(REG_INJ_FIRED, v);
-      apb_rd(REG_INJ_LAST, v);
+      apb_rd(IR_INJ_FIRED, v);
+      apb_rd(IR_INJ_LAST, v);
       n++;
     end
     if (k % 4 == 3) check_log();
@@ -412,104 +412,104 @@ task automatic t_inj_locked();
   logic [11:0] regs[$];
   longint w;
   start_all();
-  regs = '{REG_INJ_CTRL, REG_INJ_MATCH, REG_INJ_MATCH_MASK, REG_INJ_NTH, REG_INJ_SEED,
-           REG_INJ_ROW_FLIP, REG_INJ_FOLD_FLIP, REG_INJ_MASK0, 12'h0c0};
+  regs = '{IR_INJ_CTRL, IR_INJ_MATCH, IR_INJ_MATCH_MASK, IR_INJ_NTH, IR_INJ_SEED,
+           IR_INJ_ROW_FLIP, IR_INJ_FOLD_FLIP, IR_INJ_MASK0, 12'h0c0};
   // reset values
   for (logic [11:0] a = 12'h080; a <= 12'h0cc; a += 4) apb_rd(a, v);
   apb_rd(12'h0d0, v);
   apb_wr(12'h0fc, 32'h0);
   // strap low: the keys do nothing, every write refused
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_rd(REG_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
   foreach (regs[i]) apb_wr(regs[i], 32'hffffffff);
   foreach (regs[i]) apb_rd(regs[i], v);
   // strap high, no keys
   strap_set(1'b1);
-  apb_rd(REG_INJ_KEY, v);
-  apb_rd(REG_INJ_STATUS, v);
+  apb_rd(IR_INJ_KEY, v);
+  apb_rd(IR_INJ_STATUS, v);
   foreach (regs[i]) apb_wr(regs[i], 32'hffffffff);
-  apb_wr(REG_INJ_CTRL, inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf) | 32'h8000_0000);
+  apb_wr(IR_INJ_CTRL, inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf) | 32'h8000_0000);
   w = 77 % NWORDS;
   for (int p = 0; p < PORTS; p++) read_one(p, w);
   // wrong sequences
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
   apb_wr(REG_CE_THRESH, 32'h10);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_rd(REG_INJ_KEY, v);
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
   apb_wr(12'h0fc, 32'h0);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_rd(REG_INJ_KEY, v);
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
-  apb_wr(REG_INJ_CTRL, 32'h1);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_rd(REG_INJ_KEY, v);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
-  apb_rd(REG_INJ_KEY, v);
-  apb_wr(REG_INJ_KEY, 32'h494E4A31, 4'h7);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_rd(REG_INJ_KEY, v);
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32, 4'he);
-  apb_rd(REG_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_CTRL, 32'h1);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_rd(IR_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31, 4'h7);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32, 4'he);
+  apb_rd(IR_INJ_KEY, v);
   foreach (regs[i]) apb_wr(regs[i], 32'h1);
   // a read between the keys does not cancel
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
-  apb_rd(REG_INJ_CTRL, v);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_rd(REG_INJ_KEY, v);
-  apb_rd(REG_INJ_STATUS, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_rd(IR_INJ_CTRL, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_rd(IR_INJ_STATUS, v);
   // unlocked: registers written, unprivileged writes refused, read-only writes ignored
   foreach (regs[i]) apb_wr(regs[i], $urandom());
   foreach (regs[i]) apb_rd(regs[i], v);
   foreach (regs[i]) apb_wr(regs[i], $urandom(), 4'hf, 3'b000);
   foreach (regs[i]) apb_rd(regs[i], v);
-  apb_wr(REG_INJ_FIRED, 32'hffffffff);
-  apb_wr(REG_INJ_LAST, 32'hffffffff);
-  apb_rd(REG_INJ_FIRED, v);
+  apb_wr(IR_INJ_FIRED, 32'hffffffff);
+  apb_wr(IR_INJ_LAST, 32'hffffffff);
+  apb_rd(IR_INJ_FIRED, v);
   // the configuration lock does not freeze the unit
   apb_wr(REG_CTRL, 32'h1);
   inj_set_masks(smask_t'(1) << 5, '0);
-  apb_wr(REG_INJ_MATCH_MASK, 32'h0);
-  apb_wr(REG_INJ_NTH, 1);
+  apb_wr(IR_INJ_MATCH_MASK, 32'h0);
+  apb_wr(IR_INJ_NTH, 1);
   inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
   for (int p = 0; p < PORTS; p++) read_one(p, w);
-  apb_rd(REG_INJ_FIRED, v);
+  apb_rd(IR_INJ_FIRED, v);
   // relock in mid-campaign by a write to INJ_KEY
-  apb_wr(REG_INJ_KEY, 32'h0);
-  apb_rd(REG_INJ_CTRL, v);
-  apb_rd(REG_INJ_STATUS, v);
+  apb_wr(IR_INJ_KEY, 32'h0);
+  apb_rd(IR_INJ_CTRL, v);
+  apb_rd(IR_INJ_STATUS, v);
   for (int p = 0; p < PORTS; p++) read_one(p, w);
   foreach (regs[i]) apb_wr(regs[i], 32'h0);
-  apb_rd(REG_INJ_FIRED, v);
+  apb_rd(IR_INJ_FIRED, v);
   // unlock again and arm; the strap falling locks
   inj_unlock();
   inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
   read_one(0, w);
   strap_set(1'b0);
-  apb_rd(REG_INJ_KEY, v);
-  apb_rd(REG_INJ_CTRL, v);
+  apb_rd(IR_INJ_KEY, v);
+  apb_rd(IR_INJ_CTRL, v);
   for (int p = 0; p < PORTS; p++) read_one(p, w);
-  apb_wr(REG_INJ_CTRL, 32'h8000_0001);
+  apb_wr(IR_INJ_CTRL, 32'h8000_0001);
   // the strap back high: still locked
   strap_set(1'b1);
-  apb_rd(REG_INJ_KEY, v);
+  apb_rd(IR_INJ_KEY, v);
   for (int p = 0; p < PORTS; p++) read_one(p, w);
   // relock by the first key, and its new sequence
   inj_unlock();
   inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
-  apb_wr(REG_INJ_KEY, 32'h494E4A31);
-  apb_rd(REG_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_rd(IR_INJ_KEY, v);
   read_one(0, w);
-  apb_wr(REG_INJ_KEY, 32'h494E4A32);
-  apb_rd(REG_INJ_KEY, v);
-  apb_rd(REG_INJ_CTRL, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_rd(IR_INJ_CTRL, v);
   // a reset locks
   reset_dut();
   wait_running(all_banks());
-  apb_rd(REG_INJ_KEY, v);
+  apb_rd(IR_INJ_KEY, v);
   for (logic [11:0] a = 12'h080; a <= 12'h0cc; a += 4) apb_rd(a, v);
   read_one(0, w);
   check_log();
@@ -534,25 +534,25 @@ task automatic t_inj_nth();
   inj_target(w, 3);
   inj_arm(inj_ctrl_of(KIND_RETURN, 0, 0, 0, 0, 4'hf));
   for (int k = 0; k < 7; k++) read_one(k % PORTS, w);
-  apb_rd(REG_INJ_FIRED, v);
-  apb_rd(REG_INJ_CTRL, v);
+  apb_rd(IR_INJ_FIRED, v);
+  apb_rd(IR_INJ_CTRL, v);
   // every second access
   inj_target(w, 2);
   inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
   for (int k = 0; k < 8; k++) read_one(k % PORTS, w);
-  apb_rd(REG_INJ_FIRED, v);
+  apb_rd(IR_INJ_FIRED, v);
   inj_disarm();
   // N of 0 taken as 1, on a multi-beat burst of one word per beat
   inj_target(w, 0);
-  apb_wr(REG_INJ_MATCH_MASK, 32'h0);
+  apb_wr(IR_INJ_MATCH_MASK, 32'h0);
   inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
   axi_read(0, 1, byte_of(w & ~longint'(3)), 3, MAX_SIZE, B_INCR);
   quiesce();
   inj_disarm();
   // match mask on the bank bits: every row of the bank, no other bank
-  apb_wr(REG_INJ_MATCH, b);
-  apb_wr(REG_INJ_MATCH_MASK, BANKS - 1);
-  apb_wr(REG_INJ_NTH, 1);
+  apb_wr(IR_INJ_MATCH, b);
+  apb_wr(IR_INJ_MATCH_MASK, BANKS - 1);
+  apb_wr(IR_INJ_NTH, 1);
   inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
   for (int k = 0; k < 12; k++) begin
     longint x;
@@ -583,19 +583,19 @@ task automatic t_inj_nth();
   write_word(0, 1, w, rand_data());
   quiesce();
   read_one(0, w);
-  apb_rd(REG_INJ_FIRED, v);
+  apb_rd(IR_INJ_FIRED, v);
   // draws: every region, every count, seeds 0 and others, redrawn after each firing
   for (int k = 0; k < (inj_short() ? 12 : 40); k++) begin
-    apb_wr(REG_INJ_SEED, (k % 5 == 0) ? 0 : $urandom());
+    apb_wr(IR_INJ_SEED, (k % 5 == 0) ? 0 : $urandom());
     inj_target(w, 1);
     inj_arm(inj_ctrl_of(KIND_RETURN, k % 3 == 0, 1, k % 8, k % 8, 4'hf));
     read_one(k % PORTS, w);
-    for (int j = 0; j < 9; j++) apb_rd(REG_INJ_MASK0 + 4 * j, v);
-    apb_rd(REG_INJ_FOLD_FLIP, v);
-    apb_rd(REG_INJ_SEED, v);
+    for (int j = 0; j < 9; j++) apb_rd(IR_INJ_MASK0 + 4 * j, v);
+    apb_rd(IR_INJ_FOLD_FLIP, v);
+    apb_rd(IR_INJ_SEED, v);
     inj_disarm();
   end
-  apb_rd(REG_INJ_FIRED, v);
+  apb_rd(IR_INJ_FIRED, v);
   check_log();
   summary = "every Nth, one-shot, match mask, port selection and position draws";
 endtask
@@ -624,8 +624,8 @@ task automatic t_errlog_hard();
   longint ws[$];
   start_all();
   apb_wr(REG_IRQ_ENABLE, 32'h4);
-  apb_rd(REG_HARD_COUNT, v);
-  apb_rd(REG_HARD_INFO, v);
+  apb_rd(IR_HARD_COUNT, v);
+  apb_rd(IR_HARD_INFO, v);
   // rewritten by a full write, then by a partial write
   for (int k = 0; k < 4; k++) begin
     longint w;
@@ -635,8 +635,8 @@ task automatic t_errlog_hard();
     quiesce();
     hard_fault_at(w, k % PORTS, k % 2);
     check_log();
-    for (int j = 0; j < 8; j++) apb_rd(REG_HARD_ADDR0 + 4 * j, v);
-    apb_rd(REG_HARD_INFO, v);
+    for (int j = 0; j < 8; j++) apb_rd(IR_HARD_ADDR0 + 4 * j, v);
+    apb_rd(IR_HARD_INFO, v);
   end
   // an error seen again with no rewrite is not a hard fault
   begin
@@ -691,16 +691,16 @@ task automatic t_errlog_hard();
   end
   check_log();
   // counter clear, status clear, list clear
-  apb_wr(REG_HARD_COUNT, 32'h0, 4'h0);
-  apb_wr(REG_HARD_COUNT, 32'h0, 4'hf, 3'b000);
-  apb_wr(REG_HARD_CLEAR, 32'h1, 4'hf, 3'b000);
-  apb_wr(REG_HARD_CLEAR, 32'h0);
+  apb_wr(IR_HARD_COUNT, 32'h0, 4'h0);
+  apb_wr(IR_HARD_COUNT, 32'h0, 4'hf, 3'b000);
+  apb_wr(IR_HARD_CLEAR, 32'h1, 4'hf, 3'b000);
+  apb_wr(IR_HARD_CLEAR, 32'h0);
   check_log();
-  apb_wr(REG_HARD_COUNT, 32'h0);
+  apb_wr(IR_HARD_COUNT, 32'h0);
   apb_wr(REG_STATUS, 32'h4);
-  apb_wr(REG_HARD_CLEAR, 32'h1);
-  for (int j = 0; j < 8; j++) apb_rd(REG_HARD_ADDR0 + 4 * j, v);
-  apb_rd(REG_HARD_INFO, v);
+  apb_wr(IR_HARD_CLEAR, 32'h1);
+  for (int j = 0; j < 8; j++) apb_rd(IR_HARD_ADDR0 + 4 * j, v);
+  apb_rd(IR_HARD_INFO, v);
   check_log();
   summary = "hard faults after full, partial and injected rewrites; repeats without rewrite ignored";
 endtask
@@ -720,22 +720,22 @@ task automatic t_errlog_hard_overflow();
   end
   foreach (ws[k]) begin
     hard_fault_at(ws[k], k % PORTS, 0);
-    apb_rd(REG_HARD_INFO, v);
+    apb_rd(IR_HARD_INFO, v);
   end
-  for (int j = 0; j < 8; j++) apb_rd(REG_HARD_ADDR0 + 4 * j, v);
+  for (int j = 0; j < 8; j++) apb_rd(IR_HARD_ADDR0 + 4 * j, v);
   check_log();
-  apb_rd(REG_HARD_COUNT, v);
+  apb_rd(IR_HARD_COUNT, v);
   // a listed address again: counted, no overflow change
   hard_fault_at(ws[1], 0, 0);
-  apb_rd(REG_HARD_INFO, v);
-  apb_rd(REG_HARD_COUNT, v);
-  apb_wr(REG_HARD_CLEAR, 32'h1);
-  apb_rd(REG_HARD_INFO, v);
-  for (int j = 0; j < 8; j++) apb_rd(REG_HARD_ADDR0 + 4 * j, v);
+  apb_rd(IR_HARD_INFO, v);
+  apb_rd(IR_HARD_COUNT, v);
+  apb_wr(IR_HARD_CLEAR, 32'h1);
+  apb_rd(IR_HARD_INFO, v);
+  for (int j = 0; j < 8; j++) apb_rd(IR_HARD_ADDR0 + 4 * j, v);
   // refills from index 0
   hard_fault_at(ws[9], 0, 0);
-  for (int j = 0; j < 2; j++) apb_rd(REG_HARD_ADDR0 + 4 * j, v);
-  apb_rd(REG_HARD_INFO, v);
+  for (int j = 0; j < 2; j++) apb_rd(IR_HARD_ADDR0 + 4 * j, v);
+  apb_rd(IR_HARD_INFO, v);
   // nine distinct words push the first out of the repeat list: no hard fault for it
   begin
     longint xs[$];
