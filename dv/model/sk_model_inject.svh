@@ -74,6 +74,7 @@ int hard_seen;
 // interrupt spacing monitor
 bit irq_q;
 longint irq_fall;
+int irq_fall_spacing;
 longint irq_cond_chg;
 bit irq_cond_q;
 longint irq_rises;
@@ -115,6 +116,7 @@ function automatic void inj_reset();
   hard_count = 0;
   el_unsure = 0;
   irq_fall = -1;
+  irq_fall_spacing = 0;
   irq_cond_chg = cycle;
   inj_rst_cycle = cycle;
 endfunction
@@ -573,7 +575,7 @@ endfunction
 
 function automatic bit el_irq_level(input bit cond);
   if (cycle - irq_cond_chg < 8) return irq;
-  if (r_irq_spacing != 0 && irq_fall >= 0 && cycle - irq_fall < longint'(r_irq_spacing) + 8)
+  if (irq_fall >= 0 && cycle - irq_fall < longint'(irq_fall_spacing) + 8)
     return irq;
   return cond;
 endfunction
@@ -588,14 +590,18 @@ always @(posedge clk) begin
     cond = el_irq_cond();
     if (cond != irq_cond_q) irq_cond_chg = cycle;
     irq_cond_q = cond;
-    if (irq_q && !irq) irq_fall = cycle;
+    // the counter loads the spacing of the cycle after the fall
+    if (irq_q && !irq) begin
+      irq_fall = cycle;
+      irq_fall_spacing = r_irq_spacing;
+    end
     if (!irq_q && irq) begin
       irq_rises++;
-      if (irq_fall >= 0 && r_irq_spacing != 0) begin
+      if (irq_fall >= 0 && irq_fall_spacing != 0) begin
         irq_spacing_checked++;
-        if (cycle - irq_fall < longint'(r_irq_spacing))
-          `SK_ERR(("model: irq rose %0d cycles after it fell, IRQ_SPACING %0d", cycle - irq_fall,
-                   r_irq_spacing));
+        if (cycle - irq_fall < longint'(irq_fall_spacing))
+          `SK_ERR(("model: irq rose %0d cycles after it fell, IRQ_SPACING %0d at the fall",
+                   cycle - irq_fall, irq_fall_spacing));
       end
       if (!cond && cycle - irq_cond_chg > 6)
         `SK_ERR(("model: irq rose with no enabled STATUS bit set"));
@@ -603,9 +609,9 @@ always @(posedge clk) begin
     if (irq && !cond && cycle - irq_cond_chg > 6)
       `SK_ERR(("model: irq high with no enabled STATUS bit set for %0d cycles", cycle - irq_cond_chg));
     if (!irq && cond && cycle - irq_cond_chg > 8 &&
-        (irq_fall < 0 || cycle - irq_fall > longint'(r_irq_spacing) + 8))
+        (irq_fall < 0 || cycle - irq_fall > longint'(irq_fall_spacing) + 8))
       `SK_ERR(("model: irq low with an enabled STATUS bit set, %0d cycles after it fell (spacing %0d)",
-               irq_fall < 0 ? -1 : cycle - irq_fall, r_irq_spacing));
+               irq_fall < 0 ? -1 : cycle - irq_fall, irq_fall_spacing));
     irq_q <= irq;
   end
 end
