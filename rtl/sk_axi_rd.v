@@ -258,8 +258,6 @@ module sk_axi_rd #(
       .win_push_tag    ({{(TAG_W - ROB_W) {1'b0}}, rob_alloc_slot}),
       .lock_valid      (lock_valid),
       .lock_word       (lock_word),
-      .lock_alloc_valid(lock_alloc_valid),
-      .lock_alloc_word (lock_alloc_word),
       .bank_run        (bank_run),
       .win_req         (rd_req),
       .win_gnt         (rd_gnt),
@@ -280,8 +278,9 @@ module sk_axi_rd #(
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // exclusives are plain reads, and the count is for the bound checker
-  wire rd_unused = s_axi_arlock ^ (^ar_count);
+  // exclusives are plain reads, and the count is for the bound checker. The window sees the
+  // intake's allocation through the hazard table, so the allocation broadcast is not used.
+  wire rd_unused = s_axi_arlock ^ (^ar_count) ^ lock_alloc_valid ^ (^lock_alloc_word);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

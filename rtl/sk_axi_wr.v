@@ -395,8 +395,6 @@ module sk_axi_wr #(
       .win_push_tag    ({{(TAG_W - BTRK_W) {1'b0}}, ef_entry}),
       .lock_valid      (lock_valid),
       .lock_word       (lock_word),
-      .lock_alloc_valid(lock_alloc_valid),
-      .lock_alloc_word (lock_alloc_word),
       .bank_run        (bank_run),
       .win_req         (wr_req),
       .win_gnt         (wr_gnt),
@@ -550,8 +548,10 @@ module sk_axi_wr #(
   assign s_axi_bresp = b_resp_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // exclusives are plain writes, counts are for the bound checker, tags hold the entry in low bits
-  wire wr_unused = s_axi_awlock ^ (^aw_count) ^ (^ef_count) ^ (^wr_acc_tag) ^ (^rmw_done_tag);
+  // exclusives are plain writes, counts are for the bound checker, tags hold the entry in low
+  // bits. The window sees the intake's allocation through the hazard table.
+  wire wr_unused = s_axi_awlock ^ (^aw_count) ^ (^ef_count) ^ (^wr_acc_tag) ^ (^rmw_done_tag) ^
+      lock_alloc_valid ^ (^lock_alloc_word);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

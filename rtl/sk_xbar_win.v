@@ -23,8 +23,6 @@ module sk_xbar_win #(
     win_push_tag,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     bank_run,
     win_req,
     win_gnt,
@@ -65,8 +63,6 @@ module sk_xbar_win #(
   // hazard table and bank state
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
-  input lock_alloc_valid;
-  input [WORD_W-1:0] lock_alloc_word;
   input [BANKS-1:0] bank_run;
 
   // request and registered grant
@@ -130,6 +126,7 @@ module sk_xbar_win #(
   wire                       push_fire;
   wire    [      BANK_W-1:0] push_bank;
   reg     [       BANKS-1:0] push_boh;
+  reg     [       BANKS-1:0] acc_boh;
 
   // accept and handoff
   reg     [       WIN_N-1:0] held;
@@ -146,27 +143,19 @@ module sk_xbar_win #(
   reg     [ WIN_N*WIN_N-1:0] cur_blk;
   reg     [       WIN_N-1:0] cur_block;
   reg     [       WIN_N-1:0] cur_block2;
-  reg     [       WIN_N-1:0] push_blk;
-  reg                        push_block;
-  reg                        push_block2;
-  reg     [       WIN_N-1:0] nxt_block;
-  reg     [       WIN_N-1:0] nxt_block2;
   reg     [       WIN_N-1:0] roh_d;
   reg     [      WORD_W-1:0] rword_d;
-  reg     [       WIN_N-1:0] nxt_run;
-  reg     [ WIN_N*HAZ_N-1:0] nxt_lmatch;
-  reg     [       WIN_N-1:0] nxt_alloc;
-  reg     [       WIN_N-1:0] elig_pre;
+  reg     [       WIN_N-1:0] cur_run;
+  reg     [       WIN_N-1:0] cur_free;
   reg     [       WIN_N-1:0] elig_d;
-  reg     [       WIN_N-1:0] sec_pre;
+  reg     [       WIN_N-1:0] sec_d;
   reg     [       WIN_N-1:0] pelig_d;
   reg     [       BANKS-1:0] ebank_d;
-  reg     [       BANKS-1:0] sbank_pre;
+  reg     [       BANKS-1:0] sbank_d;
   reg     [       HAZ_N-1:0] wait_d;
 
   // lock compare
   reg     [ WIN_N*HAZ_N-1:0] cur_lmatch;
-  reg     [       HAZ_N-1:0] push_lmatch;
 
   // output muxes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -228,6 +217,10 @@ module sk_xbar_win #(
         if (j != i && held[j] && win_older_q[j*WIN_N+i]) acc_oh[i] = 1'b0;
       end
     end
+    acc_boh = {BANKS{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (acc_oh[i]) acc_boh = acc_boh | win_boh_q[i*BANKS+:BANKS];
+    end
   end
 
   // the offer is the oldest partial entry with no older entry of its bank, registered. The
@@ -241,11 +234,12 @@ module sk_xbar_win #(
     end
   end
 
-  // requests: a bank whose oldest entry is eligible without a grant, or whose oldest entry
-  // holds a grant while the second entry of the bank can follow it
-  assign win_req = win_ebank_q & (~win_gnt | win_sbank_q);
+  // requests: a bank whose oldest entry is eligible without a grant, or whose oldest entry is
+  // accepted now while the second entry of the bank can follow it. A dropped grant is asked
+  // for again from the next cycle only.
+  assign win_req = win_ebank_q & (~win_gnt | (win_sbank_q & acc_boh));
 
-  // hazard-table compare on the stored words and the pushed word
+  // hazard-table compare on the stored words
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
       for (h = 0; h < HAZ_N; h = h + 1) begin
@@ -253,13 +247,12 @@ module sk_xbar_win #(
             (win_word_q[i*WORD_W+:WORD_W] == lock_word[h*WORD_W+:WORD_W]);
       end
     end
-    for (h = 0; h < HAZ_N; h = h + 1) begin
-      push_lmatch[h] = lock_valid[h] & (win_push_word == lock_word[h*WORD_W+:WORD_W]);
-    end
   end
 
   // next window state; the free slot takes the pushed fields whether or not the push fires,
-  // so that only the valid bit waits for the push handshake
+  // so that only the valid bit waits for the push handshake. The registered bits below are
+  // computed for kept entries only. A pushed entry gets its bits one cycle later from its own
+  // registers, which keeps the push path off the eligibility flops.
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
       if (push_oh[i]) begin
@@ -267,13 +260,11 @@ module sk_xbar_win #(
         nxt_word[i*WORD_W+:WORD_W] = win_push_word;
         nxt_boh[i*BANKS+:BANKS] = push_boh;
         nxt_part[i] = win_push_partial;
-        nxt_lmatch[i*HAZ_N+:HAZ_N] = push_lmatch;
       end else begin
         nxt_vld[i] = keep[i];
         nxt_word[i*WORD_W+:WORD_W] = win_word_q[i*WORD_W+:WORD_W];
         nxt_boh[i*BANKS+:BANKS] = win_boh_q[i*BANKS+:BANKS];
         nxt_part[i] = win_part_q[i];
-        nxt_lmatch[i*HAZ_N+:HAZ_N] = cur_lmatch[i*HAZ_N+:HAZ_N];
       end
     end
 
@@ -287,15 +278,13 @@ module sk_xbar_win #(
     end
   end
 
-  // order blocks: one older entry of the bank, and two or more. The pushed entry is the
-  // youngest and blocks no other, so the kept entries' blocks do not wait for the push.
+  // order blocks among the kept entries: one older entry of the bank, and two or more
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
       for (j = 0; j < WIN_N; j = j + 1) begin
         cur_blk[j*WIN_N+i] = keep[j] && (j != i) && win_older_q[j*WIN_N+i] &&
             |(win_boh_q[i*BANKS+:BANKS] & win_boh_q[j*BANKS+:BANKS]);
       end
-      push_blk[i] = keep[i] && |(push_boh & win_boh_q[i*BANKS+:BANKS]);
     end
     for (i = 0; i < WIN_N; i = i + 1) begin
       cur_block[i] = 1'b0;
@@ -303,51 +292,43 @@ module sk_xbar_win #(
         if (cur_blk[j*WIN_N+i]) cur_block[i] = 1'b1;
       end
     end
-    push_block  = |push_blk;
-    push_block2 = |(push_blk & cur_block);
     for (i = 0; i < WIN_N; i = i + 1) begin
       cur_block2[i] = 1'b0;
       for (j = 0; j < WIN_N; j = j + 1) begin
         if (cur_blk[j*WIN_N+i] && cur_block[j]) cur_block2[i] = 1'b1;
       end
-      nxt_block[i]  = push_oh[i] ? push_block : cur_block[i];
-      nxt_block2[i] = push_oh[i] ? push_block2 : cur_block2[i];
     end
-    pelig_d = nxt_vld & nxt_part & ~nxt_block;
-    roh_d   = sk_win_oldest(pelig_d, nxt_older);
+    pelig_d = keep & win_part_q & ~cur_block;
+    roh_d   = sk_win_oldest(pelig_d, win_older_q);
     rword_d = {WORD_W{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
-      if (roh_d[i]) rword_d = rword_d | nxt_word[i*WORD_W+:WORD_W];
+      if (roh_d[i]) rword_d = rword_d | win_word_q[i*WORD_W+:WORD_W];
     end
   end
 
   // eligibility for the next cycle
   always @* begin
     for (i = 0; i < WIN_N; i = i + 1) begin
-      nxt_run[i] = |(nxt_boh[i*BANKS+:BANKS] & bank_run);
-      elig_pre[i] = nxt_vld[i] & ~nxt_part[i] & ~nxt_block[i] & nxt_run[i] &
-          ~|nxt_lmatch[i*HAZ_N+:HAZ_N];
-      // the intake's word arrives last
-      nxt_alloc[i] = lock_alloc_valid & (nxt_word[i*WORD_W+:WORD_W] == lock_alloc_word);
-      elig_d[i] = elig_pre[i] & ~nxt_alloc[i];
+      cur_run[i]  = |(win_boh_q[i*BANKS+:BANKS] & bank_run);
+      cur_free[i] = keep[i] & ~win_part_q[i] & cur_run[i] & ~|cur_lmatch[i*HAZ_N+:HAZ_N];
+      elig_d[i]   = cur_free[i] & ~cur_block[i];
       // second entry of its bank, behind exactly one older entry
-      sec_pre[i] = nxt_vld[i] & ~nxt_part[i] & nxt_block[i] & ~nxt_block2[i] & nxt_run[i] &
-          ~|nxt_lmatch[i*HAZ_N+:HAZ_N] & ~nxt_alloc[i];
+      sec_d[i]    = cur_free[i] & cur_block[i] & ~cur_block2[i];
     end
 
     // the older entry of a second entry is the oldest of the bank, so the second bit is this
     // bank bit with the bank's eligible bit, taken together in the request
-    ebank_d   = {BANKS{1'b0}};
-    sbank_pre = {BANKS{1'b0}};
+    ebank_d = {BANKS{1'b0}};
+    sbank_d = {BANKS{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
-      if (elig_d[i]) ebank_d = ebank_d | nxt_boh[i*BANKS+:BANKS];
-      if (sec_pre[i]) sbank_pre = sbank_pre | nxt_boh[i*BANKS+:BANKS];
+      if (elig_d[i]) ebank_d = ebank_d | win_boh_q[i*BANKS+:BANKS];
+      if (sec_d[i]) sbank_d = sbank_d | win_boh_q[i*BANKS+:BANKS];
     end
 
     wait_d = {HAZ_N{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
-      if (nxt_vld[i] && !nxt_part[i] && !nxt_block[i] && nxt_run[i])
-        wait_d = wait_d | nxt_lmatch[i*HAZ_N+:HAZ_N];
+      if (keep[i] && !win_part_q[i] && !cur_block[i] && cur_run[i])
+        wait_d = wait_d | cur_lmatch[i*HAZ_N+:HAZ_N];
     end
   end
 
@@ -377,8 +358,8 @@ module sk_xbar_win #(
       win_older_q <= nxt_older;
       win_pelig_q <= pelig_d;
       win_ebank_q <= ebank_d;
-      win_sbank_q <= sbank_pre;
-      win_first_q <= nxt_vld & ~nxt_block;
+      win_sbank_q <= sbank_d;
+      win_first_q <= keep & ~cur_block;
       win_wait_q  <= wait_d;
       win_roh_q   <= roh_d;
       win_rword_q <= rword_d;

@@ -27,8 +27,6 @@ module sk_xbar_syn_top #(
     lock_wait,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     bank_run,
     eng_req,
     eng_gnt,
@@ -86,8 +84,6 @@ module sk_xbar_syn_top #(
 
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
-  input lock_alloc_valid;
-  input [WORD_W-1:0] lock_alloc_word;
   input [BANKS-1:0] bank_run;
 
   input [NENG*BANKS-1:0] eng_req;
@@ -130,8 +126,6 @@ module sk_xbar_syn_top #(
   reg  [         PORTS-1:0] rmw_ready_q;
   reg  [         HAZ_N-1:0] lock_valid_q;
   reg  [  HAZ_N*WORD_W-1:0] lock_word_q;
-  reg                       lock_alloc_valid_q;
-  reg  [        WORD_W-1:0] lock_alloc_word_q;
   reg  [         BANKS-1:0] bank_run_q;
   reg  [    NENG*BANKS-1:0] eng_req_q;
   reg  [          NENG-1:0] eng_acc_valid_q;
@@ -193,65 +187,62 @@ module sk_xbar_syn_top #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_valid_q       <= {NWIN{1'b0}};
-      rmw_ready_q        <= {PORTS{1'b0}};
-      lock_valid_q       <= {HAZ_N{1'b0}};
-      lock_alloc_valid_q <= 1'b0;
-      bank_run_q         <= {BANKS{1'b0}};
-      eng_req_q          <= {NENG * BANKS{1'b0}};
-      eng_acc_valid_q    <= {NENG{1'b0}};
-      scrub_urgent_q     <= 1'b0;
-      bk_out_valid_q     <= {BANKS{1'b0}};
-      push_ready_q       <= {NWIN{1'b0}};
-      rmw_valid_q        <= {PORTS{1'b0}};
-      eng_gnt_q          <= {NENG * BANKS{1'b0}};
-      bk_in_valid_q      <= {BANKS{1'b0}};
+      push_valid_q    <= {NWIN{1'b0}};
+      rmw_ready_q     <= {PORTS{1'b0}};
+      lock_valid_q    <= {HAZ_N{1'b0}};
+      bank_run_q      <= {BANKS{1'b0}};
+      eng_req_q       <= {NENG * BANKS{1'b0}};
+      eng_acc_valid_q <= {NENG{1'b0}};
+      scrub_urgent_q  <= 1'b0;
+      bk_out_valid_q  <= {BANKS{1'b0}};
+      push_ready_q    <= {NWIN{1'b0}};
+      rmw_valid_q     <= {PORTS{1'b0}};
+      eng_gnt_q       <= {NENG * BANKS{1'b0}};
+      bk_in_valid_q   <= {BANKS{1'b0}};
     end else begin
-      push_valid_q       <= push_valid;
-      rmw_ready_q        <= rmw_ready;
-      lock_valid_q       <= lock_valid;
-      lock_alloc_valid_q <= lock_alloc_valid;
-      bank_run_q         <= bank_run;
-      eng_req_q          <= eng_req;
-      eng_acc_valid_q    <= eng_acc_valid;
-      scrub_urgent_q     <= scrub_urgent;
-      bk_out_valid_q     <= bk_out_valid;
-      push_ready_q       <= win_push_ready;
-      rmw_valid_q        <= win_rmw_valid;
-      eng_gnt_q          <= xb_gnt[REQ_RMW*BANKS+:NENG*BANKS];
-      bk_in_valid_q      <= xb_in_valid;
+      push_valid_q    <= push_valid;
+      rmw_ready_q     <= rmw_ready;
+      lock_valid_q    <= lock_valid;
+      bank_run_q      <= bank_run;
+      eng_req_q       <= eng_req;
+      eng_acc_valid_q <= eng_acc_valid;
+      scrub_urgent_q  <= scrub_urgent;
+      bk_out_valid_q  <= bk_out_valid;
+      push_ready_q    <= win_push_ready;
+      rmw_valid_q     <= win_rmw_valid;
+      eng_gnt_q       <= xb_gnt[REQ_RMW*BANKS+:NENG*BANKS];
+      bk_in_valid_q   <= xb_in_valid;
     end
   end
 
   always @(posedge clk) begin
-    push_word_q       <= push_word;
-    push_we_q         <= push_we;
-    push_partial_q    <= push_partial;
-    push_payload_q    <= push_payload;
-    push_tag_q        <= push_tag;
-    lock_word_q       <= lock_word;
-    lock_alloc_word_q <= lock_alloc_word;
-    eng_acc_bank_q    <= eng_acc_bank;
-    eng_acc_we_q      <= eng_acc_we;
-    eng_acc_row_q     <= eng_acc_row;
-    eng_acc_code_q    <= eng_acc_code;
-    eng_acc_tag_q     <= eng_acc_tag;
-    xb_weight_q       <= xb_weight;
-    bk_out_src_q      <= bk_out_src;
-    bk_out_tag_q      <= bk_out_tag;
-    bk_out_code_q     <= bk_out_code;
-    bk_out_row_q      <= bk_out_row;
-    rmw_word_q        <= win_rmw_word;
-    rmw_data_q        <= win_rmw_data;
-    rmw_strb_q        <= win_rmw_strb;
-    rmw_tag_q         <= win_rmw_tag;
-    pend_q            <= win_pend;
-    lock_wait_q       <= win_lock_wait;
-    bk_in_we_q        <= xb_in_we;
-    bk_in_row_q       <= xb_in_row;
-    bk_in_code_q      <= xb_in_code;
-    bk_in_src_q       <= xb_in_src;
-    bk_in_tag_q       <= xb_in_tag;
+    push_word_q    <= push_word;
+    push_we_q      <= push_we;
+    push_partial_q <= push_partial;
+    push_payload_q <= push_payload;
+    push_tag_q     <= push_tag;
+    lock_word_q    <= lock_word;
+    eng_acc_bank_q <= eng_acc_bank;
+    eng_acc_we_q   <= eng_acc_we;
+    eng_acc_row_q  <= eng_acc_row;
+    eng_acc_code_q <= eng_acc_code;
+    eng_acc_tag_q  <= eng_acc_tag;
+    xb_weight_q    <= xb_weight;
+    bk_out_src_q   <= bk_out_src;
+    bk_out_tag_q   <= bk_out_tag;
+    bk_out_code_q  <= bk_out_code;
+    bk_out_row_q   <= bk_out_row;
+    rmw_word_q     <= win_rmw_word;
+    rmw_data_q     <= win_rmw_data;
+    rmw_strb_q     <= win_rmw_strb;
+    rmw_tag_q      <= win_rmw_tag;
+    pend_q         <= win_pend;
+    lock_wait_q    <= win_lock_wait;
+    bk_in_we_q     <= xb_in_we;
+    bk_in_row_q    <= xb_in_row;
+    bk_in_code_q   <= xb_in_code;
+    bk_in_src_q    <= xb_in_src;
+    bk_in_tag_q    <= xb_in_tag;
   end
 
   // read windows
@@ -281,8 +272,6 @@ module sk_xbar_syn_top #(
           .win_push_tag    (push_tag_q[gw*TAG_W+:TAG_W]),
           .lock_valid      (lock_valid_q),
           .lock_word       (lock_word_q),
-          .lock_alloc_valid(lock_alloc_valid_q),
-          .lock_alloc_word (lock_alloc_word_q),
           .bank_run        (bank_run_q),
           .win_req         (xb_req[gw*BANKS+:BANKS]),
           .win_gnt         (xb_gnt[gw*BANKS+:BANKS]),
@@ -330,8 +319,6 @@ module sk_xbar_syn_top #(
           .win_push_tag    (push_tag_q[(PORTS+gw)*TAG_W+:TAG_W]),
           .lock_valid      (lock_valid_q),
           .lock_word       (lock_word_q),
-          .lock_alloc_valid(lock_alloc_valid_q),
-          .lock_alloc_word (lock_alloc_word_q),
           .bank_run        (bank_run_q),
           .win_req         (xb_req[(PORTS+gw)*BANKS+:BANKS]),
           .win_gnt         (xb_gnt[(PORTS+gw)*BANKS+:BANKS]),
