@@ -17,8 +17,6 @@ module sk_xbar_win_chk #(
     win_push_ready,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     bank_run,
     win_req,
     win_gnt,
@@ -52,8 +50,6 @@ module sk_xbar_win_chk #(
   input logic win_push_ready;
   input logic [HAZ_N-1:0] lock_valid;
   input logic [HAZ_N*WORD_W-1:0] lock_word;
-  input logic lock_alloc_valid;
-  input logic [WORD_W-1:0] lock_alloc_word;
   input logic [BANKS-1:0] bank_run;
   input logic [BANKS-1:0] win_req;
   input logic [BANKS-1:0] win_gnt;
@@ -82,13 +78,10 @@ module sk_xbar_win_chk #(
   // inputs of the last two cycles
   logic [HAZ_N-1:0] chk_lock_v1;
   logic [HAZ_N*WORD_W-1:0] chk_lock_w1;
-  logic chk_alloc_v1;
-  logic [WORD_W-1:0] chk_alloc_w1;
   logic [BANKS-1:0] chk_run1;
   logic [HAZ_N-1:0] chk_lock_v2;
   logic [HAZ_N*WORD_W-1:0] chk_lock_w2;
-  logic chk_alloc_v2;
-  logic [WORD_W-1:0] chk_alloc_w2;
+  logic [WIN_N-1:0] chk_new;
   logic [BANKS-1:0] chk_run2;
   logic [BANKS-1:0] chk_req1;
   logic chk_live;
@@ -106,38 +99,37 @@ module sk_xbar_win_chk #(
   logic [HAZ_N-1:0] chk_wait;
   logic [BANKS-1:0] chk_pend;
   logic [WIN_N-1:0] chk_held;
+  logic [BANKS-1:0] chk_acc_boh;
   logic [3:0] chk_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_lock_v1  <= '0;
-      chk_alloc_v1 <= 1'b0;
-      chk_run1     <= '0;
-      chk_lock_v2  <= '0;
-      chk_alloc_v2 <= 1'b0;
-      chk_run2     <= '0;
-      chk_req1     <= '0;
-      chk_live     <= 1'b0;
+      chk_lock_v1 <= '0;
+      chk_run1    <= '0;
+      chk_lock_v2 <= '0;
+      chk_new     <= '0;
+      chk_run2    <= '0;
+      chk_req1    <= '0;
+      chk_live    <= 1'b0;
     end else begin
-      chk_lock_v1  <= lock_valid;
-      chk_alloc_v1 <= lock_alloc_valid;
-      chk_run1     <= bank_run;
-      chk_lock_v2  <= chk_lock_v1;
-      chk_alloc_v2 <= chk_alloc_v1;
-      chk_run2     <= chk_run1;
-      chk_req1     <= win_req;
-      chk_live     <= 1'b1;
+      chk_lock_v1 <= lock_valid;
+      chk_run1    <= bank_run;
+      chk_lock_v2 <= chk_lock_v1;
+      chk_new     <= push_fire ? push_oh : '0;
+      chk_run2    <= chk_run1;
+      chk_req1    <= win_req;
+      chk_live    <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    chk_lock_w1  <= lock_word;
-    chk_alloc_w1 <= lock_alloc_word;
-    chk_lock_w2  <= chk_lock_w1;
-    chk_alloc_w2 <= chk_alloc_w1;
+    chk_lock_w1 <= lock_word;
+    chk_lock_w2 <= chk_lock_w1;
   end
 
-  // the eligibility rule, from the present entries and last cycle's inputs
+  // the eligibility rule, from the present entries and last cycle's inputs. The word the
+  // intake allocates is seen through the table one cycle later, and an entry pushed last
+  // cycle has no bits yet.
   always_comb begin
     chk_ebank = '0;
     chk_sbank = '0;
@@ -150,8 +142,8 @@ module sk_xbar_win_chk #(
             win_bank_q[j*BANK_W+:BANK_W] == win_bank_q[i*BANK_W+:BANK_W])
           chk_block[i] = 1'b1;
       end
-      chk_locked1[i] = chk_alloc_v1 && chk_alloc_w1 == win_word_q[i*WORD_W+:WORD_W];
-      chk_locked2[i] = chk_alloc_v2 && chk_alloc_w2 == win_word_q[i*WORD_W+:WORD_W];
+      chk_locked1[i] = 1'b0;
+      chk_locked2[i] = 1'b0;
       for (int h = 0; h < HAZ_N; h++) begin
         if (chk_lock_v1[h] && chk_lock_w1[h*WORD_W+:WORD_W] == win_word_q[i*WORD_W+:WORD_W])
           chk_locked1[i] = 1'b1;
@@ -160,13 +152,13 @@ module sk_xbar_win_chk #(
       end
       chk_run_ok1[i] = chk_run1[win_bank_q[i*BANK_W+:BANK_W]];
       chk_run_ok2[i] = chk_run2[win_bank_q[i*BANK_W+:BANK_W]];
-      chk_elig[i] = win_vld_q[i] && !win_part_q[i] && !chk_block[i] && !chk_locked1[i] &&
-          chk_run_ok1[i];
-      chk_pelig[i] = win_vld_q[i] && win_part_q[i] && !chk_block[i];
+      chk_elig[i] = win_vld_q[i] && !chk_new[i] && !win_part_q[i] && !chk_block[i] &&
+          !chk_locked1[i] && chk_run_ok1[i];
+      chk_pelig[i] = win_vld_q[i] && !chk_new[i] && win_part_q[i] && !chk_block[i];
       if (chk_elig[i]) chk_ebank[win_bank_q[i*BANK_W+:BANK_W]] = 1'b1;
       if (win_vld_q[i]) chk_pend[win_bank_q[i*BANK_W+:BANK_W]] = 1'b1;
       for (int h = 0; h < HAZ_N; h++) begin
-        if (win_vld_q[i] && !win_part_q[i] && !chk_block[i] && chk_run_ok1[i] &&
+        if (win_vld_q[i] && !chk_new[i] && !win_part_q[i] && !chk_block[i] && chk_run_ok1[i] &&
             chk_lock_v1[h] && chk_lock_w1[h*WORD_W+:WORD_W] == win_word_q[i*WORD_W+:WORD_W])
           chk_wait[h] = 1'b1;
       end
@@ -184,10 +176,14 @@ module sk_xbar_win_chk #(
           older_ok = chk_elig[j];
         end
       end
-      chk_second[i] = win_vld_q[i] && !win_part_q[i] && !chk_locked1[i] && chk_run_ok1[i] &&
-          n_older == 1 && older_ok;
+      chk_second[i] = win_vld_q[i] && !chk_new[i] && !win_part_q[i] && !chk_locked1[i] &&
+          chk_run_ok1[i] && n_older == 1 && older_ok;
       if (chk_second[i]) chk_sbank[win_bank_q[i*BANK_W+:BANK_W]] = 1'b1;
       chk_held[i] = win_vld_q[i] && !chk_block[i] && win_gnt[win_bank_q[i*BANK_W+:BANK_W]];
+    end
+    chk_acc_boh = '0;
+    for (int i = 0; i < WIN_N; i++) begin
+      if (acc_oh[i]) chk_acc_boh[win_bank_q[i*BANK_W+:BANK_W]] = 1'b1;
     end
     chk_count = 4'($countones(win_vld_q));
   end
@@ -196,15 +192,18 @@ module sk_xbar_win_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) win_pelig_q == chk_pelig);
   assert property (@(posedge clk) disable iff (!rst_n) win_ebank_q == chk_ebank);
   assert property (@(posedge clk) disable iff (!rst_n) (win_sbank_q & win_ebank_q) == chk_sbank);
-  assert property (@(posedge clk) disable iff (!rst_n) win_first_q == (win_vld_q & ~chk_block));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   win_first_q == (win_vld_q & ~chk_new & ~chk_block));
   assert property (@(posedge clk) disable iff (!rst_n) win_lock_wait == chk_wait);
 
   // outputs derived from the entries
   assert property (@(posedge clk) disable iff (!rst_n) win_pend == chk_pend);
   assert property (@(posedge clk) disable iff (!rst_n) win_push_ready == !(&win_vld_q));
   assert property (@(posedge clk) disable iff (!rst_n) win_rmw_valid == |win_pelig_q);
+  // a held grant is followed only on the bank accepted now; a dropped grant is not asked for
   assert property (@(posedge clk) disable iff (!rst_n)
-                   win_req == ((chk_ebank & ~win_gnt) | (chk_sbank & win_gnt)));
+                   win_req == ((chk_ebank & ~win_gnt) | (chk_sbank & win_gnt & chk_acc_boh)));
+  assert property (@(posedge clk) disable iff (!rst_n) (win_gnt & ~chk_acc_boh & win_req) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {win_req, win_acc_valid, win_rmw_valid, win_push_ready}
   ));
@@ -239,9 +238,9 @@ module sk_xbar_win_chk #(
 
   // the registered ready removes the entry offered last cycle, still valid and partial
   assert property (@(posedge clk) disable iff (!rst_n) chk_live |-> win_off_q == $past(rmw_oh));
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   win_rmw_ready |-> $onehot(win_off_q) && (win_off_q & ~win_vld_q) == '0 &&
-                       (win_off_q & ~win_part_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) win_rmw_ready |-> $onehot(
+      win_off_q
+  ) && (win_off_q & ~win_vld_q) == '0 && (win_off_q & ~win_part_q) == '0);
 
   generate
     for (genvar gi = 0; gi < WIN_N; gi++) begin : g_entry
@@ -285,7 +284,7 @@ module sk_xbar_win_chk #(
         end
       end
 
-      // no access to a word locked since before the previous cycle, nor to a bank stopped then
+      // no access to a word in the table two cycles ago, nor to a bank stopped then
       assert property (@(posedge clk) disable iff (!rst_n)
                        acc_oh[gi] |-> !chk_locked2[gi] && chk_run_ok2[gi]);
 
@@ -315,35 +314,33 @@ bind sk_xbar_win sk_xbar_win_chk #(
     .ADDR_W(ADDR_W),
     .PAY_W (PAY_W)
 ) u_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .win_push_ready  (win_push_ready),
-    .lock_valid      (lock_valid),
-    .lock_word       (lock_word),
-    .lock_alloc_valid(lock_alloc_valid),
-    .lock_alloc_word (lock_alloc_word),
-    .bank_run        (bank_run),
-    .win_req         (win_req),
-    .win_gnt         (win_gnt),
-    .win_acc_valid   (win_acc_valid),
-    .win_acc_bank    (win_acc_bank),
-    .win_rmw_valid   (win_rmw_valid),
-    .win_rmw_ready   (win_rmw_ready),
-    .win_pend        (win_pend),
-    .win_lock_wait   (win_lock_wait),
-    .win_vld_q       (win_vld_q),
-    .win_word_q      (win_word_q),
-    .win_boh_q       (win_boh_q),
-    .win_bank_q      (win_bank_q),
-    .win_part_q      (win_part_q),
-    .win_older_q     (win_older_q),
-    .win_pelig_q     (win_pelig_q),
-    .win_ebank_q     (win_ebank_q),
-    .win_sbank_q     (win_sbank_q),
-    .win_first_q     (win_first_q),
-    .win_off_q       (win_off_q),
-    .acc_oh          (acc_oh),
-    .rmw_oh          (rmw_oh),
-    .push_oh         (push_oh),
-    .push_fire       (push_fire)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .win_push_ready(win_push_ready),
+    .lock_valid    (lock_valid),
+    .lock_word     (lock_word),
+    .bank_run      (bank_run),
+    .win_req       (win_req),
+    .win_gnt       (win_gnt),
+    .win_acc_valid (win_acc_valid),
+    .win_acc_bank  (win_acc_bank),
+    .win_rmw_valid (win_rmw_valid),
+    .win_rmw_ready (win_rmw_ready),
+    .win_pend      (win_pend),
+    .win_lock_wait (win_lock_wait),
+    .win_vld_q     (win_vld_q),
+    .win_word_q    (win_word_q),
+    .win_boh_q     (win_boh_q),
+    .win_bank_q    (win_bank_q),
+    .win_part_q    (win_part_q),
+    .win_older_q   (win_older_q),
+    .win_pelig_q   (win_pelig_q),
+    .win_ebank_q   (win_ebank_q),
+    .win_sbank_q   (win_sbank_q),
+    .win_first_q   (win_first_q),
+    .win_off_q     (win_off_q),
+    .acc_oh        (acc_oh),
+    .rmw_oh        (rmw_oh),
+    .push_oh       (push_oh),
+    .push_fire     (push_fire)
 );

@@ -639,7 +639,9 @@ task automatic sample_waiters();
                w_locks[r]
                ));
       end
-      w_run[r] = (locked || alloc) ? 0 : w_run[r] + 1;
+      // a window sees an allocation through the table from the next cycle, so only the table
+      // holds it back
+      w_run[r] = locked ? 0 : w_run[r] + 1;
       if (w_run[r] >= 2 && bank_run[wd_bank[w_word[r]]] && $urandom_range(99, 0) < 40) begin
         acc_next_valid[r] = 1'b1;
         acc_next_bank[r*BANK_W+:BANK_W] = BANK_W'(wd_bank[w_word[r]]);

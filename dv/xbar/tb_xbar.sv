@@ -118,8 +118,6 @@ module tb_xbar #(
           .win_push_tag    (push_tag[gw*TAG_W+:TAG_W]),
           .lock_valid      (lock_valid),
           .lock_word       (lock_word),
-          .lock_alloc_valid(lock_alloc_valid),
-          .lock_alloc_word (lock_alloc_word),
           .bank_run        (bank_run),
           .win_req         (xb_req[gw*BANKS+:BANKS]),
           .win_gnt         (xb_gnt[gw*BANKS+:BANKS]),

@@ -17,8 +17,6 @@ module tb_xbar_hash #(
   `include "sk_params.vh"
   `include "sk_hash.vh"
 
-  localparam int NWORDS = 1 << WORD_W;
-
   // the address map's rule: xor of BANK_W-bit fields from bit 0 upward
   function automatic int model_bank(input int word);
     int bank;

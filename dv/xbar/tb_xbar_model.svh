@@ -70,10 +70,6 @@ logic [HAZ_N-1:0] lv1;
 logic [HAZ_N-1:0] lv2;
 logic [HAZ_N*WORD_W-1:0] lw1;
 logic [HAZ_N*WORD_W-1:0] lw2;
-bit av1;
-bit av2;
-int aw1;
-int aw2;
 logic [BANKS-1:0] run1;
 logic [BANKS-1:0] run2;
 
@@ -249,16 +245,18 @@ task automatic check_window(input int w);
 
   for (int i = 0; i < n; i++) begin
     int b;
+    bit fresh;
     b = sh[w][i].bank;
     blocked[i] = first[b] != NONE;
     if (first[b] == NONE) first[b] = i;
     else if (second[b] == NONE) second[b] = i;
-    // a bank access whose word was free and whose bank ran last cycle
-    open[i] = !sh[w][i].part && run1[b] && !m_locked(lv1, lw1, sh[w][i].word) &&
-        !(av1 && aw1 == sh[w][i].word);
+    // pushed last cycle: no eligibility yet
+    fresh = sh[w][i].born == cycle - 1;
+    // a bank access whose word was not in the table and whose bank ran last cycle
+    open[i] = !fresh && !sh[w][i].part && run1[b] && !m_locked(lv1, lw1, sh[w][i].word);
     elig[i] = open[i] && !blocked[i];
     exp_pend[b] = 1'b1;
-    if (!sh[w][i].part && !blocked[i] && run1[sh[w][i].bank]) begin
+    if (!fresh && !sh[w][i].part && !blocked[i] && run1[sh[w][i].bank]) begin
       for (int h = 0; h < HAZ_N; h++) begin
         if (lv1[h] && int'(lw1[h*WORD_W+:WORD_W]) == sh[w][i].word) exp_wait[h] = 1'b1;
       end
@@ -268,17 +266,19 @@ task automatic check_window(input int w);
       acc_i = i;
       if (sh[w][i].part) fail($sformatf("window %0d: grant of bank %0d to a partial entry", w, b));
     end
-    if (rmw_i == NONE && sh[w][i].part && !blocked[i]) rmw_i = i;
+    if (rmw_i == NONE && !fresh && sh[w][i].part && !blocked[i]) rmw_i = i;
     if (cycle - sh[w][i].born > k_age_limit)
       fail($sformatf(
            "window %0d: entry tag %0d waits %0d cycles", w, sh[w][i].tag, cycle - sh[w][i].born));
   end
 
-  // request: the oldest entry of the bank without a grant, or the second behind a held grant
+  // request: the oldest entry of the bank without a grant, or the second behind the grant
+  // accepted now; a dropped grant is not asked for in its own cycle
   for (int b = 0; b < BANKS; b++) begin
     if (first[b] == NONE) continue;
     if (!xb_gnt[w*BANKS+b]) exp_req[b] = elig[first[b]];
-    else exp_req[b] = elig[first[b]] && second[b] != NONE && open[second[b]];
+    else
+      exp_req[b] = elig[first[b]] && acc_i == first[b] && second[b] != NONE && open[second[b]];
   end
 
   if (xb_req[w*BANKS+:BANKS] !== exp_req)
@@ -312,8 +312,8 @@ task automatic check_window(input int w);
            e.row,
            e.tag
            ));
-    if (m_locked(lv2, lw2, e.word) || (av2 && aw2 == e.word))
-      fail($sformatf("window %0d: word %0h accepted while locked two cycles ago", w, e.word));
+    if (m_locked(lv2, lw2, e.word))
+      fail($sformatf("window %0d: word %0h accepted, in the table two cycles ago", w, e.word));
     if (!run2[e.bank])
       fail($sformatf("window %0d: bank %0d accepted, stopped two cycles ago", w, e.bank));
   end
@@ -582,13 +582,9 @@ always @(posedge clk) begin
   end
   lv2  <= lv1;
   lw2  <= lw1;
-  av2  <= av1;
-  aw2  <= aw1;
   run2 <= run1;
   lv1  <= lock_valid;
   lw1  <= lock_word;
-  av1  <= lock_alloc_valid;
-  aw1  <= int'(lock_alloc_word);
   run1 <= bank_run;
   if (cycle > watchdog)
     $fatal(1, "FAIL watchdog: test %s still running after %0d cycles", test_name, watchdog);
