@@ -453,6 +453,7 @@ task automatic run_test(input string name);
       t_dispatch_dev_pwr(name, found);
       t_dispatch_dev_inject(name, found);
       t_dispatch_dev_errlog(name, found);
+      t_dispatch_alloc(name, found);
       if (found);
       else if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
       else `SK_ERR(("tb: unknown test %s", name));

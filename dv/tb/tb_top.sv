@@ -458,6 +458,7 @@ module tb #(
   `include "sk_tests_dev_pwr.svh"
   `include "sk_tests_dev_inject.svh"
   `include "sk_tests_dev_errlog.svh"
+  `include "sk_tests_alloc.svh"
 
   initial begin
     n_err = 0;
