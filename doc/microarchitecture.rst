@@ -43,32 +43,35 @@ Read path
    * - 0
      - AR handshake, the AR queue entry is written
    * - 1
-     - sequencer makes beat 0, allocates the reorder slot, pushes the read window entry with its
-       eligibility for cycle 2
+     - sequencer makes beat 0, allocates the reorder slot, pushes the read window entry
    * - 2
-     - request and WRR grant, grant registered
+     - the window computes the entry's eligibility from its registers
    * - 3
-     - accept, bank input mux, bank input register
+     - request and WRR grant, grant registered
    * - 4
-     - the macro samples address and command
+     - accept, bank input mux, bank input register
    * - 5
-     - macro read data, bank output register
+     - the macro samples address and command
    * - 6
-     - return network, lane input register
+     - macro read data, bank output register
    * - 7
-     - syndrome and fast decision, fast output register
+     - return network, lane input register
    * - 8
-     - head bypass into the R output register
+     - syndrome and fast decision, fast output register
    * - 9
+     - head bypass into the R output register
+   * - 10
      - RVALID of a clean beat
-   * - 19
+   * - 20
      - RVALID of a corrected beat (the full decode takes ``DEC_LAT = 11`` cycles from the lane
        input register)
 
 The plan of the architecture counted the macro as sampling the mux output directly. The bank
 input register is kept so that the 275-bit mux and the macro pins are in different cycles, which
-costs one cycle against the latency targets and leaves 3 cycles of margin for a clean word and
-3 for a corrected one.
+costs one cycle against the latency targets. The window computes a pushed entry's eligibility in
+the cycle after the push, so that the sequencer's address path does not reach the eligibility
+flops, which costs another cycle. This leaves 2 cycles of margin for a clean word and 2 for a
+corrected one.
 
 Write path
 ----------
@@ -77,7 +80,8 @@ A write stream joins W beats with their AW burst, merges consecutive beats of th
 in one word, and pushes each merged word into its 8-entry write window. A full word is encoded in
 the cycle before the push. A partial word is pushed as data and strobes. Partial entries are not
 requested at the crossbar. A partial entry is offered to the RMW intake when no older entry of the
-window targets its bank, and it leaves the window in the cycle the intake allocates it. The B
+window targets its bank, from the cycle after its push. It leaves the window at the end of the
+cycle after the intake allocates it, when the registered ready arrives. The B
 tracker of the stream counts, per burst, words pushed and words made visible. A full word is
 visible when the window reports its accept. A partial word is visible when the RMW engine reports
 its write accepted. B leaves in AW order when the burst's last W beat has been taken and every word
@@ -89,28 +93,37 @@ Window and eligibility (``sk_xbar_win``)
 Every port stream keeps an 8-entry window of words waiting for a bank. The window is one module,
 ``sk_xbar_win``, owned by the crossbar unit and instantiated by each port stream. Entries are kept
 in age order. For each entry the window keeps a registered eligible bit, computed in cycle c and
-used in cycle c + 1. An entry is eligible when:
+used in cycle c + 1. The bits are computed from the entries that stay in the window after cycle
+c's accept and hand-off, from their own registers, so an entry accepted in c no longer counts as
+an older entry of its bank. An entry pushed in cycle c gets its bits in c + 1. An entry is
+eligible when:
 
 - it is a bank access (not a partial entry),
-- its word is not locked: it matches no valid hazard-table entry and not the word the RMW intake
-  allocates in cycle c,
+- its word is not locked: it matches no valid hazard-table entry in cycle c,
 - its bank is running,
 - no older entry of the window targets the same bank.
+
+The word that the RMW intake allocates in cycle c enters the table at the end of c, so the bits
+computed from c + 1 see it, and the bits computed in c do not.
 
 Each entry also keeps a registered second bit, computed in the same way. It is set when the entry
 is a bank access, its word is not locked, its bank is running, and exactly one older entry of the
 window targets its bank and that entry is eligible.
 
 In cycle c + 1 the window requests bank b when its oldest entry for b is eligible and holds no
-registered grant, or when its oldest entry for b holds a registered grant and the second entry for
-b has the second bit. The grant of bank b to this window arrives registered and belongs to the
-oldest entry of bank b at that time: the second entry when the first was accepted in the cycle
-before, or the first entry again when its earlier grant was dropped. In the cycle a grant is seen,
-the window accepts its oldest entry holding a grant, drives its row, command, codeword and tag to
-the crossbar, and removes the entry. Grants of other banks in that cycle are dropped. A window can
-therefore use one bank every cycle. An entry whose word becomes locked after it was requested may
-still be accepted in the next cycle. Such an access is performed before the RMW entry's own read,
-because the RMW engine cannot be granted before that cycle.
+registered grant, or when its oldest entry for b holds a registered grant, is accepted in c + 1,
+and the second entry for b has the second bit. The grant of bank b to this window arrives
+registered and belongs to the oldest entry of bank b at that time, which is the second entry when
+the first was accepted in the cycle before. In the cycle a grant is seen, the window accepts its
+oldest entry holding a grant, drives its row, command, codeword and tag to the crossbar, and
+removes the entry. Grants of other banks in that cycle are dropped, and a bank whose grant was
+dropped is not requested in that cycle. Its oldest entry asks again from the next cycle. A window
+can therefore use one bank every cycle.
+
+An entry whose bits were computed in cycle c, before the table held its word, may be accepted in
+c + 1 or c + 2 after an allocation in c. Such an access is performed before the RMW entry's own
+read. The entry's first request is in c + 1 at the latest, as is the RMW engine's, and the bank
+grants only one of them, so the RMW read is accepted in c + 3 or later.
 
 .. list-table:: ``sk_xbar_win`` ports (parameters: the top set plus ``PAY_W``)
    :header-rows: 1
@@ -147,10 +160,6 @@ because the RMW engine cannot be granted before that cycle.
      - in
      - ``HAZ_N``, ``HAZ_N x WORD_W``
      - hazard table contents
-   * - ``lock_alloc_valid``, ``lock_alloc_word``
-     - in
-     - 1, ``WORD_W``
-     - the word the RMW intake allocates this cycle
    * - ``bank_run``
      - in
      - ``BANKS``
@@ -191,10 +200,11 @@ because the RMW engine cannot be granted before that cycle.
        hazard entry h (registered like the eligible bits)
 
 A partial entry is offered only when no older entry targets its bank, and among those the oldest
-is offered. The lock is checked by the RMW intake, not by the window. The window records the entry
+is offered, from the cycle after its push. The lock is checked by the RMW intake, not by the window. The window records the entry
 it offers in cycle c. When the intake allocates it in cycle c, ready is high in cycle c + 1 and the
 window removes that entry at the end of c + 1. In c + 1 the entry is still valid, so younger entries
-of its bank stay blocked by the window-order rule, and from c + 2 they are blocked by the lock. The
+of its bank stay blocked by the window-order rule, and the bits computed in c + 1 see the word in
+the table, so from c + 2 they are blocked by the lock. The
 offer of cycle c + 1 was computed before the hand-off was known and is ignored by the intake, so a
 port hands off at most one partial word every second cycle.
 
@@ -212,12 +222,13 @@ with the state it will have if the registered grant is accepted, and commits tha
 the grant is accepted. In the accept cycle the crossbar steers each bank's input mux from the
 requester that accepted it, and the bank's input register is loaded.
 
-Because a window asks again for a bank while its oldest entry holds that bank's grant, a requester
+Because a window asks again for a bank in the cycle it accepts that bank's grant, a requester
 with accesses queued for one bank can use it every cycle, and the shares of requesters that keep a
 bank busy follow their weights over the whole range. The crossbar bench measures two saturating
 requesters on one bank at weights 15:1, 8:8 and 1:15, a single requester streaming on one bank, and
 all requesters on one bank at four weight sets (``make test-xbar``, runs ``wrr``, ``dead`` and
-``share``).
+``share``). The top-level test ``wrr_shares`` measures the same two cases as R beats of two port
+read streams.
 
 The RMW engine and the scrubber use the same requester interface as a window: a request vector, a
 registered grant vector and an accept with its access.
@@ -388,7 +399,9 @@ The hazard table has ``HAZ_N = 16`` entries. The intake allocates at most one en
 the port windows' partial words, the scrubber's write-back requests and the injection unit's stored
 faults, in round-robin order among the sources that can be allocated. A source can be allocated
 when its word is not locked, its bank is running, a free entry exists, and the word is not barred.
-The word is locked from the cycle of allocation. The ready to a port window is registered, so
+The table holds the word from the cycle after allocation. The intake checks its own source words
+against the table, and the port windows see the word through the table, so a port access may
+still be accepted up to two cycles after the allocation (see the window section). The ready to a port window is registered, so
 the window learns of the allocation in the next cycle, and the intake ignores that port's offer in
 that cycle. The scrub and injection sources are answered in the allocation cycle. The entry requests
 its read through the crossbar,
@@ -404,9 +417,10 @@ request a cycle, the oldest write first, then the oldest read, by allocation age
 
 When a lock is released, the requesters whose ``win_lock_wait`` bit for that entry is set, and the
 scrubber if it waits on the word, are recorded for the word, and the intake may not allocate that
-word again until each of them has had an access accepted at the word's bank. The record covers
-entries that arrive in the release cycle, and any access of a recorded requester accepted at that
-bank clears its record. While waiters are recorded, the entry keeps its slot and the word's record until each of
+word again until each of them has had an access accepted at the word's bank. An entry pushed
+in the release cycle computes its first bits once the lock is gone and is not recorded. It can
+lose its bank once to a new allocation of the word and is recorded when that lock is released.
+Any access of a recorded requester accepted at that bank clears its record. While waiters are recorded, the entry keeps its slot and the word's record until each of
 them is served, so a bar shortens the table for those cycles. Entry data and codewords sit in two
 ``sk_rf_1r1w`` arrays each, about 148 bits wide, because a single array of 16 words of 296 bits
 would exceed the flop-array limit of synthesis. This bars the
@@ -436,10 +450,14 @@ or a patrol read of the word is served within a bound.
      - in, out, in, in
      - 1, 1, ``WORD_W``, ``STORED_W``
      - stored faults
-   * - ``lock_valid``, ``lock_word``, ``lock_alloc_valid``, ``lock_alloc_word``
+   * - ``lock_valid``, ``lock_word``
      - out
      - as the window
-     - the lock broadcast
+     - the hazard table contents
+   * - ``lock_alloc_valid``, ``lock_alloc_word``
+     - out
+     - 1, ``WORD_W``
+     - the word allocated this cycle (no window uses it, see the window section)
    * - ``lock_wait``
      - in
      - ``NREQ x HAZ_N``
