@@ -271,10 +271,140 @@ clock enable from power control.
 Power control (``sk_pwr``) and fill
 -----------------------------------
 
-One ``sk_pwr`` per bank synchronizes QREQn through ``sk_sync3`` and runs the state machine of the
-Q-channel table in the interface specification. It asks the scrubber for the zero fill on the
-first exit from reset and reports ``bank_run``. The scrubber keeps one fill row counter per bank,
-so every bank fills in parallel.
+One ``sk_pwr`` per bank synchronizes QREQn through ``sk_sync3`` (reset value low) and runs the
+state machine of the Q-channel table in the interface specification on the synchronized value.
+The state is a 4-bit binary code. QACCEPTn, QDENY, QACTIVE, the macro clock enable and the start
+pulses of the fill and the exit pass are flops loaded from the next state, so each changes at the
+same edge as the state.
+
+.. list-table:: ``sk_pwr`` states
+   :header-rows: 1
+
+   * - Code
+     - State
+     - ``pwr_run``
+     - ``pwr_in_pass``
+     - ``pwr_clk_en``
+   * - 0
+     - stopped (after reset)
+     - 0
+     - 0
+     - 0
+   * - 1
+     - fill
+     - 0
+     - 1
+     - 1
+   * - 2
+     - fill, denying
+     - 0
+     - 1
+     - 1
+   * - 3
+     - running
+     - 1
+     - 0
+     - 1
+   * - 4
+     - drain
+     - 0
+     - 0
+     - 1
+   * - 5
+     - running, denying
+     - 1
+     - 0
+     - 1
+   * - 6
+     - retained (``pwr_retained`` high)
+     - 0
+     - 0
+     - 0
+   * - 7
+     - exit pass
+     - 0
+     - 1
+     - 1
+   * - 8
+     - exit pass, denying
+     - 0
+     - 1
+     - 1
+
+The drain counts ``DRAIN_CYCLES = DEC_LAT + 8`` cycles from ``sk_params.vh``. The bank enters the
+drain in the cycle after it sees QREQn low, so QACCEPTn falls ``DRAIN_CYCLES + 3`` clock edges
+after the edge at which the first synchronizer flop samples QREQn low. In the last drain cycle the bank
+denies when ``pwr_haz_busy``, ``pwr_wb_pend`` or the QACTIVE flop is high. A QREQn seen high in
+any drain cycle, the last one included, withdraws the request. QACTIVE is ``pwr_waiting`` one
+cycle later.
+
+The clock enable drives the latch of ``sk_clock_gate``, which is open while the clock is low. It
+is high from the first cycle of a fill or exit pass, two cycles before the first fill row reaches
+the macro, and low from the first retained or stopped cycle, so the edge that ends the last drain
+cycle still clocks an access held in the bank input register. A block reset clears the enable at
+once, and the bank stays stopped with its macro unclocked until QREQn is seen high.
+
+On leaving stopped, and on leaving retained when ``EXIT_MODE`` bit b is 1, ``pwr_fill_start``
+pulses and the scrubber zero-fills the bank. On leaving retained when the bit is 0,
+``pwr_exit_start`` pulses for the exit scrub pass. The scrubber keeps one fill row counter per
+bank, so every bank fills in parallel, and ends each pass with ``pwr_fill_done`` or
+``pwr_exit_done``.
+
+.. list-table:: ``sk_pwr`` ports (parameters: the top set plus ``BANK_IDX``)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``q_reqn``
+     - in
+     - 1
+     - QREQn, asynchronous
+   * - ``q_acceptn``, ``q_deny``, ``q_active``
+     - out
+     - 1
+     - QACCEPTn, QDENY and QACTIVE, from flops
+   * - ``pwr_waiting``
+     - in
+     - 1
+     - a window entry or RMW entry is for the bank
+   * - ``pwr_haz_busy``
+     - in
+     - 1
+     - the hazard table holds an entry of the bank
+   * - ``pwr_wb_pend``
+     - in
+     - 1
+     - a patrol write-back for the bank is queued in the scrubber
+   * - ``pwr_exit_mode``
+     - in
+     - 1
+     - ``EXIT_MODE`` bit of the bank, 1 for a zero fill
+   * - ``pwr_run``
+     - out
+     - 1
+     - the bank serves requests (running, or running and denying)
+   * - ``pwr_clk_en``
+     - out
+     - 1
+     - macro clock enable, low in stopped and retained
+   * - ``pwr_retained``
+     - out
+     - 1
+     - retained
+   * - ``pwr_in_pass``
+     - out
+     - 1
+     - a fill or exit pass runs
+   * - ``pwr_fill_start``, ``pwr_fill_done``
+     - out, in
+     - 1
+     - zero fill start and end pulses
+   * - ``pwr_exit_start``, ``pwr_exit_done``
+     - out, in
+     - 1
+     - exit scrub pass start and end pulses
 
 Decoder (``sk_bch_dec``)
 ------------------------

@@ -1,50 +1,80 @@
 module sk_pwr #(
-    /* verilator lint_off UNUSEDPARAM */
-    // top parameter set and bank number, kept for the retention states
     parameter DATA_W   = 256,
     parameter ECC_T    = 2,
     parameter GF_M     = 9,
     parameter BANKS    = 16,
     parameter ROWS     = 33554432 / (BANKS * DATA_W),
     parameter PORTS    = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set and bank number, kept on every module
     parameter ID_W     = 6,
     parameter ADDR_W   = 32,
     parameter BANK_IDX = 0
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input clk,
-    input rst_n,
-
-    // q-channel
-    input      q_reqn,
-    output reg q_acceptn,
-    output reg q_deny,
-    output reg q_active,
-
-    // bank side
-    input      pwr_waiting,
-    input      pwr_haz_busy,
-    input      pwr_wb_pend,
-    input      pwr_exit_mode,
-    output     pwr_run,
-    output     pwr_clk_en,
-    output     pwr_retained,
-    output     pwr_in_pass,
-    output reg pwr_fill_start,
-    input      pwr_fill_done,
-    output reg pwr_exit_start,
-    input      pwr_exit_done
+    clk,
+    rst_n,
+    q_reqn,
+    q_acceptn,
+    q_deny,
+    q_active,
+    pwr_waiting,
+    pwr_haz_busy,
+    pwr_wb_pend,
+    pwr_exit_mode,
+    pwr_run,
+    pwr_clk_en,
+    pwr_retained,
+    pwr_in_pass,
+    pwr_fill_start,
+    pwr_fill_done,
+    pwr_exit_start,
+    pwr_exit_done
 );
 
-  // states; codes above ST_DENY_RUN are left for drain, accept, retained and exit pass
+  `include "sk_params.vh"
+
+  input clk;
+  input rst_n;
+
+  // q-channel
+  input q_reqn;
+  output reg q_acceptn;
+  output reg q_deny;
+  output reg q_active;
+
+  // bank side
+  input pwr_waiting;
+  input pwr_haz_busy;
+  input pwr_wb_pend;
+  input pwr_exit_mode;
+  output pwr_run;
+  output pwr_clk_en;
+  output pwr_retained;
+  output pwr_in_pass;
+  output reg pwr_fill_start;
+  input pwr_fill_done;
+  output reg pwr_exit_start;
+  input pwr_exit_done;
+
+  // states
   localparam ST_W = 4;
   localparam [ST_W-1:0] ST_STOPPED = 4'd0;
   localparam [ST_W-1:0] ST_FILL = 4'd1;
-  localparam [ST_W-1:0] ST_RUN = 4'd2;
-  localparam [ST_W-1:0] ST_DENY_FILL = 4'd3;
-  localparam [ST_W-1:0] ST_DENY_RUN = 4'd4;
+  localparam [ST_W-1:0] ST_FILL_DENY = 4'd2;
+  localparam [ST_W-1:0] ST_RUN = 4'd3;
+  localparam [ST_W-1:0] ST_DRAIN = 4'd4;
+  localparam [ST_W-1:0] ST_RUN_DENY = 4'd5;
+  localparam [ST_W-1:0] ST_RETAINED = 4'd6;
+  localparam [ST_W-1:0] ST_EXIT = 4'd7;
+  localparam [ST_W-1:0] ST_EXIT_DENY = 4'd8;
 
-  // qreqn seen, stopped until the soc asks for the bank
+  // drain length
+  localparam DRAIN_CYCLES = DEC_LAT + 8;
+  localparam DRAIN_W = $clog2(DRAIN_CYCLES);
+  localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_CYCLES - 1;
+
+  // qreqn seen, low from reset so the bank stays stopped
   wire pwr_qreqn_seen;
 
   sk_sync3 #(
@@ -58,7 +88,12 @@ module sk_pwr #(
 
   reg [ST_W-1:0] pwr_state_q;
   reg [ST_W-1:0] pwr_state_next;
+  reg [DRAIN_W-1:0] pwr_drain_cnt_q;
 
+  wire pwr_drain_end = pwr_drain_cnt_q == DRAIN_LAST;
+  wire pwr_deny_cond = pwr_haz_busy || pwr_wb_pend || q_active;
+
+  // next state
   always @(*) begin
     pwr_state_next = pwr_state_q;
     case (pwr_state_q)
@@ -68,27 +103,53 @@ module sk_pwr #(
         end
       end
       ST_FILL: begin
-        if (!pwr_qreqn_seen) begin
-          pwr_state_next = pwr_fill_done ? ST_DENY_RUN : ST_DENY_FILL;
-        end else if (pwr_fill_done) begin
-          pwr_state_next = ST_RUN;
+        if (pwr_fill_done) begin
+          pwr_state_next = pwr_qreqn_seen ? ST_RUN : ST_RUN_DENY;
+        end else if (!pwr_qreqn_seen) begin
+          pwr_state_next = ST_FILL_DENY;
+        end
+      end
+      ST_FILL_DENY: begin
+        if (pwr_fill_done) begin
+          pwr_state_next = pwr_qreqn_seen ? ST_RUN : ST_RUN_DENY;
+        end else if (pwr_qreqn_seen) begin
+          pwr_state_next = ST_FILL;
         end
       end
       ST_RUN: begin
         if (!pwr_qreqn_seen) begin
-          pwr_state_next = ST_DENY_RUN;
+          pwr_state_next = ST_DRAIN;
         end
       end
-      ST_DENY_FILL: begin
-        if (pwr_qreqn_seen) begin
-          pwr_state_next = pwr_fill_done ? ST_RUN : ST_FILL;
-        end else if (pwr_fill_done) begin
-          pwr_state_next = ST_DENY_RUN;
-        end
-      end
-      ST_DENY_RUN: begin
+      ST_DRAIN: begin
         if (pwr_qreqn_seen) begin
           pwr_state_next = ST_RUN;
+        end else if (pwr_drain_end) begin
+          pwr_state_next = pwr_deny_cond ? ST_RUN_DENY : ST_RETAINED;
+        end
+      end
+      ST_RUN_DENY: begin
+        if (pwr_qreqn_seen) begin
+          pwr_state_next = ST_RUN;
+        end
+      end
+      ST_RETAINED: begin
+        if (pwr_qreqn_seen) begin
+          pwr_state_next = pwr_exit_mode ? ST_FILL : ST_EXIT;
+        end
+      end
+      ST_EXIT: begin
+        if (pwr_exit_done) begin
+          pwr_state_next = pwr_qreqn_seen ? ST_RUN : ST_RUN_DENY;
+        end else if (!pwr_qreqn_seen) begin
+          pwr_state_next = ST_EXIT_DENY;
+        end
+      end
+      ST_EXIT_DENY: begin
+        if (pwr_exit_done) begin
+          pwr_state_next = pwr_qreqn_seen ? ST_RUN : ST_RUN_DENY;
+        end else if (pwr_qreqn_seen) begin
+          pwr_state_next = ST_EXIT;
         end
       end
       default: begin
@@ -97,32 +158,47 @@ module sk_pwr #(
     endcase
   end
 
-  // q-channel outputs straight from flops
+  wire pwr_next_gated = pwr_state_next == ST_STOPPED || pwr_state_next == ST_RETAINED;
+  wire pwr_next_deny = pwr_state_next == ST_FILL_DENY || pwr_state_next == ST_RUN_DENY ||
+      pwr_state_next == ST_EXIT_DENY;
+  wire pwr_from_gated = pwr_state_q == ST_STOPPED || pwr_state_q == ST_RETAINED;
+
+  // The macro clock enable is a flop of the next state, so the edge that ends the last drain
+  // cycle still clocks an access held in the bank input register, and the enable is high two
+  // cycles before the first fill row reaches the macro.
+  reg pwr_clk_en_q;
+
+  // state, drain count and q-channel outputs, all from flops
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwr_state_q    <= ST_STOPPED;
-      q_acceptn      <= 1'b0;
-      q_deny         <= 1'b0;
-      q_active       <= 1'b0;
-      pwr_fill_start <= 1'b0;
-      pwr_exit_start <= 1'b0;
+      pwr_state_q     <= ST_STOPPED;
+      pwr_drain_cnt_q <= {DRAIN_W{1'b0}};
+      pwr_clk_en_q    <= 1'b0;
+      q_acceptn       <= 1'b0;
+      q_deny          <= 1'b0;
+      q_active        <= 1'b0;
+      pwr_fill_start  <= 1'b0;
+      pwr_exit_start  <= 1'b0;
     end else begin
-      pwr_state_q    <= pwr_state_next;
-      q_acceptn      <= pwr_state_next != ST_STOPPED;
-      q_deny         <= pwr_state_next == ST_DENY_FILL || pwr_state_next == ST_DENY_RUN;
+      pwr_state_q <= pwr_state_next;
+      if (pwr_state_q == ST_DRAIN && pwr_state_next == ST_DRAIN) begin
+        pwr_drain_cnt_q <= pwr_drain_cnt_q + 1'b1;
+      end else begin
+        pwr_drain_cnt_q <= {DRAIN_W{1'b0}};
+      end
+      pwr_clk_en_q   <= !pwr_next_gated;
+      q_acceptn      <= !pwr_next_gated;
+      q_deny         <= pwr_next_deny;
       q_active       <= pwr_waiting;
-      pwr_fill_start <= pwr_state_q == ST_STOPPED && pwr_state_next == ST_FILL;
-      pwr_exit_start <= 1'b0;
+      pwr_fill_start <= pwr_from_gated && pwr_state_next == ST_FILL;
+      pwr_exit_start <= pwr_from_gated && pwr_state_next == ST_EXIT;
     end
   end
 
-  assign pwr_run    = pwr_state_q == ST_RUN || pwr_state_q == ST_DENY_RUN;
-  assign pwr_clk_en = pwr_state_q != ST_STOPPED;
-  assign pwr_retained = 1'b0;
-  assign pwr_in_pass = pwr_state_q == ST_FILL || pwr_state_q == ST_DENY_FILL;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire pwr_unused = pwr_haz_busy | pwr_wb_pend | pwr_exit_mode | pwr_exit_done;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign pwr_run = pwr_state_q == ST_RUN || pwr_state_q == ST_RUN_DENY;
+  assign pwr_clk_en = pwr_clk_en_q;
+  assign pwr_retained = pwr_state_q == ST_RETAINED;
+  assign pwr_in_pass  = pwr_state_q == ST_FILL || pwr_state_q == ST_FILL_DENY ||
+      pwr_state_q == ST_EXIT || pwr_state_q == ST_EXIT_DENY;
 
 endmodule
