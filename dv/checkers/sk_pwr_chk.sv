@@ -1,5 +1,15 @@
 module sk_pwr_chk #(
-    parameter ST_W = 4
+    parameter ST_W         = 4,
+    parameter DEC_LAT      = 11,
+    parameter ST_STOPPED   = 0,
+    parameter ST_FILL      = 1,
+    parameter ST_FILL_DENY = 2,
+    parameter ST_RUN       = 3,
+    parameter ST_DRAIN     = 4,
+    parameter ST_RUN_DENY  = 5,
+    parameter ST_RETAINED  = 6,
+    parameter ST_EXIT      = 7,
+    parameter ST_EXIT_DENY = 8
 ) (
     input            clk,
     input            rst_n,
@@ -8,63 +18,195 @@ module sk_pwr_chk #(
     input            q_deny,
     input            q_active,
     input            pwr_waiting,
+    input            pwr_haz_busy,
+    input            pwr_wb_pend,
+    input            pwr_exit_mode,
     input            pwr_run,
     input            pwr_clk_en,
+    input            pwr_retained,
+    input            pwr_in_pass,
     input            pwr_fill_start,
     input            pwr_fill_done,
+    input            pwr_exit_start,
+    input            pwr_exit_done,
     input [ST_W-1:0] state_q
 );
 
-  localparam [ST_W-1:0] ST_FILL = 4'd1;
-  localparam [ST_W-1:0] ST_DENY_FILL = 4'd3;
-  localparam [ST_W-1:0] ST_LAST = 4'd4;
+  // the specification's drain length
+  localparam int DRAIN_CYCLES = DEC_LAT + 8;
+
+  wire st_stopped = state_q == ST_STOPPED;
+  wire st_fill = state_q == ST_FILL || state_q == ST_FILL_DENY;
+  wire st_run = state_q == ST_RUN || state_q == ST_RUN_DENY;
+  wire st_drain = state_q == ST_DRAIN;
+  wire st_retained = state_q == ST_RETAINED;
+  wire st_exit = state_q == ST_EXIT || state_q == ST_EXIT_DENY;
+  wire st_gated = st_stopped || st_retained;
+  wire st_denying = state_q == ST_FILL_DENY || state_q == ST_RUN_DENY || state_q == ST_EXIT_DENY;
+  wire deny_cond = pwr_haz_busy || pwr_wb_pend || q_active;
+
+  // consecutive drain cycles up to the previous cycle, and previous-cycle values
+  int  drain_len;
+  reg  was_drain;
+  reg  was_gated;
+  reg  was_deny_cond;
+  reg  was_exit_mode;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_len     <= 0;
+      was_drain     <= 1'b0;
+      was_gated     <= 1'b1;
+      was_deny_cond <= 1'b0;
+      was_exit_mode <= 1'b0;
+    end else begin
+      if (st_drain) drain_len <= (drain_len < DRAIN_CYCLES) ? drain_len + 1 : drain_len;
+      else drain_len <= 0;
+      was_drain     <= st_drain;
+      was_gated     <= st_gated;
+      was_deny_cond <= deny_cond;
+      was_exit_mode <= pwr_exit_mode;
+    end
+  end
 
   a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q <= ST_LAST);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_stopped || st_fill || st_run || st_drain || st_retained || st_exit);
 
-  // q-channel outputs
+  // handshake
   a_deny_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) q_deny |-> q_acceptn);
+
+  a_accept_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      q_acceptn
+  ) |-> was_drain && drain_len >= DRAIN_CYCLES && !was_deny_cond);
 
   a_accept_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(q_acceptn) |-> $past(qreqn_seen));
 
-  // no retention entry in this release
-  a_accept_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) !$fell(q_acceptn));
-
   a_deny_on_request_low :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(q_deny) |-> !$past(qreqn_seen));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(q_deny) |-> $past(!qreqn_seen));
 
   a_deny_until_request_high :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(q_deny) |-> $past(qreqn_seen));
 
+  a_drain_deny :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      was_drain && state_q == ST_RUN_DENY |-> drain_len >= DRAIN_CYCLES && was_deny_cond);
+
   a_active_follows :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 q_active == $past(pwr_waiting));
 
-  // bank side
-  a_clock_with_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_clk_en == q_acceptn);
+  // outputs against the state
+  a_accept_state :
+  assert property (@(posedge clk) disable iff (!rst_n) q_acceptn == !st_gated);
 
-  a_run_clocked :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_run |-> pwr_clk_en);
+  a_deny_state :
+  assert property (@(posedge clk) disable iff (!rst_n) q_deny == st_denying);
 
-  a_fill_start_on_exit :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 pwr_fill_start == $rose(q_acceptn));
+  a_clock_gated_state :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_clk_en == !st_gated);
+
+  a_run_state :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_run == st_run);
+
+  a_retained_state :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_retained == st_retained);
+
+  a_pass_state :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_in_pass == (st_fill || st_exit));
+
+  // transitions
+  a_drain_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ST_RUN && !qreqn_seen |=> st_drain);
+
+  a_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n) st_drain && qreqn_seen |=> state_q == ST_RUN);
+
+  a_drain_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_drain && !qreqn_seen && drain_len < DRAIN_CYCLES - 1 |=> st_drain);
+
+  a_exit_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_retained && qreqn_seen |=> state_q == (was_exit_mode ? ST_FILL : ST_EXIT));
+
+  a_fill_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_fill_start == (state_q == ST_FILL && was_gated));
+
+  a_exit_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_exit_start == (state_q == ST_EXIT && was_gated));
 
   a_fill_done_when_filling :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_fill_done |-> st_fill);
+
+  a_exit_done_when_exiting :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_exit_done |-> st_exit);
+
+  a_pass_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pwr_fill_done |-> (state_q == ST_FILL || state_q == ST_DENY_FILL));
+      (st_fill && pwr_fill_done) || (st_exit && pwr_exit_done) |=> st_run);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {q_acceptn, q_deny, q_active, pwr_run, pwr_clk_en, pwr_fill_start}
+      {
+        q_acceptn,
+        q_deny,
+        q_active,
+        pwr_run,
+        pwr_clk_en,
+        pwr_retained,
+        pwr_in_pass,
+        pwr_fill_start,
+        pwr_exit_start,
+        state_q
+      }
   ));
 
 endmodule
 
+// bank inputs against the power state, at the top
+module sk_pwr_top_chk #(
+    parameter BANKS = 16
+) (
+    input             clk,
+    input             rst_n,
+    input [BANKS-1:0] q_acceptn,
+    input [BANKS-1:0] bank_retained,
+    input [BANKS-1:0] bank_clk_en,
+    input [BANKS-1:0] bk_in_valid,
+    input [BANKS-1:0] fill_valid
+);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    // qacceptn is low exactly in stopped and retained
+    a_no_access_gated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bk_in_valid[b] || fill_valid[b]) |-> q_acceptn[b] && !bank_retained[b]);
+
+    a_access_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bk_in_valid[b] || fill_valid[b]) |-> bank_clk_en[b] ##1 bank_clk_en[b]);
+  end
+
+endmodule
+
 bind sk_pwr sk_pwr_chk #(
-    .ST_W(ST_W)
+    .ST_W        (ST_W),
+    .DEC_LAT     (DEC_LAT),
+    .ST_STOPPED  (ST_STOPPED),
+    .ST_FILL     (ST_FILL),
+    .ST_FILL_DENY(ST_FILL_DENY),
+    .ST_RUN      (ST_RUN),
+    .ST_DRAIN    (ST_DRAIN),
+    .ST_RUN_DENY (ST_RUN_DENY),
+    .ST_RETAINED (ST_RETAINED),
+    .ST_EXIT     (ST_EXIT),
+    .ST_EXIT_DENY(ST_EXIT_DENY)
 ) u_pwr_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -73,9 +215,28 @@ bind sk_pwr sk_pwr_chk #(
     .q_deny        (q_deny),
     .q_active      (q_active),
     .pwr_waiting   (pwr_waiting),
+    .pwr_haz_busy  (pwr_haz_busy),
+    .pwr_wb_pend   (pwr_wb_pend),
+    .pwr_exit_mode (pwr_exit_mode),
     .pwr_run       (pwr_run),
     .pwr_clk_en    (pwr_clk_en),
+    .pwr_retained  (pwr_retained),
+    .pwr_in_pass   (pwr_in_pass),
     .pwr_fill_start(pwr_fill_start),
     .pwr_fill_done (pwr_fill_done),
+    .pwr_exit_start(pwr_exit_start),
+    .pwr_exit_done (pwr_exit_done),
     .state_q       (pwr_state_q)
+);
+
+bind sk_ecc_top sk_pwr_top_chk #(
+    .BANKS(BANKS)
+) u_pwr_top_chk (
+    .clk          (clk),
+    .rst_n        (top_rst_n),
+    .q_acceptn    (q_acceptn),
+    .bank_retained(bank_retained),
+    .bank_clk_en  (bank_clk_en),
+    .bk_in_valid  (bk_in_valid),
+    .fill_valid   (fill_valid)
 );
