@@ -561,7 +561,7 @@ access to the bank, writes a corrected word back as corrected, and an uncorrecta
 address-error word as poison over its raw data. Clean and poison words are left as they are. Every
 decode of the pass that is not clean is an error-log event with the scrubber as source. Exit passes
 of several banks run one after another, lowest bank first, and share the scrubber's one access a
-cycle with the patrol, ahead of it. A zero fill writes every row with the encoded zero word, one row
+cycle with the patrol, ahead of it. An exit scrub pass of one bank takes at most 5 cycles a row. A zero fill writes every row with the encoded zero word, one row
 a cycle, in every filling bank at once.
 
 QREQn rising in the drain before a response withdraws the request: the bank returns to running

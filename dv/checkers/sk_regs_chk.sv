@@ -38,7 +38,7 @@ module sk_regs_chk #(
   `include "sk_regs_map.vh"
 
   localparam CFG_ALL_W = 1 + NREQ * RG_WEIGHT_W + RG_THRESH_W + RG_PERIOD_W + RG_BACKLOG_W +
-      BANKS + RG_SPACING_W + ST_W;
+      BANKS + RG_SPACING_W + ST_W + 1;
 
   input clk;
   input rst_n;
@@ -70,9 +70,16 @@ module sk_regs_chk #(
   wire is_ro = idx == RG_ID || idx == RG_GEOMETRY || idx == RG_ALARM ||
       (idx >= RG_FIRST_ADDR && idx <= RG_FIRST_INFO) ||
       (idx >= RG_LAST_ADDR && idx <= RG_LAST_INFO) || idx == RG_BANK_RUN;
-  wire mapped = is_cfg || is_ctl || is_ro;
+  wire is_cfg_patrol = idx == RG_SCRUB_CTRL;
+  wire is_ctl_hard = idx == RG_HARD_COUNT || idx == RG_HARD_CLEAR;
+  wire is_ro_state = (idx >= RG_SCRUB_PASSES && idx <= RG_SCRUB_POS) || idx == RG_HARD_INFO ||
+      (idx >= RG_HARD_ADDR && idx < RG_HARD_ADDR + HARD_N) || idx == RG_BANK_RETAINED ||
+      idx == RG_BANK_PASS;
+  wire mapped = is_cfg || is_ctl || is_ro || is_cfg_patrol || is_ctl_hard || is_ro_state;
   wire refused = !mapped || (apb_pwrite && is_cfg && cfg_lock) ||
-      (apb_pwrite && (is_cfg || is_ctl) && !apb_pprot[0]);
+      (apb_pwrite && (is_cfg || is_ctl) && !apb_pprot[0]) ||
+      (apb_pwrite && is_cfg_patrol && (cfg_lock || !apb_pprot[0])) ||
+      (apb_pwrite && is_ctl_hard && !apb_pprot[0]);
   wire setup = apb_psel && !apb_penable;
   wire access = apb_psel && apb_penable;
   wire write_done = apb_pready && apb_pwrite && !apb_pslverr;
@@ -118,7 +125,7 @@ module sk_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) up_q && $changed(
       cfg_all
   ) |-> $past(
-      write_done && is_cfg
+      write_done && (is_cfg || is_cfg_patrol)
   ));
   a_lock_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_lock |=> cfg_lock);
@@ -180,7 +187,8 @@ bind sk_regs sk_regs_chk #(
       rg_backlog_q,
       rg_exit_q,
       rg_spacing_q,
-      rg_irq_en_q
+      rg_irq_en_q,
+      rg_scrub_en_q
     }),
     .cfg_differ(rg_differ),
     .cfg_mismatch(cfg_mismatch),

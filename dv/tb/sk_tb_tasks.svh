@@ -121,14 +121,12 @@ task automatic reset_dut(input int cycles = 8);
 endtask
 
 // banks of mask come up within the fill time
-task automatic wait_running(input logic [31:0] mask);
+task automatic wait_running(input logic [31:0] mask, input int limit = ROWS + 200);
   logic   [31:0] v;
-  int            limit;
   longint        t0;
   // the reset synchronizer holds the register port a few cycles after rst_n rises
   repeat (8) @(posedge clk);
   t0 = cycle;
-  limit = ROWS + 200;
   u_model.bank_run_known = 0;
   do begin
     apb_rd(REG_BANK_RUN, v);
@@ -577,7 +575,8 @@ task automatic exit_bank(input int b, input bit fill);
   apb_wr(REG_EXIT_MODE, m);
   u_model.bank_pass(b, fill, 4 * ROWS + 2000);
   q_request_run(b);
-  wait_running(all_banks());
+  // an exit scrub pass takes up to 5 cycles a row
+  wait_running(all_banks(), fill ? ROWS + 200 : 5 * ROWS + 200);
   reg_expect(REG_RETAINED, 32'h1 << b, 32'h0, "bank after exit");
   reg_expect(REG_IN_PASS, 32'h1 << b, 32'h0, "bank after exit");
 endtask
