@@ -43,9 +43,11 @@ module sk_inject #(
 
   `include "sk_params.vh"
   `include "sk_regs_map.vh"
-
   /* verilator lint_off UNUSEDSIGNAL */
-  // tied off until built
+  // only the bank hash is called here
+  `include "sk_hash.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
   input clk;
   input rst_n;
 
@@ -61,7 +63,7 @@ module sk_inject #(
 
   // register window, setup-phase read
   input [IJ_IDX_W-1:0] ij_rd_addr;
-  output [RG_DATA_W-1:0] ij_rd_data;
+  output reg [RG_DATA_W-1:0] ij_rd_data;
   output ij_rd_map;
   output ij_rd_ro;
   output ij_unlocked;
@@ -90,19 +92,619 @@ module sk_inject #(
   // address faults at the bank inputs
   output [BANKS-1:0] bk_addr_flip_en;
   output [ROW_W-1:0] bk_addr_flip;
+
+  // INJ_CTRL fields
+  localparam CT_KIND = 0;
+  localparam CT_EVERY = 2;
+  localparam CT_LFSR = 3;
+  localparam CT_BITS = 4;
+  localparam CT_REGION = 8;
+  localparam CT_PORTS = 16;
+  localparam CT_ARM = 31;
+  localparam KIND_W = 2;
+  localparam BITS_W = 3;
+  localparam REGION_W = 3;
+  localparam PSEL_W = 4;
+  localparam [KIND_W-1:0] KIND_STORED = 2'd0;
+  localparam [KIND_W-1:0] KIND_RETURN = 2'd1;
+  localparam [KIND_W-1:0] KIND_ADDR = 2'd2;
+
+  // draw regions and their sizes
+  localparam [REGION_W-1:0] REGION_DATA = 3'd1;
+  localparam [REGION_W-1:0] REGION_CHECK = 3'd2;
+  localparam [REGION_W-1:0] REGION_PARITY = 3'd3;
+  localparam [REGION_W-1:0] REGION_FOLD = 3'd4;
+  localparam CAND_W = $clog2(STORED_W);
+  localparam POS_W = CAND_W + 1;
+  localparam [POS_W-1:0] SIZE_ANY = STORED_W[POS_W-1:0];
+  localparam [POS_W-1:0] SIZE_DATA = DATA_W[POS_W-1:0];
+  localparam [POS_W-1:0] SIZE_CHECK = CHECK_W[POS_W-1:0];
+  localparam [POS_W-1:0] SIZE_PARITY = 1;
+  localparam [POS_W-1:0] SIZE_FOLD = FOLD_W[POS_W-1:0];
+  localparam [POS_W-1:0] BASE_CHECK = DATA_W[POS_W-1:0];
+  localparam BASE_PARITY_N = DATA_W + CHECK_W;
+  localparam [POS_W-1:0] BASE_PARITY = BASE_PARITY_N[POS_W-1:0];
+  localparam LOW_ANY_N = (1 << $clog2(STORED_W)) - 1;
+  localparam [CAND_W-1:0] LOW_ANY = LOW_ANY_N[CAND_W-1:0];
+  localparam LOW_DATA_N = (1 << $clog2(DATA_W)) - 1;
+  localparam [CAND_W-1:0] LOW_DATA = LOW_DATA_N[CAND_W-1:0];
+  localparam LOW_CHECK_N = (1 << $clog2(CHECK_W)) - 1;
+  localparam [CAND_W-1:0] LOW_CHECK = LOW_CHECK_N[CAND_W-1:0];
+  localparam LOW_FOLD_N = (1 << $clog2(FOLD_W)) - 1;
+  localparam [CAND_W-1:0] LOW_FOLD = LOW_FOLD_N[CAND_W-1:0];
+  localparam DRAW_W = 3;
+  localparam DRAW_MAX_N = ECC_T + 1;
+  localparam [DRAW_W-1:0] DRAW_MAX = DRAW_MAX_N[DRAW_W-1:0];
+
+  // counters and views
+  localparam NTH_W = 16;
+  localparam LFSR_W = 16;
+  localparam MASK_VIEW_W = INJ_MASK_N * RG_DATA_W;
+  localparam SRC_N = 1 << REQ_W;
+  localparam ROW_LO = BANK_W;
+  localparam [RG_DATA_W-1:0] FIRED_MAX = {RG_DATA_W{1'b1}};
+
+  integer b;
+  integer p;
+  integer k;
+
+  // unlock sequence and control fields
+  reg ij_unlocked_q;
+  reg ij_key1_q;
+  reg ij_armed_q;
+  reg [KIND_W-1:0] ij_kind_q;
+  reg ij_every_q;
+  reg ij_lfsr_q;
+  reg [BITS_W-1:0] ij_bits_q;
+  reg [REGION_W-1:0] ij_region_q;
+  reg [PSEL_W-1:0] ij_ports_q;
+  reg [FOLD_W-1:0] ij_match_q;
+  reg [FOLD_W-1:0] ij_mmask_q;
+  reg [NTH_W-1:0] ij_nth_q;
+  reg [LFSR_W-1:0] ij_seed_q;
+  reg [ROW_W-1:0] ij_row_flip_q;
+  reg [FOLD_W-1:0] ij_fold_flip_q;
+  reg [STORED_W-1:0] ij_mask_q;
+
+  // trigger, draw and pending fault
+  reg [NTH_W-1:0] ij_count_q;
+  reg [LFSR_W-1:0] ij_lfsr_s_q;
+  reg ij_drawing_q;
+  reg [DRAW_W-1:0] ij_left_q;
+  reg ij_pend_q;
+  reg [LANES-1:0] ij_ln_en_q;
+  reg [RG_DATA_W-1:0] ij_fired_q;
+  reg ij_last_valid_q;
+  reg [KIND_W-1:0] ij_last_kind_q;
+  reg [FOLD_W-1:0] ij_last_fold_q;
+
+  // fault payload, valid with its flag
+  reg [WORD_W-1:0] ij_pend_word_q;
+  reg [FOLD_W-1:0] ij_pend_fold_q;
+  reg [STORED_W-1:0] ij_fire_mask_q;
+  reg [FOLD_W-1:0] ij_fire_fold_q;
+
+  // gates decided a cycle ahead, so the bank input path sees flops only
+  reg ij_go_st_q;
+  reg ij_go_rr_q;
+  reg ij_go_ad_q;
+  reg ij_fire_next_q;
+  reg ij_fire_ad_q;
+  reg [SRC_N-1:0] ij_req_sel_q;
+  reg [BANKS-1:0] ij_bank_ok_q;
+
+  // next state
+  reg ij_unlocked_d;
+  reg ij_key1_d;
+  reg ij_armed_d;
+  reg [KIND_W-1:0] ij_kind_d;
+  reg ij_every_d;
+  reg ij_lfsr_d;
+  reg [BITS_W-1:0] ij_bits_d;
+  reg [REGION_W-1:0] ij_region_d;
+  reg [PSEL_W-1:0] ij_ports_d;
+  reg [FOLD_W-1:0] ij_match_d;
+  reg [FOLD_W-1:0] ij_mmask_d;
+  reg [NTH_W-1:0] ij_nth_d;
+  reg [LFSR_W-1:0] ij_seed_d;
+  reg [ROW_W-1:0] ij_row_flip_d;
+  reg [FOLD_W-1:0] ij_fold_flip_d;
+  reg [NTH_W-1:0] ij_count_d;
+  reg [LFSR_W-1:0] ij_lfsr_s_d;
+  reg ij_drawing_d;
+  reg [DRAW_W-1:0] ij_left_d;
+  reg ij_pend_d;
+  reg [RG_DATA_W-1:0] ij_fired_d;
+  reg ij_last_valid_d;
+  reg [KIND_W-1:0] ij_last_kind_d;
+  reg [FOLD_W-1:0] ij_last_fold_d;
+  reg ij_go_d;
+  reg ij_fire_next_d;
+  reg [NTH_W:0] ij_nth_eff_d;
+  reg [SRC_N-1:0] ij_req_sel_d;
+  reg [BANKS-1:0] ij_bank_ok_d;
+
+  // register writes
+  wire ij_wr_key;
+  wire ij_wr_ctrl;
+  wire ij_wr_match;
+  wire ij_wr_mmask;
+  wire ij_wr_nth;
+  wire ij_wr_seed;
+  wire ij_wr_row_flip;
+  wire ij_wr_fold_flip;
+  wire ij_wr_mask;
+  wire [IJ_IDX_W-1:0] ij_wr_mask_idx;
+  wire [IJ_IDX_W-1:0] ij_rd_mask_idx;
+  wire ij_key1;
+  wire ij_key2;
+  wire ij_lock_now;
+  wire ij_arm_wr;
+  reg [RG_DATA_W-1:0] ij_ctrl_view;
+  reg [MASK_VIEW_W-1:0] ij_mask_view;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved bits above each field are dropped
+  wire [RG_DATA_W-1:0] ij_ctrl_next;
+  wire [RG_DATA_W-1:0] ij_match_next;
+  wire [RG_DATA_W-1:0] ij_mmask_next;
+  wire [RG_DATA_W-1:0] ij_nth_next;
+  wire [RG_DATA_W-1:0] ij_seed_next;
+  wire [RG_DATA_W-1:0] ij_row_flip_next;
+  wire [RG_DATA_W-1:0] ij_fold_flip_next;
+  reg [MASK_VIEW_W-1:0] ij_mask_view_d;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ij_rd_data      = {RG_DATA_W{1'b0}};
-  assign ij_rd_map       = 1'b0;
-  assign ij_rd_ro        = 1'b0;
-  assign ij_unlocked     = 1'b0;
-  assign inj_valid       = 1'b0;
-  assign inj_word        = {WORD_W{1'b0}};
-  assign inj_mask        = {STORED_W{1'b0}};
-  assign ln_flip_en      = {LANES{1'b0}};
-  assign ln_flip_code    = {STORED_W{1'b0}};
-  assign ln_flip_fold    = {FOLD_W{1'b0}};
-  assign bk_addr_flip_en = {BANKS{1'b0}};
-  assign bk_addr_flip    = {ROW_W{1'b0}};
+  // matching at the bank inputs and outputs
+  reg [BANKS-1:0] ij_in_hit;
+  reg [BANKS-1:0] ij_in_pick;
+  reg [BANKS-1:0] ij_in_lower;
+  reg [FOLD_W-1:0] ij_in_fold;
+  reg [BANKS-1:0] ij_out_hit;
+  reg [PORTS-1:0] ij_rr_hit;
+  reg [PORTS-1:0] ij_rr_pick;
+  reg [PORTS-1:0] ij_rr_lower;
+  reg [FOLD_W-1:0] ij_rr_fold;
+  wire ij_in_any;
+  wire ij_rr_any;
+  wire ij_st_count;
+  wire ij_rr_count;
+  wire ij_ad_count;
+  wire ij_count_hit;
+  wire ij_st_fire;
+  wire ij_rr_fire;
+  wire ij_ad_fire;
+  wire ij_fire;
+  wire ij_rr_apply;
+  wire ij_take;
+
+  // position draw
+  reg [LFSR_W-1:0] ij_lfsr_step;
+  reg [CAND_W-1:0] ij_cand;
+  reg [POS_W-1:0] ij_size;
+  reg [POS_W-1:0] ij_base;
+  reg ij_draw_fold;
+  reg [POS_W-1:0] ij_pos;
+  reg ij_drawn;
+  reg ij_draw_take;
+  reg ij_draw_start;
+  reg [POS_W-1:0] ij_start_size;
+  reg [DRAW_W-1:0] ij_start_count;
+  reg [REGION_W-1:0] ij_region_eff;
+  reg [REGION_W-1:0] ij_start_region;
+
+  // writes in the access phase of an accepted apb write
+  assign ij_wr_key = ij_wr_en && ij_wr_addr == IJ_KEY;
+  assign ij_wr_ctrl = ij_wr_en && ij_wr_addr == IJ_CTRL;
+  assign ij_wr_match = ij_wr_en && ij_wr_addr == IJ_MATCH;
+  assign ij_wr_mmask = ij_wr_en && ij_wr_addr == IJ_MATCH_MASK;
+  assign ij_wr_nth = ij_wr_en && ij_wr_addr == IJ_NTH;
+  assign ij_wr_seed = ij_wr_en && ij_wr_addr == IJ_SEED;
+  assign ij_wr_row_flip = ij_wr_en && ij_wr_addr == IJ_ROW_FLIP;
+  assign ij_wr_fold_flip = ij_wr_en && ij_wr_addr == IJ_FOLD_FLIP;
+  assign ij_wr_mask = ij_wr_en && ij_wr_addr >= IJ_MASK0 && ij_wr_addr < IJ_MASK0 + INJ_MASK_N;
+  assign ij_wr_mask_idx = ij_wr_addr - IJ_MASK0;
+  assign ij_rd_mask_idx = ij_rd_addr - IJ_MASK0;
+
+  // unlock keys, each with every byte written and the strap high
+  assign ij_key1 = ij_wr_key && ij_wstrb == {RG_STRB_W{1'b1}} && ij_wdata == IJ_KEY1 && inj_strap;
+  assign ij_key2 = ij_wr_key && ij_wstrb == {RG_STRB_W{1'b1}} && ij_wdata == IJ_KEY2 && inj_strap;
+  assign ij_lock_now = ij_unlocked_q && (!inj_strap || ij_wr_key);
+
+  // register views and byte merges
+  always @* begin
+    ij_ctrl_view = {RG_DATA_W{1'b0}};
+    ij_ctrl_view[CT_KIND+:KIND_W] = ij_kind_q;
+    ij_ctrl_view[CT_EVERY] = ij_every_q;
+    ij_ctrl_view[CT_LFSR] = ij_lfsr_q;
+    ij_ctrl_view[CT_BITS+:BITS_W] = ij_bits_q;
+    ij_ctrl_view[CT_REGION+:REGION_W] = ij_region_q;
+    ij_ctrl_view[CT_PORTS+:PSEL_W] = ij_ports_q;
+    ij_ctrl_view[CT_ARM] = ij_armed_q;
+    ij_mask_view = {MASK_VIEW_W{1'b0}};
+    ij_mask_view[STORED_W-1:0] = ij_mask_q;
+  end
+
+  assign ij_ctrl_next = rg_merge(ij_ctrl_view, ij_wdata, ij_wstrb);
+  assign ij_match_next = rg_merge({{(RG_DATA_W - FOLD_W) {1'b0}}, ij_match_q}, ij_wdata, ij_wstrb);
+  assign ij_mmask_next = rg_merge({{(RG_DATA_W - FOLD_W) {1'b0}}, ij_mmask_q}, ij_wdata, ij_wstrb);
+  assign ij_nth_next = rg_merge({{(RG_DATA_W - NTH_W) {1'b0}}, ij_nth_q}, ij_wdata, ij_wstrb);
+  assign ij_seed_next = rg_merge({{(RG_DATA_W - LFSR_W) {1'b0}}, ij_seed_q}, ij_wdata, ij_wstrb);
+  assign ij_row_flip_next = rg_merge(
+      {{(RG_DATA_W - ROW_W) {1'b0}}, ij_row_flip_q}, ij_wdata, ij_wstrb
+  );
+  assign ij_fold_flip_next = rg_merge(
+      {{(RG_DATA_W - FOLD_W) {1'b0}}, ij_fold_flip_q}, ij_wdata, ij_wstrb
+  );
+  assign ij_arm_wr = ij_wr_ctrl && ij_wstrb[CT_ARM/8] && ij_wdata[CT_ARM];
+
+  // bank inputs: one compare under mask, then the lowest bank
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      ij_in_hit[b] = bk_in_valid[b] && ij_req_sel_q[bk_in_src[b*REQ_W+:REQ_W]] &&
+          ij_bank_ok_q[b] && ~|((bk_in_row[b*ROW_W+:ROW_W] ^ ij_match_q[FOLD_W-1:ROW_LO]) &
+          ij_mmask_q[FOLD_W-1:ROW_LO]);
+    end
+    ij_in_lower[0] = 1'b0;
+    for (b = 1; b < BANKS; b = b + 1) begin
+      ij_in_lower[b] = ij_in_lower[b-1] | ij_in_hit[b-1];
+    end
+    ij_in_pick = ij_in_hit & ~ij_in_lower;
+    ij_in_fold = {FOLD_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (ij_in_pick[b]) ij_in_fold = ij_in_fold | {bk_in_row[b*ROW_W+:ROW_W], b[BANK_W-1:0]};
+    end
+  end
+
+  // bank outputs: reads of a port's read stream, then the lowest lane
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      ij_out_hit[b] = bk_out_valid[b] && ij_req_sel_q[bk_out_src[b*REQ_W+:REQ_W]] &&
+          bk_out_src[b*REQ_W+:REQ_W] < REQ_WR0 && ij_bank_ok_q[b] &&
+          ~|((bk_out_row[b*ROW_W+:ROW_W] ^ ij_match_q[FOLD_W-1:ROW_LO]) &
+          ij_mmask_q[FOLD_W-1:ROW_LO]);
+    end
+    for (p = 0; p < PORTS; p = p + 1) begin
+      ij_rr_hit[p] = 1'b0;
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (ij_out_hit[b] && bk_out_src[b*REQ_W+:REQ_W] == p[REQ_W-1:0]) ij_rr_hit[p] = 1'b1;
+      end
+    end
+    ij_rr_lower[0] = 1'b0;
+    for (p = 1; p < PORTS; p = p + 1) begin
+      ij_rr_lower[p] = ij_rr_lower[p-1] | ij_rr_hit[p-1];
+    end
+    ij_rr_pick = ij_rr_hit & ~ij_rr_lower;
+    ij_rr_fold = {FOLD_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (p = 0; p < PORTS; p = p + 1) begin
+        if (ij_out_hit[b] && ij_rr_pick[p] && bk_out_src[b*REQ_W+:REQ_W] == p[REQ_W-1:0])
+          ij_rr_fold = ij_rr_fold | {bk_out_row[b*ROW_W+:ROW_W], b[BANK_W-1:0]};
+      end
+    end
+  end
+
+  // counting and firing, one matching access a cycle
+  assign ij_in_any = |ij_in_hit;
+  assign ij_rr_any = |ij_rr_hit;
+  assign ij_st_count = ij_go_st_q && inj_strap && ij_in_any;
+  assign ij_rr_count = ij_go_rr_q && inj_strap && ij_rr_any;
+  assign ij_ad_count = ij_go_ad_q && inj_strap && ij_in_any;
+  assign ij_count_hit = ij_st_count || ij_rr_count || ij_ad_count;
+  assign ij_st_fire = ij_st_count && ij_fire_next_q;
+  assign ij_rr_fire = ij_rr_count && ij_fire_next_q;
+  assign ij_ad_fire = ij_ad_count && ij_fire_next_q;
+  assign ij_fire = ij_count_hit && ij_fire_next_q;
+
+  // a read-return fault lands a cycle later and is dropped when the unit locks meanwhile
+  assign ij_rr_apply = ij_rr_fire && !ij_lock_now;
+  assign ij_take = inj_valid && inj_ready;
+
+  // position draw: candidate of the stepped register against the region
+  always @* begin
+    ij_lfsr_step = {
+      ij_lfsr_s_q[LFSR_W-2:0], ij_lfsr_s_q[15] ^ ij_lfsr_s_q[13] ^ ij_lfsr_s_q[12] ^ ij_lfsr_s_q[10]
+    };
+    ij_region_eff = (ij_region_q > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_q;
+    ij_draw_fold = 1'b0;
+    ij_base = {POS_W{1'b0}};
+    case (ij_region_eff)
+      REGION_DATA: begin
+        ij_cand = ij_lfsr_step[CAND_W-1:0] & LOW_DATA;
+        ij_size = SIZE_DATA;
+      end
+      REGION_CHECK: begin
+        ij_cand = ij_lfsr_step[CAND_W-1:0] & LOW_CHECK;
+        ij_size = SIZE_CHECK;
+        ij_base = BASE_CHECK;
+      end
+      REGION_PARITY: begin
+        ij_cand = {CAND_W{1'b0}};
+        ij_size = SIZE_PARITY;
+        ij_base = BASE_PARITY;
+      end
+      REGION_FOLD: begin
+        ij_cand = ij_lfsr_step[CAND_W-1:0] & LOW_FOLD;
+        ij_size = SIZE_FOLD;
+        ij_draw_fold = 1'b1;
+      end
+      default: begin
+        ij_cand = ij_lfsr_step[CAND_W-1:0] & LOW_ANY;
+        ij_size = SIZE_ANY;
+      end
+    endcase
+    ij_pos   = ij_base + {1'b0, ij_cand};
+    ij_drawn = 1'b0;
+    for (k = 0; k < STORED_W; k = k + 1) begin
+      if (!ij_draw_fold && ij_mask_q[k] && ij_pos == k[POS_W-1:0]) ij_drawn = 1'b1;
+    end
+    for (k = 0; k < FOLD_W; k = k + 1) begin
+      if (ij_draw_fold && ij_fold_flip_q[k] && ij_pos == k[POS_W-1:0]) ij_drawn = 1'b1;
+    end
+    // a seed write in a draw cycle only loads the register
+    ij_draw_take = ij_drawing_q && !ij_wr_seed && {1'b0, ij_cand} < ij_size && !ij_drawn;
+  end
+
+  // count of a new draw, from the fields as written in this cycle
+  always @* begin
+    ij_draw_start   = (ij_arm_wr && ij_ctrl_next[CT_LFSR]) || (ij_fire && ij_lfsr_q);
+    ij_start_region = (ij_region_d > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_d;
+    case (ij_start_region)
+      REGION_DATA: ij_start_size = SIZE_DATA;
+      REGION_CHECK: ij_start_size = SIZE_CHECK;
+      REGION_PARITY: ij_start_size = SIZE_PARITY;
+      REGION_FOLD: ij_start_size = SIZE_FOLD;
+      default: ij_start_size = SIZE_ANY;
+    endcase
+    ij_start_count = (ij_bits_d == {BITS_W{1'b0}}) ? {{(DRAW_W - 1) {1'b0}}, 1'b1} : ij_bits_d;
+    if (ij_start_count > DRAW_MAX) ij_start_count = DRAW_MAX;
+    if ({{(POS_W - DRAW_W) {1'b0}}, ij_start_count} > ij_start_size)
+      ij_start_count = ij_start_size[DRAW_W-1:0];
+  end
+
+  // next state of the registers and the trigger
+  always @* begin
+    // unlock sequence: every completed write moves it, refused or not
+    ij_unlocked_d = ij_unlocked_q;
+    ij_key1_d = ij_key1_q;
+    if (!inj_strap) begin
+      ij_unlocked_d = 1'b0;
+      ij_key1_d = 1'b0;
+    end else if (ij_apb_wr) begin
+      ij_key1_d = ij_key1;
+      ij_unlocked_d = ij_unlocked_q ? !ij_wr_key : ij_key1_q && ij_key2;
+    end
+
+    // control fields
+    ij_kind_d   = ij_kind_q;
+    ij_every_d  = ij_every_q;
+    ij_lfsr_d   = ij_lfsr_q;
+    ij_bits_d   = ij_bits_q;
+    ij_region_d = ij_region_q;
+    ij_ports_d  = ij_ports_q;
+    if (ij_wr_ctrl) begin
+      ij_kind_d   = ij_ctrl_next[CT_KIND+:KIND_W];
+      ij_every_d  = ij_ctrl_next[CT_EVERY];
+      ij_lfsr_d   = ij_ctrl_next[CT_LFSR];
+      ij_bits_d   = ij_ctrl_next[CT_BITS+:BITS_W];
+      ij_region_d = ij_ctrl_next[CT_REGION+:REGION_W];
+      ij_ports_d  = ij_ctrl_next[CT_PORTS+:PSEL_W];
+    end
+    ij_match_d = ij_wr_match ? ij_match_next[FOLD_W-1:0] : ij_match_q;
+    ij_mmask_d = ij_wr_mmask ? ij_mmask_next[FOLD_W-1:0] : ij_mmask_q;
+    ij_nth_d = ij_wr_nth ? ij_nth_next[NTH_W-1:0] : ij_nth_q;
+    ij_seed_d = ij_wr_seed ? ij_seed_next[LFSR_W-1:0] : ij_seed_q;
+    ij_row_flip_d = ij_wr_row_flip ? ij_row_flip_next[ROW_W-1:0] : ij_row_flip_q;
+
+    // arm and disarm
+    ij_armed_d = ij_armed_q;
+    if (ij_wr_ctrl && ij_wstrb[CT_ARM/8]) ij_armed_d = ij_wdata[CT_ARM];
+    else if (ij_fire && !ij_every_q) ij_armed_d = 1'b0;
+    if (ij_lock_now) ij_armed_d = 1'b0;
+
+    // the nth matching access fires and the count restarts
+    ij_count_d = ij_count_q;
+    if (ij_arm_wr) ij_count_d = {NTH_W{1'b0}};
+    else if (ij_count_hit) ij_count_d = ij_fire_next_q ? {NTH_W{1'b0}} : ij_count_q + 1'b1;
+
+    // stored fault waits for the rmw intake
+    ij_pend_d = ij_pend_q;
+    if (ij_take) ij_pend_d = 1'b0;
+    if (ij_st_fire) ij_pend_d = 1'b1;
+    if (ij_lock_now) ij_pend_d = 1'b0;
+
+    // masks: register writes, drawn positions, cleared at the start of a draw
+    ij_mask_view_d = ij_mask_view;
+    for (k = 0; k < INJ_MASK_N; k = k + 1) begin
+      if (ij_wr_mask && ij_wr_mask_idx == k[IJ_IDX_W-1:0])
+        ij_mask_view_d[k*RG_DATA_W+:RG_DATA_W] = rg_merge(
+          ij_mask_view[k*RG_DATA_W+:RG_DATA_W], ij_wdata, ij_wstrb
+        );
+    end
+    ij_fold_flip_d = ij_wr_fold_flip ? ij_fold_flip_next[FOLD_W-1:0] : ij_fold_flip_q;
+    for (k = 0; k < STORED_W; k = k + 1) begin
+      if (ij_draw_take && !ij_draw_fold && ij_pos == k[POS_W-1:0]) ij_mask_view_d[k] = 1'b1;
+    end
+    for (k = 0; k < FOLD_W; k = k + 1) begin
+      if (ij_draw_take && ij_draw_fold && ij_pos == k[POS_W-1:0]) ij_fold_flip_d[k] = 1'b1;
+    end
+
+    // draw register and progress
+    ij_lfsr_s_d = ij_drawing_q ? ij_lfsr_step : ij_lfsr_s_q;
+    if (ij_wr_seed)
+      ij_lfsr_s_d = (ij_seed_d == {LFSR_W{1'b0}}) ? {{(LFSR_W - 1) {1'b0}}, 1'b1} : ij_seed_d;
+    ij_drawing_d = ij_drawing_q;
+    ij_left_d = ij_left_q;
+    if (ij_draw_take) begin
+      ij_left_d = ij_left_q - 1'b1;
+      if (ij_left_q == {{(DRAW_W - 1) {1'b0}}, 1'b1}) ij_drawing_d = 1'b0;
+    end
+    if (ij_draw_start) begin
+      ij_mask_view_d = {MASK_VIEW_W{1'b0}};
+      ij_fold_flip_d = {FOLD_W{1'b0}};
+      ij_drawing_d = 1'b1;
+      ij_left_d = ij_start_count;
+    end
+
+    // faults applied and the last one
+    ij_fired_d = ij_fired_q;
+    ij_last_valid_d = ij_last_valid_q;
+    ij_last_kind_d = ij_last_kind_q;
+    ij_last_fold_d = ij_last_fold_q;
+    if (ij_take || ij_rr_apply || ij_ad_fire) begin
+      if (ij_fired_q != FIRED_MAX) ij_fired_d = ij_fired_q + 1'b1;
+      ij_last_valid_d = 1'b1;
+    end
+    if (ij_take) begin
+      ij_last_kind_d = KIND_STORED;
+      ij_last_fold_d = ij_pend_fold_q;
+    end else if (ij_rr_apply) begin
+      ij_last_kind_d = KIND_RETURN;
+      ij_last_fold_d = ij_rr_fold;
+    end else if (ij_ad_fire) begin
+      ij_last_kind_d = KIND_ADDR;
+      ij_last_fold_d = ij_in_fold;
+    end
+
+    // gates for the next cycle
+    ij_go_d = ij_armed_d && ij_unlocked_d && !ij_pend_d && !ij_drawing_d;
+    ij_nth_eff_d = (ij_nth_d == {NTH_W{1'b0}}) ? {{NTH_W{1'b0}}, 1'b1} : {1'b0, ij_nth_d};
+    ij_fire_next_d = {1'b0, ij_count_d} + 1'b1 >= ij_nth_eff_d;
+    ij_req_sel_d = {SRC_N{1'b0}};
+    for (p = 0; p < PORTS; p = p + 1) begin
+      ij_req_sel_d[REQ_RD0+p] = ij_ports_d[p];
+      ij_req_sel_d[REQ_WR0+p] = ij_ports_d[p];
+    end
+    for (b = 0; b < BANKS; b = b + 1) begin
+      ij_bank_ok_d[b] = ~|((b[BANK_W-1:0] ^ ij_match_d[BANK_W-1:0]) & ij_mmask_d[BANK_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ij_unlocked_q   <= 1'b0;
+      ij_key1_q       <= 1'b0;
+      ij_armed_q      <= 1'b0;
+      ij_kind_q       <= {KIND_W{1'b0}};
+      ij_every_q      <= 1'b0;
+      ij_lfsr_q       <= 1'b0;
+      ij_bits_q       <= {BITS_W{1'b0}};
+      ij_region_q     <= {REGION_W{1'b0}};
+      ij_ports_q      <= {PSEL_W{1'b0}};
+      ij_match_q      <= {FOLD_W{1'b0}};
+      ij_mmask_q      <= {FOLD_W{1'b0}};
+      ij_nth_q        <= {NTH_W{1'b0}};
+      ij_seed_q       <= {{(LFSR_W - 1) {1'b0}}, 1'b1};
+      ij_row_flip_q   <= {ROW_W{1'b0}};
+      ij_fold_flip_q  <= {FOLD_W{1'b0}};
+      ij_mask_q       <= {STORED_W{1'b0}};
+      ij_count_q      <= {NTH_W{1'b0}};
+      ij_lfsr_s_q     <= {{(LFSR_W - 1) {1'b0}}, 1'b1};
+      ij_drawing_q    <= 1'b0;
+      ij_left_q       <= {DRAW_W{1'b0}};
+      ij_pend_q       <= 1'b0;
+      ij_ln_en_q      <= {LANES{1'b0}};
+      ij_fired_q      <= {RG_DATA_W{1'b0}};
+      ij_last_valid_q <= 1'b0;
+      ij_last_kind_q  <= {KIND_W{1'b0}};
+      ij_last_fold_q  <= {FOLD_W{1'b0}};
+      ij_go_st_q      <= 1'b0;
+      ij_go_rr_q      <= 1'b0;
+      ij_go_ad_q      <= 1'b0;
+      ij_fire_next_q  <= 1'b0;
+      ij_fire_ad_q    <= 1'b0;
+      ij_req_sel_q    <= {SRC_N{1'b0}};
+      ij_bank_ok_q    <= {BANKS{1'b0}};
+    end else begin
+      ij_unlocked_q   <= ij_unlocked_d;
+      ij_key1_q       <= ij_key1_d;
+      ij_armed_q      <= ij_armed_d;
+      ij_kind_q       <= ij_kind_d;
+      ij_every_q      <= ij_every_d;
+      ij_lfsr_q       <= ij_lfsr_d;
+      ij_bits_q       <= ij_bits_d;
+      ij_region_q     <= ij_region_d;
+      ij_ports_q      <= ij_ports_d;
+      ij_match_q      <= ij_match_d;
+      ij_mmask_q      <= ij_mmask_d;
+      ij_nth_q        <= ij_nth_d;
+      ij_seed_q       <= ij_seed_d;
+      ij_row_flip_q   <= ij_row_flip_d;
+      ij_fold_flip_q  <= ij_fold_flip_d;
+      ij_mask_q       <= ij_mask_view_d[STORED_W-1:0];
+      ij_count_q      <= ij_count_d;
+      ij_lfsr_s_q     <= ij_lfsr_s_d;
+      ij_drawing_q    <= ij_drawing_d;
+      ij_left_q       <= ij_left_d;
+      ij_pend_q       <= ij_pend_d;
+      ij_ln_en_q      <= {{(LANES - PORTS) {1'b0}}, ij_rr_pick & {PORTS{ij_rr_apply}}};
+      ij_fired_q      <= ij_fired_d;
+      ij_last_valid_q <= ij_last_valid_d;
+      ij_last_kind_q  <= ij_last_kind_d;
+      ij_last_fold_q  <= ij_last_fold_d;
+      ij_go_st_q      <= ij_go_d && ij_kind_d == KIND_STORED;
+      ij_go_rr_q      <= ij_go_d && ij_kind_d == KIND_RETURN;
+      ij_go_ad_q      <= ij_go_d && ij_kind_d == KIND_ADDR;
+      ij_fire_next_q  <= ij_fire_next_d;
+      ij_fire_ad_q    <= ij_go_d && ij_kind_d == KIND_ADDR && ij_fire_next_d;
+      ij_req_sel_q    <= ij_req_sel_d;
+      ij_bank_ok_q    <= ij_bank_ok_d;
+    end
+  end
+
+  // fault payload, no reset
+  always @(posedge clk) begin
+    if (ij_st_fire || ij_rr_fire) begin
+      ij_fire_mask_q <= ij_mask_q;
+      ij_fire_fold_q <= ij_fold_flip_q;
+    end
+    if (ij_st_fire) begin
+      ij_pend_fold_q <= ij_in_fold;
+      ij_pend_word_q <= {
+        ij_in_fold[FOLD_W-1:ROW_LO],
+        ij_in_fold[BANK_W-1:0] ^ sk_bank_of({ij_in_fold[FOLD_W-1:ROW_LO], {BANK_W{1'b0}}})
+      };
+    end
+  end
+
+  // register reads in the setup phase
+  always @* begin
+    ij_rd_data = {RG_DATA_W{1'b0}};
+    case (ij_rd_addr)
+      IJ_KEY: ij_rd_data[1:0] = {inj_strap, ij_unlocked_q};
+      IJ_CTRL: ij_rd_data = ij_ctrl_view;
+      IJ_MATCH: ij_rd_data[FOLD_W-1:0] = ij_match_q;
+      IJ_MATCH_MASK: ij_rd_data[FOLD_W-1:0] = ij_mmask_q;
+      IJ_NTH: ij_rd_data[NTH_W-1:0] = ij_nth_q;
+      IJ_SEED: ij_rd_data[LFSR_W-1:0] = ij_seed_q;
+      IJ_ROW_FLIP: ij_rd_data[ROW_W-1:0] = ij_row_flip_q;
+      IJ_FOLD_FLIP: ij_rd_data[FOLD_W-1:0] = ij_fold_flip_q;
+      IJ_STATUS: ij_rd_data[4:0] = {ij_pend_q, ij_drawing_q, inj_strap, ij_unlocked_q, ij_armed_q};
+      IJ_FIRED: ij_rd_data = ij_fired_q;
+      IJ_LAST: begin
+        ij_rd_data[RG_DATA_W-1] = ij_last_valid_q;
+        ij_rd_data[24+:KIND_W]  = ij_last_kind_q;
+        ij_rd_data[FOLD_W-1:0]  = ij_last_fold_q;
+      end
+      default: begin
+        for (k = 0; k < INJ_MASK_N; k = k + 1) begin
+          if (ij_rd_mask_idx == k[IJ_IDX_W-1:0]) ij_rd_data = ij_mask_view[k*RG_DATA_W+:RG_DATA_W];
+        end
+      end
+    endcase
+  end
+
+  assign ij_rd_map = ij_rd_addr <= IJ_LAST;
+  assign ij_rd_ro = ij_rd_addr == IJ_STATUS || ij_rd_addr == IJ_FIRED || ij_rd_addr == IJ_LAST;
+  assign ij_unlocked = ij_unlocked_q;
+
+  // fault points
+  assign inj_valid = ij_pend_q && inj_strap;
+  assign inj_word = ij_pend_word_q;
+  assign inj_mask = ij_fire_mask_q;
+  assign ln_flip_en = ij_ln_en_q;
+  assign ln_flip_code = ij_fire_mask_q;
+  assign ln_flip_fold = ij_fire_fold_q;
+  assign bk_addr_flip_en = ij_in_pick & {BANKS{ij_fire_ad_q && inj_strap}};
+  assign bk_addr_flip = ij_row_flip_q;
 
 endmodule
