@@ -1,0 +1,215 @@
+module sk_inject_chk #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    inj_strap,
+    unlocked,
+    wr_en,
+    wr_addr,
+    fire_stored,
+    fire_return,
+    fire_addr,
+    inj_valid,
+    inj_ready,
+    inj_word,
+    inj_mask,
+    ln_flip_en,
+    bk_addr_flip_en,
+    drawing,
+    draw_start,
+    ctrl_bits,
+    ctrl_region,
+    mask,
+    fold_mask
+);
+
+  `include "sk_params.vh"
+  `include "sk_regs_map.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic inj_strap;
+  input logic unlocked;
+  input logic wr_en;
+  input logic [IJ_IDX_W-1:0] wr_addr;
+  input logic fire_stored;
+  input logic fire_return;
+  input logic fire_addr;
+  input logic inj_valid;
+  input logic inj_ready;
+  input logic [WORD_W-1:0] inj_word;
+  input logic [STORED_W-1:0] inj_mask;
+  input logic [LANES-1:0] ln_flip_en;
+  input logic [BANKS-1:0] bk_addr_flip_en;
+  input logic drawing;
+  input logic draw_start;
+  input logic [2:0] ctrl_bits;
+  input logic [2:0] ctrl_region;
+  input logic [STORED_W-1:0] mask;
+  input logic [FOLD_W-1:0] fold_mask;
+
+  // nothing fires while locked or with the strap low
+  a_fire_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_stored || fire_return || fire_addr |-> unlocked && inj_strap);
+  a_flip_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) |bk_addr_flip_en |-> unlocked && inj_strap);
+  a_stored_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_valid |-> unlocked && inj_strap);
+  a_lane_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) |ln_flip_en |-> unlocked && $past(
+      unlocked && inj_strap
+  ));
+
+  // a waiting stored fault holds until taken, unless the unit locks
+  a_valid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inj_valid && !inj_ready |=> inj_valid || !inj_strap || !unlocked);
+  a_payload_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inj_valid && !inj_ready |=> !inj_valid || $stable(
+      {inj_word, inj_mask}
+  ));
+
+  // one fault a cycle, at one bank or lane
+  a_one_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {fire_stored, fire_return, fire_addr}
+  ));
+  a_one_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {inj_valid && inj_ready, |ln_flip_en, |bk_addr_flip_en}
+  ));
+  a_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bk_addr_flip_en));
+  a_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ln_flip_en));
+  a_port_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_flip_en[LANES-1:PORTS] == '0);
+
+  // the drawn masks: the drawn count of bits inside the region, none outside
+  int unsigned chk_size;
+  int unsigned chk_base;
+  int unsigned chk_want;
+  int unsigned chk_in;
+  int unsigned chk_out;
+  logic [2:0] chk_region;
+  logic chk_fold;
+  logic chk_spoiled;
+  logic chk_was_drawing;
+  logic chk_end;
+
+  always_comb begin
+    chk_region = (ctrl_region > 3'd4) ? 3'd0 : ctrl_region;
+    chk_fold   = chk_region == 3'd4;
+    case (chk_region)
+      3'd1: begin
+        chk_base = 0;
+        chk_size = DATA_W;
+      end
+      3'd2: begin
+        chk_base = DATA_W;
+        chk_size = CHECK_W;
+      end
+      3'd3: begin
+        chk_base = DATA_W + CHECK_W;
+        chk_size = 1;
+      end
+      3'd4: begin
+        chk_base = 0;
+        chk_size = FOLD_W;
+      end
+      default: begin
+        chk_base = 0;
+        chk_size = STORED_W;
+      end
+    endcase
+    chk_want = (ctrl_bits == 0) ? 1 : ctrl_bits;
+    if (chk_want > ECC_T + 1) chk_want = ECC_T + 1;
+    if (chk_want > chk_size) chk_want = chk_size;
+    chk_in  = 0;
+    chk_out = 0;
+    for (int i = 0; i < STORED_W; i++) begin
+      if (mask[i] && !chk_fold && i >= chk_base && i < chk_base + chk_size) chk_in++;
+      else if (mask[i]) chk_out++;
+    end
+    for (int i = 0; i < FOLD_W; i++) begin
+      if (fold_mask[i] && chk_fold) chk_in++;
+      else if (fold_mask[i]) chk_out++;
+    end
+  end
+
+  // a register write during the draw leaves the masks to software
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_spoiled <= 1'b0;
+      chk_was_drawing <= 1'b0;
+    end else begin
+      if (draw_start) chk_spoiled <= 1'b0;
+      else if (drawing && wr_en && wr_addr != IJ_KEY) chk_spoiled <= 1'b1;
+      chk_was_drawing <= drawing;
+    end
+  end
+
+  assign chk_end = chk_was_drawing && !drawing;
+
+  a_draw_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_end && !chk_spoiled |-> chk_in == chk_want && chk_out == 0);
+  a_draw_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) draw_start |=> drawing);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {unlocked, inj_valid, ln_flip_en, bk_addr_flip_en, drawing}
+  ));
+  a_payload_known :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_valid |-> !$isunknown(
+      {inj_word, inj_mask}
+  ));
+
+endmodule
+
+bind sk_inject sk_inject_chk #(
+    .DATA_W(DATA_W),
+    .ECC_T (ECC_T),
+    .GF_M  (GF_M),
+    .BANKS (BANKS),
+    .ROWS  (ROWS),
+    .PORTS (PORTS),
+    .ID_W  (ID_W),
+    .ADDR_W(ADDR_W)
+) u_inject_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .inj_strap      (inj_strap),
+    .unlocked       (ij_unlocked_q),
+    .wr_en          (ij_wr_en),
+    .wr_addr        (ij_wr_addr),
+    .fire_stored    (ij_st_fire),
+    .fire_return    (ij_rr_fire),
+    .fire_addr      (ij_ad_fire),
+    .inj_valid      (inj_valid),
+    .inj_ready      (inj_ready),
+    .inj_word       (inj_word),
+    .inj_mask       (inj_mask),
+    .ln_flip_en     (ln_flip_en),
+    .bk_addr_flip_en(bk_addr_flip_en),
+    .drawing        (ij_drawing_q),
+    .draw_start     (ij_draw_start),
+    .ctrl_bits      (ij_bits_q),
+    .ctrl_region    (ij_region_q),
+    .mask           (ij_mask_q),
+    .fold_mask      (ij_fold_flip_q)
+);
