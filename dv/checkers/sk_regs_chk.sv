@@ -31,7 +31,8 @@ module sk_regs_chk #(
     el_status_w1c_mask,
     el_ue_clr,
     el_first_clr,
-    el_last_clr
+    el_last_clr,
+    ij_unlocked
 );
 
   `include "sk_params.vh"
@@ -61,18 +62,23 @@ module sk_regs_chk #(
   input el_ue_clr;
   input el_first_clr;
   input el_last_clr;
+  input ij_unlocked;
 
   // the register map as the interface specification gives it
   wire [RG_IDX_W-1:0] idx = apb_paddr[11:2];
   wire is_cfg = idx == RG_CTRL || (idx >= RG_WRR_WEIGHT0 && idx <= RG_IRQ_ENABLE);
+  wire is_inj_ro = idx >= RG_INJ_BASE + IJ_STATUS && idx <= RG_INJ_BASE + IJ_LAST;
+  wire is_inj_rw = idx >= RG_INJ_BASE && idx < RG_INJ_BASE + IJ_STATUS;
   wire is_ctl = idx == RG_STATUS || (idx >= RG_UE_COUNT && idx <= RG_POISON_COUNT) ||
-      idx == RG_CAPTURE_CLEAR || (idx >= RG_CE_COUNT && idx < RG_CE_COUNT + BANKS);
+      idx == RG_CAPTURE_CLEAR || (idx >= RG_CE_COUNT && idx < RG_CE_COUNT + BANKS) || is_inj_rw;
   wire is_ro = idx == RG_ID || idx == RG_GEOMETRY || idx == RG_ALARM ||
       (idx >= RG_FIRST_ADDR && idx <= RG_FIRST_INFO) ||
-      (idx >= RG_LAST_ADDR && idx <= RG_LAST_INFO) || idx == RG_BANK_RUN;
+      (idx >= RG_LAST_ADDR && idx <= RG_LAST_INFO) || idx == RG_BANK_RUN || is_inj_ro;
   wire mapped = is_cfg || is_ctl || is_ro;
+  logic unlocked_setup_q;
   wire refused = !mapped || (apb_pwrite && is_cfg && cfg_lock) ||
-      (apb_pwrite && (is_cfg || is_ctl) && !apb_pprot[0]);
+      (apb_pwrite && (is_cfg || is_ctl) && !apb_pprot[0]) ||
+      (apb_pwrite && is_inj_rw && idx != RG_INJ_BASE + IJ_KEY && !unlocked_setup_q);
   wire setup = apb_psel && !apb_penable;
   wire access = apb_psel && apb_penable;
   wire write_done = apb_pready && apb_pwrite && !apb_pslverr;
@@ -81,6 +87,12 @@ module sk_regs_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) up_q <= 1'b0;
     else up_q <= 1'b1;
+  end
+
+  // the injection lock as the setup phase saw it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unlocked_setup_q <= 1'b0;
+    else if (setup) unlocked_setup_q <= ij_unlocked;
   end
 
   // completer side of the protocol
@@ -188,5 +200,6 @@ bind sk_regs sk_regs_chk #(
     .el_status_w1c_mask(el_status_w1c_mask),
     .el_ue_clr(el_ue_clr),
     .el_first_clr(el_first_clr),
-    .el_last_clr(el_last_clr)
+    .el_last_clr(el_last_clr),
+    .ij_unlocked(ij_unlocked)
 );
