@@ -444,6 +444,128 @@ or a patrol read of the word is served within a bound.
      - ``BANKS``
      - the table holds an entry of bank b
 
+Error injection (``sk_inject``)
+-------------------------------
+
+``sk_inject`` holds the injection registers of the window 0x080 to 0x0CC in a single copy, the
+unlock sequence, the trigger counter, the position draw and the three fault points. The register
+block decodes the window, asks the unit in the setup phase whether an offset is mapped and
+read-only, and refuses writes to the locked registers while ``ij_unlocked`` is low. Accepted
+writes arrive in the access phase on ``ij_wr_en``. Every completed APB write, accepted or refused
+and to any offset, is also reported on ``ij_apb_wr``, which moves the unlock sequence: an accepted
+write of the first key sets the sequence flag, and any other completed write clears it. The strap
+low clears both the flag and the unlocked state.
+
+Matching accesses are taken at two places. Stored and address faults compare the access that the
+crossbar's accept mux presents to each bank (``bk_in_*``). Read-return faults compare the bank
+output registers (``bk_out_*``), one cycle before the return network loads the lane input
+register, and register the decision, so ``ln_flip_en`` is high in the cycle the word sits in the
+lane input register. Only requesters 0 to ``2 x PORTS - 1`` match, read-return faults only
+requesters 0 to ``PORTS - 1``.
+
+The bank input path runs at the full clock, so everything that does not depend on the access is
+decided a cycle ahead and registered: the requesters selected by ``INJ_CTRL.PORTS`` as a
+``2^REQ_W``-bit vector, the bank field of ``INJ_MATCH`` under ``INJ_MATCH_MASK`` against each
+bank's own number, and a gate per kind (armed, unlocked, no stored fault waiting, no draw running,
+the kind selected). A further registered bit says that the next counted access is the Nth. The path
+from ``bk_in_*`` to ``bk_addr_flip_en`` is then one compare of the row under mask, the
+lowest-bank pick and an AND with the gate and the synchronized strap.
+
+At a firing the unit copies the stored mask and ``INJ_FOLD_FLIP`` into a fault register, which
+drives ``ln_flip_code``, ``ln_flip_fold`` and ``inj_mask``. A redraw after the firing or a later
+register write therefore does not change a fault already decided. A stored fault also captures its
+fold address and its word address, ``{row, bank ^ B}`` where B is the bank hash of ``{row, 0}``, so
+that ``sk_bank_of`` and ``sk_row_of`` of the word give back the matched bank and row. It raises
+``inj_valid`` from the next cycle and holds it until ``inj_ready``. ``inj_valid`` is low while the
+strap is low, and a lock drops the waiting fault. A read-return fault that fires in the cycle in
+which the unit locks is dropped as well, so no word is flipped in a locked cycle.
+
+.. list-table:: Timing of a firing in cycle c
+   :header-rows: 1
+
+   * - Kind
+     - Matched in cycle c on
+     - Applied
+   * - stored
+     - ``bk_in_*`` of the port access
+     - ``inj_valid`` from cycle c + 1 until the RMW intake takes it
+   * - read return
+     - ``bk_out_*`` of the read
+     - ``ln_flip_en`` in cycle c + 1, with the lane input register
+   * - address
+     - ``bk_in_*`` of the access
+     - ``bk_addr_flip_en`` in cycle c, into the bank input register
+
+The position draw runs from the cycle after the arming write or the firing, one candidate a cycle.
+The start clears the stored mask and the fold mask. A candidate is taken when it lies below the
+region's size and its mask bit is still clear, so the draw needs at least as many cycles as
+positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs. A write of
+``INJ_SEED`` in a draw cycle only loads the draw register and takes no candidate in that cycle.
+
+.. list-table:: ``sk_inject`` ports (parameters: the top set)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``inj_strap``
+     - in
+     - 1
+     - synchronized strap
+   * - ``ij_apb_wr``
+     - in
+     - 1
+     - access phase of every completed APB write, accepted or refused
+   * - ``ij_wr_en``, ``ij_wr_addr``
+     - in
+     - 1, 5
+     - access phase of an accepted write into the window, and its word index
+   * - ``ij_wdata``, ``ij_wstrb``
+     - in
+     - 32, 4
+     - write data and strobes
+   * - ``ij_rd_addr``
+     - in
+     - 5
+     - word index of the setup phase
+   * - ``ij_rd_data``, ``ij_rd_map``, ``ij_rd_ro``
+     - out
+     - 32, 1, 1
+     - read data of that index, mapped, read-only (combinational)
+   * - ``ij_unlocked``
+     - out
+     - 1
+     - the unit is unlocked
+   * - ``bk_in_valid``, ``bk_in_src``, ``bk_in_row``
+     - in
+     - ``BANKS``, ``BANKS x REQ_W``, ``BANKS x ROW_W``
+     - accesses accepted at the banks this cycle, before the address flip
+   * - ``bk_out_valid``, ``bk_out_src``, ``bk_out_row``
+     - in
+     - ``BANKS``, ``BANKS x REQ_W``, ``BANKS x ROW_W``
+     - bank output registers
+   * - ``inj_valid``, ``inj_ready``
+     - out, in
+     - 1
+     - stored fault to the RMW intake
+   * - ``inj_word``, ``inj_mask``
+     - out
+     - ``WORD_W``, ``STORED_W``
+     - word address and mask of the stored fault
+   * - ``ln_flip_en``
+     - out
+     - ``LANES``
+     - read-return fault on lane l, in the cycle of the lane input register
+   * - ``ln_flip_code``, ``ln_flip_fold``
+     - out
+     - ``STORED_W``, ``FOLD_W``
+     - masks of the read-return fault
+   * - ``bk_addr_flip_en``, ``bk_addr_flip``
+     - out
+     - ``BANKS``, ``ROW_W``
+     - address fault on the access accepted at bank b this cycle, and the row bits flipped
+
 Error log (``sk_errlog``) and registers (``sk_regs``)
 -----------------------------------------------------
 
