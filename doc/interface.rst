@@ -629,7 +629,9 @@ Every decode on a port read, a read-modify-write read, a patrol read or an exit-
 not clean is an event with its bank, fold address, syndrome, outcome and source. The sources are
 numbered as the decoder lanes: port 0 to ``PORTS - 1``, then the read-modify-write engine, then the
 scrubber. Source bit 3 is set when a read-return fault was injected into the word (see Error
-injection), so an injected event reads as source ``8 + p``.
+injection), so an injected event reads as source ``8 + p``. The event's fold address is the one the
+lane decoded against, so a read-return fault with a fold mask is captured at the word's fold address
+XOR the mask.
 
 .. list-table:: Event effects
    :header-rows: 1
@@ -707,8 +709,11 @@ Lock
 The unit leaves reset locked. It is unlocked by two consecutive APB writes to ``INJ_KEY``, the
 first of 0x494E4A31 and the second of 0x494E4A32, each with every PSTRB bit set, while the strap is
 high. Any other APB write between the two, to any offset and whether refused or not, cancels the
-sequence. While unlocked, any write to ``INJ_KEY`` locks it again, and a write of the first key
-also starts a new sequence. The strap falling and a reset lock it as well. Locking disarms the unit
+sequence, and so does the strap falling. A key write that is unprivileged or lacks a PSTRB bit is
+such another write. A write of the first key with every PSTRB bit set always starts a new
+sequence, so the first key written twice and then the second key unlocks. While unlocked, any
+write to ``INJ_KEY`` locks it again, and a write of the first key also starts a new sequence. The
+strap falling and a reset lock it as well. Locking disarms the unit
 and drops a stored fault that is waiting for the read-modify-write engine. While locked, writes to
 ``INJ_CTRL`` through ``INJ_MASK8`` are refused with PSLVERR and change nothing, and the unit never
 injects. The injection registers are not configuration registers: they have one copy, and
@@ -743,14 +748,20 @@ set in ``INJ_MATCH_MASK``, and the access must come from a port selected in ``IN
      - none
 
 The unit is armed by writing ``INJ_CTRL`` with ``ARM`` set and is disarmed by a write with ``ARM``
-clear. While armed it counts matching accesses, at most one a cycle. When several match in one
+clear. A write without PSTRB[3] leaves the arm state as it is. Every write with ``ARM`` set arms
+the unit afresh, also when it is already armed: the count restarts and, with ``LFSR`` set, a new
+draw starts. Disarming does not drop a stored fault that is already waiting for the engine.
+``INJ_NTH`` written below the current count makes the next matching access fire. ``PORTS`` bits of
+ports that the build does not have are kept and read back, and never match. While armed it counts matching accesses, at most one a cycle. When several match in one
 cycle only the one at the lowest bank (lowest lane for read-return faults) counts. The Nth matching
 access fires, with N = ``INJ_NTH`` (0 taken as 1), and the count restarts. With ``EVERY`` clear the
 unit disarms when it fires. With ``EVERY`` set it stays armed. A stored fault waits in the unit
 until the read-modify-write engine takes it, and matching accesses are not counted meanwhile. The
 engine takes it only when the word is not locked and its bank serves requests. ``INJ_FIRED``
 counts faults applied: a stored fault when the engine takes it, the others when they fire.
-``INJ_LAST`` records the fold address and kind of the last one.
+``INJ_LAST`` records the fold address and kind of the last one. A stored or read-return fault that
+fires in the cycle the unit is locked is dropped and not counted. An address fault that fires in
+that cycle is applied.
 
 The stored mask holds one bit per logical stored bit (``INJ_MASK0`` bit 0 is stored bit 0,
 ``INJ_MASK0`` bit 31 is stored bit 31, and so on up to ``STORED_W - 1``). The fold mask is
@@ -760,16 +771,20 @@ address, which is not stored.
 With ``INJ_CTRL.LFSR`` clear the masks are taken from the registers as written. With it set, the
 unit draws ``INJ_CTRL.BITS`` distinct positions (0 taken as 1, more than ``ECC_T + 1`` taken as
 ``ECC_T + 1``, more than the region's size taken as that size) in the region selected by
-``INJ_CTRL.REGION`` and writes them into the masks, clearing the rest, when it is armed and again
-after every firing. The regions are: 0 any stored bit (0 to ``STORED_W - 1``), 1 data bits (0 to
+``INJ_CTRL.REGION`` and writes them into the masks, clearing the rest of both the stored mask and
+the fold mask, when it is armed and again after every firing, a one-shot firing included. A
+stored fault fires at its matching access, before the engine takes it. The regions are: 0 any stored bit (0 to ``STORED_W - 1``), 1 data bits (0 to
 ``DATA_W - 1``), 2 check bits (``DATA_W`` to ``DATA_W + CHECK_W - 1``), 3 the parity bit
 (``DATA_W + CHECK_W``), 4 fold address bits (0 to ``FOLD_W - 1`` of the fold mask), and 5 to 7 as
-0. The draw uses a 16-bit register s, loaded from ``INJ_SEED`` (0 taken as 1) at reset value 1 and
-at every write of ``INJ_SEED``, and kept from one draw to the next. Each cycle of a draw steps it
+0. The draw uses a 16-bit register s, loaded from ``INJ_SEED`` (0 taken as 1, while the register
+reads back as written) at reset value 1 and at every write of ``INJ_SEED``, and kept from one draw
+to the next. A draw runs from the cycle after the arming write or the firing, one candidate a
+cycle. A write of ``INJ_SEED`` during a draw loads s and takes no candidate in that cycle. Locking
+the unit does not stop a draw. Each cycle of a draw steps it
 as s = {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]} and then takes the candidate c = s[K-1:0], where K
 is the smallest number with 2^K at least the region's size (K = 0 and c = 0 for the parity bit).
-A candidate below the region's size whose position was not yet drawn is taken as the position
-region base + c. The draw ends when the count is reached. Matching accesses are not counted while
+A candidate below the region's size whose position was not yet drawn (its mask bit still clear)
+is taken as the position region base + c. The draw ends when the count is reached. Matching accesses are not counted while
 a draw runs, and ``INJ_STATUS.DRAWING`` is high.
 
 Limits
