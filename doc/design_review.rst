@@ -47,21 +47,23 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
      - No RMW intake and no grant for a bank that is not running. The exit scrub pass writes back
        directly under its exclusive access.
      - ``make model`` (the run with the rule switched off finds the table holding a bank in its exit
-       pass); the top test waits for retention, which is not built
+       pass); top tests ``exit_partial`` (both exit modes) and ``qch_deny_rmw``
    * - 5
      - A patrol read finds an error and QREQn falls two cycles later. The bank drains and accepts,
        and the write-back arrives for a stopped bank.
      - serious
      - On QREQn fall the bank stops granting and waits until its accesses have left the lanes and
        any write-back is queued before applying the deny tests.
-     - ``make model`` (the run with a short drain finds a stop with a read in the lane); the top test
-       waits for retention, which is not built
+     - ``make model`` (the run with a short drain finds a stop with a read in the lane); top tests
+       ``qch_patrol_error`` (a request in each of 30 cycles around a patrol find) and
+       ``qch_wb_pending``
    * - 6
      - QREQn falls during the reset fill. The bank accepts with rows unfilled, and random power-up
        words later read as data.
      - serious
      - Deny while the fill or exit pass is unfinished.
-     - top tests ``qch_deny`` and ``model_fix6``; ``make model``
+     - top tests ``qch_deny``, ``model_fix6``, ``qch_fill_request`` and ``qch_exit_request``;
+       ``make model``
    * - 7
      - Request, grant, accept and the 275-bit bank mux in one cycle need about 2.45 ns against
        2.08 ns.
@@ -87,14 +89,15 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
        fill clocks a retained macro.
      - minor
      - Banks leave reset stopped with QACCEPTn low and start only when QREQn is seen high.
-     - top test ``qch_reset_stopped``
+     - top tests ``qch_reset_stopped``, ``qch_reset_retained`` and ``qch_reset_held``
    * - 11
      - An address fault on a full write lands the data in the wrong row, and the intended row reads
        clean and stale after an OKAY B.
      - minor
      - Stated as a limit of address folding in the specification. The victim row reads as an
        address error.
-     - the injection unit is not built; the fold-address test ``flip_fold`` covers the read side
+     - top tests ``inj_addr_sweep`` and ``inj_addr_sweep_full`` (every row bit, on reads and full
+       writes) and ``flip_fold``
    * - 12
      - The t = 3 codec cannot be proved at 16 + 4 bits over GF(2^5), which has only 31 positions.
      - minor
