@@ -61,14 +61,18 @@ Read path
      - head bypass into the R output register
    * - 9
      - RVALID of a clean beat
-   * - 19
-     - RVALID of a corrected beat (the full decode takes ``DEC_LAT = 11`` cycles from the lane
-       input register)
+   * - 14
+     - decision register, the full output of a word that was not clean (``DEC_LAT = 8`` cycles
+       after the lane input register)
+   * - 15
+     - head bypass of the corrected beat into the R output register
+   * - 16
+     - RVALID of a corrected beat
 
 The plan of the architecture counted the macro as sampling the mux output directly. The bank
 input register is kept so that the 275-bit mux and the macro pins are in different cycles, which
 costs one cycle against the latency targets and leaves 3 cycles of margin for a clean word and
-3 for a corrected one.
+6 for a corrected one.
 
 Write path
 ----------
@@ -297,9 +301,12 @@ The decoder is split into stage modules. Its stages are:
    * - 6 and 7
      - root counts by group and in total, saturated at 4 (``sk_bch_satsum``)
    * - 8
-     - outcome decision and correction
-   * - 9 to 11
-     - delay to the fixed depth ``DEC_LAT``
+     - outcome decision and correction, the full output register
+
+The full output is the decision register, so ``DEC_LAT`` is the number of the decision stage. The
+stage numbers are set in ``rtl/include/sk_bch_stages.vh``, which ``sk_bch.vh`` and ``sk_params.vh``
+both include, so the decoder, the reorder buffer's skid and the checkers take the one value, and a
+build that adds a stage moves ``DEC_LAT`` with it. Every shipped build has the eight stages above.
 
 Both the encoder and the decoder stop at elaboration when g(x) does not have degree ``CHECK_W``.
 The poison pattern of every build is the first pattern in lexicographic order that meets the two

@@ -28,11 +28,11 @@ module sk_bch_dec #(
   `include "sk_bch_tables.vh"
 
   // stage numbers of the slow path
-  localparam ST_SYN = 1;
-  localparam ST_CHIEN = 5;
-  localparam ST_GROUP = 6;
-  localparam ST_COUNT = 7;
-  localparam ST_DECIDE = 8;
+  localparam ST_SYN = BCH_ST_SYN;
+  localparam ST_CHIEN = BCH_ST_CHIEN;
+  localparam ST_GROUP = BCH_ST_GROUP;
+  localparam ST_COUNT = BCH_ST_COUNT;
+  localparam ST_DECIDE = BCH_ST_DECIDE;
 
   localparam [63:0] POISON_SYN_FULL = sk_bch_pattern_syn(
       GF_M, ECC_T, DATA_W, sk_poison_pattern(GF_M, ECC_T, DATA_W)
@@ -109,12 +109,13 @@ module sk_bch_dec #(
   assign dec_syn_s1 = dec_carry_q[ST_SYN][CARRY_W-1-:BCH_SYN_W];
 
   // flags: all zero, poison, bch part zero, parity syndrome
-  reg [3:0] dec_flag_q[2:ST_DECIDE-1];
+  reg [3:0] dec_flag_q[ST_SYN+1:ST_DECIDE-1];
   always @(posedge clk) begin
-    dec_flag_q[2] <= {
+    dec_flag_q[ST_SYN+1] <= {
       ~|dec_syn_s1, dec_syn_s1 == POISON_SYN, ~|dec_syn_s1[BCH_CHECK_W-1:0], dec_syn_s1[BCH_CHECK_W]
     };
-    for (stage = 3; stage < ST_DECIDE; stage = stage + 1) dec_flag_q[stage] <= dec_flag_q[stage-1];
+    for (stage = ST_SYN + 2; stage < ST_DECIDE; stage = stage + 1)
+    dec_flag_q[stage] <= dec_flag_q[stage-1];
   end
 
   // locator, lambda(x) = lambda_0 + lambda_1 x + ... scaled so that no divide is needed,
@@ -260,26 +261,21 @@ module sk_bch_dec #(
     end
   end
 
-  // decision register, then delay to the fixed latency
-  reg [2:0] dec_status_q[ST_DECIDE:BCH_DEC_LAT];
-  reg [1:0] dec_count_q[ST_DECIDE:BCH_DEC_LAT];
-  reg [DATA_W-1:0] dec_data_q[ST_DECIDE:BCH_DEC_LAT];
+  // decision register, the full output
+  reg [2:0] dec_status_q;
+  reg [1:0] dec_count_q;
+  reg [DATA_W-1:0] dec_data_q;
 
   always @(posedge clk) begin
-    dec_status_q[ST_DECIDE] <= dec_status_next;
-    dec_count_q[ST_DECIDE] <= dec_count_next;
-    dec_data_q[ST_DECIDE] <= dec_use_fixed_next ? dec_fixed_s7 : dec_carry_q[ST_COUNT][DATA_W-1:0];
-    for (stage = ST_DECIDE + 1; stage <= BCH_DEC_LAT; stage = stage + 1) begin
-      dec_status_q[stage] <= dec_status_q[stage-1];
-      dec_count_q[stage]  <= dec_count_q[stage-1];
-      dec_data_q[stage]   <= dec_data_q[stage-1];
-    end
+    dec_status_q <= dec_status_next;
+    dec_count_q  <= dec_count_next;
+    dec_data_q   <= dec_use_fixed_next ? dec_fixed_s7 : dec_carry_q[ST_COUNT][DATA_W-1:0];
   end
 
   assign dec_out_valid = dec_valid_q[BCH_DEC_LAT];
-  assign dec_out_status = dec_status_q[BCH_DEC_LAT];
-  assign dec_out_count = dec_count_q[BCH_DEC_LAT];
-  assign dec_out_data = dec_data_q[BCH_DEC_LAT];
+  assign dec_out_status = dec_status_q;
+  assign dec_out_count = dec_count_q;
+  assign dec_out_data = dec_data_q;
   assign {dec_out_syndrome, dec_out_tag, dec_out_fold, dec_out_raw} = dec_carry_q[BCH_DEC_LAT];
 
 endmodule

@@ -1,6 +1,6 @@
 module sk_rob_skid #(
     parameter WIDTH = 8,
-    parameter DEPTH = 11
+    parameter DEPTH = 8
 ) (
     clk,
     rst_n,

@@ -3,7 +3,8 @@
 CODEC_OUT  := $(BUILD)/codec
 VEC_OUT    := $(CURDIR)/build/vectors
 CODEC_GEN  := dv/gen/sk_bch_model.py dv/gen/gen_tables.py dv/gen/gen_vectors.py
-CODEC_RTL  := $(wildcard $(RTL)/sk_bch_*.v) $(RTL)/include/sk_bch.vh $(RTL)/include/sk_bch_tables.vh
+CODEC_RTL  := $(wildcard $(RTL)/sk_bch_*.v) $(RTL)/include/sk_bch.vh $(RTL)/include/sk_bch_stages.vh \
+              $(RTL)/include/sk_bch_tables.vh
 CODEC_TB   := dv/codec/codec.f dv/codec/tb_codec.sv dv/codec/sk_bch_dec_chk.sv
 CODEC_SRC   = +incdir+$(RTL)/include $(addprefix $(RTL)/,sk_bch_enc.v sk_bch_syn.v sk_bch_loc.v \
               sk_bch_chien.v sk_bch_satsum.v sk_bch_dec.v)

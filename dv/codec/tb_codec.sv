@@ -11,7 +11,9 @@ module tb_codec;
   localparam CHECK_W = GF_M * ECC_T;
   localparam STORED_W = DATA_W + CHECK_W + 1;
   localparam SYN_W = CHECK_W + 1;
-  localparam DEC_LAT = 11;
+  // full and fast output latencies of the microarchitecture's decoder stage table
+  localparam DEC_LAT = 8;
+  localparam FAST_LAT = 1;
   localparam MAX_VEC = 16384;
   localparam WATCHDOG = 200000;
 
@@ -29,6 +31,7 @@ module tb_codec;
   logic [1:0] vec_count[MAX_VEC];
   logic [DATA_W-1:0] vec_data_out[MAX_VEC];
   logic [SYN_W-1:0] vec_syn[MAX_VEC];
+  int vec_cycle[MAX_VEC];
   int vec_total;
 
   // encoder
@@ -152,6 +155,8 @@ module tb_codec;
       index = int'(dec_out_tag);
       if (index != next_out) fail("output out of order", index);
       next_out = index + 1;
+      if (cycles - vec_cycle[index] != DEC_LAT)
+        fail($sformatf("full output after %0d cycles", cycles - vec_cycle[index]), index);
       if (dec_out_status != vec_status[index]) begin
         fail($sformatf("status %0d, expected %0d", dec_out_status, vec_status[index]), index);
       end else if (dec_out_count != vec_count[index]) begin
@@ -173,6 +178,8 @@ module tb_codec;
       index = int'(dec_fast_tag);
       fast_seen++;
       if (index < tag_floor) fail("fast output of a word dropped by reset", index);
+      if (cycles - vec_cycle[index] != FAST_LAT)
+        fail($sformatf("fast output after %0d cycles", cycles - vec_cycle[index]), index);
       if (vec_syn[index] != '0) fail("fast path for a nonzero syndrome", index);
       if (dec_fast_data != vec_data[index]) fail("fast data", index);
     end
@@ -222,6 +229,7 @@ module tb_codec;
     dec_in_code  = vec_code[i] ^ vec_err[i];
     dec_in_fold  = vec_fold[i] ^ vec_fold_err[i];
     dec_in_tag   = TAG_W'(i);
+    vec_cycle[i] = cycles;
   endtask
 
   // reset in mid-traffic drops the words in flight, and a word offered in the first cycle after

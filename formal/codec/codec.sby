@@ -5,7 +5,7 @@ t3_gf6
 [options]
 mode bmc
 # one word enters at step 0 and leaves at step DEC_LAT, depth DEC_LAT + 1
-depth 12
+depth 9
 
 [engines]
 smtbmc bitwuzla
@@ -19,6 +19,7 @@ flatten
 
 [files]
 include/sk_bch.vh ../../rtl/include/sk_bch.vh
+include/sk_bch_stages.vh ../../rtl/include/sk_bch_stages.vh
 include/sk_bch_tables.vh ../../rtl/include/sk_bch_tables.vh
 ../../rtl/sk_bch_enc.v
 ../../rtl/sk_bch_syn.v

@@ -10,14 +10,13 @@ localparam BCH_DATA_POS = BCH_CHECK_W;
 localparam BCH_FOLD_POS = BCH_CHECK_W + DATA_W;
 localparam BCH_PARITY_BIT = DATA_W + BCH_CHECK_W;
 
-// outcome codes and latencies, same numbers as sk_params.vh
+// outcome codes, same numbers as sk_params.vh
 localparam BCH_CLEAN = 3'd0;
 localparam BCH_CORR = 3'd1;
 localparam BCH_UNCORR = 3'd2;
 localparam BCH_ADDRERR = 3'd3;
 localparam BCH_POISON = 3'd4;
-localparam BCH_DEC_LAT = 11;
-localparam BCH_FAST_LAT = 1;
+`include "sk_bch_stages.vh"
 
 localparam integer BCH_PRIM_VALUE = sk_bch_prim(GF_M);
 localparam [GF_M:0] BCH_PRIM = BCH_PRIM_VALUE[GF_M:0];

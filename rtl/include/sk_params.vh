@@ -44,8 +44,9 @@ localparam DEC_CORR    = 3'd1;
 localparam DEC_UNCORR  = 3'd2;
 localparam DEC_ADDRERR = 3'd3;
 localparam DEC_POISON  = 3'd4;
-localparam DEC_LAT     = 11;
-localparam DEC_FAST_LAT = 1;
+`include "sk_bch_stages.vh"
+localparam DEC_LAT     = BCH_DEC_LAT;
+localparam DEC_FAST_LAT = BCH_FAST_LAT;
 
 // axi responses
 localparam RESP_OKAY   = 2'b00;
