@@ -331,6 +331,8 @@ leave in AR acceptance order across all IDs, which keeps every ID in order.
      - 0
      - zero
 
+While RVALID is low, RRESP, RLAST and RPOISON are 0, and RID and RDATA are unspecified.
+
 A burst that starts outside the cube or is illegal still returns ``ARLEN + 1`` beats with RLAST on
 the last, and makes no bank access.
 

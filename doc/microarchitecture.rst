@@ -332,7 +332,8 @@ waits in a skid buffer of ``DEC_LAT`` entries. A parity error on a beat read fro
 it into SLVERR with poison. Every full-path word left the buffer's write port free when it passed
 the fast output fewer than ``DEC_LAT`` cycles before, so the skid never holds more than
 ``DEC_LAT - 1`` beats. ``rob_alloc_ready`` comes from a register and is low in reset. The R output is a two-entry
-slice. A beat that meets a stalled R output register waits in the second entry, so the head
+slice. When the output register empties with no beat to load, its response, last and poison bits
+are cleared, so they read zero while RVALID is low. A beat that meets a stalled R output register waits in the second entry, so the head
 selection and the buffer writes never depend on RREADY. The interleaved parity is computed on each
 source before the write mux, and the skid entries carry it with their data. The data
 array is ``sk_rf_1r1w``, five ``fakeregfile_64x64`` wide for 264 bits. A beat without bank access (DECERR, illegal burst) is written to the

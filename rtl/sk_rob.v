@@ -317,6 +317,9 @@ module sk_rob #(
         rob_rresp_q   <= rob_held_q ? rob_held_resp_q : rob_new_resp;
         rob_rlast_q   <= rob_held_q ? rob_held_last_q : rob_last_q[rob_head_q];
         rob_rpoison_q <= rob_held_q ? rob_held_poison_q : rob_new_poison;
+      end else if (rob_r_take) begin
+        // response, rlast and poison read zero while rvalid is low
+        {rob_rresp_q, rob_rlast_q, rob_rpoison_q} <= {RESP_OKAY, 2'b00};
       end
     end
   end

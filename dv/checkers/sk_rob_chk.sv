@@ -180,6 +180,9 @@ module sk_rob_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> !$isunknown(
       {s_axi_rid, s_axi_rresp, s_axi_rlast, s_axi_rpoison}
   ));
+  a_r_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s_axi_rvalid |-> s_axi_rresp == RESP_OKAY && !s_axi_rlast && !s_axi_rpoison);
 
   // beats leave in allocation order with their own id, last, response and data
   a_r_order :
