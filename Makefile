@@ -38,19 +38,20 @@ elab:
 	$(ELAB_LINT) --top sk_ecc_top $(ELAB_BLACKBOX) -F $(RTL)/build/default.f > $(BUILD)/elab/lint.log 2>&1 || { cat $(BUILD)/elab/lint.log; exit 1; }
 	@tail -n 5 $(BUILD)/elab/lint.log
 
+# every single test run, for a parallel make of the whole suite: each fragment adds its own
 TEST_TARGETS :=
+LEAF_TESTS =
 include $(wildcard dv/*/area.mk) $(wildcard model/area.mk) $(wildcard syn/area.mk)
 
 test: $(TEST_TARGETS)
 
-# every single test run, for a parallel make of the whole suite
-LEAF_TESTS = codec-table-check \
-  $(foreach b,$(CODEC_BUILDS),test-codec-sim-$(b)) \
-  $(foreach b,$(CODEC_VL_BUILDS),test-codec-verilator-$(b)) \
-  test-codec-fv-gf5 test-codec-fv-gf6 \
-  $(foreach r,$(XB_RUNS),test-xbar-sim-$(r) test-xbar-verilator-$(r)) \
-  $(foreach r,$(RMW_RUNS),test-rmw-sim-$(r)) $(foreach r,$(RMW_VL_RUNS),test-rmw-verilator-$(r)) \
-  $(foreach t,$(TB_TESTS),test-top-sim-$(t)) $(foreach t,$(TB_VL_TESTS),test-top-verilator-$(t))
+# recipe of an aggregate target: every leaf of the list runs, then the counts decide
+run_leaves = pass=0; fail=0; \
+  for t in $(1); do \
+    if $(MAKE) --no-print-directory $$t; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+  done; \
+  echo "$@: $$pass passed, $$fail failed"; \
+  test $$fail -eq 0
 
 .PHONY: print-leaf-tests
 print-leaf-tests:

@@ -27,6 +27,12 @@ codec_genargs  = --gf-m $(call codec_word,$(1),1) --ecc-t $(call codec_word,$(1)
 
 CODEC_VEC_FILES := $(foreach b,$(CODEC_BUILDS),$(call codec_vec,$(b))/directed.hex)
 
+# leaf runs of the aggregate targets below and of the whole suite
+CODEC_SIM_LEAF := $(foreach b,$(CODEC_BUILDS),test-codec-sim-$(b))
+CODEC_VL_LEAF  := $(foreach b,$(CODEC_VL_BUILDS),test-codec-verilator-$(b))
+CODEC_FV_LEAF  := test-codec-fv-gf5 test-codec-fv-gf6
+LEAF_TESTS     += codec-table-check $(CODEC_SIM_LEAF) $(CODEC_VL_LEAF) $(CODEC_FV_LEAF)
+
 .PHONY: tables vectors codec-table-check test-codec test-codec-sim test-codec-verilator \
         formal-codec synth-codec
 TEST_TARGETS += test-codec
@@ -80,29 +86,13 @@ test-codec-fv-gf5 test-codec-fv-gf6: test-codec-fv-%:
 	  $(SIM_RAND) --seed $(SEED)
 
 test-codec-fv:
-	@pass=0; fail=0; \
-	for b in gf5 gf6; do \
-	  if $(MAKE) --no-print-directory $@-$$b; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$@: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	@$(call run_leaves,$(CODEC_FV_LEAF))
 
-# every build runs, then the counts decide
 test-codec-sim:
-	@pass=0; fail=0; \
-	for b in $(CODEC_BUILDS); do \
-	  if $(MAKE) --no-print-directory $@-$$b; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$@: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	@$(call run_leaves,$(CODEC_SIM_LEAF))
 
 test-codec-verilator:
-	@pass=0; fail=0; \
-	for b in $(CODEC_VL_BUILDS); do \
-	  if $(MAKE) --no-print-directory $@-$$b; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$@: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	@$(call run_leaves,$(CODEC_VL_LEAF))
 
 # the encoded-word lemma by a bdd collapse, then bounded proofs of depth DEC_LAT + 1 that assume it
 CODEC_FV_SRC := $(RTL)/sk_bch_enc.v $(RTL)/sk_bch_syn.v formal/codec/sk_bch_lemma_fv.sv

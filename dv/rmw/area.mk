@@ -37,16 +37,16 @@ TEST_TARGETS += test-rmw
 
 test-rmw: test-rmw-sim test-rmw-verilator
 
-# every run goes, then the counts decide
-test-rmw-sim: RMW_RUN_LIST = $(RMW_RUNS)
-test-rmw-verilator: RMW_RUN_LIST = $(RMW_VL_RUNS)
-test-rmw-sim test-rmw-verilator:
-	@pass=0; fail=0; \
-	for r in $(RMW_RUN_LIST); do \
-	  if $(MAKE) --no-print-directory $@-$$r; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$@: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+# leaf runs of the aggregate targets and of the whole suite
+RMW_SIM_LEAF  = $(addprefix test-rmw-sim-,$(RMW_RUNS))
+RMW_VL_LEAF   = $(addprefix test-rmw-verilator-,$(RMW_VL_RUNS))
+LEAF_TESTS   += $(RMW_SIM_LEAF) $(RMW_VL_LEAF)
+
+test-rmw-sim:
+	@$(call run_leaves,$(RMW_SIM_LEAF))
+
+test-rmw-verilator:
+	@$(call run_leaves,$(RMW_VL_LEAF))
 
 test-rmw-sim-%: SIM_RAND_MODULE = sk_rmw
 test-rmw-sim-%: SEED = $(call rmw_seed,$*)

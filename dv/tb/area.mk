@@ -40,16 +40,16 @@ TEST_TARGETS += test-top
 
 test-top: test-top-sim test-top-verilator
 
-# every test runs, then the counts decide
-test-top-sim: TB_RUN_TESTS = $(TB_TESTS)
-test-top-verilator: TB_RUN_TESTS = $(TB_VL_TESTS)
-test-top-sim test-top-verilator:
-	@pass=0; fail=0; \
-	for t in $(TB_RUN_TESTS); do \
-	  if $(MAKE) --no-print-directory $@-$$t; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$@: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+# leaf runs of the aggregate targets and of the whole suite
+TB_SIM_LEAF  = $(addprefix test-top-sim-,$(TB_TESTS))
+TB_VL_LEAF   = $(addprefix test-top-verilator-,$(TB_VL_TESTS))
+LEAF_TESTS  += $(TB_SIM_LEAF) $(TB_VL_LEAF)
+
+test-top-sim:
+	@$(call run_leaves,$(TB_SIM_LEAF))
+
+test-top-verilator:
+	@$(call run_leaves,$(TB_VL_LEAF))
 
 test-top-sim-%:
 	@mkdir -p $(TB_OUT)/sim

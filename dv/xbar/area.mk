@@ -32,14 +32,16 @@ TEST_TARGETS += test-xbar
 
 test-xbar: test-xbar-sim test-xbar-verilator
 
-# every run goes, then the counts decide
-test-xbar-sim test-xbar-verilator:
-	@pass=0; fail=0; \
-	for r in $(XB_RUNS); do \
-	  if $(MAKE) --no-print-directory $@-$$r; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$@: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+# leaf runs of the aggregate targets and of the whole suite
+XB_SIM_LEAF := $(addprefix test-xbar-sim-,$(XB_RUNS))
+XB_VL_LEAF  := $(addprefix test-xbar-verilator-,$(XB_RUNS))
+LEAF_TESTS  += $(XB_SIM_LEAF) $(XB_VL_LEAF)
+
+test-xbar-sim:
+	@$(call run_leaves,$(XB_SIM_LEAF))
+
+test-xbar-verilator:
+	@$(call run_leaves,$(XB_VL_LEAF))
 
 test-xbar-sim-%: SIM_RAND_MODULE = sk_xbar_win
 test-xbar-sim-%:
