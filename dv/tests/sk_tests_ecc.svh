@@ -444,15 +444,16 @@ task automatic t_rob_parity();
     if (s % 16 == 15) @(negedge clk);
     rob_flip(P, s, $urandom_range(DATA_W - 1));
   end
-  // drain with the model paused
-  @(negedge clk);
+  // drain with the model paused, rready driven from the clock edge as the bfm does
+  @(posedge clk);
   armed = 1'b0;
-  g_axi[P].u_bfm.rready = 1'b1;
+  g_axi[P].u_bfm.rready <= 1'b1;
   n = 0;
   n_ok = 0;
   n_bad = 0;
   t0 = cycle;
   while (n < NREAD && cycle - t0 < 2000) begin
+    @(posedge clk);
     if (s_axi_rvalid[P] && s_axi_rready[P]) begin
       resp = s_axi_rresp[P*2+:2];
       n_checks++;
@@ -470,9 +471,9 @@ task automatic t_rob_parity();
                  $sformatf(" (written data %h)", u_model.value_of(ws[n]))));
       n++;
     end
-    @(negedge clk);
   end
-  g_axi[P].u_bfm.rready = 1'b0;
+  g_axi[P].u_bfm.rready <= 1'b0;
+  @(negedge clk);
   c_r_done[P] += n;
   c_rlast_done[P] += n;
   for (int k = 0; k < NREAD && u_model.rd_q[P].size() != 0; k++)
@@ -483,6 +484,7 @@ task automatic t_rob_parity();
     `SK_ERR(("rob_parity: %0d of %0d beats SLVERR with poison, expected at least %0d", n_bad,
              NREAD, NREAD - 2));
   k_rready_pct[P] = 100;
+  @(posedge clk);
   armed = 1'b1;
   // the stored words are untouched
   foreach (ws[k]) read_word(P, 3, ws[k]);
