@@ -1,4 +1,5 @@
-# codec unit: make tables, vectors, test-codec, formal-codec, synth-codec
+# codec unit: make tables, vectors, test-codec, test-codec-full, codec-full-galois, formal-codec,
+# synth-codec
 
 CODEC_OUT  := $(BUILD)/codec
 VEC_OUT    := $(CURDIR)/build/vectors
@@ -31,7 +32,13 @@ CODEC_VEC_FILES := $(foreach b,$(CODEC_BUILDS),$(call codec_vec,$(b))/directed.h
 CODEC_SIM_LEAF := $(foreach b,$(CODEC_BUILDS),test-codec-sim-$(b))
 CODEC_VL_LEAF  := $(foreach b,$(CODEC_VL_BUILDS),test-codec-verilator-$(b))
 CODEC_FV_LEAF  := test-codec-fv-gf5 test-codec-fv-gf6
-LEAF_TESTS     += codec-table-check $(CODEC_SIM_LEAF) $(CODEC_VL_LEAF) $(CODEC_FV_LEAF)
+CODEC_FULL_LEAF := $(foreach b,$(CODEC_BUILDS),test-codec-full-$(b))
+LEAF_TESTS     += codec-table-check $(CODEC_SIM_LEAF) $(CODEC_VL_LEAF) $(CODEC_FV_LEAF) \
+                  $(CODEC_FULL_LEAF)
+
+# full sweep: every single and double upset, weights 3 to t+1 sampled, 150 rows checked by galois'
+# own decoder as in the other files
+CODEC_FULL_CROSS := 150
 
 .PHONY: tables vectors codec-table-check test-codec test-codec-sim test-codec-verilator \
         formal-codec synth-codec
@@ -49,6 +56,23 @@ vectors: codec-table-check $(CODEC_VEC_FILES)
 define CODEC_BUILD_RULES
 $(call codec_vec,$(1))/directed.hex: $(CODEC_GEN) $(RTL)/include/sk_bch_tables.vh | $$(VENV)/.done
 	$$(VENV)/bin/python dv/gen/gen_vectors.py $(call codec_genargs,$(1)) --out $(call codec_vec,$(1))
+
+$(call codec_vec,$(1))/full.hex: $(CODEC_GEN) $(RTL)/include/sk_bch_tables.vh | $$(VENV)/.done
+	$$(VENV)/bin/python dv/gen/gen_vectors.py $(call codec_genargs,$(1)) --full \
+	  --cross-check $$(CODEC_FULL_CROSS) --out $(call codec_vec,$(1))
+
+.PHONY: test-codec-full-$(1)
+test-codec-full-$(1): $(call codec_vec,$(1))/directed.hex $(call codec_vec,$(1))/full.hex
+	@mkdir -p $(CODEC_OUT)
+	@LOG_DIR=$(abspath $(CODEC_OUT))/sim dv/run_test.sh codec-full-$(1) -- \
+	  $$(SIM) $$(CODEC_SRC) -f dv/codec/codec.f --top tb_codec $(call codec_params,$(1)) \
+	  $$(SIM_RAND) --seed $$(SEED) +vectors=$(call codec_vec,$(1)) +sweep=full
+
+# every row of the full sweep decoded again by galois' own decoder, outside CI
+.PHONY: codec-full-galois-$(1)
+codec-full-galois-$(1): | $$(VENV)/.done
+	$$(VENV)/bin/python dv/gen/gen_vectors.py $(call codec_genargs,$(1)) --full --cross-check 0 \
+	  --out $(call codec_vec,$(1))
 
 .PHONY: test-codec-sim-$(1) test-codec-verilator-$(1)
 test-codec-sim-$(1): $(call codec_vec,$(1))/directed.hex
@@ -73,8 +97,9 @@ $(foreach b,$(CODEC_BUILDS),$(eval $(call CODEC_BUILD_RULES,$(b))))
 
 test-codec-sim test-codec-verilator: SIM_RAND_MODULE = sk_bch_dec
 test-codec-sim-%: SIM_RAND_MODULE = sk_bch_dec
+test-codec-full-%: SIM_RAND_MODULE = sk_bch_dec
 
-test-codec: codec-table-check test-codec-sim test-codec-verilator test-codec-fv
+test-codec: codec-table-check test-codec-sim test-codec-verilator test-codec-fv test-codec-full
 
 # the proof's properties as concurrent assertions, on random words in the simulator
 .PHONY: test-codec-fv test-codec-fv-gf5 test-codec-fv-gf6
@@ -93,6 +118,13 @@ test-codec-sim:
 
 test-codec-verilator:
 	@$(call run_leaves,$(CODEC_VL_LEAF))
+
+.PHONY: test-codec-full codec-full-galois
+test-codec-full:
+	@$(call run_leaves,$(CODEC_FULL_LEAF))
+
+codec-full-galois:
+	@$(call run_leaves,$(foreach b,$(CODEC_BUILDS),codec-full-galois-$(b)))
 
 # the encoded-word lemma by a bdd collapse, then bounded proofs of depth DEC_LAT + 1 that assume it
 CODEC_FV_SRC := $(RTL)/sk_bch_enc.v $(RTL)/sk_bch_syn.v formal/codec/sk_bch_lemma_fv.sv

@@ -14,8 +14,8 @@ module tb_codec;
   // full and fast output latencies of the microarchitecture's decoder stage table
   localparam DEC_LAT = 8;
   localparam FAST_LAT = 1;
-  localparam MAX_VEC = 16384;
-  localparam WATCHDOG = 200000;
+  localparam MAX_VEC = 65536;
+  localparam WATCHDOG = 400000;
 
   logic clk;
   logic rst_n;
@@ -213,6 +213,7 @@ module tb_codec;
       if (got == 10) vec_total++;
       else if (got > 0) $fatal(1, "%s: bad line after vector %0d", path, vec_total);
     end
+    if (!$feof(fd)) $fatal(1, "%s holds more than %0d vectors", path, MAX_VEC);
     $fclose(fd);
     if (vec_total == 0) $fatal(1, "%s holds no vectors", path);
   endtask
@@ -299,6 +300,7 @@ module tb_codec;
 
   initial begin
     string dir;
+    string sweep;
     passed = 0;
     failed = 0;
     cycles = 0;
@@ -312,10 +314,12 @@ module tb_codec;
     enc_fold = '0;
     enc_poison = 1'b0;
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "no +vectors=DIR");
+    // the full single and double sweep replaces the random one when asked for
+    if (!$value$plusargs("sweep=%s", sweep)) sweep = "sweep";
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     run_file({dir, "/directed.hex"});
-    run_file({dir, "/sweep.hex"});
+    run_file({dir, "/", sweep, ".hex"});
     run_reset();
     $display("tb_codec: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_codec failed");

@@ -71,6 +71,18 @@ def sweep_sets(code, rng, count):
     return sets
 
 
+def full_sets(code, rng, count):
+    """every single and every double upset over the stored and fold positions, then a random sample
+    of every weight from 3 to t+1"""
+    everything = list(range(code.stored_w + code.fold_w))
+    sets = [("single", (i,)) for i in everything]
+    sets += [("double", p) for p in itertools.combinations(everything, 2)]
+    for weight in range(3, code.ecc_t + 2):
+        for _ in range(count):
+            sets.append(("weight%d" % weight, tuple(sorted(int(i) for i in rng.choice(everything, weight, replace=False)))))
+    return sets
+
+
 def build(code, pattern, sets, rng):
     count = len(sets)
     data = rng.integers(0, 2, (count, code.data_w)).astype(np.uint8)
@@ -120,8 +132,9 @@ def check_rules(code, sets, vec):
     return bad
 
 
-def cross_check(code, pattern, vec, rng):
-    rows = rng.choice(vec["outcome"].size, min(CROSS_CHECK, vec["outcome"].size), replace=False)
+def cross_check(code, pattern, vec, rng, count):
+    size = vec["outcome"].size
+    rows = np.arange(size) if count == 0 else rng.choice(size, min(count, size), replace=False)
     outcome, ncorr, data_out, syn = code.galois_decode(vec["received"][rows], vec["read_fold"][rows], poison=pattern)
     same = (np.array_equal(outcome, vec["outcome"][rows]) and np.array_equal(ncorr, vec["ncorr"][rows])
             and np.array_equal(data_out, vec["data_out"][rows]) and np.array_equal(syn, vec["syn"][rows]))
@@ -148,6 +161,9 @@ def main():
     parser.add_argument("--data-w", type=int, required=True)
     parser.add_argument("--fold-w", type=int, required=True)
     parser.add_argument("--sweep", type=int, default=4000)
+    parser.add_argument("--full", action="store_true", help="write full.hex alone: every single and double")
+    parser.add_argument("--sample", type=int, default=4000, help="full.hex: patterns of each weight 3 to t+1")
+    parser.add_argument("--cross-check", type=int, default=CROSS_CHECK, help="rows decoded again by galois, 0 for every row")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -156,10 +172,14 @@ def main():
     code = Code(args.gf_m, args.ecc_t, args.data_w, args.fold_w)
     os.makedirs(args.out, exist_ok=True)
     failed = False
-    for name, sets in (("directed", error_sets(code, rng, col_of)), ("sweep", sweep_sets(code, rng, args.sweep))):
+    if args.full:
+        files = (("full", full_sets(code, rng, args.sample)),)
+    else:
+        files = (("directed", error_sets(code, rng, col_of)), ("sweep", sweep_sets(code, rng, args.sweep)))
+    for name, sets in files:
         vec = build(code, pattern, sets, rng)
         bad = check_rules(code, sets, vec)
-        same, checked = cross_check(code, pattern, vec, rng)
+        same, checked = cross_check(code, pattern, vec, rng, args.cross_check)
         counts = np.bincount(vec["outcome"], minlength=5)
         print("%s %s: %d vectors, outcomes %s, galois decoder agrees on %d sampled: %s" % (
             args.out, name, len(sets), dict(zip(OUTCOME_NAMES, counts.tolist())), checked, same))
