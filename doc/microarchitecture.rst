@@ -62,15 +62,19 @@ Read path
      - head bypass into the R output register
    * - 10
      - RVALID of a clean beat
-   * - 20
-     - RVALID of a corrected beat (the full decode takes ``DEC_LAT = 11`` cycles from the lane
-       input register)
+   * - 15
+     - decision register, the full output of a word that was not clean (``DEC_LAT = 8`` cycles
+       after the lane input register)
+   * - 16
+     - head bypass of the corrected beat into the R output register
+   * - 17
+     - RVALID of a corrected beat
 
 The plan of the architecture counted the macro as sampling the mux output directly. The bank
 input register is kept so that the 275-bit mux and the macro pins are in different cycles, which
 costs one cycle against the latency targets. The window computes a pushed entry's eligibility in
 the cycle after the push, so that the sequencer's address path does not reach the eligibility
-flops, which costs another cycle. This leaves 2 cycles of margin for a clean word and 2 for a
+flops, which costs another cycle. This leaves 2 cycles of margin for a clean word and 5 for a
 corrected one.
 
 Write path
@@ -575,9 +579,12 @@ The decoder is split into stage modules. Its stages are:
    * - 6 and 7
      - root counts by group and in total, saturated at 4 (``sk_bch_satsum``)
    * - 8
-     - outcome decision and correction
-   * - 9 to 11
-     - delay to the fixed depth ``DEC_LAT``
+     - outcome decision and correction, the full output register
+
+The full output is the decision register, so ``DEC_LAT`` is the number of the decision stage. The
+stage numbers are set in ``rtl/include/sk_bch_stages.vh``, which ``sk_bch.vh`` and ``sk_params.vh``
+both include, so the decoder, the reorder buffer's skid and the checkers take the one value, and a
+build that adds a stage moves ``DEC_LAT`` with it. Every shipped build has the eight stages above.
 
 Both the encoder and the decoder stop at elaboration when g(x) does not have degree ``CHECK_W``.
 The poison pattern of every build is the first pattern in lexicographic order that meets the two
@@ -603,7 +610,8 @@ waits in a skid buffer of ``DEC_LAT`` entries. A parity error on a beat read fro
 it into SLVERR with poison. Every full-path word left the buffer's write port free when it passed
 the fast output fewer than ``DEC_LAT`` cycles before, so the skid never holds more than
 ``DEC_LAT - 1`` beats. ``rob_alloc_ready`` comes from a register and is low in reset. The R output is a two-entry
-slice. A beat that meets a stalled R output register waits in the second entry, so the head
+slice. When the output register empties with no beat to load, its response, last and poison bits
+are cleared, so they read zero while RVALID is low. A beat that meets a stalled R output register waits in the second entry, so the head
 selection and the buffer writes never depend on RREADY. The interleaved parity is computed on each
 source before the write mux, and the skid entries carry it with their data. The data
 array is ``sk_rf_1r1w``, five ``fakeregfile_64x64`` wide for 264 bits. A beat without bank access (DECERR, illegal burst) is written to the
