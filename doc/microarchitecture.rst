@@ -451,7 +451,7 @@ with the credit of a pass's first cycle and then with one credit each time a dow
 latched ``SCRUB_PERIOD`` reaches zero. It is cleared while the patrol is off. A visit needs a
 credit. The next word is requested when its bank ran, it matches no hazard-table entry and not the
 word allocated this cycle (all sampled in the cycle before the request, as the windows do), and
-fewer than ``SC_WBQ_N`` reads are in flight or queued. A word whose bank did not run is skipped
+fewer than ``SC_WBQ_N`` reads that may need a write-back are in flight or queued. A word whose bank did not run is skipped
 without an access, at most one visit a cycle. While the next word waits only on a hazard-table
 entry, the scrubber raises that entry's bit in ``sc_lock_wait`` for the engine's anti-starvation
 record. Having raised it, the scrubber reads that word even if the patrol is turned off meanwhile,
@@ -468,15 +468,22 @@ The lane outcome decides what follows. A patrol word that is corrected, uncorrec
 address error is pushed into the write-back queue, a FIFO of ``SC_WBQ_N`` word addresses offered
 to the RMW intake from its head. Each queue entry holds the one-hot bank of its word, and
 ``sc_wb_pend`` is their OR. Reads in flight and queued write-backs are counted together in one
-reservation counter, so the queue cannot overflow.
+reservation counter, so the queue cannot overflow. A read leaves the count as soon as the scrub
+lane's fast path shows it clean, one cycle after the lane input, because a zero syndrome always
+ends as a clean outcome. A read that turns out poison leaves it at the full outcome, and a
+corrected, uncorrectable or address-error read stays counted as its queue entry until the RMW
+intake takes it. A clean read therefore holds a slot only until its syndrome is known, and the
+patrol can make one read every second cycle, the requester's own limit, while its words are clean
+and its banks are free.
 
 An exit pass starts for the lowest bank whose ``exit_start`` is pending and reads its rows in
 order. A corrected word is re-encoded with its corrected data, and an uncorrectable or
 address-error word is encoded as poison over its raw data, in a one-stage encoder (``sk_bch_enc``)
 after a lane register. The codeword goes into a four-entry exit write buffer, and the buffer's
 writes go ahead of the pass's reads. Reads in flight and buffered writes share a reservation
-counter of four, so the pass reads about one row every four to five cycles (1,121 cycles for 256
-rows in test ``exit_scrub``). ``exit_done`` pulses once the last row has been read, decoded and,
+counter of four, from which a clean row leaves on the fast path as a patrol read does. A pass over
+mostly clean rows therefore reads one row every second cycle (the bank runs again 551 cycles after
+its release for 256 rows in test ``exit_scrub``). ``exit_done`` pulses once the last row has been read, decoded and,
 if needed, written.
 
 .. list-table:: ``sk_scrub`` ports (parameters: the top set)
@@ -511,6 +518,10 @@ if needed, written.
      - out
      - 1, ``BANK_W``, 1, ``ROW_W``, ``STORED_W``, ``TAG_W``
      - the accepted access
+   * - ``sc_ln_fast_valid``, ``sc_ln_fast_tag``
+     - in
+     - 1, ``TAG_W``
+     - scrub lane fast path: a read with a zero syndrome, and its tag
    * - ``sc_ln_valid``, ``sc_ln_status``, ``sc_ln_data``, ``sc_ln_raw``, ``sc_ln_fold``,
        ``sc_ln_tag``
      - in

@@ -513,6 +513,8 @@ module sk_ecc_top #(
       .sc_acc_row       (xb_acc_row[REQ_SCRUB*ROW_W+:ROW_W]),
       .sc_acc_code      (xb_acc_code[REQ_SCRUB*STORED_W+:STORED_W]),
       .sc_acc_tag       (xb_acc_tag[REQ_SCRUB*TAG_W+:TAG_W]),
+      .sc_ln_fast_valid (dec_fast_valid[LANE_SCRUB]),
+      .sc_ln_fast_tag   (dec_fast_tag[LANE_SCRUB*TAG_W+:TAG_W]),
       .sc_ln_valid      (dec_out_valid[LANE_SCRUB]),
       .sc_ln_status     (dec_out_status[LANE_SCRUB*3+:3]),
       .sc_ln_data       (dec_out_data[LANE_SCRUB*DATA_W+:DATA_W]),

@@ -28,6 +28,8 @@ module sk_scrub #(
     sc_acc_row,
     sc_acc_code,
     sc_acc_tag,
+    sc_ln_fast_valid,
+    sc_ln_fast_tag,
     sc_ln_valid,
     sc_ln_status,
     sc_ln_data,
@@ -80,6 +82,13 @@ module sk_scrub #(
   output [ROW_W-1:0] sc_acc_row;
   output [STORED_W-1:0] sc_acc_code;
   output [TAG_W-1:0] sc_acc_tag;
+
+  // scrub lane, fast path of clean words
+  input sc_ln_fast_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the kind bit of the tag is used
+  input [TAG_W-1:0] sc_ln_fast_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // scrub lane, full decoder output
   input sc_ln_valid;
@@ -249,6 +258,9 @@ module sk_scrub #(
   // lane outcome and the exit encode stage
   wire                          ln_exit;
   wire                          ln_fix;
+  wire                          ln_fast_patrol;
+  wire                          ln_fast_exit;
+  wire                          ln_poison;
   wire    [          ROW_W-1:0] ln_row;
   wire    [         WORD_W-1:0] ln_word;
   reg                           en_valid_q;
@@ -349,9 +361,12 @@ module sk_scrub #(
 
   assign hd_locked = |hd_lmatch || (lock_alloc_valid && lock_alloc_word == hd_word);
 
-  // read slots: reads in flight and queued write-backs
+  // read slots: reads in flight and queued write-backs. a clean word frees its slot on the
+  // decoder's fast path, ten cycles before its full outcome, so only reads that may still need a
+  // write-back hold one
   assign pt_res_d = pt_res_q + {{(CNT_W - 1) {1'b0}}, acc_patrol} -
-      {{(CNT_W - 1) {1'b0}}, sc_ln_valid & ~ln_exit & ~ln_fix} -
+      {{(CNT_W - 1) {1'b0}}, ln_fast_patrol} -
+      {{(CNT_W - 1) {1'b0}}, sc_ln_valid & ~ln_exit & ln_poison} -
       {{(CNT_W - 1) {1'b0}}, wbq_pop};
   assign pt_room = pt_res_d < WBQ_SLOTS;
 
@@ -379,7 +394,8 @@ module sk_scrub #(
   assign ex_row_d = acc_exit_rd ? ex_row_q + 1'b1 : ex_row_q;
   assign ex_rdall_d = ex_rdall_q | (acc_exit_rd && ex_row_q == LAST_ROW);
   assign ex_res_d = ex_res_q + {{(XCNT_W - 1) {1'b0}}, acc_exit_rd} -
-      {{(XCNT_W - 1) {1'b0}}, sc_ln_valid & ln_exit & ~ln_fix} -
+      {{(XCNT_W - 1) {1'b0}}, ln_fast_exit} -
+      {{(XCNT_W - 1) {1'b0}}, sc_ln_valid & ln_exit & ln_poison} -
       {{(XCNT_W - 1) {1'b0}}, acc_exit_wr};
   assign xr_ok = ex_act_q && !ex_finish && !ex_rdall_d && ex_res_d < EXQ_SLOTS;
 
@@ -520,6 +536,11 @@ module sk_scrub #(
   assign ln_exit = sc_ln_tag[0];
   assign ln_fix = sc_ln_status == DEC_CORR || sc_ln_status == DEC_UNCORR ||
       sc_ln_status == DEC_ADDRERR;
+  assign ln_poison = sc_ln_status == DEC_POISON;
+
+  // a fast-path word has a zero syndrome, so its full outcome will be clean
+  assign ln_fast_patrol = sc_ln_fast_valid & ~sc_ln_fast_tag[0];
+  assign ln_fast_exit = sc_ln_fast_valid & sc_ln_fast_tag[0];
   assign ln_row = sc_ln_fold[FOLD_W-1:BANK_W];
   assign ln_word = {ln_row, sc_ln_fold[BANK_W-1:0] ^ sk_bank_of({ln_row, {BANK_W{1'b0}}})};
 
