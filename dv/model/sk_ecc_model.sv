@@ -895,7 +895,7 @@ module sk_ecc_model #(
         end
         if (hit) begin
           ev_t e;
-          e = make_event(cand[i], w, inj_src(p, inj_rb), (eom == OM_ANY) ? OM_ANY : eom);  // injection hook
+          e = inj_ev(p, make_event(cand[i], w, inj_src(p, inj_rb), (eom == OM_ANY) ? OM_ANY : eom));  // injection hook
           if (!matched) begin
             ev = e;
             ev_have = (eom != 5'b00001);

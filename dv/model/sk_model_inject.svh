@@ -30,6 +30,19 @@ logic [31:0] inj_last;
 int inj_count;
 int inj_draws;
 
+// the position draw, one candidate a cycle; edges up to inj_draw_last are applied
+bit inj_drawing;
+int inj_draw_want;
+int inj_draw_got;
+int inj_draw_region;
+int inj_draw_size;
+int inj_draw_base;
+int inj_draw_kbits;
+longint inj_draw_last;
+bit inj_draw_fired;
+longint inj_draw_end;
+bit inj_masks_unknown;
+
 // the stored fault between its firing and the engine taking it
 bit inj_wait;
 bit inj_open;
@@ -58,6 +71,7 @@ logic [DATA_W-1:0] inj_rx_data[4];
 logic [1:0] inj_rx_resp[4];
 bit inj_rx_poison[4];
 int inj_rx_src[4];
+logic [M_FOLD_W-1:0] inj_rx_fmask[4];
 
 // repeat-address list and hard-fault list
 logic [M_FOLD_W-1:0] rp_fold[INJ_REPEAT_N];
@@ -96,6 +110,11 @@ function automatic void inj_reset();
   inj_fired = 0;
   inj_last = '0;
   inj_count = 0;
+  inj_drawing = 0;
+  inj_draw_last = cycle;
+  inj_draw_fired = 0;
+  inj_draw_end = -1000;
+  inj_masks_unknown = 0;
   inj_wait = 0;
   inj_open = 0;
   inj_dropped_maybe = 0;
@@ -242,13 +261,13 @@ function automatic void inj_lock();
   inj_ctrl[31] = 1'b0;
 endfunction
 
-function automatic void inj_draw();
+// a draw starts at edge e and takes its first candidate at edge e + 1
+function automatic void inj_draw_start(input longint e, input bit fired);
   int region;
   int size;
   int base;
   int cnt;
   int kbits;
-  int got[$];
   region = inj_ctrl[10:8];
   case (region)
     1: begin
@@ -278,22 +297,56 @@ function automatic void inj_draw();
   if (cnt > size) cnt = size;
   kbits = 0;
   while ((1 << kbits) < size) kbits++;
-  while (got.size() < cnt) begin
-    int  c;
-    bit  dup;
-    inj_lfsr = {inj_lfsr[14:0], inj_lfsr[15] ^ inj_lfsr[13] ^ inj_lfsr[12] ^ inj_lfsr[10]};
-    c = (kbits == 0) ? 0 : int'(inj_lfsr & ((16'h1 << kbits) - 1));
-    dup = 0;
-    foreach (got[i]) if (got[i] == c) dup = 1;
-    if (c < size && !dup) got.push_back(c);
-  end
+  if (region > 4) region = 0;
+  inj_drawing = 1;
+  inj_draw_want = cnt;
+  inj_draw_got = 0;
+  inj_draw_region = region;
+  inj_draw_size = size;
+  inj_draw_base = base;
+  inj_draw_kbits = kbits;
+  inj_draw_last = e;
+  inj_draw_fired = fired;
+  inj_masks_unknown = 0;
   inj_mask = '0;
   inj_fold_flip = '0;
-  foreach (got[i]) begin
-    if (region == 4) inj_fold_flip[got[i]] = 1'b1;
-    else inj_mask[base+got[i]] = 1'b1;
-  end
   inj_draws++;
+endfunction
+
+// one cycle of a draw
+function automatic void inj_draw_step(input longint e);
+  int c;
+  if (!inj_drawing) return;
+  inj_lfsr = {inj_lfsr[14:0], inj_lfsr[15] ^ inj_lfsr[13] ^ inj_lfsr[12] ^ inj_lfsr[10]};
+  c = (inj_draw_kbits == 0) ? 0 : int'(inj_lfsr & ((16'h1 << inj_draw_kbits) - 1));
+  if (c >= inj_draw_size) return;
+  if (inj_draw_region == 4) begin
+    if (inj_fold_flip[c]) return;
+    inj_fold_flip[c] = 1'b1;
+  end else begin
+    if (inj_mask[inj_draw_base+c]) return;
+    inj_mask[inj_draw_base+c] = 1'b1;
+  end
+  inj_draw_got++;
+  if (inj_draw_got == inj_draw_want) begin
+    inj_drawing = 0;
+    inj_draw_end = e;
+  end
+endfunction
+
+// apply the draw's edges up to e
+function automatic void inj_draw_to(input longint e);
+  while (inj_draw_last < e) begin
+    inj_draw_last++;
+    inj_draw_step(inj_draw_last);
+  end
+endfunction
+
+// a draw started by a firing runs from the block's firing, which the model places only roughly
+function automatic bit inj_draw_settled();
+  if (inj_masks_unknown) return 0;
+  if (!inj_draw_fired) return 1;
+  return !inj_drawing && cycle - inj_draw_end > 64;
 endfunction
 
 // ---------------------------------------------------------------------------------------------
@@ -303,7 +356,8 @@ endfunction
 function automatic bit inj_count_access(input int p, input longint w, input bit is_read);
   int kind;
   kind = inj_ctrl[1:0];
-  if (!inj_armed || inj_wait || !inj_unlocked) return 0;
+  inj_draw_to(cycle - 1);
+  if (!inj_armed || inj_wait || !inj_unlocked || inj_drawing) return 0;
   if (kind == 3 || (kind == 1 && !is_read)) return 0;
   if (!inj_ctrl[16+p]) return 0;
   if (((fold_of(w) ^ inj_match) & inj_mmask) != '0) return 0;
@@ -318,7 +372,7 @@ function automatic bit inj_count_access(input int p, input longint w, input bit 
 endfunction
 
 function automatic void inj_after_fire();
-  if (inj_ctrl[3]) inj_draw();
+  if (inj_ctrl[3]) inj_draw_start(cycle, 1);
 endfunction
 
 function automatic void inj_note_fired(input longint w, input int kind);
@@ -411,6 +465,7 @@ function automatic int inj_rbeat(input int p, input logic [DATA_W-1:0] d, input 
   inj_rx_resp[p] = resp;
   inj_rx_poison[p] = poison;
   inj_rx_src[p] = p;
+  inj_rx_fmask[p] = '0;
   if (!inj_beats[p].exists(s)) return -1;
   if (inj_beats[p][s].kind == 1) inj_rx_src[p] = 8 + p;
   return int'(s);
@@ -422,6 +477,7 @@ function automatic void inj_cand(input int p, input int s, input longint w, ref 
   f = inj_beats[p][s];
   inj_beats[p].delete(s);
   if (f.kind == 1) begin
+    inj_rx_fmask[p] = f.fmask;
     foreach (cand[i]) begin
       cand[i].flips = cand[i].flips ^ f.mask;
       cand[i].fsrc  = cand[i].fsrc ^ f.fmask;
@@ -436,6 +492,12 @@ endfunction
 // event source of a beat
 function automatic int inj_src(input int p, input int s);
   return inj_rx_src[p];
+endfunction
+
+// the lane decodes against the fold address with the fold mask applied
+function automatic ev_t inj_ev(input int p, input ev_t e);
+  e.fold = e.fold ^ inj_rx_fmask[p];
+  return e;
 endfunction
 
 // ---------------------------------------------------------------------------------------------
@@ -518,7 +580,11 @@ always @(posedge clk) begin
         inj_strap_q[0] != inj_strap)
       inj_strap_stable = cycle;
     // the strap falling locks the unit
-    if (inj_strap_q[2] && !inj_strap_q[1]) inj_lock();
+    if (inj_strap_q[2] && !inj_strap_q[1]) begin
+      inj_lock();
+      inj_seq = 0;
+    end
+    inj_draw_to(cycle - 2);
     if (tb.armed) begin
       if (inj_wait && !inj_open && inj_wait_read && inj_rd_taken[inj_wait_port] > inj_wait_serial)
         inj_open = 1;
@@ -646,10 +712,15 @@ function automatic logic [31:0] inj_reg_value(input logic [11:0] a, output bit c
     12'h090: v = {16'h0, inj_nth};
     12'h094: v = {16'h0, inj_seed};
     12'h098: v = 32'(inj_row_flip);
-    12'h09c: v = 32'(inj_fold_flip);
+    12'h09c: begin
+      v = 32'(inj_fold_flip);
+      chk = inj_draw_settled();
+    end
     12'h0c4: begin
-      v = {27'h0, inj_wait, 1'b0, inj_strap_now(), inj_unlocked, inj_armed};
-      chk = inj_strap_settled() && !inj_open && !inj_dropped_maybe;
+      v = {27'h0, inj_wait, inj_drawing, inj_strap_now(), inj_unlocked, inj_armed};
+      // the model fires a stored fault when the port accepts the access, the block when the
+      // bank does, which a locked word can hold back
+      chk = inj_strap_settled() && !inj_wait && !inj_dropped_maybe && inj_draw_settled();
     end
     12'h0c8: begin
       v = 32'(inj_fired);
@@ -660,6 +731,7 @@ function automatic logic [31:0] inj_reg_value(input logic [11:0] a, output bit c
       int k;
       k = (a - 12'h0a0) >> 2;
       for (int b = 0; b < 32; b++) if (32 * k + b < M_STORED_W) v[b] = inj_mask[32*k+b];
+      chk = inj_draw_settled();
     end
   endcase
   return v;
@@ -672,6 +744,8 @@ function automatic void inj_apb_xfer(input logic [11:0] a);
   logic [31:0] exp;
   logic [31:0] nv;
   bit          chk;
+  // a write acts at this edge, a read shows the setup cycle's value
+  inj_draw_to(pwrite ? cycle - 1 : cycle - 2);
   mapped = (a <= 12'h0cc);
   ro = (a >= 12'h0c4 && a <= 12'h0cc);
   exp_err = !mapped;
@@ -707,7 +781,7 @@ function automatic void inj_apb_xfer(input logic [11:0] a);
           inj_armed = nv[31];
           if (inj_armed) begin
             inj_count = 0;
-            if (inj_ctrl[3]) inj_draw();
+            if (inj_ctrl[3]) inj_draw_start(cycle, 0);
           end
         end
         inj_ctrl[31] = inj_armed;
@@ -718,6 +792,12 @@ function automatic void inj_apb_xfer(input logic [11:0] a);
       12'h094: begin
         inj_seed = nv[15:0];
         inj_lfsr = (nv[15:0] == 0) ? 16'h1 : nv[15:0];
+        // no candidate at this edge
+        if (inj_drawing) inj_draw_last = cycle;
+        if (inj_draw_fired && !inj_draw_settled() && !inj_masks_unknown) begin
+          $display("model: INJ_SEED written near a draw after a firing, masks no longer predicted");
+          inj_masks_unknown = 1;
+        end
       end
       12'h098: inj_row_flip = ROW_W'(nv);
       12'h09c: inj_fold_flip = M_FOLD_W'(nv);
@@ -732,7 +812,7 @@ function automatic void inj_apb_xfer(input logic [11:0] a);
   if (exp_err) return;
   exp = inj_reg_value(a, chk);
   // the stored fault is resolved by what the block shows of it
-  if (a == 12'h0c4 && inj_open && inj_strap_settled()) begin
+  if (a == 12'h0c4 && inj_open && inj_wait && inj_strap_settled()) begin
     if (!prdata[4]) inj_resolve(1);
     chk = !inj_open;
     exp = inj_reg_value(a, chk);
@@ -742,8 +822,6 @@ function automatic void inj_apb_xfer(input logic [11:0] a);
     exp = inj_reg_value(a, chk);
     chk = 1;
   end
-  // port-select bits of ports that do not exist are not specified as reserved
-  if (a == 12'h084) for (int b = 16 + PORTS; b < 20; b++) exp[b] = prdata[b];
   if (chk && prdata !== exp)
     `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
 endfunction

@@ -67,6 +67,7 @@ test-top-verilator-%: $(TB_OUT)/vl-$$(call tb_build,$$*)/Vtb
 
 # the galois vector files come from the codec's make target
 test-top-sim-vectors test-top-verilator-vectors: vectors
+test-top-sim-inj_model_decode test-top-verilator-inj_model_decode: vectors
 
 $(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(TB_CHK) $(wildcard $(RTL)/*.v $(RTL)/include/*.vh $(RTL)/build/*.f) $$(wildcard dv/models/*)
 	@mkdir -p $(TB_OUT)/vl-$*

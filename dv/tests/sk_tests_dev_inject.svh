@@ -265,10 +265,6 @@ task automatic t_dinj_return();
     dinj_expect(IJD_FIRED, 32'(fired), "INJ_FIRED after the first matching read");
     read_one(p, w);
     fired++;
-    // the model does not know injection: the event is entered by hand, its syndrome the model's
-    u_model.flip_stored(w, bit_i);
-    u_model.event_in(u_model.make_event(u_model.sts[w][0], w, 8 + p, 5'b00010), cycle);
-    u_model.flip_stored(w, bit_i);
     dinj_expect(IJD_FIRED, 32'(fired), "INJ_FIRED after the fault");
     dinj_expect(IJD_LAST, {1'b1, 5'h0, 2'(IJD_KIND_RETURN), 24'(u_model.fold_of(w))}, "INJ_LAST");
     dinj_expect(IJD_CTRL, dinj_ctrl(IJD_KIND_RETURN, 1 << p, 0), "INJ_CTRL after a one-shot");
@@ -327,8 +323,6 @@ task automatic t_dinj_stored();
     n_checks++;
     if (seen !== (old_word ^ m))
       `SK_ERR(("inject: word 0x%0h stored %h, expected %h", w, seen, old_word ^ m));
-    // the model does not know injection: the two flips are entered by hand
-    foreach (bits[i]) u_model.flip_stored(w, bits[i]);
     // a later read of another port returns corrected data, counted as correctable
     read_one(q, w);
     check_log();
@@ -340,7 +334,6 @@ endtask
 task automatic t_dinj_addr();
   longint w;
   longint v;
-  longint z;
   int     p;
   int     flip;
   int     fired;
@@ -353,18 +346,13 @@ task automatic t_dinj_addr();
     w = 900 + 211 * k;
     flip = 1 << ((3 * k) % ROW_W);
     v = u_model.word_at(u_model.bank_of(w), u_model.row_of(w) ^ flip);
-    z = u_model.word_at(u_model.bank_of(w) ^ 1, u_model.row_of(w));
     write_word(p, 1, w, rand_data());
     write_word(p, 1, v, rand_data());
     quiesce();
     dinj_target(w);
     dinj_wr(IJD_ROW_FLIP, 32'(flip), 0);
     dinj_wr(IJD_CTRL, dinj_ctrl(IJD_KIND_ADDR, 1 << p, 1), 0);
-    // the model does not know injection: for the one read, word w holds the victim's codeword
-    u_model.copy_stored(w, z);
-    u_model.copy_stored(v, w);
     read_one(p, w);
-    u_model.copy_stored(z, w);
     fired++;
     dinj_expect(IJD_FIRED, 32'(fired), "INJ_FIRED after the address fault");
     dinj_expect(IJD_LAST, {1'b1, 5'h0, 2'(IJD_KIND_ADDR), 24'(u_model.fold_of(w))}, "INJ_LAST");

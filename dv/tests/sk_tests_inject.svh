@@ -455,6 +455,23 @@ task automatic t_inj_locked();
   apb_wr(IR_INJ_KEY, 32'h494E4A32, 4'he);
   apb_rd(IR_INJ_KEY, v);
   foreach (regs[i]) apb_wr(regs[i], 32'h1);
+  // the strap falling between the keys cancels the sequence
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  strap_set(1'b0);
+  strap_set(1'b1);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  // an unprivileged first key cancels, the first key twice then the second unlocks
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31, 4'hf, 3'b000);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A31);
+  apb_wr(IR_INJ_KEY, 32'h494E4A32);
+  apb_rd(IR_INJ_KEY, v);
+  apb_wr(IR_INJ_KEY, 32'h0);
+  apb_rd(IR_INJ_KEY, v);
   // a read between the keys does not cancel
   apb_wr(IR_INJ_KEY, 32'h494E4A31);
   apb_rd(IR_INJ_CTRL, v);
@@ -866,6 +883,200 @@ task automatic t_errlog_counters();
                       n);
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// a stored fault racing a patrol write-back of the same word
+
+task automatic t_inj_race_patrol();
+  int n;
+  int nrun;
+  int met;
+  logic [31:0] v;
+  start_all();
+  inj_unlock();
+  scrub_start(1, 0);
+  nrun = inj_short() ? 12 : 32;
+  n = 0;
+  met = 0;
+  for (int i = 0; i < nrun; i++) begin
+    longint w;
+    longint pos0;
+    longint pos1;
+    int     p;
+    smask_t m;
+    p = i % PORTS;
+    // a word a little ahead of the patrol, so that its visit falls near the trigger
+    apb_rd(REG_PATROL_POS, v);
+    w = (longint'(v[WORD_W-1:0]) + 40 + 7 * (i % 12)) % NWORDS;
+    write_word(p, 1, w, rand_data());
+    quiesce();
+    // a real correctable error for the patrol to write back
+    flip_word_bit(w, (i * 29) % DATA_W);
+    m = '0;
+    m[(i * 53 + 7) % DATA_W] = 1'b1;
+    if (i % 4 == 3) m[DATA_W+(i % INJ_CHECK_W)] = 1'b1;
+    inj_set_masks(m, '0);
+    inj_target(w);
+    inj_arm(inj_ctrl_of(KIND_STORED, 0, 0, 0, 0, port_bit(p)));
+    apb_rd(REG_PATROL_POS, v);
+    pos0 = v[WORD_W-1:0];
+    read_word(p, 2, w);
+    quiesce();
+    inj_wait_taken();
+    apb_rd(REG_PATROL_POS, v);
+    pos1 = v[WORD_W-1:0];
+    if ((pos0 <= pos1) ? (w >= pos0 && w < pos1) : (w >= pos0 || w < pos1)) met++;
+    read_one((p + 1) % PORTS, w);
+    n++;
+  end
+  scrub_stop();
+  n_checks++;
+  if (met == 0) `SK_ERR(("inj_race_patrol: the patrol never visited a word while its fault was pending"));
+  summary = $sformatf("%0d stored faults near a patrol write-back, %0d visited by the patrol meanwhile",
+                      n, met);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// a stored fault waiting on a word locked by a partial write, dropped by a relock
+
+task automatic t_inj_relock_drop();
+  int n;
+  int nrun;
+  int seen_wait;
+  int dropped;
+  logic [31:0] v;
+  logic [31:0] f0;
+  start_all();
+  nrun = inj_short() ? 8 : 24;
+  n = 0;
+  seen_wait = 0;
+  dropped = 0;
+  for (int i = 0; i < nrun; i++) begin
+    longint w;
+    int     p;
+    int     q;
+    int     polls;
+    logic [STRB_W-1:0] s;
+    p = i % PORTS;
+    q = (i + 1) % PORTS;
+    w = $urandom_range(NWORDS - 1);
+    write_word(p, 1, w, rand_data());
+    quiesce();
+    inj_unlock();
+    inj_set_masks(sweep_mask(1 + i % 2, i), '0);
+    inj_target(w);
+    inj_arm(inj_ctrl_of(KIND_STORED, 0, 0, 0, 0, port_bit(p)));
+    apb_rd(IR_INJ_FIRED, f0);
+    s = '0;
+    for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
+    if (s == '0 || s == '1) s = STRB_W'(3);
+    // partial writes of another port keep the word locked while the read triggers the fault
+    for (int k = 0; k < 4; k++) write_partial(q, 3, w, rand_data(), s);
+    repeat (i % 4) @(posedge clk);
+    read_word(p, 2, w);
+    polls = 0;
+    do begin
+      apb_rd(IR_INJ_STATUS, v);
+      polls++;
+    end while (v[4] !== 1'b1 && v[0] === 1'b1 && polls < 200);
+    // relock: by a key write, by the strap or by the first key
+    case (i % 3)
+      0: apb_wr(IR_INJ_KEY, 32'h0);
+      1: strap_set(1'b0);
+      default: apb_wr(IR_INJ_KEY, 32'h494E4A31);
+    endcase
+    if (v[4] === 1'b1) seen_wait++;
+    apb_rd(IR_INJ_STATUS, v);
+    n_checks++;
+    if (v[4] !== 1'b0) `SK_ERR(("inj_relock_drop: stored fault still waiting after the lock"));
+    apb_rd(IR_INJ_FIRED, v);
+    quiesce();
+    apb_rd(IR_INJ_FIRED, v);
+    if (v == f0) dropped++;
+    read_one((p + 2) % PORTS, w);
+    n++;
+  end
+  check_log();
+  n_checks++;
+  if (seen_wait == 0 || dropped == 0)
+    `SK_ERR(("inj_relock_drop: %0d stored faults seen waiting, %0d dropped", seen_wait, dropped));
+  summary = $sformatf("%0d relocks near a stored fault, %0d seen waiting, %0d dropped", n, seen_wait,
+                      dropped);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// every Nth access with EVERY set, each fault kind, and INJ_NTH written below the count
+
+task automatic t_inj_every();
+  logic [31:0] v;
+  longint w;
+  longint vw;
+  int fired;
+  int nth;
+  start_all();
+  inj_unlock();
+  w = u_model.word_at(2 % BANKS, 5 % ROWS);
+  vw = u_model.word_at(2 % BANKS, (5 % ROWS) ^ 1);
+  write_word(0, 1, w, rand_data());
+  write_word(0, 1, vw, rand_data());
+  quiesce();
+  inj_set_masks(smask_t'(1) << 17, '0);
+  apb_wr(IR_INJ_ROW_FLIP, 32'h1);
+  for (int kind = 0; kind < 3; kind++) begin
+    nth = 2 + kind;
+    inj_target(w, nth);
+    inj_arm(inj_ctrl_of(kind, 1, 0, 0, 0, 4'hf));
+    for (int k = 0; k < 3 * nth + 1; k++) begin
+      read_one(k % PORTS, w);
+      if (kind == KIND_STORED) begin
+        apb_rd(IR_INJ_STATUS, v);
+        if (v[4] === 1'b1) inj_wait_taken();
+        // the stored fault is undone by a full write, so every firing meets a clean word
+        write_word(0, 1, w, rand_data());
+        quiesce();
+      end
+      apb_rd(IR_INJ_FIRED, v);
+      apb_rd(IR_INJ_CTRL, v);
+    end
+    // still armed after its firings
+    apb_rd(IR_INJ_STATUS, v);
+    n_checks++;
+    if (v[0] !== 1'b1) `SK_ERR(("inj_every: kind %0d disarmed with EVERY set", kind));
+    inj_disarm();
+    apb_rd(IR_INJ_LAST, v);
+    read_one(0, vw);
+    check_log();
+  end
+  // INJ_NTH written below the count: the next matching access fires
+  inj_target(w, 6);
+  inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
+  for (int k = 0; k < 4; k++) read_one(k % PORTS, w);
+  apb_rd(IR_INJ_FIRED, v);
+  fired = v;
+  apb_wr(IR_INJ_NTH, 2);
+  read_one(0, w);
+  apb_rd(IR_INJ_FIRED, v);
+  n_checks++;
+  if (v != fired + 1) `SK_ERR(("inj_every: INJ_NTH below the count did not fire the next access"));
+  // then every second again
+  for (int k = 0; k < 4; k++) read_one(k % PORTS, w);
+  apb_rd(IR_INJ_FIRED, v);
+  inj_disarm();
+  // a write with ARM set while armed restarts the count
+  inj_target(w, 3);
+  inj_arm(inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf));
+  read_one(0, w);
+  read_one(0, w);
+  apb_wr(IR_INJ_CTRL, inj_ctrl_of(KIND_RETURN, 1, 0, 0, 0, 4'hf) | 32'h8000_0000);
+  read_one(0, w);
+  read_one(0, w);
+  apb_rd(IR_INJ_FIRED, v);
+  read_one(0, w);
+  apb_rd(IR_INJ_FIRED, v);
+  inj_disarm();
+  check_log();
+  summary = "every Nth with EVERY set for stored, read-return and address faults; NTH below the count; re-arm";
+endtask
+
 // the model's exact decoder against the galois vector files of this build
 task automatic t_inj_model_decode();
   string dir;
@@ -937,6 +1148,12 @@ task automatic t_dispatch_inject(input string name, inout bit found);
     t_errlog_hard();
     "inj_model_decode":
     t_inj_model_decode();
+    "inj_race_patrol", "inj_race_patrol_p1":
+    t_inj_race_patrol();
+    "inj_relock_drop", "inj_relock_drop_p1":
+    t_inj_relock_drop();
+    "inj_every":
+    t_inj_every();
     "errlog_hard_overflow":
     t_errlog_hard_overflow();
     "errlog_irq_spacing":
