@@ -13,10 +13,13 @@ MODEL_RUNS := \
   pipe:ordering_pipe:-:off:- \
   msgs:ordering_msgs:-:stuck:- \
   pipe_no_starve_rule:ordering_pipe:ANTI_STARVE=false:off:read_under_partial_writes_waits \
-  pipe_no_partial_wait:ordering_pipe:PARTIAL_WAITS=false:off:younger_write_of_the_stream_lands_first \
+  pipe_no_partial_wait:ordering_pipe:PARTIAL_WAITS=false:off:write_of_the_stream_lands \
+  pipe_no_handoff_hold:ordering_pipe:HANDOFF_HOLDS=false:off:younger_write_of_the_stream_lands_first \
   msgs_intake_any_state:ordering_msgs:INTAKE_RUNNING_ONLY=false:stuck:table_holds_only_a_running \
   msgs_short_drain:ordering_msgs:DRAIN_WAITS_LANES=false:stuck:stopped_bank_has_no_queued_write-back \
-  msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:stopped_bank_has_finished_its_fill
+  msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:stopped_bank_has_finished_its_fill \
+  msgs_no_qactive_deny:ordering_msgs:DENY_QACTIVE=false:stuck:partial_write_pending_when_qacceptn_falls \
+  msgs_no_withdrawal:ordering_msgs:WITHDRAW_IN_DRAIN=false:stuck:response_to_a_withdrawn_request
 
 .PHONY: model
 model:

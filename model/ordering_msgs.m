@@ -10,6 +10,8 @@ const
   INTAKE_RUNNING_ONLY: true;
   DRAIN_WAITS_LANES: true;
   DENY_UNFINISHED_PASS: true;
+  DENY_QACTIVE: true;
+  WITHDRAW_IN_DRAIN: true;
 
 type
   word_t: 0..NWORD-1;
@@ -23,7 +25,8 @@ type
   ist_t: enum { I_IDLE, I_INTAKE, I_RMW };
   src_t: enum { SRC_PORT0, SRC_SCRUB, SRC_INJECT };
   phase_t: enum { H_READQ, H_LANE, H_WRITEQ };
-  pwr_t: enum { PS_STOPPED, PS_RUN, PS_DRAIN, PS_DENY };
+  -- qdeny marks the denying variants of pass and run
+  pwr_t: enum { PS_STOPPED, PS_PASS, PS_RUN, PS_DRAIN, PS_RETAINED };
 
   wstream_t: record
     st: wst_t;
@@ -76,7 +79,6 @@ var
   qdeny: boolean;
   pass_active: boolean;
   pass_idx: idx_t;
-  fill_done: boolean;
 
   -- ghost tracked write
   trk_set: boolean;
@@ -126,10 +128,17 @@ begin
   return false;
 end;
 
--- traffic may be granted and taken by the intake
+-- traffic may be granted and taken by the intake (running, or running and
+-- denying)
 function running(): boolean;
 begin
-  return ps = PS_RUN & !pass_active;
+  return ps = PS_RUN;
+end;
+
+-- the macro is clocked
+function clocked(): boolean;
+begin
+  return ps != PS_STOPPED & ps != PS_RETAINED;
 end;
 
 function lanes_busy(): boolean;
@@ -145,15 +154,26 @@ begin
   return false;
 end;
 
--- a request waits for the bank
+-- an access in a port window or a table entry is for the bank; the patrol
+-- and a waiting stored fault do not count
 function qactive(): boolean;
 begin
   for p: port_t do
-    if wr[p].st = W_BANKQ | wr[p].st = W_INTAKE then
+    if wr[p].st != W_IDLE then
       return true;
     end;
   end;
-  return rd.st = R_BANKQ | scr.st = S_BANKQ | inj.st = I_INTAKE;
+  return rd.st = R_BANKQ | !table_empty();
+end;
+
+function partial_pending(): boolean;
+begin
+  for p: port_t do
+    if wr[p].st = W_INTAKE | wr[p].st = W_RMW then
+      return true;
+    end;
+  end;
+  return false;
 end;
 
 function idle(): boolean;
@@ -287,13 +307,21 @@ begin
   scr.st := S_LANE;
 end;
 
+rule "patrol skips a bank that does not serve"
+  scr.st = S_BANKQ & !running()
+==>
+begin
+  undefine scr;
+  scr.st := S_IDLE;
+end;
+
 ruleset err: boolean do
 rule "patrol result"
   scr.st = S_LANE
 ==>
 begin
   if err then
-    assert ps != PS_STOPPED "write-back queued for a stopped bank";
+    assert clocked() "write-back queued for a stopped bank";
     wbq.valid := true;
     wbq.word := scr.word;
   end;
@@ -318,7 +346,7 @@ end;
 
 ruleset k: haz_t; s: src_t do
 rule "rmw intake"
-  !haz[k].valid & (running() | (!INTAKE_RUNNING_ONLY & ps != PS_STOPPED))
+  !haz[k].valid & (running() | (!INTAKE_RUNNING_ONLY & clocked()))
   & (   (s = SRC_PORT0 & wr[0].st = W_INTAKE & !locked(wr[0].word))
       | (s = SRC_SCRUB & wbq.valid & !locked(wbq.word))
       | (s = SRC_INJECT & inj.st = I_INTAKE & !locked(inj.word)))
@@ -347,7 +375,7 @@ end;
 ruleset k: haz_t do
 rule "bank grants an rmw read"
   haz[k].valid & haz[k].phase = H_READQ
-  & (running() | (!INTAKE_RUNNING_ONLY & ps != PS_STOPPED))
+  & (running() | (!INTAKE_RUNNING_ONLY & clocked()))
 ==>
 begin
   haz[k].snap := is_trk_word(haz[k].word) & mem_has;
@@ -371,14 +399,15 @@ end;
 ruleset k: haz_t do
 rule "bank grants an rmw write"
   haz[k].valid & haz[k].phase = H_WRITEQ
-  & (running() | (!INTAKE_RUNNING_ONLY & ps != PS_STOPPED))
+  & (running() | (!INTAKE_RUNNING_ONLY & clocked()))
 ==>
 begin
   rmw_write(k);
 end;
 end;
 
--- q-channel of the power controller
+-- q-channel of the power controller; it may raise qreqn before a response
+-- (withdrawal) and lowers it only from the run handshake state
 
 rule "qreqn falls"
   qreqn_pin & qacceptn & !qdeny & !quiet
@@ -388,7 +417,7 @@ begin
 end;
 
 rule "qreqn rises"
-  !qreqn_pin & (!qacceptn | qdeny)
+  !qreqn_pin
 ==>
 begin
   qreqn_pin := true;
@@ -401,61 +430,87 @@ begin
   qreqn := qreqn_pin;
 end;
 
+-- bank power control on the synchronized qreqn
+
+rule "request in a pass is denied at once"
+  ps = PS_PASS & !qreqn & !qdeny
+==>
+begin
+  if DENY_UNFINISHED_PASS then
+    qdeny := true;
+  else
+    ps := PS_DRAIN;
+  end;
+end;
+
 rule "bank stops granting"
-  ps = PS_RUN & !qreqn
+  ps = PS_RUN & !qreqn & !qdeny
 ==>
 begin
   ps := PS_DRAIN;
+end;
+
+rule "request withdrawn in the drain"
+  ps = PS_DRAIN & qreqn & WITHDRAW_IN_DRAIN
+==>
+begin
+  ps := PS_RUN;
 end;
 
 -- the fixed drain time covers every lane, so the decision follows
 -- the last access of the bank out of its lane
 rule "drain ends"
   ps = PS_DRAIN & (!lanes_busy() | !DRAIN_WAITS_LANES)
+  & (!qreqn | !WITHDRAW_IN_DRAIN)
 ==>
 begin
-  if !table_empty() | wbq.valid | qactive()
-     | (DENY_UNFINISHED_PASS & (pass_active | !fill_done)) then
-    ps := PS_DENY;
+  assert !qreqn "response to a withdrawn request";
+  if !table_empty() | wbq.valid | (DENY_QACTIVE & qactive())
+     | (DENY_UNFINISHED_PASS & pass_active) then
+    ps := pass_active ? PS_PASS : PS_RUN;
     qdeny := true;
   else
-    ps := PS_STOPPED;
+    assert !partial_pending() "partial write pending when qacceptn falls";
+    ps := PS_RETAINED;
     qacceptn := false;
   end;
 end;
 
 rule "deny ends"
-  ps = PS_DENY & qreqn
+  (ps = PS_RUN | ps = PS_PASS) & qdeny & qreqn
 ==>
 begin
   qdeny := false;
-  ps := PS_RUN;
 end;
 
-rule "exit from retention"
-  ps = PS_STOPPED & qreqn
+-- a fill after reset, an exit pass or a fill after retention; the model
+-- treats both passes alike
+rule "bank leaves stopped or retained"
+  (ps = PS_STOPPED | ps = PS_RETAINED) & qreqn
 ==>
 begin
   assert table_empty() & !wbq.valid & !lanes_busy()
     "stopped bank holds work";
   qacceptn := true;
-  ps := PS_RUN;
+  ps := PS_PASS;
   pass_active := true;
   pass_idx := 0;
 end;
 
 -- exit pass: exclusive, writes back directly; a fill or a scrub of a
 -- word leaves the tracked write readable in the model's sense
-rule "exit pass step"
-  pass_active & ps != PS_STOPPED
+rule "pass step"
+  pass_active & clocked()
 ==>
 begin
   assert !locked(pass_idx) "exit pass meets a locked word";
   assert !wbq.valid "exit pass meets a queued write-back";
   if pass_idx = NWORD - 1 then
     pass_active := false;
-    fill_done := true;
     undefine pass_idx;
+    if ps = PS_PASS then
+      ps := PS_RUN;
+    end;
   else
     pass_idx := pass_idx + 1;
   end;
@@ -470,7 +525,7 @@ end;
 
 -- with traffic stopped every state must reach this one
 rule "drained"
-  quiet & idle() & ps = PS_RUN & !pass_active
+  quiet & idle() & ps = PS_RUN & !qdeny & !pass_active
 ==>
 begin
 end;
@@ -502,7 +557,6 @@ begin
   qdeny := false;
   pass_active := false;
   undefine pass_idx;
-  fill_done := false;
   trk_set := false;
   undefine trk_word;
   trk_done := false;
@@ -518,16 +572,16 @@ invariant "one lock per word"
   end end;
 
 invariant "table holds only a running or draining bank"
-  !table_empty() -> (ps != PS_STOPPED & !pass_active);
+  !table_empty() -> ((ps = PS_RUN | ps = PS_DRAIN) & !pass_active);
 
 invariant "stopped bank has no queued write-back and empty lanes"
-  ps = PS_STOPPED -> (!wbq.valid & !lanes_busy());
+  !clocked() -> (!wbq.valid & !lanes_busy());
 
 invariant "stopped bank has finished its fill or exit pass"
-  ps = PS_STOPPED -> !pass_active;
+  !clocked() -> !pass_active;
 
 invariant "q-channel outputs"
-  !(qdeny & !qacceptn);
+  !(qdeny & !qacceptn) & (qacceptn = clocked());
 
 invariant "tracked write visible once drained"
   (idle() & trk_set) -> (trk_done & mem_has);

@@ -11,6 +11,7 @@ const
   INJECT: false;
   PATROL: true;
   PARTIAL_WAITS: true;
+  HANDOFF_HOLDS: true;
   STALL_MAX: 3;
 
   REQ_W0: 0;
@@ -49,6 +50,7 @@ type
     partial: boolean;
     elig: boolean;
     grant: boolean;
+    handed: boolean;
     rel: rel_t;
   end;
 
@@ -152,9 +154,15 @@ begin
   return false;
 end;
 
--- window slot that may go to the intake; with PARTIAL_WAITS only the oldest
+-- window slot that may go to the intake, only the oldest with PARTIAL_WAITS;
+-- the offer in the cycle after a hand-off is ignored
 function partial_slot(): pick_t;
 begin
+  for i: win_t do
+    if wwin[i].valid & wwin[i].handed then
+      return WIN;
+    end;
+  end;
   for i: win_t do
     if wwin[i].valid & wwin[i].partial & (i = 0 | !PARTIAL_WAITS) then
       return i;
@@ -270,6 +278,16 @@ begin
   clear_went(wwin[WIN-1]);
 end;
 
+procedure drop_wwin(k: win_t);
+begin
+  for i: win_t do
+    if i >= k & i < WIN-1 then
+      wwin[i] := wwin[i+1];
+    end;
+  end;
+  clear_went(wwin[WIN-1]);
+end;
+
 procedure pop_rwin();
 begin
   for i: rwin_idx_t do
@@ -373,7 +391,6 @@ var
   nslot: win_t;
   rslot: rwin_idx_t;
   found: boolean;
-  lockw: array[word_t] of boolean;
   lane_any: boolean;
 begin
   w_in := WIN_NONE;
@@ -510,11 +527,12 @@ begin
       end;
     end;
 
-    -- exclusive ownership of a locked word
+    -- a foreign access to a locked word goes ahead of the engine's read
     if acc != REQ_RMW then
       for i: haz_t do
         if oh[i].valid & oh[i].word = acc_word then
-          assert oh[i].fresh "foreign access accepted to a locked word";
+          assert oh[i].phase = PH_READ & !oh[i].grant
+            "foreign access accepted after the engine's read";
         end;
       end;
     end;
@@ -582,13 +600,16 @@ begin
       alloc_word := ow[pslot].word;
       haz[k].rel := ow[pslot].rel;
       assert !ow[pslot].grant "partial write holds a grant";
-      if pslot = 0 then
-        assert acc != REQ_W0 "partial write accepted at the bank";
-        pop_wwin();
-      elsif acc = REQ_W0 then
-        pop_wwin();
+      assert !(pslot = 0 & acc = REQ_W0) "partial write accepted at the bank";
+      if acc = REQ_W0 then
+        nslot := pslot - 1;
       else
-        clear_went(wwin[pslot]);
+        nslot := pslot;
+      end;
+      if HANDOFF_HOLDS then
+        wwin[nslot].handed := true;
+      else
+        drop_wwin(nslot);
       end;
     elsif pick = SRC_SCRUB then
       alloc_word := owbq.word;
@@ -605,6 +626,37 @@ begin
     for i: haz_t do
       if i != k & oh[i].valid then
         haz_old := i;
+      end;
+    end;
+  end;
+
+  -- the window drops a handed-off entry when the registered ready arrives
+  for i: win_t do
+    if ow[i].valid & ow[i].handed then
+      found := false;
+      for j: win_t do
+        if wwin[j].valid & wwin[j].handed & !found then
+          drop_wwin(j);
+          found := true;
+        end;
+      end;
+      assert found "handed-off entry lost";
+    end;
+  end;
+
+  -- only the owner is granted a locked word from the second cycle after
+  -- allocation
+  if gnt != REQ_NONE & gnt != REQ_RMW then
+    if gnt = REQ_W0 then
+      nw := ow[0].word;
+    elsif gnt = REQ_R1 then
+      nw := orr[0].word;
+    else
+      nw := os.word;
+    end;
+    for i: haz_t do
+      if oh[i].valid & oh[i].word = nw then
+        assert oh[i].fresh "foreign grant to a locked word";
       end;
     end;
   end;
@@ -679,6 +731,7 @@ begin
     wwin[nslot].word := nw;
     wwin[nslot].partial := (w_in = WIN_PART0 | w_in = WIN_PART1);
     wwin[nslot].grant := false;
+    wwin[nslot].handed := false;
     wwin[nslot].rel := REL_NONE;
     if trk_pick then
       for i: win_t do
@@ -750,27 +803,25 @@ begin
     stall := stall + 1;
   end;
 
-  -- registered eligibility for the next cycle
-  for w: word_t do
-    lockw[w] := locked(oh, w);
-    if do_alloc then
-      if alloc_word = w then
-        lockw[w] := true;
-      end;
-    end;
-  end;
+  -- registered eligibility for the next cycle; the windows see the table
+  -- only, the scrubber also the word allocated in this cycle
   for i: win_t do
     if wwin[i].valid then
-      wwin[i].elig := i = 0 & !wwin[i].partial & !lockw[wwin[i].word];
+      wwin[i].elig := i = 0 & !wwin[i].partial & !locked(oh, wwin[i].word);
     end;
   end;
   for i: rwin_idx_t do
     if rwin[i].valid then
-      rwin[i].elig := i = 0 & !lockw[rwin[i].word];
+      rwin[i].elig := i = 0 & !locked(oh, rwin[i].word);
     end;
   end;
   if scr.valid then
-    scr.elig := !lockw[scr.word];
+    scr.elig := !locked(oh, scr.word);
+    if do_alloc then
+      if alloc_word = scr.word then
+        scr.elig := false;
+      end;
+    end;
   end;
 end;
 end;
