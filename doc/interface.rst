@@ -434,24 +434,34 @@ already make an earlier B safe for the read-after-B rule, but B must carry the o
 (SLVERR for an uncorrectable, address-error or poison word), so it waits for the write.
 
 The rules above were checked with two Murphi models before the read-modify-write engine was
-designed (``make model``). The pipeline model follows one bank with two words, a port write stream,
-a port read stream, the engine with a two-entry table and the scrubber, cycle by cycle. The message
-model follows port writes and reads, the table, scrub write-back, stored injection and one bank's
-Q-channel with drain, deny, fill and exit pass. Both check that a read after B returns that write or
-a later one, that no write is lost, reordered within a stream or performed twice, that only the lock
-owner reaches a locked word after the cycle following allocation, that the table never holds a bank
-that is not running, that a stopped bank has nothing in its lanes or write-back queue, and that
-pending work always makes progress. Each design-review fix was switched off once and its failure
-was found. The pipeline model leaves out retention, a second bank, dropped grants, injection, the
-scrubber's guaranteed slot and multi-beat bursts. The message model leaves out cycle timing, more
-than one outstanding access per stream and the anti-starvation rule. Each counterexample is a
-top-level test (``model_starve``, ``model_fix1``, ``model_fix6``).
+designed (``make model``), and again after the lock timing below and retention were settled. The
+pipeline model follows one bank with two words, a port write stream, a port read stream, the engine
+with a two-entry table and the scrubber, cycle by cycle. Its windows compute their eligibility from
+the table alone, the scrubber also from the word allocated in its cycle, and a partial word's
+hand-off is registered. The message model follows port writes and reads, the table, scrub
+write-back, stored injection and one bank's Q-channel with fill, drain, withdrawal in the drain,
+deny, running while denying, retention and exit pass. Both check that a read after B returns that
+write or a later one, that no write is lost, reordered within a stream or performed twice, and that
+pending work always makes progress. The pipeline model also checks that no requester other than the
+lock owner is granted a locked word from the second cycle after allocation, and that every other
+access accepted to a locked word is accepted before the engine's own read. The message model also
+checks that the table holds only a running or draining bank, that a retained bank has nothing in
+its lanes or write-back queue and has finished its fill or exit pass, that no partial write is
+pending when QACCEPTn falls, and that a request seen withdrawn gets no response. The fixes of the
+design review that the models contain (its cases 1, 4, 5, 6 and 14), the window's hold of a
+handed-off entry, the deny while QACTIVE is high and the withdrawal were each switched off once,
+and each failure was found. The pipeline model leaves out retention, a second bank, dropped grants,
+the second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It
+computes a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do.
+The message model leaves out cycle timing (and with it the one-cycle lag of QACTIVE at the drain
+decision), more than one outstanding access per stream, the anti-starvation rule, block reset and
+the loss of data in a fill exit. The counterexamples are top-level tests (``model_starve``,
+``model_fix1``, ``model_fix6``, ``qch_wb_pending``, ``qch_withdraw``, ``qch_toggle``).
 
 The port windows compute their eligibility without the word that the read-modify-write intake
 allocates in the same cycle, so a port access requested in the cycle after an allocation can still
 be granted and is then performed before the engine's own read. Only the lock owner reaches a locked
-word from the second cycle after allocation. The pipeline model was written for the earlier rule,
-in which the owner rule started one cycle sooner.
+word from the second cycle after allocation.
 
 Reset
 -----
