@@ -453,15 +453,15 @@ handed-off entry, the deny while QACTIVE is high and the withdrawal were each sw
 and each failure was found. The pipeline model leaves out retention, a second bank, dropped grants,
 the second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It
 computes a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do.
-The message model leaves out cycle timing (and with it the one-cycle lag of QACTIVE at the drain
-decision), more than one outstanding access per stream, the anti-starvation rule, block reset and
-the loss of data in a fill exit. The counterexamples are top-level tests (``model_starve``,
+The message model leaves out cycle timing, more than one outstanding access per stream, the
+anti-starvation rule, block reset and the loss of data in a fill exit. The counterexamples are top-level tests (``model_starve``,
 ``model_fix1``, ``model_fix6``, ``qch_wb_pending``, ``qch_withdraw``, ``qch_toggle``).
 
 The port windows compute their eligibility without the word that the read-modify-write intake
 allocates in the same cycle, so a port access requested in the cycle after an allocation can still
-be granted and is then performed before the engine's own read. Only the lock owner reaches a locked
-word from the second cycle after allocation.
+be granted and is then performed before the engine's own read. From the second cycle after
+allocation no requester but the owner is granted the word, and the last such access is accepted
+in that cycle, before the engine's read.
 
 Reset
 -----

@@ -91,7 +91,7 @@ module sk_pwr #(
   reg [DRAIN_W-1:0] pwr_drain_cnt_q;
 
   wire pwr_drain_end = pwr_drain_cnt_q == DRAIN_LAST;
-  wire pwr_deny_cond = pwr_haz_busy || pwr_wb_pend || q_active;
+  wire pwr_deny_cond = pwr_haz_busy || pwr_wb_pend || pwr_waiting || q_active;
 
   // next state
   always @(*) begin

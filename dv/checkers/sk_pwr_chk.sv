@@ -43,7 +43,7 @@ module sk_pwr_chk #(
   wire st_exit = state_q == ST_EXIT || state_q == ST_EXIT_DENY;
   wire st_gated = st_stopped || st_retained;
   wire st_denying = state_q == ST_FILL_DENY || state_q == ST_RUN_DENY || state_q == ST_EXIT_DENY;
-  wire deny_cond = pwr_haz_busy || pwr_wb_pend || q_active;
+  wire deny_cond = pwr_haz_busy || pwr_wb_pend || pwr_waiting || q_active;
 
   // consecutive drain cycles up to the previous cycle, and previous-cycle values
   int  drain_len;
