@@ -1,10 +1,23 @@
 # the tests that each unit's mutants run against: make mutants runs every row of table.tsv
-MUT_XBAR_RUNS := random.default.1 dead.default.1 share.default.1 stop.default.1 hash.default.1
+MUT_XBAR_RUNS := random.default.1 dead.default.1 share.default.1 stop.default.1 hash.default.1 \
+  wrr.default.1
 MUT_TOP_RUNS  := random rmw_random flips flip_fold apb_regs illegal bursts
 
-.PHONY: mut-codec mut-xbar mut-rmw mut-top
+.PHONY: mut-codec mut-xbar mut-rmw mut-top mut-scrub mut-pwr mut-inject mut-errlog
+MUT_SCRUB_RUNS  := patrol_basic patrol_poison patrol_correct patrol_uncorrectable patrol_stop \
+  exit_scrub scrub_wb_race qch_patrol_error
+MUT_PWR_RUNS    := qch_accept_exit qch_deny_rmw qch_withdraw qch_reset_held qch_wb_pending \
+  qch_fill_request qch_exit_request exit_partial qch_deny qch_reset_stopped
+MUT_INJECT_RUNS := inj_dev_lock inj_dev_return inj_dev_stored inj_dev_addr inj_dev_draw inj_locked \
+  inj_nth inj_every
+MUT_ERRLOG_RUNS := errlog_hard errlog_hard_overflow errlog_irq_spacing errlog_counters \
+  hard_fault_repeat irq_spacing partial_bad
 mut-codec: test-codec-sim-default test-codec-fv-gf5
 mut-xbar: $(addprefix test-xbar-sim-,$(MUT_XBAR_RUNS))
 MUT_RMW_RUNS  := random.default.1 full.default.3 bar.default.4 parity.default.5 reset.default.16
 mut-rmw: $(addprefix test-rmw-sim-,$(MUT_RMW_RUNS))
 mut-top: $(addprefix test-top-sim-,$(MUT_TOP_RUNS))
+mut-scrub: $(addprefix test-top-sim-,$(MUT_SCRUB_RUNS))
+mut-pwr: $(addprefix test-top-sim-,$(MUT_PWR_RUNS))
+mut-inject: $(addprefix test-top-sim-,$(MUT_INJECT_RUNS))
+mut-errlog: $(addprefix test-top-sim-,$(MUT_ERRLOG_RUNS))
