@@ -150,6 +150,22 @@ module sk_errlog #(
     end
   endfunction
 
+  // Counter update with a clear of the same cycle. The clear arrives late from the APB access
+  // phase, so both outcomes are built and the clear only selects at the register. A cleared
+  // counter takes the cycle's events alone, which never saturate.
+  function [RG_COUNT_W-1:0] el_count_next;
+    input [RG_COUNT_W-1:0] base;
+    input [INC_W-1:0] inc;
+    input clr;
+    reg [RG_COUNT_W-1:0] kept;
+    reg [RG_COUNT_W-1:0] fresh;
+    begin
+      kept = el_sat_add(base, inc);
+      fresh = {{(RG_COUNT_W - INC_W) {1'b0}}, inc};
+      el_count_next = clr ? fresh : kept;
+    end
+  endfunction
+
   // stage 1: events registered in the cycle after decode
   reg     [           LANES-1:0] el_valid_s1;
   reg     [ LANES*RG_KIND_W-1:0] el_status_s1;
@@ -373,19 +389,14 @@ module sk_errlog #(
       el_ovf_hit_s2     <= 1'b0;
     end else begin
       for (b = 0; b < BANKS; b = b + 1) begin
-        el_ce_count_q[b*RG_COUNT_W+:RG_COUNT_W] <= el_sat_add(
-            el_ce_clr[b] ? {RG_COUNT_W{1'b0}} : el_ce_count_q[b*RG_COUNT_W+:RG_COUNT_W],
-            el_ce_inc_s1[b*INC_W+:INC_W]
+        el_ce_count_q[b*RG_COUNT_W+:RG_COUNT_W] <= el_count_next(
+            el_ce_count_q[b*RG_COUNT_W+:RG_COUNT_W], el_ce_inc_s1[b*INC_W+:INC_W], el_ce_clr[b]
         );
         el_ce_hit_s2[b] <= el_ce_inc_s1[b*INC_W+:INC_W] != {INC_W{1'b0}};
       end
-      el_ue_count_q <= el_sat_add(el_ue_clr ? {RG_COUNT_W{1'b0}} : el_ue_count_q, el_ue_inc_s1);
-      el_addr_count_q <= el_sat_add(
-          el_addr_clr ? {RG_COUNT_W{1'b0}} : el_addr_count_q, el_addr_inc_s1
-      );
-      el_poison_count_q <= el_sat_add(
-          el_poison_clr ? {RG_COUNT_W{1'b0}} : el_poison_count_q, el_poison_inc_s1
-      );
+      el_ue_count_q <= el_count_next(el_ue_count_q, el_ue_inc_s1, el_ue_clr);
+      el_addr_count_q <= el_count_next(el_addr_count_q, el_addr_inc_s1, el_addr_clr);
+      el_poison_count_q <= el_count_next(el_poison_count_q, el_poison_inc_s1, el_poison_clr);
       el_ue_hit_s2 <= el_ue_any_s1;
       el_ovf_hit_s2 <= el_ovf_s1;
     end
@@ -597,7 +608,7 @@ module sk_errlog #(
       hl_prev_s4 <= {LANES * LANES{1'b0}};
       hl_clr_s4  <= 1'b0;
     end else begin
-      hd_count_q <= el_sat_add(el_hard_clr ? {RG_COUNT_W{1'b0}} : hd_count_q, hd_inc_s3);
+      hd_count_q <= el_count_next(hd_count_q, hd_inc_s3, el_hard_clr);
       hl_cand_s4 <= hl_cand_s3;
       hl_in_s4   <= hl_in_s3;
       hl_prev_s4 <= hl_prev_s3;
