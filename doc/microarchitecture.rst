@@ -861,7 +861,11 @@ Each lane's full output, when not clean, is an event with the lane number as sou
 source bit 3 when the lane's tag carries the read-return fault mark. The error log registers the
 events in the cycle after decode (D + 1), adds them to the counters in the next, and sets the
 status bits and alarms in the cycle after that, three cycles in all. A bank's correctable counter
-adds the number of same-bank events of the cycle, so none is lost.
+adds the number of same-bank events of the cycle, so none is lost. A counter clear comes from the
+APB access phase late in its cycle, so every counter, the hard-fault count included, builds both
+next values (its saturating sum, and the cycle's events alone for a clear) and the clear only
+selects between them at the register. The outcome is the specified one, a clear before the
+cycle's events are added.
 
 Repeat-address detection keeps its ``REPEAT_N`` entries (fold, valid, rewritten flag) in flops.
 The bank writes come from the crossbar accept mux and the fill rows on a long combinational path,
