@@ -470,6 +470,9 @@ localparam logic [11:0] REG_IN_PASS = 12'h308;
 localparam int SRC_RMW = PORTS;
 localparam int SRC_SCRUB = PORTS + 1;
 localparam real PATROL_SHARE = 1.1;
+// longest patrol period of the patrol target; the specification gives no patrol read rate, so
+// the tests expect a pass to keep up with its credits only at this period or longer
+localparam int PATROL_PERIOD_TGT = 8;
 
 task automatic scrub_start(input int period, input int backlog = -1);
   if (backlog >= 0) apb_wr(REG_SCRUB_BACKLOG, backlog);

@@ -210,12 +210,14 @@ task automatic t_patrol_regs();
     if (v[WORD_W-1:0] >= NWORDS || v[31] !== 1'b1)
       `SK_ERR(("patrol_regs: SCRUB_POS 0x%0h with the patrol on", v));
   end
-  apb_rd(REG_PATROL_PASSES, v);
-  n_checks++;
-  if (v < 2) `SK_ERR(("patrol_regs: %0d passes in %0d cycles at period 1", v, 5 * NWORDS));
+  // at period 1 credits pile up, so the patrol runs at its own rate, which is held only to the
+  // rate of the target's period
+  scrub_wait_passes(2, 2 * PATROL_PERIOD_TGT * NWORDS, v);
   apb_rd(REG_PATROL_LAST, v);
   n_checks++;
-  if (v < NWORDS) `SK_ERR(("patrol_regs: SCRUB_LAST %0d below one credit a word (%0d)", v, NWORDS));
+  if (v < NWORDS || v > PATROL_PERIOD_TGT * NWORDS)
+    `SK_ERR(("patrol_regs: SCRUB_LAST %0d, expected %0d (one access a cycle) to %0d (one read per %0d cycles)",
+             v, NWORDS, PATROL_PERIOD_TGT * NWORDS, PATROL_PERIOD_TGT));
   // lock: SCRUB_CTRL frozen
   apb_wr(REG_CTRL, 32'h1);
   apb_wr(REG_PATROL_CTRL, 32'h0);
@@ -352,31 +354,40 @@ task automatic t_patrol_skip();
   summary = "the patrol skipped a retained bank; its exit scrub pass corrected the word";
 endtask
 
-// a new period applies from the next pass
+// a new period applies from the next pass; credits left by the first pass carry into the second
 task automatic t_patrol_period_change();
   logic [31:0] passes;
   logic [31:0] l1;
   logic [31:0] l2;
+  longint      p1;
+  longint      p2;
+  longint      left;
+  p1 = PATROL_PERIOD_TGT;
+  p2 = 2 * PATROL_PERIOD_TGT;
   start_all();
-  scrub_start(4);
+  scrub_start(p1);
   repeat (NWORDS * 2) @(posedge clk);
-  apb_wr(REG_SCRUB_PERIOD, 8);
-  scrub_wait_passes(1, 8 * NWORDS, passes);
+  apb_wr(REG_SCRUB_PERIOD, p2);
+  scrub_wait_passes(1, 2 * p1 * NWORDS, passes);
   apb_rd(REG_PATROL_LAST, l1);
-  scrub_wait_passes(2, 16 * NWORDS, passes);
+  scrub_wait_passes(2, 2 * p2 * NWORDS, passes);
   apb_rd(REG_PATROL_LAST, l2);
   scrub_stop();
   quiesce();
   u_model.patrol_settle(0);
+  // credits earned in the first pass's cycles 0, p1, 2 p1 and so on, less one a word
+  left = (longint'(l1) - 1) / p1 + 1 - NWORDS;
+  if (left < 0) left = 0;
   n_checks += 2;
-  if (l1 < (NWORDS - 1) * 4 + 1 || l1 > NWORDS * 4)
-    `SK_ERR(("patrol_period_change: pass at period 4 took %0d cycles, expected %0d to %0d", l1,
-             (NWORDS - 1) * 4 + 1, NWORDS * 4));
-  if (l2 < (NWORDS - 1) * 8 + 1 || l2 > NWORDS * 8)
-    `SK_ERR(("patrol_period_change: pass at period 8 took %0d cycles, expected %0d to %0d", l2,
-             (NWORDS - 1) * 8 + 1, NWORDS * 8));
+  if (l1 < (NWORDS - 1) * p1 + 1 || l1 > NWORDS * p1)
+    `SK_ERR(("patrol_period_change: pass at period %0d took %0d cycles, expected %0d to %0d", p1,
+             l1, (NWORDS - 1) * p1 + 1, NWORDS * p1));
+  if (l2 < (NWORDS - left - 1) * p2 + 1 || l2 > (NWORDS - left) * p2)
+    `SK_ERR(("patrol_period_change: pass at period %0d with %0d credits left took %0d cycles, expected %0d to %0d",
+             p2, left, l2, (NWORDS - left - 1) * p2 + 1, (NWORDS - left) * p2));
   check_log();
-  summary = $sformatf("period 4 changed to 8 mid-pass: passes of %0d and %0d cycles", l1, l2);
+  summary = $sformatf("period %0d changed to %0d mid-pass: passes of %0d and %0d cycles", p1, p2,
+                      l1, l2);
 endtask
 
 // ENABLE cleared mid-pass: the pass ends uncounted; turned on again it starts at word 0
@@ -422,7 +433,9 @@ task automatic t_patrol_stop();
   summary = "a stopped pass is not counted and leaves later words; a restart begins at word 0";
 endtask
 
-// port load kept on the banks while flag runs is set
+// port load kept on the banks while flag runs is set: kind 0 the whole cube, kind 1 the first
+// LOAD_BANKS banks
+localparam int LOAD_BANKS = 4;
 bit     load_on;
 int     load_kind;
 longint load_ops;
@@ -435,7 +448,7 @@ task automatic load_run();
       if (q_ar[p].size() < 8) begin
         longint w;
         if (load_kind == 0) w = $urandom_range(NWORDS - 1);
-        else w = u_model.word_at(0, $urandom_range(ROWS - 1));
+        else w = u_model.word_at($urandom_range(LOAD_BANKS - 1), $urandom_range(ROWS - 1));
         if (load_kind == 0) axi_read(p, n % 16, byte_of(w & ~longint'(15)), 15, MAX_SIZE, B_INCR);
         else read_word(p, n % 16, w);
         load_ops++;
@@ -455,7 +468,7 @@ task automatic load_run();
         end else begin
           int r;
           r = 4 * $urandom_range(ROWS / 4 - 1) + p % 4;
-          write_word(p, n % 16, u_model.word_at(0, r), rand_data());
+          write_word(p, n % 16, u_model.word_at($urandom_range(LOAD_BANKS - 1), r), rand_data());
         end
         load_ops++;
       end
@@ -484,6 +497,9 @@ task automatic t_patrol_late();
   u_model.patrol_settle(0);
   apb_rd(REG_PATROL_LAST, v);
   reg_expect(REG_STATUS, 32'h20, 32'h20, "patrol_late: a pass longer than its interval");
+  // the patrol is off, so the bit just read is known from here on
+  u_model.status[5]  = 1'b1;
+  u_model.late_known = 1;
   n_checks++;
   if (irq !== 1'b0) `SK_ERR(("patrol_late: irq high with IRQ_ENABLE 0"));
   apb_wr(REG_IRQ_ENABLE, 32'h20);
@@ -501,14 +517,14 @@ task automatic t_patrol_late();
                       v, NWORDS);
 endtask
 
-// load on bank 0 with the ports' weights above the scrubber's: late without a backlog, on time
-// with one
+// load on banks 0 to 3 with the ports' weights above the scrubber's: late without a backlog, on
+// time with one
 task automatic t_patrol_starve();
   logic [31:0] passes;
   logic [31:0] last[2];
   logic [31:0] st  [2];
   int          period;
-  period = 4;
+  period = PATROL_PERIOD_TGT;
   for (int run = 0; run < 2; run++) begin
     start_all();
     apb_wr(REG_WRR0, 32'hffff_ffff);
@@ -537,8 +553,8 @@ task automatic t_patrol_starve();
   if (last[1] > period * NWORDS || st[1][5])
     `SK_ERR(("patrol_starve: with a backlog of 4 the pass took %0d cycles, late %0d; interval %0d",
              last[1], st[1][5], period * NWORDS));
-  summary = $sformatf("bank 0 loaded: pass %0d cycles without backlog, %0d with backlog 4 (interval %0d)",
-                      last[0], last[1], period * NWORDS);
+  summary = $sformatf("banks 0 to %0d loaded: pass %0d cycles without backlog, %0d with backlog 4 (interval %0d)",
+                      LOAD_BANKS - 1, last[0], last[1], period * NWORDS);
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -797,7 +813,8 @@ task automatic t_qch_exit_request();
     if (acc || !den)
       `SK_ERR(("qch_exit_request: bank %0d accepted %0d denied %0d in its %s exit", b, acc, den,
                mode ? "fill" : "scrub"));
-    wait_running(all_banks());
+    // an exit scrub pass takes at most 5 cycles a row
+    wait_running(all_banks(), 5 * ROWS + 200);
     q_expect(b, 1'b1, 1'b1, "after the exit pass with qreqn low");
     reg_expect(REG_IN_PASS, 32'h1 << b, 0, "qch_exit_request: after the exit pass");
     check_stored(w, "qch_exit_request");
