@@ -73,8 +73,9 @@ $(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(TB_CHK) $(wildcard $(RTL)/*.v $(RTL)/include/*.v
 	verilator $(TB_VL_FLAGS) -Mdir $(TB_OUT)/vl-$* -o Vtb $(TB_ARGS_$*) $(TB_FILES) \
 	  > $(TB_OUT)/vl-$*/build.log 2>&1 || { tail -n 40 $(TB_OUT)/vl-$*/build.log; exit 1; }
 
-# the cube throughput run over a whole patrol pass at full size takes hours in the simulator,
-# so it runs outside per-landing CI from its own list
+# the cube throughput run over a whole patrol pass at full size (about 1.05 M cycles) is too
+# slow for the simulator of record, so it runs in Verilator, outside per-landing CI, from its
+# own list
 .PHONY: test-cube-long
 test-cube-long:
-	@$(MAKE) --no-print-directory test-top-sim-throughput_cube TB_LIST=dv/tb/tests_long.list
+	@$(MAKE) --no-print-directory test-top-verilator-throughput_cube TB_LIST=dv/tb/tests_long.list
