@@ -88,6 +88,7 @@ module sk_bank #(
   // input register, the fill has priority
   reg                 bk_acc_valid_s4;
   reg                 bk_acc_we_s4;
+  reg                 bk_acc_rd_s4;
   reg  [   ROW_W-1:0] bk_acc_addr_s4;
   reg  [   ROW_W-1:0] bk_acc_row_s4;
   reg  [STORED_W-1:0] bk_acc_code_s4;
@@ -100,9 +101,11 @@ module sk_bank #(
     if (!rst_n) begin
       bk_acc_valid_s4 <= 1'b0;
       bk_acc_we_s4    <= 1'b0;
+      bk_acc_rd_s4    <= 1'b0;
     end else begin
       bk_acc_valid_s4 <= fill_valid || bk_in_valid;
       bk_acc_we_s4    <= fill_valid || (bk_in_valid && bk_in_we);
+      bk_acc_rd_s4    <= !fill_valid && bk_in_valid && !bk_in_we;
     end
   end
 
@@ -166,12 +169,13 @@ module sk_bank #(
     if (!rst_n) begin
       bk_rd_valid_s5 <= 1'b0;
     end else begin
-      bk_rd_valid_s5 <= bk_acc_valid_s4 && !bk_acc_we_s4;
+      bk_rd_valid_s5 <= bk_acc_rd_s4;
     end
   end
 
+  // the read flag is its own flop, so the capture enables stay off the macro's write-enable net
   always @(posedge clk) begin
-    if (bk_acc_valid_s4 && !bk_acc_we_s4) begin
+    if (bk_acc_rd_s4) begin
       bk_rd_src_s5 <= bk_acc_src_s4;
       bk_rd_tag_s5 <= bk_acc_tag_s4;
       bk_rd_row_s5 <= bk_acc_row_s4;
