@@ -133,13 +133,13 @@ task automatic t_throughput();
   quiesce();
   tp_stop(2 * PORTS, whole, share);
   $display(
-      "throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the middle 80%% of beats, %.3f over the whole run (bound %.2f); the patrol scrubber is not built, so no scrubbing runs",
+      "throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the middle 80%% of beats, %.3f over the whole run (bound %.2f); the patrol is off",
       tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, whole, TPUT_SHARE);
   if (share < TPUT_SHARE)
     `SK_ERR(("throughput: %.3f of port bandwidth, bound %.2f", share, TPUT_SHARE));
   check_log();
   summary = $sformatf(
-      "%.3f of %0d x %0d bytes a cycle delivered (bound %.2f), scrubber not built",
+      "%.3f of %0d x %0d bytes a cycle delivered (bound %.2f), patrol off",
       share,
       2 * PORTS,
       STRB_W,
