@@ -607,6 +607,11 @@ scrubber's own crossbar requester and decoded on the scrub lane. A visit to a wo
 does not serve requests is skipped without an access. A pass ends when its last visit is done (the
 read accepted at the bank, or skipped), and the next pass starts in the following cycle.
 
+The patrol makes at most one read every second cycle. At a ``SCRUB_PERIOD`` of 8 or more it spends
+each credit before the next is earned while its banks serve requests and its write-back queue has
+room, so a pass keeps to its interval. A smaller period can make passes late even without port
+traffic, and a period of 1 always does.
+
 The scrubber's request takes the bank's weighted round-robin turn like any other requester. While
 its unspent credits are at least ``SCRUB_BACKLOG`` (a value of 0 never), it is urgent until the
 credits fall to zero: every bank it requests grants it ahead of the weighted order, and that access
