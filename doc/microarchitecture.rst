@@ -770,22 +770,46 @@ register, and register the decision, so ``ln_flip_en`` is high in the cycle the 
 lane input register. Only requesters 0 to ``2 x PORTS - 1`` match, read-return faults only
 requesters 0 to ``PORTS - 1``.
 
-The bank input path runs at the full clock, so everything that does not depend on the access is
-decided a cycle ahead and registered: the requesters selected by ``INJ_CTRL.PORTS`` as a
-``2^REQ_W``-bit vector, the bank field of ``INJ_MATCH`` under ``INJ_MATCH_MASK`` against each
-bank's own number, and a gate per kind (armed, unlocked, no stored fault waiting, no draw running,
-the kind selected). A further registered bit says that the next counted access is the Nth. The path
-from ``bk_in_*`` to ``bk_addr_flip_en`` is then one compare of the row under mask, the
-lowest-bank pick and an AND with the gate and the synchronized strap.
+The bank input path starts late in the cycle, behind the crossbar's arbiters and accept mux, so
+everything that does not depend on the access is decided a cycle ahead and registered: the
+requesters selected by ``INJ_CTRL.PORTS`` as a ``2^REQ_W``-bit vector, the bank field of
+``INJ_MATCH`` under ``INJ_MATCH_MASK`` against each bank's own number, and a gate per kind (armed,
+unlocked, no stored fault waiting, no draw running, the kind selected). The path from ``bk_in_*``
+to ``bk_addr_flip_en`` is then one compare of the row under mask, the lowest-bank pick and an AND
+with the gate and the synchronized strap.
 
-At a firing the unit copies the stored mask and ``INJ_FOLD_FLIP`` into a fault register, which
-drives ``ln_flip_code``, ``ln_flip_fold`` and ``inj_mask``. A redraw after the firing or a later
-register write therefore does not change a fault already decided. A stored fault also captures its
-fold address and its word address, ``{row, bank ^ B}`` where B is the bank hash of ``{row, 0}``, so
-that ``sk_bank_of`` and ``sk_row_of`` of the word give back the matched bank and row. It raises
-``inj_valid`` from the next cycle and holds it until ``inj_ready``. ``inj_valid`` is low while the
-strap is low, and a lock drops the waiting fault. A read-return fault that fires in the cycle in
-which the unit locks is dropped as well, so no word is flipped in a locked cycle.
+Only the address fault needs that decision in the cycle of the access. Everything else that a
+bank input match triggers is booked in the next cycle from registered copies of the match: the
+fold address of the picked access, and flags for a counted access, a firing, a stored fault that
+was not dropped by a lock in the same cycle, a disarm (one-shot and no write to ``ARM`` in that
+cycle) and a draw start. In the booking cycle the unit works on its state with that event applied
+(the count restarted or advanced, the unit disarmed, the stored fault waiting, the draw running
+with cleared masks and its full count), so register reads, register writes, the draw and the
+read-return path see the state as if the event had been applied at the end of the match cycle.
+The gates registered in the match cycle could not see the match, so in the booking cycle they are
+closed by a disarm, a stored fault or a draw start flag, and three registered bits say whether the
+access of that cycle is the Nth after no counted access, after a counted access that fired and
+after one that did not.
+
+The stored fault's word address and fold address are taken from the registered copy, so the hash
+of its row sits in the booking cycle. The stored mask is copied into the fault register in every
+cycle in which a stored access would fire, so that copy does not wait on the match either. The
+gates stay closed while a stored fault waits, so the copy holds until the engine takes it.
+
+At a firing the unit holds the stored mask in a fault register, which drives ``ln_flip_code`` and
+``inj_mask``, and a read-return firing also copies ``INJ_FOLD_FLIP`` for ``ln_flip_fold``. A redraw
+after the firing or a later register write therefore does not change a fault already decided. A
+stored fault also captures its fold address and its word address, ``{row, bank ^ B}`` where B is
+the bank hash of ``{row, 0}``, so that ``sk_bank_of`` and ``sk_row_of`` of the word give back the
+matched bank and row. It raises ``inj_valid`` from the second cycle after its firing and holds it
+until ``inj_ready``. ``inj_valid`` is low while the strap is low, and a lock drops the waiting
+fault. A read-return fault that fires in the cycle in which the unit locks is dropped as well, so
+no word is flipped in a locked cycle.
+
+``INJ_FIRED`` and ``INJ_LAST`` record a stored fault in the cycle the engine takes it and a
+read-return fault in the cycle it fires, and an address fault in the cycle after it fires. When a
+read-return fault fires in that cycle as well, ``INJ_FIRED`` goes up by two and ``INJ_LAST`` keeps
+the read-return fault, which is the later one.
 
 .. list-table:: Timing of a firing in cycle c
    :header-rows: 1
@@ -795,7 +819,7 @@ which the unit locks is dropped as well, so no word is flipped in a locked cycle
      - Applied
    * - stored
      - ``bk_in_*`` of the port access
-     - ``inj_valid`` from cycle c + 1 until the RMW intake takes it
+     - ``inj_valid`` from cycle c + 2 until the RMW intake takes it
    * - read return
      - ``bk_out_*`` of the read
      - ``ln_flip_en`` in cycle c + 1, with the lane input register
@@ -804,7 +828,8 @@ which the unit locks is dropped as well, so no word is flipped in a locked cycle
      - ``bk_addr_flip_en`` in cycle c, into the bank input register
 
 The position draw runs from the cycle after the arming write or the firing, one candidate a cycle.
-The start clears the stored mask and the fold mask. A candidate is taken when it lies below the
+The start clears the stored mask and the fold mask. After a bank input firing, that cycle is the
+booking cycle, which takes its candidate from the cleared masks. A candidate is taken when it lies below the
 region's size and its mask bit is still clear, so the draw needs at least as many cycles as
 positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs. A write of
 ``INJ_SEED`` in a draw cycle only loads the draw register and takes no candidate in that cycle.

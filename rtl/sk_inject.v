@@ -148,6 +148,25 @@ module sk_inject #(
   integer p;
   integer k;
 
+  // count of a new draw, from the fields as they stand
+  function [DRAW_W-1:0] ij_draw_count;
+    input [BITS_W-1:0] bits;
+    input [REGION_W-1:0] region;
+    reg [POS_W-1:0] size;
+    begin
+      case (region)
+        REGION_DATA: size = SIZE_DATA;
+        REGION_CHECK: size = SIZE_CHECK;
+        REGION_PARITY: size = SIZE_PARITY;
+        REGION_FOLD: size = SIZE_FOLD;
+        default: size = SIZE_ANY;
+      endcase
+      ij_draw_count = (bits == {BITS_W{1'b0}}) ? {{(DRAW_W - 1) {1'b0}}, 1'b1} : bits;
+      if (ij_draw_count > DRAW_MAX) ij_draw_count = DRAW_MAX;
+      if ({{(POS_W - DRAW_W) {1'b0}}, ij_draw_count} > size) ij_draw_count = size[DRAW_W-1:0];
+    end
+  endfunction
+
   // unlock sequence and control fields
   reg ij_unlocked_q;
   reg ij_key1_q;
@@ -188,10 +207,20 @@ module sk_inject #(
   reg ij_go_st_q;
   reg ij_go_rr_q;
   reg ij_go_ad_q;
-  reg ij_fire_next_q;
-  reg ij_fire_ad_q;
+  reg ij_fn_none_q;
+  reg ij_fn_step_q;
+  reg ij_fn_zero_q;
   reg [SRC_N-1:0] ij_req_sel_q;
   reg [BANKS-1:0] ij_bank_ok_q;
+
+  // bank input event of the previous cycle, booked a cycle late
+  reg ij_lt_cnt_q;
+  reg ij_lt_fire_q;
+  reg ij_lt_st_q;
+  reg ij_lt_ad_q;
+  reg ij_lt_disarm_q;
+  reg ij_lt_draw_q;
+  reg [FOLD_W-1:0] ij_lt_fold_q;
 
   // next state
   reg ij_unlocked_d;
@@ -219,8 +248,8 @@ module sk_inject #(
   reg [KIND_W-1:0] ij_last_kind_d;
   reg [FOLD_W-1:0] ij_last_fold_d;
   reg ij_go_d;
-  reg ij_fire_next_d;
   reg [NTH_W:0] ij_nth_eff_d;
+  reg [RG_DATA_W:0] ij_fired_sum;
   reg [SRC_N-1:0] ij_req_sel_d;
   reg [BANKS-1:0] ij_bank_ok_d;
 
@@ -241,6 +270,7 @@ module sk_inject #(
   wire ij_lock_now;
   wire ij_arm_wr;
   reg [RG_DATA_W-1:0] ij_ctrl_view;
+  wire [4:0] ij_status_view;
   reg [MASK_VIEW_W-1:0] ij_mask_view;
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved bits above each field are dropped
@@ -269,13 +299,29 @@ module sk_inject #(
   wire ij_st_count;
   wire ij_rr_count;
   wire ij_ad_count;
-  wire ij_count_hit;
   wire ij_st_fire;
   wire ij_rr_fire;
   wire ij_ad_fire;
-  wire ij_fire;
   wire ij_rr_apply;
   wire ij_take;
+  wire ij_go_st;
+  wire ij_go_rr;
+  wire ij_go_ad;
+  wire ij_fire_next;
+  wire ij_lt_cnt_d;
+  wire ij_lt_fire_d;
+  wire ij_lt_st_d;
+  wire ij_lt_disarm_d;
+  wire ij_lt_draw_d;
+
+  // state with the late event applied, as it stands in this cycle
+  wire ij_armed_eff;
+  wire ij_pend_eff;
+  wire ij_drawing_eff;
+  wire [NTH_W-1:0] ij_count_eff;
+  wire [DRAW_W-1:0] ij_left_eff;
+  wire [STORED_W-1:0] ij_mask_eff;
+  wire [FOLD_W-1:0] ij_fold_eff;
 
   // position draw
   reg [LFSR_W-1:0] ij_lfsr_step;
@@ -287,10 +333,7 @@ module sk_inject #(
   reg ij_drawn;
   reg ij_draw_take;
   reg ij_draw_start;
-  reg [POS_W-1:0] ij_start_size;
-  reg [DRAW_W-1:0] ij_start_count;
   reg [REGION_W-1:0] ij_region_eff;
-  reg [REGION_W-1:0] ij_start_region;
 
   // writes in the access phase of an accepted apb write
   assign ij_wr_key = ij_wr_en && ij_wr_addr == IJ_KEY;
@@ -319,9 +362,9 @@ module sk_inject #(
     ij_ctrl_view[CT_BITS+:BITS_W] = ij_bits_q;
     ij_ctrl_view[CT_REGION+:REGION_W] = ij_region_q;
     ij_ctrl_view[CT_PORTS+:PSEL_W] = ij_ports_q;
-    ij_ctrl_view[CT_ARM] = ij_armed_q;
+    ij_ctrl_view[CT_ARM] = ij_armed_eff;
     ij_mask_view = {MASK_VIEW_W{1'b0}};
-    ij_mask_view[STORED_W-1:0] = ij_mask_q;
+    ij_mask_view[STORED_W-1:0] = ij_mask_eff;
   end
 
   assign ij_ctrl_next = rg_merge(ij_ctrl_view, ij_wdata, ij_wstrb);
@@ -333,7 +376,7 @@ module sk_inject #(
       {{(RG_DATA_W - ROW_W) {1'b0}}, ij_row_flip_q}, ij_wdata, ij_wstrb
   );
   assign ij_fold_flip_next = rg_merge(
-      {{(RG_DATA_W - FOLD_W) {1'b0}}, ij_fold_flip_q}, ij_wdata, ij_wstrb
+      {{(RG_DATA_W - FOLD_W) {1'b0}}, ij_fold_eff}, ij_wdata, ij_wstrb
   );
   assign ij_arm_wr = ij_wr_ctrl && ij_wstrb[CT_ARM/8] && ij_wdata[CT_ARM];
 
@@ -383,17 +426,37 @@ module sk_inject #(
     end
   end
 
+  // state after last cycle's bank input event
+  assign ij_armed_eff = ij_armed_q && !ij_lt_disarm_q;
+  assign ij_pend_eff = ij_pend_q || ij_lt_st_q;
+  assign ij_drawing_eff = ij_drawing_q || ij_lt_draw_q;
+  assign ij_count_eff = !ij_lt_cnt_q ? ij_count_q : ij_lt_fire_q ? {NTH_W{1'b0}} : ij_count_q + 1'b1;
+  assign ij_left_eff = ij_lt_draw_q ? ij_draw_count(ij_bits_q, ij_region_eff) : ij_left_q;
+  assign ij_mask_eff = ij_mask_q & {STORED_W{!ij_lt_draw_q}};
+  assign ij_fold_eff = ij_fold_flip_q & {FOLD_W{!ij_lt_draw_q}};
+
+  // gates of this cycle: an event that disarmed, left a stored fault or started a draw closes them
+  assign ij_go_st = ij_go_st_q && !ij_lt_disarm_q && !ij_lt_st_q && !ij_lt_draw_q;
+  assign ij_go_rr = ij_go_rr_q && !ij_lt_disarm_q && !ij_lt_st_q && !ij_lt_draw_q;
+  assign ij_go_ad = ij_go_ad_q && !ij_lt_disarm_q && !ij_lt_st_q && !ij_lt_draw_q;
+  assign ij_fire_next = !ij_lt_cnt_q ? ij_fn_none_q : ij_lt_fire_q ? ij_fn_zero_q : ij_fn_step_q;
+
   // counting and firing, one matching access a cycle
   assign ij_in_any = |ij_in_hit;
   assign ij_rr_any = |ij_rr_hit;
-  assign ij_st_count = ij_go_st_q && inj_strap && ij_in_any;
-  assign ij_rr_count = ij_go_rr_q && inj_strap && ij_rr_any;
-  assign ij_ad_count = ij_go_ad_q && inj_strap && ij_in_any;
-  assign ij_count_hit = ij_st_count || ij_rr_count || ij_ad_count;
-  assign ij_st_fire = ij_st_count && ij_fire_next_q;
-  assign ij_rr_fire = ij_rr_count && ij_fire_next_q;
-  assign ij_ad_fire = ij_ad_count && ij_fire_next_q;
-  assign ij_fire = ij_count_hit && ij_fire_next_q;
+  assign ij_st_count = ij_go_st && inj_strap && ij_in_any;
+  assign ij_rr_count = ij_go_rr && inj_strap && ij_rr_any;
+  assign ij_ad_count = ij_go_ad && inj_strap && ij_in_any;
+  assign ij_st_fire = ij_st_count && ij_fire_next;
+  assign ij_rr_fire = ij_rr_count && ij_fire_next;
+  assign ij_ad_fire = ij_ad_count && ij_fire_next;
+
+  // bank input events, booked in the next cycle; an arming write restarts the count
+  assign ij_lt_cnt_d = (ij_st_count || ij_ad_count) && !ij_arm_wr;
+  assign ij_lt_fire_d = ij_st_fire || ij_ad_fire;
+  assign ij_lt_st_d = ij_st_fire && !ij_lock_now;
+  assign ij_lt_disarm_d = ij_lt_fire_d && !ij_every_q && !(ij_wr_ctrl && ij_wstrb[CT_ARM/8]);
+  assign ij_lt_draw_d = ij_lt_fire_d && ij_lfsr_q;
 
   // a read-return fault lands a cycle later and is dropped when the unit locks meanwhile
   assign ij_rr_apply = ij_rr_fire && !ij_lock_now;
@@ -435,30 +498,18 @@ module sk_inject #(
     ij_pos   = ij_base + {1'b0, ij_cand};
     ij_drawn = 1'b0;
     for (k = 0; k < STORED_W; k = k + 1) begin
-      if (!ij_draw_fold && ij_mask_q[k] && ij_pos == k[POS_W-1:0]) ij_drawn = 1'b1;
+      if (!ij_draw_fold && ij_mask_eff[k] && ij_pos == k[POS_W-1:0]) ij_drawn = 1'b1;
     end
     for (k = 0; k < FOLD_W; k = k + 1) begin
-      if (ij_draw_fold && ij_fold_flip_q[k] && ij_pos == k[POS_W-1:0]) ij_drawn = 1'b1;
+      if (ij_draw_fold && ij_fold_eff[k] && ij_pos == k[POS_W-1:0]) ij_drawn = 1'b1;
     end
     // a seed write in a draw cycle only loads the register
-    ij_draw_take = ij_drawing_q && !ij_wr_seed && {1'b0, ij_cand} < ij_size && !ij_drawn;
+    ij_draw_take = ij_drawing_eff && !ij_wr_seed && {1'b0, ij_cand} < ij_size && !ij_drawn;
   end
 
-  // count of a new draw, from the fields as written in this cycle
+  // draws started in this cycle; a bank input firing started its own in the cycle before
   always @* begin
-    ij_draw_start   = (ij_arm_wr && ij_ctrl_next[CT_LFSR]) || (ij_fire && ij_lfsr_q);
-    ij_start_region = (ij_region_d > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_d;
-    case (ij_start_region)
-      REGION_DATA: ij_start_size = SIZE_DATA;
-      REGION_CHECK: ij_start_size = SIZE_CHECK;
-      REGION_PARITY: ij_start_size = SIZE_PARITY;
-      REGION_FOLD: ij_start_size = SIZE_FOLD;
-      default: ij_start_size = SIZE_ANY;
-    endcase
-    ij_start_count = (ij_bits_d == {BITS_W{1'b0}}) ? {{(DRAW_W - 1) {1'b0}}, 1'b1} : ij_bits_d;
-    if (ij_start_count > DRAW_MAX) ij_start_count = DRAW_MAX;
-    if ({{(POS_W - DRAW_W) {1'b0}}, ij_start_count} > ij_start_size)
-      ij_start_count = ij_start_size[DRAW_W-1:0];
+    ij_draw_start = (ij_arm_wr && ij_ctrl_next[CT_LFSR]) || (ij_rr_fire && ij_lfsr_q);
   end
 
   // next state of the registers and the trigger
@@ -496,20 +547,19 @@ module sk_inject #(
     ij_row_flip_d = ij_wr_row_flip ? ij_row_flip_next[ROW_W-1:0] : ij_row_flip_q;
 
     // arm and disarm
-    ij_armed_d = ij_armed_q;
+    ij_armed_d = ij_armed_eff;
     if (ij_wr_ctrl && ij_wstrb[CT_ARM/8]) ij_armed_d = ij_wdata[CT_ARM];
-    else if (ij_fire && !ij_every_q) ij_armed_d = 1'b0;
+    else if (ij_rr_fire && !ij_every_q) ij_armed_d = 1'b0;
     if (ij_lock_now) ij_armed_d = 1'b0;
 
     // the nth matching access fires and the count restarts
-    ij_count_d = ij_count_q;
+    ij_count_d = ij_count_eff;
     if (ij_arm_wr) ij_count_d = {NTH_W{1'b0}};
-    else if (ij_count_hit) ij_count_d = ij_fire_next_q ? {NTH_W{1'b0}} : ij_count_q + 1'b1;
+    else if (ij_rr_count) ij_count_d = ij_fire_next ? {NTH_W{1'b0}} : ij_count_eff + 1'b1;
 
     // stored fault waits for the rmw intake
-    ij_pend_d = ij_pend_q;
+    ij_pend_d = ij_pend_eff;
     if (ij_take) ij_pend_d = 1'b0;
-    if (ij_st_fire) ij_pend_d = 1'b1;
     if (ij_lock_now) ij_pend_d = 1'b0;
 
     // masks: register writes, drawn positions, cleared at the start of a draw
@@ -529,46 +579,44 @@ module sk_inject #(
     end
 
     // draw register and progress
-    ij_lfsr_s_d = ij_drawing_q ? ij_lfsr_step : ij_lfsr_s_q;
+    ij_lfsr_s_d = ij_drawing_eff ? ij_lfsr_step : ij_lfsr_s_q;
     if (ij_wr_seed)
       ij_lfsr_s_d = (ij_seed_d == {LFSR_W{1'b0}}) ? {{(LFSR_W - 1) {1'b0}}, 1'b1} : ij_seed_d;
-    ij_drawing_d = ij_drawing_q;
-    ij_left_d = ij_left_q;
+    ij_drawing_d = ij_drawing_eff;
+    ij_left_d = ij_left_eff;
     if (ij_draw_take) begin
-      ij_left_d = ij_left_q - 1'b1;
-      if (ij_left_q == {{(DRAW_W - 1) {1'b0}}, 1'b1}) ij_drawing_d = 1'b0;
+      ij_left_d = ij_left_eff - 1'b1;
+      if (ij_left_eff == {{(DRAW_W - 1) {1'b0}}, 1'b1}) ij_drawing_d = 1'b0;
     end
     if (ij_draw_start) begin
       ij_mask_view_d = {MASK_VIEW_W{1'b0}};
       ij_fold_flip_d = {FOLD_W{1'b0}};
       ij_drawing_d = 1'b1;
-      ij_left_d = ij_start_count;
+      ij_left_d =
+          ij_draw_count(ij_bits_d, (ij_region_d > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_d);
     end
 
-    // faults applied and the last one
-    ij_fired_d = ij_fired_q;
-    ij_last_valid_d = ij_last_valid_q;
+    // faults applied and the last one; a late address fault can meet a read-return fault
+    ij_fired_sum = {1'b0, ij_fired_q} + {{RG_DATA_W{1'b0}}, ij_lt_ad_q} +
+        {{RG_DATA_W{1'b0}}, ij_take || ij_rr_apply};
+    ij_fired_d = ij_fired_sum[RG_DATA_W] ? FIRED_MAX : ij_fired_sum[RG_DATA_W-1:0];
+    ij_last_valid_d = ij_last_valid_q || ij_take || ij_rr_apply || ij_lt_ad_q;
     ij_last_kind_d = ij_last_kind_q;
     ij_last_fold_d = ij_last_fold_q;
-    if (ij_take || ij_rr_apply || ij_ad_fire) begin
-      if (ij_fired_q != FIRED_MAX) ij_fired_d = ij_fired_q + 1'b1;
-      ij_last_valid_d = 1'b1;
-    end
     if (ij_take) begin
       ij_last_kind_d = KIND_STORED;
       ij_last_fold_d = ij_pend_fold_q;
     end else if (ij_rr_apply) begin
       ij_last_kind_d = KIND_RETURN;
       ij_last_fold_d = ij_rr_fold;
-    end else if (ij_ad_fire) begin
+    end else if (ij_lt_ad_q) begin
       ij_last_kind_d = KIND_ADDR;
-      ij_last_fold_d = ij_in_fold;
+      ij_last_fold_d = ij_lt_fold_q;
     end
 
-    // gates for the next cycle
+    // gates for the next cycle, and whether its access is the nth after each event of this one
     ij_go_d = ij_armed_d && ij_unlocked_d && !ij_pend_d && !ij_drawing_d;
     ij_nth_eff_d = (ij_nth_d == {NTH_W{1'b0}}) ? {{NTH_W{1'b0}}, 1'b1} : {1'b0, ij_nth_d};
-    ij_fire_next_d = {1'b0, ij_count_d} + 1'b1 >= ij_nth_eff_d;
     ij_req_sel_d = {SRC_N{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
       ij_req_sel_d[REQ_RD0+p] = ij_ports_d[p];
@@ -610,10 +658,17 @@ module sk_inject #(
       ij_go_st_q      <= 1'b0;
       ij_go_rr_q      <= 1'b0;
       ij_go_ad_q      <= 1'b0;
-      ij_fire_next_q  <= 1'b0;
-      ij_fire_ad_q    <= 1'b0;
+      ij_fn_none_q    <= 1'b0;
+      ij_fn_step_q    <= 1'b0;
+      ij_fn_zero_q    <= 1'b0;
       ij_req_sel_q    <= {SRC_N{1'b0}};
       ij_bank_ok_q    <= {BANKS{1'b0}};
+      ij_lt_cnt_q     <= 1'b0;
+      ij_lt_fire_q    <= 1'b0;
+      ij_lt_st_q      <= 1'b0;
+      ij_lt_ad_q      <= 1'b0;
+      ij_lt_disarm_q  <= 1'b0;
+      ij_lt_draw_q    <= 1'b0;
     end else begin
       ij_unlocked_q   <= ij_unlocked_d;
       ij_key1_q       <= ij_key1_d;
@@ -644,24 +699,32 @@ module sk_inject #(
       ij_go_st_q      <= ij_go_d && ij_kind_d == KIND_STORED;
       ij_go_rr_q      <= ij_go_d && ij_kind_d == KIND_RETURN;
       ij_go_ad_q      <= ij_go_d && ij_kind_d == KIND_ADDR;
-      ij_fire_next_q  <= ij_fire_next_d;
-      ij_fire_ad_q    <= ij_go_d && ij_kind_d == KIND_ADDR && ij_fire_next_d;
+      ij_fn_none_q    <= {1'b0, ij_count_d} + {{NTH_W{1'b0}}, 1'b1} >= ij_nth_eff_d;
+      ij_fn_step_q    <= {1'b0, ij_count_d} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_d;
+      ij_fn_zero_q    <= ij_nth_eff_d == {{NTH_W{1'b0}}, 1'b1};
       ij_req_sel_q    <= ij_req_sel_d;
       ij_bank_ok_q    <= ij_bank_ok_d;
+      ij_lt_cnt_q     <= ij_lt_cnt_d;
+      ij_lt_fire_q    <= ij_lt_fire_d;
+      ij_lt_st_q      <= ij_lt_st_d;
+      ij_lt_ad_q      <= ij_ad_fire;
+      ij_lt_disarm_q  <= ij_lt_disarm_d;
+      ij_lt_draw_q    <= ij_lt_draw_d;
     end
   end
 
-  // fault payload, no reset
+  // fault payload, no reset. The stored mask is copied in every cycle whose stored access
+  // would fire, so the copy does not wait on the bank input match; the gates stay closed
+  // while a stored fault waits, so its copy holds.
   always @(posedge clk) begin
-    if (ij_st_fire || ij_rr_fire) begin
-      ij_fire_mask_q <= ij_mask_q;
-      ij_fire_fold_q <= ij_fold_flip_q;
-    end
-    if (ij_st_fire) begin
-      ij_pend_fold_q <= ij_in_fold;
+    ij_lt_fold_q <= ij_in_fold;
+    if ((ij_go_st && ij_fire_next) || ij_rr_fire) ij_fire_mask_q <= ij_mask_q;
+    if (ij_rr_fire) ij_fire_fold_q <= ij_fold_flip_q;
+    if (ij_lt_st_q) begin
+      ij_pend_fold_q <= ij_lt_fold_q;
       ij_pend_word_q <= {
-        ij_in_fold[FOLD_W-1:ROW_LO],
-        ij_in_fold[BANK_W-1:0] ^ sk_bank_of({ij_in_fold[FOLD_W-1:ROW_LO], {BANK_W{1'b0}}})
+        ij_lt_fold_q[FOLD_W-1:ROW_LO],
+        ij_lt_fold_q[BANK_W-1:0] ^ sk_bank_of({ij_lt_fold_q[FOLD_W-1:ROW_LO], {BANK_W{1'b0}}})
       };
     end
   end
@@ -677,8 +740,8 @@ module sk_inject #(
       IJ_NTH: ij_rd_data[NTH_W-1:0] = ij_nth_q;
       IJ_SEED: ij_rd_data[LFSR_W-1:0] = ij_seed_q;
       IJ_ROW_FLIP: ij_rd_data[ROW_W-1:0] = ij_row_flip_q;
-      IJ_FOLD_FLIP: ij_rd_data[FOLD_W-1:0] = ij_fold_flip_q;
-      IJ_STATUS: ij_rd_data[4:0] = {ij_pend_q, ij_drawing_q, inj_strap, ij_unlocked_q, ij_armed_q};
+      IJ_FOLD_FLIP: ij_rd_data[FOLD_W-1:0] = ij_fold_eff;
+      IJ_STATUS: ij_rd_data[4:0] = ij_status_view;
       IJ_FIRED: ij_rd_data = ij_fired_q;
       IJ_LAST: begin
         ij_rd_data[RG_DATA_W-1] = ij_last_valid_q;
@@ -693,6 +756,7 @@ module sk_inject #(
     endcase
   end
 
+  assign ij_status_view = {ij_pend_eff, ij_drawing_eff, inj_strap, ij_unlocked_q, ij_armed_eff};
   assign ij_rd_map = ij_rd_addr <= IJ_LAST;
   assign ij_rd_ro = ij_rd_addr == IJ_STATUS || ij_rd_addr == IJ_FIRED || ij_rd_addr == IJ_LAST;
   assign ij_unlocked = ij_unlocked_q;
@@ -704,7 +768,7 @@ module sk_inject #(
   assign ln_flip_en = ij_ln_en_q;
   assign ln_flip_code = ij_fire_mask_q;
   assign ln_flip_fold = ij_fire_fold_q;
-  assign bk_addr_flip_en = ij_in_pick & {BANKS{ij_fire_ad_q && inj_strap}};
+  assign bk_addr_flip_en = ij_in_pick & {BANKS{ij_go_ad && ij_fire_next && inj_strap}};
   assign bk_addr_flip = ij_row_flip_q;
 
 endmodule

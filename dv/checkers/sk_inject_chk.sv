@@ -15,6 +15,8 @@ module sk_inject_chk #(
     rst_n,
     inj_strap,
     unlocked,
+    armed,
+    waiting,
     wr_en,
     wr_addr,
     fire_stored,
@@ -41,6 +43,8 @@ module sk_inject_chk #(
   input logic rst_n;
   input logic inj_strap;
   input logic unlocked;
+  input logic armed;
+  input logic waiting;
   input logic wr_en;
   input logic [IJ_IDX_W-1:0] wr_addr;
   input logic fire_stored;
@@ -71,6 +75,25 @@ module sk_inject_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) |ln_flip_en |-> unlocked && $past(
       unlocked && inj_strap
   ));
+
+  // a firing needs the unit armed, with no stored fault waiting and no draw running, also in
+  // the cycle after a bank input firing, whose bookkeeping lands a cycle late
+  a_fire_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_stored || fire_return || fire_addr |-> armed && !waiting && !drawing);
+
+  // an address fault is applied in the cycle it fires, at its bank
+  a_flip_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) |bk_addr_flip_en == fire_addr);
+
+  // a stored fault waits from the second cycle after its firing, unless the unit locks
+  a_stored_late :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_stored |=> !inj_valid);
+  a_stored_raise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_stored ##1 unlocked |=> inj_valid || !(unlocked && inj_strap));
+  a_stored_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) fire_stored |=> waiting || !unlocked);
 
   // a waiting stored fault holds until taken, unless the unit locks
   a_valid_hold :
@@ -195,6 +218,8 @@ bind sk_inject sk_inject_chk #(
     .rst_n          (rst_n),
     .inj_strap      (inj_strap),
     .unlocked       (ij_unlocked_q),
+    .armed          (ij_armed_eff),
+    .waiting        (ij_pend_eff),
     .wr_en          (ij_wr_en),
     .wr_addr        (ij_wr_addr),
     .fire_stored    (ij_st_fire),
@@ -206,10 +231,10 @@ bind sk_inject sk_inject_chk #(
     .inj_mask       (inj_mask),
     .ln_flip_en     (ln_flip_en),
     .bk_addr_flip_en(bk_addr_flip_en),
-    .drawing        (ij_drawing_q),
-    .draw_start     (ij_draw_start),
+    .drawing        (ij_drawing_eff),
+    .draw_start     (ij_draw_start || ij_lt_draw_d),
     .ctrl_bits      (ij_bits_q),
     .ctrl_region    (ij_region_q),
-    .mask           (ij_mask_q),
-    .fold_mask      (ij_fold_flip_q)
+    .mask           (ij_mask_eff),
+    .fold_mask      (ij_fold_eff)
 );
