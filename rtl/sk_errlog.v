@@ -173,6 +173,9 @@ module sk_errlog #(
   reg     [     LANES*SYN_W-1:0] el_syn_s1;
   reg     [           LANES-1:0] el_inj_s1;
   reg                            el_late_s1;
+  // The write flags equal the bank's macro write enable flops. They are kept apart, because
+  // synthesis would merge them and load the macro enable net with the repeat-list compares.
+  (* keep = "true" *)
   reg     [           BANKS-1:0] el_wr_valid_s1;
   reg     [     BANKS*ROW_W-1:0] el_wr_row_s1;
 
