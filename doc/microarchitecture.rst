@@ -913,11 +913,13 @@ cycle's events are added.
 
 Repeat-address detection keeps its ``REPEAT_N`` entries (fold, valid, rewritten flag) in flops.
 The bank writes come from the crossbar accept mux and the fill rows on a long combinational path,
-so they are registered on entry, like the events. A write accepted in cycle W and an event decoded
+so they are registered on entry, like the events. The registered write flags are kept apart from the
+bank's macro write-enable flops, which compute the same value, so that synthesis does not merge
+them and load the macro enable net with the compares. A write accepted in cycle W and an event decoded
 in cycle D therefore meet in the same stage when W = D, and the specified order (a write first
 when both fall in one cycle) holds for every write accepted up to and including the decode cycle.
-A port or RMW read accepted at its bank in cycle A decodes no earlier than A + 14 (lane input in
-A + 3, then ``DEC_LAT`` = 11), so the writes that can meet its event are those accepted in that
+A port or RMW read accepted at its bank in cycle A decodes no earlier than A + 11 (lane input in
+A + 3, then ``DEC_LAT`` = 8), so the writes that can meet its event are those accepted in that
 window. In D + 1 every event fold is compared with every entry, and each entry compares its row
 with the registered write of its own bank (an entry of bank b can only be hit by bank b's write),
 so the compares are ``LANES x REPEAT_N`` and ``REPEAT_N`` row compares, registered. In D + 2 the
