@@ -168,12 +168,16 @@ module sk_pwr #(
   // cycles before the first fill row reaches the macro.
   reg pwr_clk_en_q;
 
+  // the run flag feeds every window and the scrubber's next request, so it is a flop too
+  reg pwr_run_q;
+
   // state, drain count and q-channel outputs, all from flops
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_state_q     <= ST_STOPPED;
       pwr_drain_cnt_q <= {DRAIN_W{1'b0}};
       pwr_clk_en_q    <= 1'b0;
+      pwr_run_q       <= 1'b0;
       q_acceptn       <= 1'b0;
       q_deny          <= 1'b0;
       q_active        <= 1'b0;
@@ -187,6 +191,7 @@ module sk_pwr #(
         pwr_drain_cnt_q <= {DRAIN_W{1'b0}};
       end
       pwr_clk_en_q   <= !pwr_next_gated;
+      pwr_run_q      <= pwr_state_next == ST_RUN || pwr_state_next == ST_RUN_DENY;
       q_acceptn      <= !pwr_next_gated;
       q_deny         <= pwr_next_deny;
       q_active       <= pwr_waiting;
@@ -195,7 +200,7 @@ module sk_pwr #(
     end
   end
 
-  assign pwr_run = pwr_state_q == ST_RUN || pwr_state_q == ST_RUN_DENY;
+  assign pwr_run = pwr_run_q;
   assign pwr_clk_en = pwr_clk_en_q;
   assign pwr_retained = pwr_state_q == ST_RETAINED;
   assign pwr_in_pass  = pwr_state_q == ST_FILL || pwr_state_q == ST_FILL_DENY ||
