@@ -443,21 +443,40 @@ task automatic run_test(input string name);
     "cfg_mismatch": t_cfg_mismatch();
     "rob_parity": t_rob_parity();
     default: begin
-      bit found;
+      bit    found;
+      string base;
       found = 0;
-      t_dispatch_scrub(name, found);
-      if (!found) t_dispatch_inject(name, found);
-      if (!found) t_dispatch_dev_scrub(name, found);
-      if (!found) t_dispatch_dev_pwr(name, found);
-      if (!found) t_dispatch_dev_inject(name, found);
-      if (!found) t_dispatch_dev_errlog(name, found);
-      if (!found) t_dispatch_alloc(name, found);
+      dispatch_files(name, found);
+      // a sweep-build run of a test is named after it with the build as suffix
+      base = sweep_base(name);
+      if (!found && base != name) dispatch_files(base, found);
       if (found);
       else if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
       else `SK_ERR(("tb: unknown test %s", name));
     end
   endcase
 endtask
+
+task automatic dispatch_files(input string name, inout bit found);
+  t_dispatch_scrub(name, found);
+  if (!found) t_dispatch_inject(name, found);
+  if (!found) t_dispatch_dev_scrub(name, found);
+  if (!found) t_dispatch_dev_pwr(name, found);
+  if (!found) t_dispatch_dev_inject(name, found);
+  if (!found) t_dispatch_dev_errlog(name, found);
+  if (!found) t_dispatch_alloc(name, found);
+endtask
+
+function automatic string sweep_base(input string name);
+  string builds[5] = '{"_t3", "_w128", "_b4", "_b32", "_p1"};
+  foreach (builds[k]) begin
+    int n;
+    n = builds[k].len();
+    if (name.len() > n && name.substr(name.len() - n, name.len() - 1) == builds[k])
+      return name.substr(0, name.len() - n - 1);
+  end
+  return name;
+endfunction
 
 // patrol, retention and error-log helpers
 localparam logic [11:0] REG_PATROL_CTRL = 12'h030;
