@@ -193,6 +193,7 @@ module sk_scrub #(
   reg     [               31:0] pt_passes_q;
   reg     [               31:0] pt_last_q;
   reg                           pt_commit_q;
+  reg                           pt_tick_zero_q;
   reg     [          CNT_W-1:0] pt_res_q;
   reg     [          HAZ_N-1:0] pt_wait_q;
 
@@ -327,7 +328,7 @@ module sk_scrub #(
   // patrol on, pass start and credits
   assign pt_on_d = cfg_scrub_enable && cfg_scrub_period != 24'd0;
   assign pt_turn_on = pt_on_d & ~pt_on_q;
-  assign pt_earn = pt_on_q && (pt_first_q || pt_tick_q == 24'd0);
+  assign pt_earn = pt_on_q && (pt_first_q || pt_tick_zero_q);
 
   // a read counts as a visit when it was requested and accepted with the patrol on
   assign pt_visit_acc = acc_patrol & ls_on_q & pt_on_q;
@@ -469,6 +470,7 @@ module sk_scrub #(
       pt_credit_q    <= {SC_CREDIT_W{1'b0}};
       pt_urgent_q    <= 1'b0;
       pt_tick_q      <= 24'd0;
+      pt_tick_zero_q <= 1'b1;
       pt_pm1_q       <= 24'd0;
       pt_cycles_q    <= 32'd0;
       pt_earned_q    <= {(WORD_W + 1) {1'b0}};
@@ -504,8 +506,14 @@ module sk_scrub #(
 
       // credit tick, pass cycles and credits earned in the pass
       if (pt_start) pt_pm1_q <= cfg_scrub_period - 1'b1;
-      if (pt_first_q || pt_tick_q == 24'd0) pt_tick_q <= pt_pm1_q;
-      else pt_tick_q <= pt_tick_q - 1'b1;
+      // the zero flag of the tick is kept in a flop, off the credit path
+      if (pt_first_q || pt_tick_zero_q) begin
+        pt_tick_q      <= pt_pm1_q;
+        pt_tick_zero_q <= pt_pm1_q == 24'd0;
+      end else begin
+        pt_tick_q      <= pt_tick_q - 1'b1;
+        pt_tick_zero_q <= pt_tick_q == 24'd1;
+      end
       if (pt_start) begin
         pt_cycles_q    <= 32'd1;
         pt_earned_q    <= {(WORD_W + 1) {1'b0}};
