@@ -69,7 +69,7 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
        2.08 ns.
      - serious
      - Two-stage allocation with registered eligibility and a head bypass to the R register.
-     - top tests ``latency_clean`` (9 cycles) and ``latency_corrected`` (19 cycles);
+     - top tests ``latency_clean`` (10 cycles) and ``latency_corrected`` (17 cycles);
        ``make synth-xbar`` and ``make synth-codec`` meet the clock, the whole design does not yet
        (README known issues)
    * - 8
