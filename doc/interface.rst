@@ -446,8 +446,9 @@ The rules above were checked with two Murphi models before the read-modify-write
 designed (``make model``), and again after the lock timing below and retention were settled. The
 pipeline model follows one bank with two words, a port write stream, a port read stream, the engine
 with a two-entry table and the scrubber, cycle by cycle. Its windows compute their eligibility from
-the table alone, the scrubber also from the word allocated in its cycle, and a partial word's
-hand-off is registered. The message model follows port writes and reads, the table, scrub
+the table alone, and a partial word's hand-off is registered. Its scrubber also looks at the word
+allocated in its cycle, which the design's scrubber no longer does; a patrol read is a plain read,
+so that difference lets a patrol read come before the engine's read and changes no data. The message model follows port writes and reads, the table, scrub
 write-back, stored injection and one bank's Q-channel with fill, drain, withdrawal in the drain,
 deny, running while denying, retention and exit pass. Both check that a read after B returns that
 write or a later one, that no write is lost, reordered within a stream or performed twice, and that

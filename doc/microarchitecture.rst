@@ -453,10 +453,12 @@ The patrol keeps the word address of its next visit and, a visit ahead, the bank
 it, so the hash is never on the request path. A credit counter of ``SC_CREDIT_W`` bits is loaded
 with the credit of a pass's first cycle and then with one credit each time a down counter of the
 latched ``SCRUB_PERIOD`` reaches zero. It is cleared while the patrol is off. A visit needs a
-credit. The next word is requested when its bank ran, it matches no hazard-table entry and not the
-word allocated this cycle (all sampled in the cycle before the request, as the windows do), and
-fewer than ``SC_WBQ_N`` reads that may need a write-back are in flight or queued. A word whose bank did not run is skipped
-without an access, at most one visit a cycle. While the next word waits only on a hazard-table
+credit. The next word is requested when its bank ran and it matches no hazard-table entry (both
+sampled in the cycle before the request; like the windows, the scrubber does not look at the word
+the intake allocates in that cycle, so a patrol read may still be performed before the engine's
+read of a word locked one cycle earlier, which a read may), and fewer than ``SC_WBQ_N`` reads that
+may need a write-back are in flight or queued. A word whose bank did not run is skipped without an
+access, at most one visit a cycle. While the next word waits only on a hazard-table
 entry, the scrubber raises that entry's bit in ``sc_lock_wait`` for the engine's anti-starvation
 record. Having raised it, the scrubber reads that word even if the patrol is turned off meanwhile,
 so that the record is always cleared.
@@ -555,10 +557,10 @@ if needed, written.
      - out
      - 1
      - a pass became late (to ``STATUS.SCRUB_LATE``)
-   * - ``lock_valid``, ``lock_word``, ``lock_alloc_valid``, ``lock_alloc_word``
+   * - ``lock_valid``, ``lock_word``
      - in
      - as the window
-     - the lock broadcast
+     - the hazard table contents
    * - ``sc_lock_wait``
      - out
      - ``HAZ_N``
@@ -729,7 +731,7 @@ or a patrol read of the word is served within a bound.
    * - ``lock_alloc_valid``, ``lock_alloc_word``
      - out
      - 1, ``WORD_W``
-     - the word allocated this cycle (no window uses it, see the window section)
+     - the word allocated this cycle (neither the windows nor the scrubber use it)
    * - ``lock_wait``
      - in
      - ``NREQ x HAZ_N``

@@ -536,8 +536,6 @@ module sk_ecc_top #(
       .sc_late          (sc_late),
       .lock_valid       (lock_valid),
       .lock_word        (lock_word),
-      .lock_alloc_valid (lock_alloc_valid),
-      .lock_alloc_word  (lock_alloc_word),
       .sc_lock_wait     (req_lock_wait[REQ_SCRUB*HAZ_N+:HAZ_N])
   );
   assign req_pend[REQ_SCRUB*BANKS+:BANKS] = {BANKS{1'b0}};

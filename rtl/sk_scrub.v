@@ -51,8 +51,6 @@ module sk_scrub #(
     sc_late,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     sc_lock_wait
 );
 
@@ -125,8 +123,6 @@ module sk_scrub #(
   // hazard table broadcast and the patrol's wait on it
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
-  input lock_alloc_valid;
-  input [WORD_W-1:0] lock_alloc_word;
   output [HAZ_N-1:0] sc_lock_wait;
 
 
@@ -360,7 +356,7 @@ module sk_scrub #(
     end
   end
 
-  assign hd_locked = |hd_lmatch || (lock_alloc_valid && lock_alloc_word == hd_word);
+  assign hd_locked = |hd_lmatch;
 
   // read slots: reads in flight and queued write-backs. a clean word frees its slot on the
   // decoder's fast path, ten cycles before its full outcome, so only reads that may still need a

@@ -34,8 +34,6 @@ module sk_scrub_chk #(
     sc_late,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     rq_kind_q,
     pt_pos_q,
     pt_bank_q,
@@ -83,8 +81,6 @@ module sk_scrub_chk #(
   input logic sc_late;
   input logic [HAZ_N-1:0] lock_valid;
   input logic [HAZ_N*WORD_W-1:0] lock_word;
-  input logic lock_alloc_valid;
-  input logic [WORD_W-1:0] lock_alloc_word;
   input logic [1:0] rq_kind_q;
   input logic [WORD_W-1:0] pt_pos_q;
   input logic [BANK_W-1:0] pt_bank_q;
@@ -142,7 +138,9 @@ module sk_scrub_chk #(
     // a patrol read is requested only at a bank that ran when it was chosen
     a_patrol_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sc_req[bank] && rq_kind_q == KIND_PATROL |-> $past(bank_run[bank]));
+        sc_req[bank] && rq_kind_q == KIND_PATROL |-> $past(
+        bank_run[bank]
+    ));
   end
 
   // a queued write-back shows its bank as pending
@@ -179,27 +177,28 @@ module sk_scrub_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       wbq_push |-> !(&wbq_vld_q) || (sc_wb_valid && sc_wb_ready));
   a_wbq_res :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pt_res_q <= SC_WBQ_N && $countones(wbq_vld_q) <= pt_res_q);
+  assert property (@(posedge clk) disable iff (!rst_n) pt_res_q <= SC_WBQ_N && $countones(
+      wbq_vld_q
+  ) <= pt_res_q);
   a_exq_room :
   assert property (@(posedge clk) disable iff (!rst_n) en_valid_q |-> !(&exq_vld_q) || sc_acc_we);
   a_exq_res :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ex_res_q <= EXQ_N && $countones(exq_vld_q) <= ex_res_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ex_res_q <= EXQ_N && $countones(
+      exq_vld_q
+  ) <= ex_res_q);
   a_wb_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sc_wb_ready |-> sc_wb_valid);
 
   // urgent only with credits, and only while on
   a_urgent_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_urgent |-> sc_on && pt_credit_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent |-> sc_on && pt_credit_q != '0);
   a_late_on :
   assert property (@(posedge clk) disable iff (!rst_n) sc_late |=> !sc_late);
 
   // progress: urgent, on, no exit pass, room for a read, the next word's bank running and
   // its word not locked; the next visit spends a credit within PROGRESS_MAX + 1 cycles
   always_comb begin
-    chk_head_locked = lock_alloc_valid && lock_alloc_word == pt_pos_q;
+    chk_head_locked = 1'b0;
     for (int h = 0; h < HAZ_N; h++)
     if (lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == pt_pos_q) chk_head_locked = 1'b1;
     chk_can_visit = scrub_urgent && sc_on && !ex_act_q && ex_pend_q == '0 && exq_vld_q == '0 &&
@@ -238,42 +237,40 @@ bind sk_scrub sk_scrub_chk #(
     .ID_W  (ID_W),
     .ADDR_W(ADDR_W)
 ) u_scrub_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fill_start      (fill_start),
-    .fill_valid      (fill_valid),
-    .fill_row        (fill_row),
-    .fill_done       (fill_done),
-    .exit_start      (exit_start),
-    .exit_done       (exit_done),
-    .bank_run        (bank_run),
-    .sc_req          (sc_req),
-    .sc_gnt          (sc_gnt),
-    .sc_acc_valid    (sc_acc_valid),
-    .sc_acc_bank     (sc_acc_bank),
-    .sc_acc_we       (sc_acc_we),
-    .sc_acc_tag      (sc_acc_tag),
-    .sc_wb_valid     (sc_wb_valid),
-    .sc_wb_ready     (sc_wb_ready),
-    .sc_wb_pend      (sc_wb_pend),
-    .scrub_urgent    (scrub_urgent),
-    .sc_on           (sc_on),
-    .sc_late         (sc_late),
-    .lock_valid      (lock_valid),
-    .lock_word       (lock_word),
-    .lock_alloc_valid(lock_alloc_valid),
-    .lock_alloc_word (lock_alloc_word),
-    .rq_kind_q       (rq_kind_q),
-    .pt_pos_q        (pt_pos_q),
-    .pt_bank_q       (pt_bank_q),
-    .pt_res_q        (pt_res_q),
-    .pt_visit        (pt_visit),
-    .pt_credit_q     (pt_credit_q),
-    .wbq_vld_q       (wbq_vld_q),
-    .wbq_push        (wbq_push),
-    .ex_pend_q       (ex_pend_q),
-    .ex_act_q        (ex_act_q),
-    .ex_res_q        (ex_res_q),
-    .exq_vld_q       (exq_vld_q),
-    .en_valid_q      (en_valid_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fill_start  (fill_start),
+    .fill_valid  (fill_valid),
+    .fill_row    (fill_row),
+    .fill_done   (fill_done),
+    .exit_start  (exit_start),
+    .exit_done   (exit_done),
+    .bank_run    (bank_run),
+    .sc_req      (sc_req),
+    .sc_gnt      (sc_gnt),
+    .sc_acc_valid(sc_acc_valid),
+    .sc_acc_bank (sc_acc_bank),
+    .sc_acc_we   (sc_acc_we),
+    .sc_acc_tag  (sc_acc_tag),
+    .sc_wb_valid (sc_wb_valid),
+    .sc_wb_ready (sc_wb_ready),
+    .sc_wb_pend  (sc_wb_pend),
+    .scrub_urgent(scrub_urgent),
+    .sc_on       (sc_on),
+    .sc_late     (sc_late),
+    .lock_valid  (lock_valid),
+    .lock_word   (lock_word),
+    .rq_kind_q   (rq_kind_q),
+    .pt_pos_q    (pt_pos_q),
+    .pt_bank_q   (pt_bank_q),
+    .pt_res_q    (pt_res_q),
+    .pt_visit    (pt_visit),
+    .pt_credit_q (pt_credit_q),
+    .wbq_vld_q   (wbq_vld_q),
+    .wbq_push    (wbq_push),
+    .ex_pend_q   (ex_pend_q),
+    .ex_act_q    (ex_act_q),
+    .ex_res_q    (ex_res_q),
+    .exq_vld_q   (exq_vld_q),
+    .en_valid_q  (en_valid_q)
 );
