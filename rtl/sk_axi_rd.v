@@ -37,8 +37,6 @@ module sk_axi_rd #(
     rd_lock_wait,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     bank_run
 );
 
@@ -94,8 +92,6 @@ module sk_axi_rd #(
   // lock broadcast and bank state
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
-  input lock_alloc_valid;
-  input [WORD_W-1:0] lock_alloc_word;
   input [BANKS-1:0] bank_run;
 
   // ready only once out of reset
@@ -278,9 +274,8 @@ module sk_axi_rd #(
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // exclusives are plain reads, and the count is for the bound checker. The window sees the
-  // intake's allocation through the hazard table, so the allocation broadcast is not used.
-  wire rd_unused = s_axi_arlock ^ (^ar_count) ^ lock_alloc_valid ^ (^lock_alloc_word);
+  // exclusives are plain reads, and the count is for the bound checker
+  wire rd_unused = s_axi_arlock ^ (^ar_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

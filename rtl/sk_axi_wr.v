@@ -48,8 +48,6 @@ module sk_axi_wr #(
     rmw_done_err,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     bank_run
 );
 
@@ -137,8 +135,6 @@ module sk_axi_wr #(
   // lock broadcast and bank state
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
-  input lock_alloc_valid;
-  input [WORD_W-1:0] lock_alloc_word;
   input [BANKS-1:0] bank_run;
 
   // ready only once out of reset
@@ -548,10 +544,8 @@ module sk_axi_wr #(
   assign s_axi_bresp = b_resp_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // exclusives are plain writes, counts are for the bound checker, tags hold the entry in low
-  // bits. The window sees the intake's allocation through the hazard table.
-  wire wr_unused = s_axi_awlock ^ (^aw_count) ^ (^ef_count) ^ (^wr_acc_tag) ^ (^rmw_done_tag) ^
-      lock_alloc_valid ^ (^lock_alloc_word);
+  // exclusives are plain writes, counts are for the bound checker, tags hold the entry in low bits
+  wire wr_unused = s_axi_awlock ^ (^aw_count) ^ (^ef_count) ^ (^wr_acc_tag) ^ (^rmw_done_tag);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
