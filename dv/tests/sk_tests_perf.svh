@@ -54,6 +54,7 @@ endtask
 
 // beats moved on every r and w channel, cumulative per cycle from the first beat
 longint tp_beats;
+longint tp_rbeats;
 longint tp_first;
 longint tp_last;
 bit     tp_on;
@@ -62,22 +63,27 @@ longint tp_cum   [$];
 always @(posedge clk) begin
   if (tp_on) begin
     int n;
+    int r;
     n = 0;
+    r = 0;
     for (int p = 0; p < PORTS; p++) begin
-      n += (s_axi_rvalid[p] && s_axi_rready[p]);
+      r += (s_axi_rvalid[p] && s_axi_rready[p]);
       n += (s_axi_wvalid[p] && s_axi_wready[p]);
     end
+    n += r;
     if (n != 0) begin
       if (tp_first < 0) tp_first = cycle;
       tp_last = cycle;
     end
     tp_beats += n;
+    tp_rbeats += r;
     if (tp_first >= 0) tp_cum.push_back(tp_beats);
   end
 end
 
 task automatic tp_start();
   tp_beats = 0;
+  tp_rbeats = 0;
   tp_first = -1;
   tp_last  = -1;
   tp_cum.delete();
@@ -102,10 +108,10 @@ function automatic void tp_stop(input int channels, output real whole, output re
   if (hi > lo) steady = real'(tp_cum[hi] - tp_cum[lo]) / (real'(hi - lo) * channels);
 endfunction
 
-// every port writes 16-beat range lines and reads chirp-strided 16-beat bursts at once
+// every port writes 16-beat range lines and reads 16-beat bursts 4 KiB apart at once, patrol off
 task automatic t_throughput();
   int     lines;
-  real    share;
+  real    steady;
   real    whole;
   longint region;
   if (!$value$plusargs("N=%d", lines)) lines = 96;
@@ -125,22 +131,24 @@ task automatic t_throughput();
       // range line k of this port's region
       axi_write(p, k % 16, p * region + byte_of((longint'(k) * 16) % (region / STRB_W)), 15,
                 MAX_SIZE, B_INCR, 0, dq, sq);
-      // line k of the next region at a power-of-two chirp stride
+      // line k of the next region at a power-of-two stride
       chirp = (longint'(k) * 128) % (region / STRB_W);
       axi_read(p, k % 16, ((p + 1) % PORTS) * region + byte_of(chirp), 15, MAX_SIZE, B_INCR);
     end
   end
   quiesce();
-  tp_stop(2 * PORTS, whole, share);
+  tp_stop(2 * PORTS, whole, steady);
   $display(
-      "throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the middle 80%% of beats, %.3f over the whole run (bound %.2f); the patrol is off",
-      tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, whole, TPUT_SHARE);
-  if (share < TPUT_SHARE)
-    `SK_ERR(("throughput: %.3f of port bandwidth, bound %.2f", share, TPUT_SHARE));
+      "throughput: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the whole run (bound %.2f), %.3f over the middle 80%% of beats (not compared); the patrol is off",
+      tp_beats, tp_last - tp_first + 1, whole, 2 * PORTS, STRB_W, TPUT_SHARE, steady);
+  n_checks++;
+  if (whole < TPUT_SHARE)
+    `SK_ERR(("throughput: %.3f of port bandwidth over the whole run, bound %.2f", whole,
+             TPUT_SHARE));
   check_log();
   summary = $sformatf(
-      "%.3f of %0d x %0d bytes a cycle delivered (bound %.2f), patrol off",
-      share,
+      "%.3f of %0d x %0d bytes a cycle over the whole run (bound %.2f), patrol off",
+      whole,
       2 * PORTS,
       STRB_W,
       TPUT_SHARE
@@ -154,7 +162,7 @@ task automatic t_stuck_bit();
   int  bursts;
   real clean_share;
   real stuck_share;
-  real whole;
+  real steady;
   if (!$value$plusargs("N=%d", bursts)) bursts = 64;
   start_all();
   set_backpressure(100, 100, 100);
@@ -169,17 +177,18 @@ task automatic t_stuck_bit();
     for (int k = 0; k < bursts; k++)
     axi_read(p, k % 8, byte_of(((p * bursts + k) * 16) % NWORDS), 15, MAX_SIZE, B_INCR);
     quiesce();
-    if (pass == 0) tp_stop(PORTS, whole, clean_share);
-    else tp_stop(PORTS, whole, stuck_share);
+    if (pass == 0) tp_stop(PORTS, clean_share, steady);
+    else tp_stop(PORTS, stuck_share, steady);
   end
   $display(
-      "stuck bit: bank %0d bit %0d, read share %.3f with it and %.3f without, middle 80%% of beats (bound %.2f of %0d ports)",
+      "stuck bit: bank %0d bit %0d, read share %.3f with it and %.3f without over the whole run (bound %.2f of %0d ports)",
       bank, bitpos, stuck_share, clean_share, TPUT_SHARE, PORTS);
+  n_checks++;
   if (stuck_share < TPUT_SHARE)
     `SK_ERR(("stuck bit: streaming read share %.3f, bound %.2f", stuck_share, TPUT_SHARE));
   check_log();
   summary = $sformatf(
-      "streaming read with a stuck bit in bank %0d: %.3f (clean %.3f, bound %.2f)",
+      "streaming read with a stuck bit in bank %0d: %.3f over the whole run (clean %.3f, bound %.2f)",
       bank,
       stuck_share,
       clean_share,
