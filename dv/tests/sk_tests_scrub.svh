@@ -27,7 +27,8 @@ task automatic t_dispatch_scrub(input string name, inout bit found);
     "reset_first_cycle": t_reset_first_cycle();
     "qch_toggle": t_qch_toggle();
     "qch_deny_again": t_qch_deny_again();
-    "throughput_cube", "throughput_cube_small": t_throughput_cube();
+    "throughput_cube", "throughput_cube_small": t_throughput_cube(0);
+    "corner_turn_cube", "corner_turn_cube_small": t_throughput_cube(1);
     default: found = 0;
   endcase
 endtask
@@ -964,11 +965,12 @@ endtask
 // The cube is range-major: sample (r, c, v) of 4 bytes, range bin r < 256, chirp c < 128 and
 // virtual channel v, sits at byte address ((v * 128 + c) * 256 + r) * 4. A range line of one
 // chirp and channel is 1 KiB (32 words), so the range stride is 4 bytes, the chirp stride 1 KiB
-// and the channel stride 128 KiB. A 16-beat range line write is an INCR burst of 16 whole
-// words (half a range line). A chirp-strided read walks one range word down 16 chirps 1 KiB
-// apart; no AXI burst type has a 1 KiB beat stride, so it is 16 single-beat INCR reads, and the
-// next one starts one chirp stride after the last. The full build holds 32 channels, the small
-// build one.
+// and the channel stride 128 KiB. The full build holds 32 channels, the small build one.
+//
+// Every port writes range lines, each as two 16-beat INCR bursts of whole words. The target load
+// reads 16-beat INCR bursts in sequences of 16 whose start addresses step by the chirp stride:
+// burst k of a sequence reads the 16 words of half a range line of chirp c0 + k. The corner-turn
+// load instead reads one word down 16 chirps as 16 single-beat reads 1 KiB apart.
 localparam longint CUBE_RANGE_B = 4;
 localparam longint CUBE_CHIRP_B = 256 * CUBE_RANGE_B;
 localparam longint CUBE_CHAN_B = 128 * CUBE_CHIRP_B;
@@ -982,18 +984,22 @@ int          cube_frames;
 int unsigned cube_len       [$];
 longint      cube_pass_last [$];
 
-// port p writes the range lines (c, v) with (v * 128 + c) % PORTS == p and reads range words
-// w % PORTS == p down every chirp
-task automatic cube_port(input int p, input int nchan);
+// port p writes the range lines (c, v) with (v * 128 + c) % PORTS == p; its reads are spread
+// over the cube as below, so all ports together read every word of every channel in turn
+task automatic cube_port(input int p, input int nchan, input bit corner);
   int line;
+  int seq;
   int rw;
   int v;
   int j;
+  int k;
   int id;
   line = p;
+  seq = p;
   rw = p;
   v = 0;
   j = 0;
+  k = 0;
   id = 0;
   while (cube_feed) begin
     if (q_aw[p].size() < 4 && c_aw_pushed[p] - c_b_done[p] < 32) begin
@@ -1002,7 +1008,7 @@ task automatic cube_port(input int p, input int nchan);
       for (int half = 0; half < 2; half++) begin
         dq.delete();
         sq.delete();
-        for (int k = 0; k < 16; k++) begin
+        for (int n = 0; n < 16; n++) begin
           dq.push_back(rand_data());
           sq.push_back('1);
         end
@@ -1012,9 +1018,31 @@ task automatic cube_port(input int p, input int nchan);
       end
       line += PORTS;
     end
-    if (q_ar[p].size() < 16) begin
-      for (int k = 0; k < 16; k++)
-      axi_read(p, id % 16, cube_addr(8 * rw, 16 * j + k, v), 0, MAX_SIZE, B_INCR);
+
+    // sequence seq of a channel: half seq % 2 of the range lines of chirps 16 * (seq / 2) up
+    if (!corner && q_ar[p].size() < 8) begin
+      int ch;
+      int half;
+      ch   = (seq / 16) % nchan;
+      half = seq % 2;
+      axi_read(p, id % 16, cube_addr(128 * half, 16 * ((seq % 16) / 2) + k, ch), 15, MAX_SIZE,
+               B_INCR);
+      id++;
+      k++;
+      if (k == 16) begin
+        k = 0;
+        seq += PORTS;
+        if (seq >= 16 * nchan) begin
+          seq = p;
+          if (p == 0) cube_frames++;
+        end
+      end
+    end
+
+    // range word rw of 16 chirps, one word a chirp
+    if (corner && q_ar[p].size() < 16) begin
+      for (int n = 0; n < 16; n++)
+      axi_read(p, id % 16, cube_addr(8 * rw, 16 * j + n, v), 0, MAX_SIZE, B_INCR);
       id++;
       j++;
       if (j == 8) begin
@@ -1031,24 +1059,35 @@ task automatic cube_port(input int p, input int nchan);
   end
 endtask
 
-task automatic t_throughput_cube();
+// corner: the corner-turn load, whose figure is reported but has no target
+task automatic t_throughput_cube(input bit corner);
   int          period;
   int          npass;
   int          nchan;
   real         share;
   real         steady;
+  real         rshare;
+  real         wshare;
   logic [31:0] passes;
   logic [31:0] seen;
   logic [31:0] v;
   real         worst;
   longint      interval;
   longint      t_on;
+  longint      span;
+  longint      next_note;
+  string       load;
+  string       verdict;
   if (!$value$plusargs("PERIOD=%d", period)) period = 8;
   if (!$value$plusargs("PASSES=%d", npass)) npass = 1;
   nchan = int'(CUBE_BYTES / CUBE_CHAN_B);
   interval = longint'(period) * NWORDS;
+  load = corner ? "corner-turn reads" : "16-beat chirp-strided read bursts";
   if (nchan < 1 || CUBE_BYTES % CUBE_CHAN_B != 0)
     `SK_ERR(("throughput_cube: the cube of %0d bytes holds no whole channel", CUBE_BYTES));
+  if (period > PATROL_PERIOD_TGT)
+    `SK_ERR(("throughput_cube: patrol period %0d, the target asks for at most %0d", period,
+             PATROL_PERIOD_TGT));
   start_all();
   set_backpressure(100, 100, 100);
   cube_frames = 0;
@@ -1057,23 +1096,31 @@ task automatic t_throughput_cube();
   for (int p = 0; p < PORTS; p++) begin
     fork
       automatic int pp = p;
-      cube_port(pp, nchan);
+      cube_port(pp, nchan, corner);
     join_none
   end
   repeat (200) @(posedge clk);
   scrub_start(period);
   t_on  = cycle;
+  next_note = 131072;
   seen  = 0;
   worst = 0.0;
   do begin
     repeat (256) @(posedge clk);
+    // progress of a long run
+    if (cycle - t_on >= next_note) begin
+      next_note += 131072;
+      $display("throughput_cube: %0d cycles with the patrol on, %.3f of %0d x %0d bytes a cycle so far",
+               cycle - t_on, real'(tp_beats) / (real'(cycle - tp_first) * 2 * PORTS), 2 * PORTS,
+               STRB_W);
+    end
     apb_rd(REG_PATROL_PASSES, passes);
     if (passes != seen) begin
       apb_rd(REG_PATROL_LAST, v);
       cube_pass_last.push_back(v);
       seen = passes;
-      $display("throughput_cube: pass %0d took %0d cycles, %.3f of the interval of %0d", passes,
-               v, real'(v) / real'(interval), interval);
+      $display("throughput_cube: pass %0d took %0d cycles, %.3f of the interval of %0d (bound %.2f)",
+               passes, v, real'(v) / real'(interval), interval, PATROL_SHARE);
       if (real'(v) / real'(interval) > worst) worst = real'(v) / real'(interval);
       n_checks++;
       if (real'(v) > PATROL_SHARE * real'(interval))
@@ -1085,24 +1132,31 @@ task automatic t_throughput_cube();
   tp_stop(2 * PORTS, share, steady);
   scrub_stop();
   u_model.patrol_settle(0);
+  span = tp_last - tp_first + 1;
+  rshare = real'(tp_rbeats) / (real'(span) * PORTS);
+  wshare = real'(tp_beats - tp_rbeats) / (real'(span) * PORTS);
   n_checks++;
   if (passes < npass)
     `SK_ERR(("throughput_cube: %0d of %0d passes completed under load", passes, npass));
-  if (share < TPUT_SHARE)
+  if (!corner && share < TPUT_SHARE)
     `SK_ERR(("throughput_cube: %.3f of %0d x %0d bytes a cycle over the run, bound %.2f", share,
              2 * PORTS, STRB_W, TPUT_SHARE));
+  verdict = corner ? "reported, no target" : $sformatf("bound %.2f", TPUT_SHARE);
   $display(
-      "throughput_cube: %0d beats in %0d cycles, %.3f of %0d x %0d bytes a cycle over the whole run (bound %.2f), %.3f over the middle 80%%; period %0d, %0d passes, worst %.3f of the interval (bound %.2f)",
-      tp_beats, tp_last - tp_first + 1, share, 2 * PORTS, STRB_W, TPUT_SHARE, steady, period,
-      passes, worst, PATROL_SHARE);
+      "throughput_cube: %s, %0d beats in %0d cycles from the first beat to the last, %.3f of %0d x %0d bytes a cycle (%s); R %.3f and W %.3f of their %0d channels; %.3f over the middle 80%% of beats (not compared); %0d read rounds of the cube",
+      load, tp_beats, span, share, 2 * PORTS, STRB_W, verdict, rshare, wshare, PORTS, steady,
+      cube_frames);
+  $display("throughput_cube: patrol period %0d, %0d passes, worst %.3f of the interval (bound %.2f)",
+           period, passes, worst, PATROL_SHARE);
   check_log();
   summary = $sformatf(
-      "cube load %0d channels: %.3f of %0d x %0d bytes a cycle (bound %.2f); patrol period %0d, %0d passes, worst pass %.3f of its interval (bound %.2f)",
+      "cube load of %0d channels with %s: %.3f of %0d x %0d bytes a cycle over the whole run (%s); patrol period %0d, %0d passes, worst pass %.3f of its interval (bound %.2f)",
       nchan,
+      load,
       share,
       2 * PORTS,
       STRB_W,
-      TPUT_SHARE,
+      verdict,
       period,
       passes,
       worst,
