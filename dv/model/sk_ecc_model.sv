@@ -120,6 +120,15 @@ module sk_ecc_model #(
     return f;
   endfunction
 
+  // banks that the beats of a burst fall in, bit b for bank b
+  function automatic logic [31:0] burst_banks(input longint start, input int len, input int size,
+                                              input int burst);
+    logic [31:0] m;
+    m = '0;
+    for (int n = 0; n <= len; n++) m[bank_of(axb_addr(start, len, size, burst, n) >> OFF_W)] = 1'b1;
+    return m;
+  endfunction
+
   // word address of a bank and row
   function automatic longint word_at(input int bank, input int row);
     longint w;
