@@ -293,10 +293,12 @@ The cube is stored range-major. Sample (r, c, v) of 4 bytes, with range bin r be
 below 128 and virtual channel v below 32, is at byte address ((v x 128 + c) x 256 + r) x 4. A
 range line of one chirp and channel is 1 KiB (32 words), so the chirp stride is 1 KiB and the
 channel stride 128 KiB. The throughput target is measured with this layout. Each port writes range
-lines as two 16-beat INCR bursts of whole words. Each port reads chirp-strided bursts: one word of
-range bins in 16 consecutive chirps, 1 KiB apart. AXI has no burst with a beat stride, so such a
-burst is issued as 16 single-beat INCR reads, and the next one starts one chirp stride after the
-last. A build with fewer rows holds fewer channels of the same layout.
+lines as two 16-beat INCR bursts of whole words. Each port reads chirp-strided bursts: 16-beat
+INCR bursts of whole words in sequences of 16, each starting one chirp stride after the last, so
+burst k of a sequence reads 16 consecutive words of chirp c0 + k. A corner-turn load, which reads
+one word of range bins in 16 consecutive chirps as 16 single-beat INCR reads 1 KiB apart, is
+measured as well and has no target. A build with fewer rows holds fewer channels of the same
+layout.
 
 AXI4 ports
 ----------
