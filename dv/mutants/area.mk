@@ -21,3 +21,8 @@ mut-scrub: $(addprefix test-top-sim-,$(MUT_SCRUB_RUNS))
 mut-pwr: $(addprefix test-top-sim-,$(MUT_PWR_RUNS))
 mut-inject: $(addprefix test-top-sim-,$(MUT_INJECT_RUNS))
 mut-errlog: $(addprefix test-top-sim-,$(MUT_ERRLOG_RUNS))
+
+# unit proofs: a row's test may name a proof, which kills its mutant with a counterexample
+.PHONY: mut-formal-rob mut-formal-rmw
+mut-formal-rob: formal-rob
+mut-formal-rmw: formal-rmw

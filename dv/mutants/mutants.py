@@ -128,9 +128,12 @@ def run_one(row):
                     logs += f.read()
     if p.returncode == 0:
         return row, "SURVIVED"
-    # a kill is a test that ran and failed: a simulator error at a time, a failed assertion
-    # or the bench's own FAIL line; anything else is a build failure
-    if not re.search(r"Time: \d+|Assertion failed|^FAIL", logs, re.M):
+    # a kill is a test that ran and failed: a simulator error at a time, a failed assertion,
+    # the bench's own FAIL line or a proof's counterexample; anything else is a build failure,
+    # and a proof that timed out or could not decide is not a kill
+    if re.search(r"DONE \((UNKNOWN|TIMEOUT)", logs):
+        return row, "UNDECIDED"
+    if not re.search(r"Time: \d+|Assertion failed|^FAIL|DONE \(FAIL, rc=2\)", logs, re.M):
         return row, "NOBUILD"
     return row, "KILLED"
 

@@ -1,0 +1,337 @@
+module sk_rmw_fv #(
+    parameter DATA_W = 16,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 5,
+    parameter BANKS  = 2,
+    parameter ROWS   = 8,
+    parameter PORTS  = 1,
+    parameter ID_W   = 2,
+    parameter ADDR_W = 32
+) (
+    clk,
+    rst_n,
+    in_port_valid,
+    in_port_word,
+    in_port_data,
+    in_port_strb,
+    in_port_tag,
+    in_scrub_valid,
+    in_scrub_word,
+    in_inj_valid,
+    in_inj_word,
+    in_inj_mask,
+    bank_run,
+    lock_wait,
+    xb_acc_valid,
+    xb_acc_bank,
+    rmw_gnt,
+    rmw_ln_valid,
+    rmw_ln_status,
+    rmw_ln_data,
+    rmw_ln_raw,
+    rmw_ln_entry
+);
+
+  `include "sk_params.vh"
+  `include "sk_hash.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [PORTS-1:0] in_port_valid;
+  input logic [PORTS*WORD_W-1:0] in_port_word;
+  input logic [PORTS*DATA_W-1:0] in_port_data;
+  input logic [PORTS*STRB_W-1:0] in_port_strb;
+  input logic [PORTS*TAG_W-1:0] in_port_tag;
+  input logic in_scrub_valid;
+  input logic [WORD_W-1:0] in_scrub_word;
+  input logic in_inj_valid;
+  input logic [WORD_W-1:0] in_inj_word;
+  input logic [STORED_W-1:0] in_inj_mask;
+  input logic [BANKS-1:0] bank_run;
+  input logic [NREQ*HAZ_N-1:0] lock_wait;
+  input logic [NREQ-1:0] xb_acc_valid;
+  input logic [NREQ*BANK_W-1:0] xb_acc_bank;
+  input logic [BANKS-1:0] rmw_gnt;
+  input logic rmw_ln_valid;
+  input logic [2:0] rmw_ln_status;
+  input logic [DATA_W-1:0] rmw_ln_data;
+  input logic [STORED_W-1:0] rmw_ln_raw;
+  input logic [HAZ_W-1:0] rmw_ln_entry;
+
+  logic [PORTS-1:0] in_port_ready;
+  logic in_scrub_ready;
+  logic in_inj_ready;
+  logic [HAZ_N-1:0] lock_valid;
+  logic [HAZ_N*WORD_W-1:0] lock_word;
+  logic [BANKS-1:0] rmw_req;
+  logic rmw_acc_valid;
+  logic [BANK_W-1:0] rmw_acc_bank;
+  logic rmw_acc_we;
+  logic [ROW_W-1:0] rmw_acc_row;
+  logic [STORED_W-1:0] rmw_acc_code;
+  logic [TAG_W-1:0] rmw_acc_tag;
+  logic [PORTS-1:0] done_valid;
+  logic [PORTS*TAG_W-1:0] done_tag;
+  logic [PORTS-1:0] done_err;
+  logic [BANKS-1:0] haz_bank_busy;
+
+  sk_rmw #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_port_valid (in_port_valid),
+      .in_port_ready (in_port_ready),
+      .in_port_word  (in_port_word),
+      .in_port_data  (in_port_data),
+      .in_port_strb  (in_port_strb),
+      .in_port_tag   (in_port_tag),
+      .in_scrub_valid(in_scrub_valid),
+      .in_scrub_ready(in_scrub_ready),
+      .in_scrub_word (in_scrub_word),
+      .in_inj_valid  (in_inj_valid),
+      .in_inj_ready  (in_inj_ready),
+      .in_inj_word   (in_inj_word),
+      .in_inj_mask   (in_inj_mask),
+      .bank_run      (bank_run),
+      .lock_valid    (lock_valid),
+      .lock_word     (lock_word),
+      .lock_wait     (lock_wait),
+      .xb_acc_valid  (xb_acc_valid),
+      .xb_acc_bank   (xb_acc_bank),
+      .rmw_req       (rmw_req),
+      .rmw_gnt       (rmw_gnt),
+      .rmw_acc_valid (rmw_acc_valid),
+      .rmw_acc_bank  (rmw_acc_bank),
+      .rmw_acc_we    (rmw_acc_we),
+      .rmw_acc_row   (rmw_acc_row),
+      .rmw_acc_code  (rmw_acc_code),
+      .rmw_acc_tag   (rmw_acc_tag),
+      .rmw_ln_valid  (rmw_ln_valid),
+      .rmw_ln_status (rmw_ln_status),
+      .rmw_ln_data   (rmw_ln_data),
+      .rmw_ln_raw    (rmw_ln_raw),
+      .rmw_ln_tag    ({{(TAG_W - HAZ_W) {1'b0}}, rmw_ln_entry}),
+      .done_valid    (done_valid),
+      .done_tag      (done_tag),
+      .done_err      (done_err),
+      .haz_bank_busy (haz_bank_busy)
+  );
+
+  // reset in the first cycle only
+  logic fv_init_q;
+  logic fv_live_q;
+
+  always_ff @(posedge clk) begin
+    fv_init_q <= 1'b0;
+    fv_live_q <= rst_n;
+  end
+
+  initial fv_init_q = 1'b1;
+  initial fv_live_q = 1'b0;
+
+  always_comb begin
+    if (fv_init_q) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // last cycle's ports
+  logic [PORTS-1:0] past_port_valid_q;
+  logic [PORTS-1:0] past_port_ready_q;
+  logic [PORTS*WORD_W-1:0] past_port_word_q;
+  logic [PORTS*DATA_W-1:0] past_port_data_q;
+  logic [PORTS*STRB_W-1:0] past_port_strb_q;
+  logic [PORTS*TAG_W-1:0] past_port_tag_q;
+  logic past_scrub_fire_q;
+  logic [WORD_W-1:0] past_scrub_word_q;
+  logic past_inj_fire_q;
+  logic [WORD_W-1:0] past_inj_word_q;
+  logic [BANKS-1:0] past_req_q;
+  logic [HAZ_N-1:0] past_lock_q;
+  logic [HAZ_N*WORD_W-1:0] past_word_q;
+  logic past_wr_acc_q;
+  logic past_rd_acc_q;
+  logic [HAZ_W-1:0] past_acc_entry_q;
+  logic past_retire_q;
+  logic [HAZ_W-1:0] past_ln_entry_q;
+
+  wire [HAZ_W-1:0] acc_entry = rmw_acc_tag[HAZ_W-1:0];
+
+`ifdef FV_HELP
+  // entry kinds and tags of the table, joined to these wires by the proof script
+  wire [HAZ_N*2-1:0] fv_ent_kind;
+  wire [HAZ_N*TAG_W-1:0] fv_ent_tag;
+  wire [HAZ_N-1:0] fv_ent_port;
+`endif
+  wire ln_retire_status = rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON;
+
+  always_ff @(posedge clk) begin
+    past_port_valid_q <= in_port_valid;
+    past_port_ready_q <= in_port_ready;
+    past_port_word_q  <= in_port_word;
+    past_port_data_q  <= in_port_data;
+    past_port_strb_q  <= in_port_strb;
+    past_port_tag_q   <= in_port_tag;
+    past_scrub_fire_q <= in_scrub_valid && in_scrub_ready;
+    past_scrub_word_q <= in_scrub_word;
+    past_inj_fire_q   <= in_inj_valid && in_inj_ready;
+    past_inj_word_q   <= in_inj_word;
+    past_req_q        <= rmw_req;
+    past_lock_q       <= lock_valid;
+    past_word_q       <= lock_word;
+    past_wr_acc_q     <= rmw_acc_valid && rmw_acc_we;
+    past_rd_acc_q     <= rmw_acc_valid && !rmw_acc_we;
+    past_acc_entry_q  <= acc_entry;
+    past_retire_q     <= rmw_ln_valid && ln_retire_status;
+    past_ln_entry_q   <= rmw_ln_entry;
+  end
+
+  // entries as seen at the ports: kind and owner recorded when the lock appears, reads in flight
+  logic [HAZ_N-1:0] ent_scrub_q;
+  logic [HAZ_N-1:0] ent_port_q;
+  logic [HAZ_N*TAG_W-1:0] ent_tag_q;
+  logic [HAZ_N-1:0] ent_rd_pend_q;
+  logic [HAZ_N-1:0] lock_rise;
+  logic [HAZ_N-1:0] lock_fall;
+
+  always_comb begin
+    lock_rise = lock_valid & ~past_lock_q;
+    lock_fall = past_lock_q & ~lock_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_scrub_q   <= '0;
+      ent_port_q    <= '0;
+      ent_rd_pend_q <= '0;
+    end else begin
+      for (int h = 0; h < HAZ_N; h++) begin
+        if (lock_rise[h]) begin
+          ent_scrub_q[h] <= past_scrub_fire_q && past_scrub_word_q == lock_word[h*WORD_W+:WORD_W];
+          ent_port_q[h] <= in_port_valid[0] && in_port_ready[0] &&
+              in_port_word[0+:WORD_W] == lock_word[h*WORD_W+:WORD_W];
+          ent_tag_q[h*TAG_W+:TAG_W] <= in_port_tag[0+:TAG_W];
+        end
+      end
+      if (rmw_ln_valid) ent_rd_pend_q[rmw_ln_entry] <= 1'b0;
+      if (rmw_acc_valid && !rmw_acc_we) ent_rd_pend_q[acc_entry] <= 1'b1;
+    end
+  end
+
+  // input protocol: a port offer is held until its ready, grants answer last cycle's request,
+  // and the lane returns each accepted read once, with a decoder outcome code
+  always_comb begin
+    if (fv_live_q) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (past_port_valid_q[p] && !past_port_ready_q[p]) begin
+          assume (in_port_valid[p]);
+          assume (in_port_word[p*WORD_W+:WORD_W] == past_port_word_q[p*WORD_W+:WORD_W]);
+          assume (in_port_data[p*DATA_W+:DATA_W] == past_port_data_q[p*DATA_W+:DATA_W]);
+          assume (in_port_strb[p*STRB_W+:STRB_W] == past_port_strb_q[p*STRB_W+:STRB_W]);
+          assume (in_port_tag[p*TAG_W+:TAG_W] == past_port_tag_q[p*TAG_W+:TAG_W]);
+        end
+      end
+      assume ((rmw_gnt & ~past_req_q) == '0);
+      if (rmw_ln_valid) begin
+        assume (ent_rd_pend_q[rmw_ln_entry]);
+        assume (rmw_ln_status <= DEC_POISON);
+      end
+    end else begin
+      assume (rmw_gnt == '0);
+      assume (!rmw_ln_valid);
+    end
+  end
+
+  // properties
+  logic [HAZ_N-1:0] scrub_hit;
+  logic [HAZ_N-1:0] inj_hit;
+  logic [HAZ_N-1:0] port_hit_past;
+  logic [HAZ_N-1:0] port_hit;
+
+  always_comb begin
+    for (int h = 0; h < HAZ_N; h++) begin
+      scrub_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_scrub_word;
+      inj_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_inj_word;
+      port_hit_past[h] = past_lock_q[h] && past_word_q[h*WORD_W+:WORD_W] == in_port_word[0+:WORD_W];
+    end
+  end
+
+  // The lock task proves the table properties; the response task takes them as proved and adds
+  // the B properties.
+`ifdef FV_RESP
+  `define FV_LOCK_CHECK assume
+`else
+  `define FV_LOCK_CHECK assert
+`endif
+
+  always_ff @(posedge clk) begin
+    if (rst_n && fv_live_q) begin
+      // one entry per word
+      for (int i = 0; i < HAZ_N; i++) begin
+        for (int j = i + 1; j < HAZ_N; j++) begin
+          if (lock_valid[i] && lock_valid[j])
+            `FV_LOCK_CHECK (lock_word[i*WORD_W+:WORD_W] != lock_word[j*WORD_W+:WORD_W]);
+        end
+      end
+
+      // a locked word gets no intake grant
+      if (in_scrub_ready) a_scrub_unlocked : `FV_LOCK_CHECK (scrub_hit == '0);
+      if (in_inj_ready) a_inj_unlocked : `FV_LOCK_CHECK (inj_hit == '0);
+      if (in_port_ready[0]) a_port_unlocked : `FV_LOCK_CHECK (port_hit_past == '0);
+
+      for (int h = 0; h < HAZ_N; h++) begin
+        // a lock holds its word
+        if (lock_valid[h] && past_lock_q[h])
+          `FV_LOCK_CHECK (lock_word[h*WORD_W+:WORD_W] == past_word_q[h*WORD_W+:WORD_W]);
+
+        // released only in the cycle after its write was accepted, or after a scrub read that
+        // needs no write
+        if (lock_fall[h])
+          `FV_LOCK_CHECK ((past_wr_acc_q && past_acc_entry_q == h) ||
+              (past_retire_q && past_ln_entry_q == h && ent_scrub_q[h]));
+      end
+
+      // bank accesses come from a locked entry, at its word
+      if (rmw_acc_valid) begin
+        a_acc_locked : `FV_LOCK_CHECK (lock_valid[acc_entry]);
+        a_acc_word : `FV_LOCK_CHECK ({rmw_acc_row, rmw_acc_bank} ==
+            {sk_row_of(lock_word[acc_entry*WORD_W+:WORD_W]), sk_bank_of(lock_word[acc_entry*WORD_W+:WORD_W])});
+      end
+      if (past_wr_acc_q) a_write_releases : `FV_LOCK_CHECK (!lock_valid[past_acc_entry_q]);
+
+`ifdef FV_HELP
+      // helper invariants for the induction: a locked entry's kind and tag are those the ports
+      // saw at its hand-off
+      for (int h = 0; h < HAZ_N; h++) begin
+        if (lock_valid[h] && past_lock_q[h]) begin
+          assert (ent_port_q[h] == (fv_ent_kind[h*2+:2] == 2'd0));
+          if (ent_port_q[h])
+            assert (fv_ent_tag[h*TAG_W+:TAG_W] == ent_tag_q[h*TAG_W+:TAG_W] && !fv_ent_port[h]);
+        end
+      end
+`endif
+`ifdef FV_RESP
+      // B exactly when a partial word's write was accepted in the previous cycle, with its tag
+      a_done_after_write : assert (done_valid[0] == (past_wr_acc_q && ent_port_q[past_acc_entry_q]));
+      if (done_valid[0]) a_done_tag : assert (done_tag[0+:TAG_W] == ent_tag_q[past_acc_entry_q*TAG_W+:TAG_W]);
+`endif
+    end
+  end
+
+  // reachability of a partial write's B, a scrub retire and a port hand-off
+  always_ff @(posedge clk) begin
+    if (rst_n && fv_live_q) begin
+      c_done : cover (done_valid[0]);
+      c_retire : cover (|(lock_fall & ent_scrub_q) && !past_wr_acc_q);
+      c_port : cover (in_port_ready[0] && lock_valid != '0);
+    end
+  end
+
+endmodule
