@@ -15,10 +15,14 @@ module sk_rmw_chk #(
     rst_n,
     in_port_valid,
     in_port_ready,
+    in_port_word,
+    in_port_tag,
     in_scrub_valid,
     in_scrub_ready,
+    in_scrub_word,
     in_inj_valid,
     in_inj_ready,
+    in_inj_word,
     bank_run,
     lock_valid,
     lock_word,
@@ -32,8 +36,10 @@ module sk_rmw_chk #(
     rmw_acc_row,
     rmw_acc_tag,
     rmw_ln_valid,
+    rmw_ln_status,
     rmw_ln_tag,
     done_valid,
+    done_tag,
     haz_bank_busy,
     ent_st_q,
     ent_word_q,
@@ -72,11 +78,15 @@ module sk_rmw_chk #(
   input logic rst_n;
   input logic [PORTS-1:0] in_port_valid;
   input logic [PORTS-1:0] in_port_ready;
+  input logic [PORTS*WORD_W-1:0] in_port_word;
+  input logic [PORTS*TAG_W-1:0] in_port_tag;
   input logic [PORTS+1:0] src_pick;
   input logic in_scrub_valid;
   input logic in_scrub_ready;
+  input logic [WORD_W-1:0] in_scrub_word;
   input logic in_inj_valid;
   input logic in_inj_ready;
+  input logic [WORD_W-1:0] in_inj_word;
   input logic [BANKS-1:0] bank_run;
   input logic [HAZ_N-1:0] lock_valid;
   input logic [HAZ_N*WORD_W-1:0] lock_word;
@@ -94,7 +104,9 @@ module sk_rmw_chk #(
   input logic rmw_ln_valid;
   input logic [TAG_W-1:0] rmw_ln_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  input logic [2:0] rmw_ln_status;
   input logic [PORTS-1:0] done_valid;
+  input logic [PORTS*TAG_W-1:0] done_tag;
   input logic [BANKS-1:0] haz_bank_busy;
   input logic [HAZ_N*ST_W-1:0] ent_st_q;
   input logic [HAZ_N*WORD_W-1:0] ent_word_q;
@@ -121,6 +133,28 @@ module sk_rmw_chk #(
   logic chk_live;
   logic chk_acc_part;
 
+  // entries as seen at the ports: owner and kind taken when the lock appears
+  localparam PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  logic [HAZ_N-1:0] chk_lock_q;
+  logic [HAZ_N*WORD_W-1:0] chk_word_q;
+  logic [HAZ_N-1:0] chk_rise;
+  logic [HAZ_N-1:0] chk_own_part_q;
+  logic [HAZ_N-1:0] chk_own_scrub_q;
+  logic [HAZ_N*PORT_W-1:0] chk_own_port_q;
+  logic [HAZ_N*TAG_W-1:0] chk_own_tag_q;
+  logic chk_scrub_fire_q;
+  logic [WORD_W-1:0] chk_scrub_word_q;
+  logic chk_wr_acc_q;
+  logic chk_retire_q;
+  logic [HAZ_W-1:0] chk_acc_idx_q;
+  logic [HAZ_W-1:0] chk_ln_idx_q;
+  logic [HAZ_N-1:0] chk_scrub_hit;
+  logic [HAZ_N-1:0] chk_inj_hit;
+  logic [PORTS-1:0] chk_port_locked;
+  logic [PORTS-1:0] chk_port_locked_q;
+  wire [HAZ_W-1:0] chk_acc_idx = rmw_acc_tag[HAZ_W-1:0];
+  wire [HAZ_W-1:0] chk_ln_idx = rmw_ln_tag[HAZ_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live    <= 1'b0;
@@ -130,6 +164,57 @@ module sk_rmw_chk #(
       chk_live    <= 1'b1;
       chk_alloc_q <= lock_alloc_valid ? alloc_oh : '0;
       chk_port_q  <= src_pick[PORTS-1:0];
+    end
+  end
+
+  always_comb begin
+    chk_rise = lock_valid & ~chk_lock_q;
+    for (int h = 0; h < HAZ_N; h++) begin
+      chk_scrub_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_scrub_word;
+      chk_inj_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_inj_word;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      chk_port_locked[p] = 1'b0;
+      for (int h = 0; h < HAZ_N; h++) begin
+        if (lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_port_word[p*WORD_W+:WORD_W])
+          chk_port_locked[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_lock_q        <= '0;
+      chk_own_part_q    <= '0;
+      chk_own_scrub_q   <= '0;
+      chk_scrub_fire_q  <= 1'b0;
+      chk_wr_acc_q      <= 1'b0;
+      chk_retire_q      <= 1'b0;
+      chk_port_locked_q <= '0;
+    end else begin
+      chk_lock_q        <= lock_valid;
+      chk_word_q        <= lock_word;
+      chk_scrub_fire_q  <= in_scrub_valid && in_scrub_ready;
+      chk_scrub_word_q  <= in_scrub_word;
+      chk_wr_acc_q      <= rmw_acc_valid && rmw_acc_we;
+      chk_acc_idx_q     <= chk_acc_idx;
+      chk_retire_q      <= rmw_ln_valid && (rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON);
+      chk_ln_idx_q      <= chk_ln_idx;
+      chk_port_locked_q <= chk_port_locked;
+      for (int h = 0; h < HAZ_N; h++) begin
+        if (chk_rise[h]) begin
+          chk_own_scrub_q[h] <= chk_scrub_fire_q && chk_scrub_word_q == lock_word[h*WORD_W+:WORD_W];
+          chk_own_part_q[h]  <= 1'b0;
+          for (int p = 0; p < PORTS; p++) begin
+            if (in_port_valid[p] && in_port_ready[p] &&
+                in_port_word[p*WORD_W+:WORD_W] == lock_word[h*WORD_W+:WORD_W]) begin
+              chk_own_part_q[h] <= 1'b1;
+              chk_own_port_q[h*PORT_W+:PORT_W] <= PORT_W'(p);
+              chk_own_tag_q[h*TAG_W+:TAG_W] <= in_port_tag[p*TAG_W+:TAG_W];
+            end
+          end
+        end
+      end
     end
   end
 
@@ -202,6 +287,28 @@ module sk_rmw_chk #(
       chk_acc_part
   ));
 
+  // the same properties as the hazard table proof, at the ports: a locked word gets no intake
+  // grant, an access comes from a locked entry, B follows exactly the accepted write of a partial
+  // word and carries its tag
+  a_scrub_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) in_scrub_ready |-> chk_scrub_hit == '0);
+  a_inj_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) in_inj_ready |-> chk_inj_hit == '0);
+  a_port_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_live |-> (in_port_ready & chk_port_locked_q) == '0);
+  a_acc_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_acc_valid |-> lock_valid[chk_acc_idx]);
+  a_done_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_live |-> (|done_valid) == (chk_wr_acc_q && chk_own_part_q[chk_acc_idx_q]));
+  a_done_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_live && |done_valid |->
+                       done_valid[chk_own_port_q[chk_acc_idx_q*PORT_W+:PORT_W]] &&
+                       done_tag[chk_own_port_q[chk_acc_idx_q*PORT_W+:PORT_W]*TAG_W+:TAG_W] ==
+                       chk_own_tag_q[chk_acc_idx_q*TAG_W+:TAG_W]);
+
   // busy banks and lock broadcast follow the entries
   assert property (@(posedge clk) disable iff (!rst_n) haz_bank_busy == chk_busy);
   assert property (@(posedge clk) disable iff (!rst_n) lock_word == ent_word_q);
@@ -245,6 +352,16 @@ module sk_rmw_chk #(
                            lock_valid[gi] ##1 !lock_valid[gi]);
       assert property (@(posedge clk) disable iff (!rst_n)
                        lock_valid[gi] ##1 !lock_valid[gi] |-> ent_st_q[gi*ST_W+:ST_W] == ST_REL);
+
+      // released only after its write was accepted, or after a scrub read that needs no write,
+      // and a lock holds its word
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       chk_live && chk_lock_q[gi] && !lock_valid[gi] |->
+                           (chk_wr_acc_q && chk_acc_idx_q == gi) ||
+                           (chk_retire_q && chk_ln_idx_q == gi && chk_own_scrub_q[gi]));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       chk_lock_q[gi] && lock_valid[gi] |->
+                           lock_word[gi*WORD_W+:WORD_W] == chk_word_q[gi*WORD_W+:WORD_W]);
 
       // the bar: waiters are those of the release cycle, cleared only by accepts at the bank
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -290,10 +407,14 @@ bind sk_rmw sk_rmw_chk #(
     .rst_n           (rst_n),
     .in_port_valid   (in_port_valid),
     .in_port_ready   (in_port_ready),
+    .in_port_word    (in_port_word),
+    .in_port_tag     (in_port_tag),
     .in_scrub_valid  (in_scrub_valid),
     .in_scrub_ready  (in_scrub_ready),
+    .in_scrub_word   (in_scrub_word),
     .in_inj_valid    (in_inj_valid),
     .in_inj_ready    (in_inj_ready),
+    .in_inj_word     (in_inj_word),
     .bank_run        (bank_run),
     .lock_valid      (lock_valid),
     .lock_word       (lock_word),
@@ -307,8 +428,10 @@ bind sk_rmw sk_rmw_chk #(
     .rmw_acc_row     (rmw_acc_row),
     .rmw_acc_tag     (rmw_acc_tag),
     .rmw_ln_valid    (rmw_ln_valid),
+    .rmw_ln_status   (rmw_ln_status),
     .rmw_ln_tag      (rmw_ln_tag),
     .done_valid      (done_valid),
+    .done_tag        (done_tag),
     .haz_bank_busy   (haz_bank_busy),
     .ent_st_q        (ent_st_q),
     .ent_word_q      (ent_word_q),

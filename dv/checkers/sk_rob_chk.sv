@@ -114,6 +114,7 @@ module sk_rob_chk #(
   logic [DATA_W-1:0] chk_data[SEQ_N];
   logic [SEQ_W-1:0] chk_seq_of_slot[ROB_N];
   logic [ROB_N-1:0] chk_got_q;
+  logic [ROB_N-1:0] chk_wait_q;
   logic [SEQ_W-1:0] chk_in_q;
   logic [SEQ_W-1:0] chk_out_q;
   logic [ROB_W-1:0] chk_rd_slot_q;
@@ -132,7 +133,11 @@ module sk_rob_chk #(
       chk_in_q  <= '0;
       chk_out_q <= '0;
       chk_got_q <= '0;
+      chk_wait_q <= '0;
     end else begin
+      if (rob_fast_valid) chk_wait_q[rob_fast_slot] <= 1'b0;
+      if (rob_full_valid) chk_wait_q[rob_full_slot] <= 1'b0;
+      if (chk_alloc_fire) chk_wait_q[rob_alloc_slot] <= !rob_alloc_done;
       if (chk_alloc_fire) begin
         chk_in_q <= chk_in_q + 1'b1;
         chk_seq_of_slot[rob_alloc_slot] <= chk_in_q;
@@ -218,6 +223,9 @@ module sk_rob_chk #(
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_alloc_fire |-> !rob_rdy_q[rob_alloc_slot]);
+  a_alloc_not_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_alloc_fire |-> !chk_wait_q[rob_alloc_slot]);
 
   // lane discipline: one word enters a lane a cycle, so a fast beat and a full beat never come
   // from the same lane input cycle
