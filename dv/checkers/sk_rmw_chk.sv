@@ -133,7 +133,8 @@ module sk_rmw_chk #(
   logic chk_live;
   logic chk_acc_part;
 
-  // entries as seen at the ports: owner and kind taken when the lock appears
+  // entries as seen at the ports: owner and kind taken when the lock appears. A port's ready
+  // answers the offer of the cycle before, and the window may offer another word with it.
   localparam PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   logic [HAZ_N-1:0] chk_lock_q;
   logic [HAZ_N*WORD_W-1:0] chk_word_q;
@@ -152,6 +153,9 @@ module sk_rmw_chk #(
   logic [HAZ_N-1:0] chk_inj_hit;
   logic [PORTS-1:0] chk_port_locked;
   logic [PORTS-1:0] chk_port_locked_q;
+  logic [PORTS-1:0] chk_port_valid_q;
+  logic [PORTS*WORD_W-1:0] chk_port_word_q;
+  logic [PORTS*TAG_W-1:0] chk_port_tag_q;
   wire [HAZ_W-1:0] chk_acc_idx = rmw_acc_tag[HAZ_W-1:0];
   wire [HAZ_W-1:0] chk_ln_idx = rmw_ln_tag[HAZ_W-1:0];
 
@@ -191,7 +195,11 @@ module sk_rmw_chk #(
       chk_wr_acc_q      <= 1'b0;
       chk_retire_q      <= 1'b0;
       chk_port_locked_q <= '0;
+      chk_port_valid_q  <= '0;
     end else begin
+      chk_port_valid_q  <= in_port_valid;
+      chk_port_word_q   <= in_port_word;
+      chk_port_tag_q    <= in_port_tag;
       chk_lock_q        <= lock_valid;
       chk_word_q        <= lock_word;
       chk_scrub_fire_q  <= in_scrub_valid && in_scrub_ready;
@@ -206,11 +214,11 @@ module sk_rmw_chk #(
           chk_own_scrub_q[h] <= chk_scrub_fire_q && chk_scrub_word_q == lock_word[h*WORD_W+:WORD_W];
           chk_own_part_q[h]  <= 1'b0;
           for (int p = 0; p < PORTS; p++) begin
-            if (in_port_valid[p] && in_port_ready[p] &&
-                in_port_word[p*WORD_W+:WORD_W] == lock_word[h*WORD_W+:WORD_W]) begin
+            if (chk_port_valid_q[p] && in_port_ready[p] &&
+                chk_port_word_q[p*WORD_W+:WORD_W] == lock_word[h*WORD_W+:WORD_W]) begin
               chk_own_part_q[h] <= 1'b1;
               chk_own_port_q[h*PORT_W+:PORT_W] <= PORT_W'(p);
-              chk_own_tag_q[h*TAG_W+:TAG_W] <= in_port_tag[p*TAG_W+:TAG_W];
+              chk_own_tag_q[h*TAG_W+:TAG_W] <= chk_port_tag_q[p*TAG_W+:TAG_W];
             end
           end
         end

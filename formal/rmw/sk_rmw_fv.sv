@@ -144,10 +144,7 @@ module sk_rmw_fv #(
 
   // last cycle's ports
   logic [PORTS-1:0] past_port_valid_q;
-  logic [PORTS-1:0] past_port_ready_q;
   logic [PORTS*WORD_W-1:0] past_port_word_q;
-  logic [PORTS*DATA_W-1:0] past_port_data_q;
-  logic [PORTS*STRB_W-1:0] past_port_strb_q;
   logic [PORTS*TAG_W-1:0] past_port_tag_q;
   logic past_scrub_fire_q;
   logic [WORD_W-1:0] past_scrub_word_q;
@@ -174,10 +171,7 @@ module sk_rmw_fv #(
 
   always_ff @(posedge clk) begin
     past_port_valid_q <= in_port_valid;
-    past_port_ready_q <= in_port_ready;
     past_port_word_q  <= in_port_word;
-    past_port_data_q  <= in_port_data;
-    past_port_strb_q  <= in_port_strb;
     past_port_tag_q   <= in_port_tag;
     past_scrub_fire_q <= in_scrub_valid && in_scrub_ready;
     past_scrub_word_q <= in_scrub_word;
@@ -215,9 +209,9 @@ module sk_rmw_fv #(
       for (int h = 0; h < HAZ_N; h++) begin
         if (lock_rise[h]) begin
           ent_scrub_q[h] <= past_scrub_fire_q && past_scrub_word_q == lock_word[h*WORD_W+:WORD_W];
-          ent_port_q[h] <= in_port_valid[0] && in_port_ready[0] &&
-              in_port_word[0+:WORD_W] == lock_word[h*WORD_W+:WORD_W];
-          ent_tag_q[h*TAG_W+:TAG_W] <= in_port_tag[0+:TAG_W];
+          ent_port_q[h] <= past_port_valid_q[0] && in_port_ready[0] &&
+              past_port_word_q[0+:WORD_W] == lock_word[h*WORD_W+:WORD_W];
+          ent_tag_q[h*TAG_W+:TAG_W] <= past_port_tag_q[0+:TAG_W];
         end
       end
       if (rmw_ln_valid) ent_rd_pend_q[rmw_ln_entry] <= 1'b0;
@@ -225,19 +219,11 @@ module sk_rmw_fv #(
     end
   end
 
-  // input protocol: a port offer is held until its ready, grants answer last cycle's request,
-  // and the lane returns each accepted read once, with a decoder outcome code
+  // input protocol: grants answer last cycle's request, and the lane returns each accepted read
+  // once, with a decoder outcome code. A port offer may change in any cycle, as a window's does:
+  // the ready answers the offer of the cycle before.
   always_comb begin
     if (fv_live_q) begin
-      for (int p = 0; p < PORTS; p++) begin
-        if (past_port_valid_q[p] && !past_port_ready_q[p]) begin
-          assume (in_port_valid[p]);
-          assume (in_port_word[p*WORD_W+:WORD_W] == past_port_word_q[p*WORD_W+:WORD_W]);
-          assume (in_port_data[p*DATA_W+:DATA_W] == past_port_data_q[p*DATA_W+:DATA_W]);
-          assume (in_port_strb[p*STRB_W+:STRB_W] == past_port_strb_q[p*STRB_W+:STRB_W]);
-          assume (in_port_tag[p*TAG_W+:TAG_W] == past_port_tag_q[p*TAG_W+:TAG_W]);
-        end
-      end
       assume ((rmw_gnt & ~past_req_q) == '0);
       if (rmw_ln_valid) begin
         assume (ent_rd_pend_q[rmw_ln_entry]);
@@ -259,7 +245,7 @@ module sk_rmw_fv #(
     for (int h = 0; h < HAZ_N; h++) begin
       scrub_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_scrub_word;
       inj_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_inj_word;
-      port_hit_past[h] = past_lock_q[h] && past_word_q[h*WORD_W+:WORD_W] == in_port_word[0+:WORD_W];
+      port_hit_past[h] = past_lock_q[h] && past_word_q[h*WORD_W+:WORD_W] == past_port_word_q[0+:WORD_W];
     end
   end
 
