@@ -148,13 +148,10 @@ module sk_rmw_fv #(
   logic [PORTS*TAG_W-1:0] past_port_tag_q;
   logic past_scrub_fire_q;
   logic [WORD_W-1:0] past_scrub_word_q;
-  logic past_inj_fire_q;
-  logic [WORD_W-1:0] past_inj_word_q;
   logic [BANKS-1:0] past_req_q;
   logic [HAZ_N-1:0] past_lock_q;
   logic [HAZ_N*WORD_W-1:0] past_word_q;
   logic past_wr_acc_q;
-  logic past_rd_acc_q;
   logic [HAZ_W-1:0] past_acc_entry_q;
   logic past_retire_q;
   logic [HAZ_W-1:0] past_ln_entry_q;
@@ -175,13 +172,10 @@ module sk_rmw_fv #(
     past_port_tag_q   <= in_port_tag;
     past_scrub_fire_q <= in_scrub_valid && in_scrub_ready;
     past_scrub_word_q <= in_scrub_word;
-    past_inj_fire_q   <= in_inj_valid && in_inj_ready;
-    past_inj_word_q   <= in_inj_word;
     past_req_q        <= rmw_req;
     past_lock_q       <= lock_valid;
     past_word_q       <= lock_word;
     past_wr_acc_q     <= rmw_acc_valid && rmw_acc_we;
-    past_rd_acc_q     <= rmw_acc_valid && !rmw_acc_we;
     past_acc_entry_q  <= acc_entry;
     past_retire_q     <= rmw_ln_valid && ln_retire_status;
     past_ln_entry_q   <= rmw_ln_entry;
