@@ -114,6 +114,10 @@ Each entry also keeps a registered second bit, computed in the same way. It is s
 is a bank access, its word is not locked, its bank is running, and exactly one older entry of the
 window targets its bank and that entry is eligible.
 
+The window also keeps a registered head bank, computed in the same cycle from the same entries:
+the bank of its oldest eligible entry, or none when no entry is eligible. It is sent to the
+crossbar with the requests (``win_head``).
+
 In cycle c + 1 the window requests bank b when its oldest entry for b is eligible and holds no
 registered grant, or when its oldest entry for b holds a registered grant, is accepted in c + 1,
 and the second entry for b has the second bit. The grant of bank b to this window arrives
@@ -172,6 +176,10 @@ grants only one of them, so the RMW read is accepted in c + 3 or later.
      - out
      - ``BANKS``
      - banks requested this cycle
+   * - ``win_head``
+     - out
+     - ``BANKS``
+     - head bank, one-hot or zero, registered
    * - ``win_gnt``
      - in
      - ``BANKS``
@@ -215,24 +223,43 @@ port hands off at most one partial word every second cycle.
 Crossbar (``sk_xbar``)
 ----------------------
 
-Each bank has a weighted round-robin arbiter over the ``NREQ`` requesters. A bank counts the
-accepted accesses of each requester in the current round. It grants the first asking requester
-with accesses left (fewer than ``WEIGHT[r]``, a weight of 0 counting as 1), in requester order
-from the round's start pointer. When no asking requester has accesses left, a new round starts:
-the counts are cleared, the first asking requester from the start pointer is granted, and the start
-pointer moves past it. When ``scrub_urgent`` is high and the scrubber requests a bank, that bank
-grants the scrubber, and that access is not counted. Grants are registered. The arbiter decides
-with the state it will have if the registered grant is accepted, and commits that state only when
-the grant is accepted. In the accept cycle the crossbar steers each bank's input mux from the
-requester that accepted it, and the bank's input register is loaded.
+Each bank has an arbiter over the ``NREQ`` requesters (``sk_xbar_wrr``). It keeps a pointer to
+one requester and the number of accepted accesses that requester has had since the pointer
+reached it. The arbiter first narrows the requesters asking for the bank to its head requesters:
+the port streams whose head bank it is, and the RMW engine and the scrubber whenever they ask.
+When no head requester asks, all requesters asking are kept. It grants the first kept requester
+in requester order from the pointer, wrapping after ``NREQ - 1``. When that grant is accepted,
+the pointer moves to the granted requester and its count goes up by one, starting from zero when
+the pointer moved. Once the count reaches ``WEIGHT[r]`` (a weight of 0 counting as 1), the pointer
+moves one past the requester and the count is cleared. A grant that is not accepted leaves pointer
+and count as they were. When ``scrub_urgent`` is high and the scrubber requests a bank, that bank
+grants the scrubber, and that access changes neither pointer nor count.
 
-Because a window asks again for a bank in the cycle it accepts that bank's grant, a requester
-with accesses queued for one bank can use it every cycle, and the shares of requesters that keep a
-bank busy follow their weights over the whole range. The crossbar bench measures two saturating
-requesters on one bank at weights 15:1, 8:8 and 1:15, a single requester streaming on one bank, and
-all requesters on one bank at four weight sets (``make test-xbar``, runs ``wrr``, ``dead`` and
-``share``). The top-level test ``wrr_shares`` measures the same two cases as R beats of two port
-read streams.
+Grants are registered. The arbiter decides with the pointer and count it will have if the
+registered grant is accepted, and commits them only when the grant is accepted. In the accept
+cycle the crossbar steers each bank's input mux from the requester that accepted it, and the
+bank's input register is loaded.
+
+The two rules keep the banks from granting in step. A requester usually holds grants of several
+banks and accepts one, and the banks it declined keep their pointers on it while the bank it
+accepted moves on, so their next grants go to different requesters. A grant to a head requester is
+for that requester's oldest eligible entry, and the window accepts it ahead of any other grant.
+The one exception is a head entry accepted in the cycle before: the head bank's grant then belongs
+to the next entry of that bank, asked for through its second eligible bit, and an older entry of
+another bank may be accepted instead.
+
+Among the head requesters of a bank the pointer passes every requester within the sum of their
+weights in accepted grants, so a port stream's head entry is granted and accepted in bounded time
+unless the scrubber's guaranteed slot or the lock holds it, and every other entry becomes a head
+entry in its turn.
+
+Requesters that ask for one bank and for no other are head requesters of it, so they share its
+accesses in proportion to their weights, and one requester alone gets an access every cycle,
+because a window asks again for a bank in the cycle it accepts that bank's grant. The crossbar
+bench measures two saturating requesters on one bank at weights 15:1, 8:8 and 1:15, a
+single requester streaming on one bank, and all requesters on one bank at four weight sets
+(``make test-xbar``, runs ``wrr``, ``dead`` and ``share``). The top-level test ``wrr_shares``
+measures the same two cases as R beats of two port read streams.
 
 The RMW engine and the scrubber use the same requester interface as a window: a request vector, a
 registered grant vector and an accept with its access.
@@ -248,6 +275,11 @@ registered grant vector and an accept with its access.
      - in
      - ``NREQ x BANKS``
      - request vector of requester r in bits ``[r*BANKS +: BANKS]``
+   * - ``xb_head``
+     - in
+     - ``NREQ x BANKS``
+     - head banks of the port streams, bit r x ``BANKS`` + b; the RMW engine's and the scrubber's
+       fields are not used
    * - ``xb_gnt``
      - out
      - ``NREQ x BANKS``
