@@ -255,8 +255,12 @@ entry in its turn.
 
 Requesters that ask for one bank and for no other are head requesters of it, so they share its
 accesses in proportion to their weights, and one requester alone gets an access every cycle,
-because a window asks again for a bank in the cycle it accepts that bank's grant. The crossbar
-bench measures two saturating requesters on one bank at weights 15:1, 8:8 and 1:15, a
+because a window asks again for a bank in the cycle it accepts that bank's grant. A requester that
+does not ask in the cycle it accepts a grant, such as the scrubber, lets the pointer move on and
+gets one access per turn of the pointer whatever its weight. With every requester on one bank, a
+requester r that asks in every cycle therefore gets ``WEIGHT[r] / T`` of the accesses and one that
+pauses gets ``1 / T``, where T is the sum of the weights of the first kind and the number of the
+second. The crossbar bench measures two saturating requesters on one bank at weights 15:1, 8:8 and 1:15, a
 single requester streaming on one bank, and all requesters on one bank at four weight sets
 (``make test-xbar``, runs ``wrr``, ``dead`` and ``share``). The top-level test ``wrr_shares``
 measures the same two cases as R beats of two port read streams.
