@@ -43,6 +43,7 @@ module sk_axi_port #(
     rob_alloc_done,
     rob_alloc_resp,
     rd_req,
+    rd_head,
     rd_gnt,
     rd_acc_valid,
     rd_acc_bank,
@@ -53,6 +54,7 @@ module sk_axi_port #(
     rd_pend,
     rd_lock_wait,
     wr_req,
+    wr_head,
     wr_gnt,
     wr_acc_valid,
     wr_acc_bank,
@@ -125,6 +127,7 @@ module sk_axi_port #(
 
   // read-stream requester
   output [BANKS-1:0] rd_req;
+  output [BANKS-1:0] rd_head;
   input [BANKS-1:0] rd_gnt;
   output rd_acc_valid;
   output [BANK_W-1:0] rd_acc_bank;
@@ -137,6 +140,7 @@ module sk_axi_port #(
 
   // write-stream requester
   output [BANKS-1:0] wr_req;
+  output [BANKS-1:0] wr_head;
   input [BANKS-1:0] wr_gnt;
   output wr_acc_valid;
   output [BANK_W-1:0] wr_acc_bank;
@@ -194,6 +198,7 @@ module sk_axi_port #(
       .s_axi_bid     (s_axi_bid),
       .s_axi_bresp   (s_axi_bresp),
       .wr_req        (wr_req),
+      .wr_head       (wr_head),
       .wr_gnt        (wr_gnt),
       .wr_acc_valid  (wr_acc_valid),
       .wr_acc_bank   (wr_acc_bank),
@@ -246,6 +251,7 @@ module sk_axi_port #(
       .rob_alloc_done (rob_alloc_done),
       .rob_alloc_resp (rob_alloc_resp),
       .rd_req         (rd_req),
+      .rd_head        (rd_head),
       .rd_gnt         (rd_gnt),
       .rd_acc_valid   (rd_acc_valid),
       .rd_acc_bank    (rd_acc_bank),

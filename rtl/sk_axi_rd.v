@@ -26,6 +26,7 @@ module sk_axi_rd #(
     rob_alloc_done,
     rob_alloc_resp,
     rd_req,
+    rd_head,
     rd_gnt,
     rd_acc_valid,
     rd_acc_bank,
@@ -79,6 +80,7 @@ module sk_axi_rd #(
 
   // crossbar requester
   output [BANKS-1:0] rd_req;
+  output [BANKS-1:0] rd_head;
   input [BANKS-1:0] rd_gnt;
   output rd_acc_valid;
   output [BANK_W-1:0] rd_acc_bank;
@@ -256,6 +258,7 @@ module sk_axi_rd #(
       .lock_word       (lock_word),
       .bank_run        (bank_run),
       .win_req         (rd_req),
+      .win_head        (rd_head),
       .win_gnt         (rd_gnt),
       .win_acc_valid   (rd_acc_valid),
       .win_acc_bank    (rd_acc_bank),

@@ -28,6 +28,7 @@ module sk_axi_wr #(
     s_axi_bid,
     s_axi_bresp,
     wr_req,
+    wr_head,
     wr_gnt,
     wr_acc_valid,
     wr_acc_bank,
@@ -111,6 +112,7 @@ module sk_axi_wr #(
 
   // crossbar requester
   output [BANKS-1:0] wr_req;
+  output [BANKS-1:0] wr_head;
   input [BANKS-1:0] wr_gnt;
   output wr_acc_valid;
   output [BANK_W-1:0] wr_acc_bank;
@@ -393,6 +395,7 @@ module sk_axi_wr #(
       .lock_word       (lock_word),
       .bank_run        (bank_run),
       .win_req         (wr_req),
+      .win_head        (wr_head),
       .win_gnt         (wr_gnt),
       .win_acc_valid   (wr_acc_valid),
       .win_acc_bank    (wr_acc_bank),

@@ -96,6 +96,7 @@ module sk_ecc_top #(
 
   // crossbar requester buses
   wire [    NREQ*BANKS-1:0] xb_req;
+  wire [    NREQ*BANKS-1:0] xb_head;
   wire [    NREQ*BANKS-1:0] xb_gnt;
   wire [          NREQ-1:0] xb_acc_valid;
   wire [   NREQ*BANK_W-1:0] xb_acc_bank;
@@ -292,6 +293,7 @@ module sk_ecc_top #(
           .rob_alloc_done (rob_alloc_done),
           .rob_alloc_resp (rob_alloc_resp),
           .rd_req         (xb_req[(REQ_RD0+p)*BANKS+:BANKS]),
+          .rd_head        (xb_head[(REQ_RD0+p)*BANKS+:BANKS]),
           .rd_gnt         (xb_gnt[(REQ_RD0+p)*BANKS+:BANKS]),
           .rd_acc_valid   (xb_acc_valid[REQ_RD0+p]),
           .rd_acc_bank    (xb_acc_bank[(REQ_RD0+p)*BANK_W+:BANK_W]),
@@ -302,6 +304,7 @@ module sk_ecc_top #(
           .rd_pend        (req_pend[(REQ_RD0+p)*BANKS+:BANKS]),
           .rd_lock_wait   (req_lock_wait[(REQ_RD0+p)*HAZ_N+:HAZ_N]),
           .wr_req         (xb_req[(REQ_WR0+p)*BANKS+:BANKS]),
+          .wr_head        (xb_head[(REQ_WR0+p)*BANKS+:BANKS]),
           .wr_gnt         (xb_gnt[(REQ_WR0+p)*BANKS+:BANKS]),
           .wr_acc_valid   (xb_acc_valid[REQ_WR0+p]),
           .wr_acc_bank    (xb_acc_bank[(REQ_WR0+p)*BANK_W+:BANK_W]),
@@ -366,6 +369,9 @@ module sk_ecc_top #(
     end
   endgenerate
 
+  // the crossbar takes the engines as head requesters, so their fields stay unused
+  assign xb_head[REQ_RMW*BANKS+:2*BANKS] = {2 * BANKS{1'b0}};
+
   // crossbar
   sk_xbar #(
       .DATA_W(DATA_W),
@@ -380,6 +386,7 @@ module sk_ecc_top #(
       .clk         (clk),
       .rst_n       (top_rst_n),
       .xb_req      (xb_req),
+      .xb_head     (xb_head),
       .xb_gnt      (xb_gnt),
       .xb_acc_valid(xb_acc_valid),
       .xb_acc_bank (xb_acc_bank),

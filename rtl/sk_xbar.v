@@ -11,6 +11,7 @@ module sk_xbar #(
     clk,
     rst_n,
     xb_req,
+    xb_head,
     xb_gnt,
     xb_acc_valid,
     xb_acc_bank,
@@ -46,6 +47,10 @@ module sk_xbar #(
 
   // requesters
   input [NREQ*BANKS-1:0] xb_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the rmw engine and the scrubber always count as head requesters
+  input [NREQ*BANKS-1:0] xb_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   output [NREQ*BANKS-1:0] xb_gnt;
   input [NREQ-1:0] xb_acc_valid;
   input [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -85,6 +90,7 @@ module sk_xbar #(
   genvar gb;
 
   wire [    BANKS*NREQ-1:0] bank_req;
+  wire [    BANKS*NREQ-1:0] bank_head;
   wire [    BANKS*NREQ-1:0] bank_gnt;
   reg  [         BANKS-1:0] bank_acc;
   reg  [    NREQ*BANKS-1:0] gnt_flat;
@@ -120,6 +126,11 @@ module sk_xbar #(
       genvar gr;
       for (gr = 0; gr < NREQ; gr = gr + 1) begin : g_req
         assign bank_req[gb*NREQ+gr] = xb_req[gr*BANKS+gb];
+        if (gr < REQ_RMW) begin : g_port
+          assign bank_head[gb*NREQ+gr] = xb_head[gr*BANKS+gb];
+        end else begin : g_engine
+          assign bank_head[gb*NREQ+gr] = 1'b1;
+        end
       end
 
       sk_xbar_wrr #(
@@ -135,6 +146,7 @@ module sk_xbar #(
           .clk       (clk),
           .rst_n     (rst_n),
           .wrr_req   (bank_req[gb*NREQ+:NREQ]),
+          .wrr_head  (bank_head[gb*NREQ+:NREQ]),
           .wrr_weight(xb_weight),
           .wrr_urgent(scrub_urgent),
           .wrr_acc   (bank_acc[gb]),

@@ -25,6 +25,7 @@ module sk_xbar_win #(
     lock_word,
     bank_run,
     win_req,
+    win_head,
     win_gnt,
     win_acc_valid,
     win_acc_bank,
@@ -67,6 +68,7 @@ module sk_xbar_win #(
 
   // request and registered grant
   output [BANKS-1:0] win_req;
+  output [BANKS-1:0] win_head;
   input [BANKS-1:0] win_gnt;
 
   // accepted access
@@ -113,6 +115,7 @@ module sk_xbar_win #(
   reg     [       WIN_N-1:0] win_pelig_q;
   reg     [       BANKS-1:0] win_ebank_q;
   reg     [       BANKS-1:0] win_sbank_q;
+  reg     [       BANKS-1:0] win_head_q;
   reg     [       WIN_N-1:0] win_first_q;
   reg     [       HAZ_N-1:0] win_wait_q;
 
@@ -152,6 +155,8 @@ module sk_xbar_win #(
   reg     [       WIN_N-1:0] pelig_d;
   reg     [       BANKS-1:0] ebank_d;
   reg     [       BANKS-1:0] sbank_d;
+  reg     [       WIN_N-1:0] head_oh;
+  reg     [       BANKS-1:0] head_d;
   reg     [       HAZ_N-1:0] wait_d;
 
   // lock compare
@@ -237,7 +242,8 @@ module sk_xbar_win #(
   // requests: a bank whose oldest entry is eligible without a grant, or whose oldest entry is
   // accepted now while the second entry of the bank can follow it. A dropped grant is asked
   // for again from the next cycle only.
-  assign win_req = win_ebank_q & (~win_gnt | (win_sbank_q & acc_boh));
+  assign win_req  = win_ebank_q & (~win_gnt | (win_sbank_q & acc_boh));
+  assign win_head = win_head_q;
 
   // hazard-table compare on the stored words
   always @* begin
@@ -325,6 +331,13 @@ module sk_xbar_win #(
       if (sec_d[i]) sbank_d = sbank_d | win_boh_q[i*BANKS+:BANKS];
     end
 
+    // head bank: the bank of the oldest eligible entry
+    head_oh = sk_win_oldest(elig_d, win_older_q);
+    head_d  = {BANKS{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (head_oh[i]) head_d = head_d | win_boh_q[i*BANKS+:BANKS];
+    end
+
     wait_d = {HAZ_N{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
       if (keep[i] && !win_part_q[i] && !cur_block[i] && cur_run[i])
@@ -345,6 +358,7 @@ module sk_xbar_win #(
       win_pelig_q <= {WIN_N{1'b0}};
       win_ebank_q <= {BANKS{1'b0}};
       win_sbank_q <= {BANKS{1'b0}};
+      win_head_q  <= {BANKS{1'b0}};
       win_first_q <= {WIN_N{1'b0}};
       win_wait_q  <= {HAZ_N{1'b0}};
       win_roh_q   <= {WIN_N{1'b0}};
@@ -359,6 +373,7 @@ module sk_xbar_win #(
       win_pelig_q <= pelig_d;
       win_ebank_q <= ebank_d;
       win_sbank_q <= sbank_d;
+      win_head_q  <= head_d;
       win_first_q <= keep & ~cur_block;
       win_wait_q  <= wait_d;
       win_roh_q   <= roh_d;

@@ -144,6 +144,7 @@ module sk_xbar_syn_top #(
 
   // requester side of the crossbar
   wire [    NREQ*BANKS-1:0] xb_req;
+  wire [    NREQ*BANKS-1:0] xb_head;
   wire [    NREQ*BANKS-1:0] xb_gnt;
   wire [          NREQ-1:0] xb_acc_valid;
   wire [   NREQ*BANK_W-1:0] xb_acc_bank;
@@ -274,6 +275,7 @@ module sk_xbar_syn_top #(
           .lock_word       (lock_word_q),
           .bank_run        (bank_run_q),
           .win_req         (xb_req[gw*BANKS+:BANKS]),
+          .win_head        (xb_head[gw*BANKS+:BANKS]),
           .win_gnt         (xb_gnt[gw*BANKS+:BANKS]),
           .win_acc_valid   (xb_acc_valid[gw]),
           .win_acc_bank    (xb_acc_bank[gw*BANK_W+:BANK_W]),
@@ -321,6 +323,7 @@ module sk_xbar_syn_top #(
           .lock_word       (lock_word_q),
           .bank_run        (bank_run_q),
           .win_req         (xb_req[(PORTS+gw)*BANKS+:BANKS]),
+          .win_head        (xb_head[(PORTS+gw)*BANKS+:BANKS]),
           .win_gnt         (xb_gnt[(PORTS+gw)*BANKS+:BANKS]),
           .win_acc_valid   (xb_acc_valid[PORTS+gw]),
           .win_acc_bank    (xb_acc_bank[(PORTS+gw)*BANK_W+:BANK_W]),
@@ -342,6 +345,7 @@ module sk_xbar_syn_top #(
 
   // rmw engine and scrubber
   assign xb_req[REQ_RMW*BANKS+:NENG*BANKS]            = eng_req_q;
+  assign xb_head[REQ_RMW*BANKS+:NENG*BANKS]           = {NENG * BANKS{1'b0}};
   assign xb_acc_valid[REQ_RMW+:NENG]                  = eng_acc_valid_q;
   assign xb_acc_bank[REQ_RMW*BANK_W+:NENG*BANK_W]     = eng_acc_bank_q;
   assign xb_acc_we[REQ_RMW+:NENG]                     = eng_acc_we_q;
@@ -362,6 +366,7 @@ module sk_xbar_syn_top #(
       .clk         (clk),
       .rst_n       (rst_n),
       .xb_req      (xb_req),
+      .xb_head     (xb_head),
       .xb_gnt      (xb_gnt),
       .xb_acc_valid(xb_acc_valid),
       .xb_acc_bank (xb_acc_bank),
