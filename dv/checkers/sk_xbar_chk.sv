@@ -14,6 +14,7 @@ module sk_xbar_chk #(
     clk,
     rst_n,
     xb_req,
+    xb_head,
     xb_gnt,
     xb_acc_valid,
     xb_acc_bank,
@@ -30,6 +31,7 @@ module sk_xbar_chk #(
   input logic clk;
   input logic rst_n;
   input logic [NREQ*BANKS-1:0] xb_req;
+  input logic [NREQ*BANKS-1:0] xb_head;
   input logic [NREQ*BANKS-1:0] xb_gnt;
   input logic [NREQ-1:0] xb_acc_valid;
   input logic [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -41,6 +43,7 @@ module sk_xbar_chk #(
   input logic [LANES-1:0] ln_valid;
 
   logic [ BANKS*NREQ-1:0] chk_gnt_of_bank;
+  logic [ BANKS*NREQ-1:0] chk_head_req;
   logic [ NREQ*BANKS-1:0] chk_in_of_req;
   logic [LANES*BANKS-1:0] chk_ret;
 
@@ -54,7 +57,8 @@ module sk_xbar_chk #(
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < NREQ; r++) begin
         chk_gnt_of_bank[b*NREQ+r] = xb_gnt[r*BANKS+b];
-        chk_in_of_req[r*BANKS+b]  = bk_in_valid[b] && int'(bk_in_src[b*REQ_W+:REQ_W]) == r;
+        chk_head_req[b*NREQ+r] = xb_req[r*BANKS+b] && (r >= REQ_RMW || xb_head[r*BANKS+b]);
+        chk_in_of_req[r*BANKS+b] = bk_in_valid[b] && int'(bk_in_src[b*REQ_W+:REQ_W]) == r;
       end
       for (int l = 0; l < LANES; l++) begin
         chk_ret[l*BANKS+b] = bk_out_valid[b] && int'(bk_out_src[b*REQ_W+:REQ_W]) == chk_lane_req(l);
@@ -78,6 +82,13 @@ module sk_xbar_chk #(
                            xb_gnt[int'(bk_in_src[gb*REQ_W+:REQ_W])*BANKS+gb] &&
                            xb_acc_valid[bk_in_src[gb*REQ_W+:REQ_W]] &&
                            xb_acc_bank[int'(bk_in_src[gb*REQ_W+:REQ_W])*BANK_W+:BANK_W] == gb);
+
+      // a head requester that asks is preferred over requesters that are not
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       |chk_head_req[gb*NREQ+:NREQ] |=>
+                           |(chk_gnt_of_bank[gb*NREQ+:NREQ] & $past(
+          chk_head_req[gb*NREQ+:NREQ]
+      )));
 
       // the scrubber's guaranteed slot
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,6 +147,7 @@ bind sk_xbar sk_xbar_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .xb_req      (xb_req),
+    .xb_head     (xb_head),
     .xb_gnt      (xb_gnt),
     .xb_acc_valid(xb_acc_valid),
     .xb_acc_bank (xb_acc_bank),

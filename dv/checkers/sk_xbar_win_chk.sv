@@ -19,6 +19,7 @@ module sk_xbar_win_chk #(
     lock_word,
     bank_run,
     win_req,
+    win_head,
     win_gnt,
     win_acc_valid,
     win_acc_bank,
@@ -52,6 +53,7 @@ module sk_xbar_win_chk #(
   input logic [HAZ_N*WORD_W-1:0] lock_word;
   input logic [BANKS-1:0] bank_run;
   input logic [BANKS-1:0] win_req;
+  input logic [BANKS-1:0] win_head;
   input logic [BANKS-1:0] win_gnt;
   input logic win_acc_valid;
   input logic [BANK_W-1:0] win_acc_bank;
@@ -96,6 +98,7 @@ module sk_xbar_win_chk #(
   logic [WIN_N-1:0] chk_elig;
   logic [WIN_N-1:0] chk_pelig;
   logic [BANKS-1:0] chk_ebank;
+  logic [BANKS-1:0] chk_head;
   logic [HAZ_N-1:0] chk_wait;
   logic [BANKS-1:0] chk_pend;
   logic [WIN_N-1:0] chk_held;
@@ -186,6 +189,17 @@ module sk_xbar_win_chk #(
       if (acc_oh[i]) chk_acc_boh[win_bank_q[i*BANK_W+:BANK_W]] = 1'b1;
     end
     chk_count = 4'($countones(win_vld_q));
+
+    // head bank: the oldest eligible entry's
+    chk_head  = '0;
+    for (int i = 0; i < WIN_N; i++) begin
+      bit oldest;
+      oldest = chk_elig[i];
+      for (int j = 0; j < WIN_N; j++) begin
+        if (j != i && chk_elig[j] && win_older_q[j*WIN_N+i]) oldest = 1'b0;
+      end
+      if (oldest) chk_head[win_bank_q[i*BANK_W+:BANK_W]] = 1'b1;
+    end
   end
 
   // eligibility registers equal their definition one cycle later
@@ -195,6 +209,8 @@ module sk_xbar_win_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    win_first_q == (win_vld_q & ~chk_new & ~chk_block));
   assert property (@(posedge clk) disable iff (!rst_n) win_lock_wait == chk_wait);
+  assert property (@(posedge clk) disable iff (!rst_n) win_head == chk_head);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(win_head));
 
   // outputs derived from the entries
   assert property (@(posedge clk) disable iff (!rst_n) win_pend == chk_pend);
@@ -321,6 +337,7 @@ bind sk_xbar_win sk_xbar_win_chk #(
     .lock_word     (lock_word),
     .bank_run      (bank_run),
     .win_req       (win_req),
+    .win_head      (win_head),
     .win_gnt       (win_gnt),
     .win_acc_valid (win_acc_valid),
     .win_acc_bank  (win_acc_bank),

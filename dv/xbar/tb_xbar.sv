@@ -59,6 +59,7 @@ module tb_xbar #(
   wire [NWIN*HAZ_N-1:0] win_lock_wait;
 
   wire [NREQ*BANKS-1:0] xb_req;
+  wire [NREQ*BANKS-1:0] xb_head;
   wire [NREQ*BANKS-1:0] xb_gnt;
   wire [NREQ-1:0] xb_acc_valid;
   wire [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -120,6 +121,7 @@ module tb_xbar #(
           .lock_word       (lock_word),
           .bank_run        (bank_run),
           .win_req         (xb_req[gw*BANKS+:BANKS]),
+          .win_head        (xb_head[gw*BANKS+:BANKS]),
           .win_gnt         (xb_gnt[gw*BANKS+:BANKS]),
           .win_acc_valid   (xb_acc_valid[gw]),
           .win_acc_bank    (xb_acc_bank[gw*BANK_W+:BANK_W]),
@@ -140,6 +142,7 @@ module tb_xbar #(
   endgenerate
 
   assign xb_req[REQ_RMW*BANKS+:2*BANKS] = eng_req;
+  assign xb_head[REQ_RMW*BANKS+:2*BANKS] = '0;
   assign xb_acc_valid[REQ_RMW+:2] = eng_acc_valid;
   assign xb_acc_bank[REQ_RMW*BANK_W+:2*BANK_W] = eng_acc_bank;
   assign xb_acc_we[REQ_RMW+:2] = eng_acc_we;
@@ -160,6 +163,7 @@ module tb_xbar #(
       .clk         (clk),
       .rst_n       (rst_n),
       .xb_req      (xb_req),
+      .xb_head     (xb_head),
       .xb_gnt      (xb_gnt),
       .xb_acc_valid(xb_acc_valid),
       .xb_acc_bank (xb_acc_bank),

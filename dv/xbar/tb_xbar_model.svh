@@ -73,12 +73,13 @@ logic [HAZ_N*WORD_W-1:0] lw2;
 logic [BANKS-1:0] run1;
 logic [BANKS-1:0] run2;
 
-// arbiter model
-int m_used[BANKS][NREQ];
+// arbiter model: pointer as the set of requesters at or after it, count of the pointer's
+// requester, head banks of the windows
+int m_used[BANKS];
 bit m_start[BANKS][NREQ];
 int m_gq[BANKS];
-bit m_new[BANKS];
 bit m_ovr[BANKS];
+bit m_head[NWIN][BANKS];
 
 // bank and lane model
 logic [STORED_W-1:0] mem[int];
@@ -142,13 +143,10 @@ task automatic model_clear();
     rm_pend[w] = 1'b0;
   end
   for (int b = 0; b < BANKS; b++) begin
-    for (int r = 0; r < NREQ; r++) begin
-      m_used[b][r]  = 0;
-      m_start[b][r] = 1'b1;
-    end
-    m_gq[b]  = NONE;
-    m_new[b] = 1'b0;
-    m_ovr[b] = 1'b0;
+    for (int r = 0; r < NREQ; r++) m_start[b][r] = 1'b1;
+    m_used[b] = 0;
+    m_gq[b]   = NONE;
+    m_ovr[b]  = 1'b0;
     s1_v[b]  = 1'b0;
   end
   for (int l = 0; l < LANES; l++) ln_v1[l] = 1'b0;
@@ -225,6 +223,7 @@ task automatic check_window(input int w);
   int first[BANKS];
   int second[BANKS];
   logic [BANKS-1:0] exp_req;
+  logic [BANKS-1:0] exp_head;
   logic [BANKS-1:0] exp_pend;
   logic [HAZ_N-1:0] exp_wait;
   int acc_i;
@@ -234,6 +233,7 @@ task automatic check_window(input int w);
 
   n = sh_n[w];
   exp_req = '0;
+  exp_head = '0;
   exp_pend = '0;
   exp_wait = '0;
   for (int b = 0; b < BANKS; b++) begin
@@ -255,6 +255,8 @@ task automatic check_window(input int w);
     // a bank access whose word was not in the table and whose bank ran last cycle
     open[i] = !fresh && !sh[w][i].part && run1[b] && !m_locked(lv1, lw1, sh[w][i].word);
     elig[i] = open[i] && !blocked[i];
+    // head bank: the oldest eligible entry's
+    if (elig[i] && exp_head == '0) exp_head[b] = 1'b1;
     exp_pend[b] = 1'b1;
     if (!fresh && !sh[w][i].part && !blocked[i] && run1[sh[w][i].bank]) begin
       for (int h = 0; h < HAZ_N; h++) begin
@@ -283,6 +285,9 @@ task automatic check_window(input int w);
 
   if (xb_req[w*BANKS+:BANKS] !== exp_req)
     fail($sformatf("window %0d: request %b, model %b", w, xb_req[w*BANKS+:BANKS], exp_req));
+  if (xb_head[w*BANKS+:BANKS] !== exp_head)
+    fail($sformatf("window %0d: head bank %b, model %b", w, xb_head[w*BANKS+:BANKS], exp_head));
+  for (int b = 0; b < BANKS; b++) m_head[w][b] = exp_head[b];
   if (win_pend[w*BANKS+:BANKS] !== exp_pend)
     fail($sformatf("window %0d: pending banks %b, model %b", w, win_pend[w*BANKS+:BANKS], exp_pend
          ));
@@ -378,10 +383,12 @@ endtask
 task automatic check_bank(input int b);
   int g;
   bit acc;
-  bit credit[NREQ];
   bit start[NREQ];
   bit req[NREQ];
-  bit cand_any;
+  bit head[NREQ];
+  bit head_any;
+  bit at_ptr;
+  int used;
   bit override;
   int pick;
 
@@ -405,38 +412,37 @@ task automatic check_bank(input int b);
     st_bank_acc[b]++;
   end
 
-  // state as it will be if the grant is accepted
-  for (int r = 0; r < NREQ; r++) begin
-    if (g != NONE && m_new[b]) credit[r] = (r != g) || m_weight(r) > 1;
-    else if (g != NONE && !m_ovr[b] && r == g) credit[r] = m_used[b][r] < m_weight(r) - 1;
-    else credit[r] = m_used[b][r] < m_weight(r);
-    start[r] = (g != NONE && m_new[b]) ? (r > g) : m_start[b][r];
-    req[r]   = xb_req[r*BANKS+b];
+  // pointer and count as they will be if the grant is accepted
+  for (int r = 0; r < NREQ; r++) start[r] = m_start[b][r];
+  used = m_used[b];
+  if (g != NONE && !m_ovr[b]) begin
+    at_ptr = m_start[b][g];
+    for (int r = 0; r < g; r++) if (m_start[b][r]) at_ptr = 1'b0;
+    used = (at_ptr ? m_used[b] : 0) + 1;
+    for (int r = 0; r < NREQ; r++) start[r] = (used >= m_weight(g)) ? (r > g) : (r >= g);
+    if (used >= m_weight(g)) used = 0;
   end
 
-  cand_any = 1'b0;
-  for (int r = 0; r < NREQ; r++) if (req[r] && credit[r]) cand_any = 1'b1;
+  // head requesters first, then the first from the pointer
+  head_any = 1'b0;
+  for (int r = 0; r < NREQ; r++) begin
+    req[r]  = xb_req[r*BANKS+b];
+    head[r] = (r >= REQ_RMW) || m_head[r][b];
+    if (req[r] && head[r]) head_any = 1'b1;
+  end
   override = scrub_urgent && req[REQ_SCRUB];
   pick = NONE;
   if (override) pick = REQ_SCRUB;
-  for (int r = 0; r < NREQ; r++) if (pick == NONE && req[r] && credit[r] && start[r]) pick = r;
-  for (int r = 0; r < NREQ; r++) if (pick == NONE && req[r] && credit[r]) pick = r;
-  for (int r = 0; r < NREQ; r++) if (pick == NONE && req[r] && start[r]) pick = r;
-  for (int r = 0; r < NREQ; r++) if (pick == NONE && req[r]) pick = r;
+  for (int r = 0; r < NREQ; r++)
+  if (pick == NONE && req[r] && (head[r] || !head_any) && start[r]) pick = r;
+  for (int r = 0; r < NREQ; r++) if (pick == NONE && req[r] && (head[r] || !head_any)) pick = r;
 
   // commit on accept
-  if (acc) begin
-    if (m_new[b]) begin
-      for (int r = 0; r < NREQ; r++) begin
-        m_used[b][r]  = (r == g) ? 1 : 0;
-        m_start[b][r] = r > g;
-      end
-    end else if (!m_ovr[b] && m_used[b][g] < 15) begin
-      m_used[b][g]++;
-    end
+  if (acc && !m_ovr[b]) begin
+    for (int r = 0; r < NREQ; r++) m_start[b][r] = start[r];
+    m_used[b] = used;
   end
   m_gq[b]  = pick;
-  m_new[b] = !override && !cand_any;
   m_ovr[b] = override;
 endtask
 
@@ -780,8 +786,9 @@ task automatic test_share();
       endcase
       xb_weight[r*WT_W+:WT_W] = WT_W'(w);
     end
+    // the bench engines pause a cycle after each access and get one access per pointer turn
     tw = 0;
-    for (int r = 0; r < NREQ; r++) tw += m_weight(r);
+    for (int r = 0; r < NREQ; r++) tw += (r >= NWIN) ? 1 : m_weight(r);
     run_cycles(300);
     stats_clear();
     run_cycles(20000);
@@ -791,7 +798,7 @@ task automatic test_share();
       real share;
       real want;
       share = real'(st_acc[r]) / real'(st_bank_acc[0]);
-      want  = real'(m_weight(r)) / real'(tw);
+      want  = real'((r >= NWIN) ? 1 : m_weight(r)) / real'(tw);
       if (want > top) top = want;
       if (share - want > worst) worst = share - want;
       if (want - share > worst) worst = want - share;
