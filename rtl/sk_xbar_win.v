@@ -156,6 +156,7 @@ module sk_xbar_win #(
   reg     [       BANKS-1:0] ebank_d;
   reg     [       BANKS-1:0] sbank_d;
   reg     [       WIN_N-1:0] head_oh;
+  reg     [      BANK_W-1:0] head_bank;
   reg     [       BANKS-1:0] head_d;
   reg     [       HAZ_N-1:0] wait_d;
 
@@ -331,12 +332,15 @@ module sk_xbar_win #(
       if (sec_d[i]) sbank_d = sbank_d | win_boh_q[i*BANKS+:BANKS];
     end
 
-    // head bank: the bank of the oldest eligible entry
-    head_oh = sk_win_oldest(elig_d, win_older_q);
-    head_d  = {BANKS{1'b0}};
+    // head bank: the bank of the oldest eligible entry. It is taken from the bank numbers, not
+    // the one-hot banks, to keep load off the one-hot flops that start the accept path.
+    head_oh   = sk_win_oldest(elig_d, win_older_q);
+    head_bank = {BANK_W{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
-      if (head_oh[i]) head_d = head_d | win_boh_q[i*BANKS+:BANKS];
+      if (head_oh[i]) head_bank = head_bank | win_bank_q[i*BANK_W+:BANK_W];
     end
+    head_d = {BANKS{1'b0}};
+    head_d[head_bank] = |head_oh;
 
     wait_d = {HAZ_N{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
