@@ -463,7 +463,9 @@ handed-off entry, the deny while QACTIVE is high and the withdrawal were each sw
 and each failure was found. The pipeline model leaves out retention, a second bank, dropped grants,
 the second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It
 computes a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do.
-The message model leaves out cycle timing, more than one outstanding access per stream, the
+The message model leaves out cycle timing, so a port request counts as waiting for its bank from
+its issue, where the design counts a burst from the third cycle after its handshake. It also
+leaves out more than one outstanding access per stream, the
 anti-starvation rule, block reset and the loss of data in a fill exit. The counterexamples are top-level tests (``model_starve``,
 ``model_fix1``, ``model_fix6``, ``qch_wb_pending``, ``qch_withdraw``, ``qch_toggle``).
 
@@ -568,15 +570,36 @@ never dropped or answered with an error.
 
 In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 8`` cycles, so that every access it was
 granted before has left the decoder lanes and every patrol write-back that such an access caused
-is queued. It then denies when any of these holds: the read-modify-write table holds an entry of
-the bank, a patrol write-back for the bank is queued in the scrubber, or QACTIVE is high. Otherwise
-it accepts, QACCEPTn falls and the macro clock is gated. No partial write and no patrol correction
+is queued. In the last drain cycle it then denies when any of these holds: the read-modify-write
+table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
+waits for the bank in that cycle (below), or QACTIVE is high. Otherwise it accepts, QACCEPTn falls
+and the macro clock is gated. No partial write and no patrol correction
 of the bank is pending when QACCEPTn falls. A request in the fill or in an exit pass is denied at
 once, and the pass goes on.
 
-QACTIVE is high while an access in a port's read or write window, or an entry of the
-read-modify-write table, is for the bank, in every state. A burst still in an AR or AW queue, or a
-write word still being assembled, is not seen until its word enters the window.
+Work waits for bank b in cycle t when any of the following is for b in that cycle:
+
+- a word in a port's read or write window
+- an entry of the read-modify-write table
+- a merged write word between W assembly and the write window
+- an accepted burst whose AR or AW handshake was in cycle t - 3 or earlier and which has not yet
+  been sequenced, meaning that its last read beat enters the read window, or its last W beat is
+  taken, in cycle t or later
+
+A burst is for every bank that holds a word of its address range. The range is the words from the
+burst's start address to its last beat by ``AxLEN`` for INCR, the whole wrap container for WRAP, and
+the one addressed word for FIXED, at any AxSIZE. It is taken whole until the burst is sequenced,
+including words whose beats have already left, words with no strobe set and words after an early
+WLAST. A burst that starts outside the cube or is illegal has an empty range. QACTIVE is high in
+cycle t + 1 exactly when work waits for the bank in cycle t, in every state.
+
+A burst is therefore counted from the third cycle after its handshake at the latest, and its first
+read beat can be counted earlier through the window. A burst accepted in one of the last three
+drain cycles (cycles d - 2 to d, with d the last) may be left out of the deny test. The request is
+then accepted with the burst in its queue. The burst is not answered with an error, its accesses
+wait until the bank runs again, and QACTIVE rises no later than the fourth cycle after its
+handshake, so the controller learns of it and can raise QREQn. A burst accepted while the bank is
+retained is handled in the same way.
 
 The exit pass reads every row of the bank in row order through the scrub lane and, with exclusive
 access to the bank, writes a corrected word back as corrected, and an uncorrectable or

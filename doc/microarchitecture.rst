@@ -363,9 +363,33 @@ same edge as the state.
 The drain counts ``DRAIN_CYCLES = DEC_LAT + 8`` cycles from ``sk_params.vh``. The bank enters the
 drain in the cycle after it sees QREQn low, so QACCEPTn falls ``DRAIN_CYCLES + 3`` clock edges
 after the edge at which the first synchronizer flop samples QREQn low. In the last drain cycle the bank
-denies when ``pwr_haz_busy``, ``pwr_wb_pend`` or the QACTIVE flop is high. A QREQn seen high in
-any drain cycle, the last one included, withdraws the request. QACTIVE is ``pwr_waiting`` one
-cycle later.
+denies when ``pwr_haz_busy``, ``pwr_wb_pend``, ``pwr_waiting`` or the QACTIVE flop is high. A QREQn
+seen high in any drain cycle, the last one included, withdraws the request. QACTIVE is
+``pwr_waiting`` one cycle later.
+
+``pwr_waiting`` of bank b is the OR, at the top, of bit b of every stream's ``win_pend``, of
+``haz_bank_busy`` and of every stream's queued-bank vector (``rd_queued``, ``wr_queued``). The
+queued-bank vector of a stream comes from ``sk_axi_banks``, which keeps one slot for each burst
+accepted and not yet sequenced, ``AQ_DEPTH + 1`` slots in acceptance order (the queue and the
+sequencer together hold at most that many). A slot is taken at the handshake and freed in the
+cycle the stream reports the burst sequenced: the read stream when the last beat fires, the write
+stream when the last W beat is taken. The burst's bank mask is computed in two registered stages
+from the handshake's address, length, size, type and burst check, and written into the slot at the
+end of the second cycle after the handshake unless the slot was freed before. The vector is the OR
+of the slot masks, so a burst counts from the third cycle after its handshake. The write stream
+ORs in the bank of each word in its encoder stage, kept in a two-entry shadow that follows the
+stage's pushes and pops, so a merged word counts from the cycle after it leaves W assembly until
+its push into the window.
+
+The mask is computed from the burst's word range. Every burst type covers one run of consecutive
+words: from the start word to the word of the last beat (start address aligned to the size, plus
+``AxLEN`` times the size) for INCR, the words of the wrap container for WRAP, and the start word for
+FIXED. The first stage forms the first and last word of the run. A legal burst stays in its 4 KiB
+page, so the last word is formed by a 12-bit add. The second stage maps the run to banks. Within
+one aligned group of ``BANKS`` words the bank is the low field XORed with the fold of the upper
+fields, which is the same for the whole group. A run that contains a whole group covers every
+bank. Any other run lies in at most two groups, and each part is a range of low fields, turned into
+a thermometer mask and permuted by its group's fold. A burst with an error kind gets an empty mask.
 
 The clock enable drives the latch of ``sk_clock_gate``, which is open while the clock is low. It
 is high from the first cycle of a fill or exit pass, two cycles before the first fill row reaches
@@ -397,7 +421,7 @@ bank, so every bank fills in parallel, and ends each pass with ``pwr_fill_done``
    * - ``pwr_waiting``
      - in
      - 1
-     - a window entry or RMW entry is for the bank
+     - work waits for the bank: a window or RMW entry, a word in a write encoder stage or a queued burst
    * - ``pwr_haz_busy``
      - in
      - 1
