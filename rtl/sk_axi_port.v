@@ -51,6 +51,7 @@ module sk_axi_port #(
     rd_acc_code,
     rd_acc_tag,
     rd_pend,
+    rd_queued,
     rd_lock_wait,
     wr_req,
     wr_gnt,
@@ -61,6 +62,7 @@ module sk_axi_port #(
     wr_acc_code,
     wr_acc_tag,
     wr_pend,
+    wr_queued,
     wr_lock_wait,
     rmw_valid,
     rmw_ready,
@@ -133,6 +135,7 @@ module sk_axi_port #(
   output [STORED_W-1:0] rd_acc_code;
   output [TAG_W-1:0] rd_acc_tag;
   output [BANKS-1:0] rd_pend;
+  output [BANKS-1:0] rd_queued;
   output [HAZ_N-1:0] rd_lock_wait;
 
   // write-stream requester
@@ -145,6 +148,7 @@ module sk_axi_port #(
   output [STORED_W-1:0] wr_acc_code;
   output [TAG_W-1:0] wr_acc_tag;
   output [BANKS-1:0] wr_pend;
+  output [BANKS-1:0] wr_queued;
   output [HAZ_N-1:0] wr_lock_wait;
 
   // rmw intake and completion
@@ -202,6 +206,7 @@ module sk_axi_port #(
       .wr_acc_code   (wr_acc_code),
       .wr_acc_tag    (wr_acc_tag),
       .wr_pend       (wr_pend),
+      .wr_queued     (wr_queued),
       .wr_lock_wait  (wr_lock_wait),
       .rmw_valid     (rmw_valid),
       .rmw_ready     (rmw_ready),
@@ -254,6 +259,7 @@ module sk_axi_port #(
       .rd_acc_code    (rd_acc_code),
       .rd_acc_tag     (rd_acc_tag),
       .rd_pend        (rd_pend),
+      .rd_queued      (rd_queued),
       .rd_lock_wait   (rd_lock_wait),
       .lock_valid     (lock_valid),
       .lock_word      (lock_word),

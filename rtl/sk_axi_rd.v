@@ -34,6 +34,7 @@ module sk_axi_rd #(
     rd_acc_code,
     rd_acc_tag,
     rd_pend,
+    rd_queued,
     rd_lock_wait,
     lock_valid,
     lock_word,
@@ -87,6 +88,7 @@ module sk_axi_rd #(
   output [STORED_W-1:0] rd_acc_code;
   output [TAG_W-1:0] rd_acc_tag;
   output [BANKS-1:0] rd_pend;
+  output [BANKS-1:0] rd_queued;
   output [HAZ_N-1:0] rd_lock_wait;
 
   // lock broadcast and bank state
@@ -220,6 +222,29 @@ module sk_axi_rd #(
       rd_burst_q    <= rd_cur_burst;
     end
   end
+
+  // banks of the bursts not yet sequenced, for qactive
+  sk_axi_banks #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_banks (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bq_push (ar_push),
+      .bq_addr (s_axi_araddr[SEQ_AW-1:0]),
+      .bq_len  (s_axi_arlen),
+      .bq_size (s_axi_arsize),
+      .bq_burst(s_axi_arburst),
+      .bq_kind (ar_kind),
+      .bq_pop  (rd_fire && rd_cur_last),
+      .bq_banks(rd_queued)
+  );
 
   // read window
   /* verilator lint_off UNUSEDSIGNAL */

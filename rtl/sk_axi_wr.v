@@ -36,6 +36,7 @@ module sk_axi_wr #(
     wr_acc_code,
     wr_acc_tag,
     wr_pend,
+    wr_queued,
     wr_lock_wait,
     rmw_valid,
     rmw_ready,
@@ -119,6 +120,7 @@ module sk_axi_wr #(
   output [STORED_W-1:0] wr_acc_code;
   output [TAG_W-1:0] wr_acc_tag;
   output [BANKS-1:0] wr_pend;
+  output [BANKS-1:0] wr_queued;
   output [HAZ_N-1:0] wr_lock_wait;
 
   // rmw intake and completion
@@ -368,6 +370,81 @@ module sk_axi_wr #(
   wire ef_win_ready;
 
   assign ef_pop = !ef_empty && ef_win_ready;
+
+  // banks of the words in the encoder stage, a shadow of its two entries
+  reg [BANKS-1:0] eb_head_q;
+  reg [BANKS-1:0] eb_next_q;
+  reg eb_head_valid_q;
+  reg eb_next_valid_q;
+  reg [BANKS-1:0] eb_push_boh;
+
+  always @(*) begin
+    eb_push_boh = {BANKS{1'b0}};
+    eb_push_boh[sk_bank_of(wr_cur_word)] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eb_head_q       <= {BANKS{1'b0}};
+      eb_next_q       <= {BANKS{1'b0}};
+      eb_head_valid_q <= 1'b0;
+      eb_next_valid_q <= 1'b0;
+    end else begin
+      case ({
+        ef_push, ef_pop
+      })
+        2'b01: begin
+          eb_head_q       <= eb_next_q;
+          eb_head_valid_q <= eb_next_valid_q;
+          eb_next_valid_q <= 1'b0;
+        end
+        2'b10: begin
+          if (eb_head_valid_q) begin
+            eb_next_q       <= eb_push_boh;
+            eb_next_valid_q <= 1'b1;
+          end else begin
+            eb_head_q       <= eb_push_boh;
+            eb_head_valid_q <= 1'b1;
+          end
+        end
+        2'b11: begin
+          eb_head_q       <= eb_next_valid_q ? eb_next_q : eb_push_boh;
+          eb_head_valid_q <= 1'b1;
+          eb_next_q       <= eb_push_boh;
+          eb_next_valid_q <= eb_next_valid_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  wire [BANKS-1:0] wr_seq_banks;
+
+  assign wr_queued = wr_seq_banks | (eb_head_q & {BANKS{eb_head_valid_q}}) |
+      (eb_next_q & {BANKS{eb_next_valid_q}});
+
+  // banks of the bursts not yet sequenced
+  sk_axi_banks #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_banks (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bq_push (aw_push),
+      .bq_addr (s_axi_awaddr[SEQ_AW-1:0]),
+      .bq_len  (s_axi_awlen),
+      .bq_size (s_axi_awsize),
+      .bq_burst(s_axi_awburst),
+      .bq_kind (aw_kind),
+      .bq_pop  (wr_beat && wr_end),
+      .bq_banks(wr_seq_banks)
+  );
 
   sk_xbar_win #(
       .DATA_W(DATA_W),

@@ -12,6 +12,7 @@ sk_clock_gate.v
 sk_sram_1p.v
 sk_rf_1r1w.v
 sk_axi_addr.v
+sk_axi_banks.v
 sk_axi_rd.v
 sk_axi_wr.v
 sk_axi_port.v

@@ -104,6 +104,7 @@ module sk_ecc_top #(
   wire [ NREQ*STORED_W-1:0] xb_acc_code;
   wire [    NREQ*TAG_W-1:0] xb_acc_tag;
   wire [    NREQ*BANKS-1:0] req_pend;
+  wire [    NREQ*BANKS-1:0] req_queued;
   wire [    NREQ*HAZ_N-1:0] req_lock_wait;
 
   // bank side of the crossbar
@@ -300,6 +301,7 @@ module sk_ecc_top #(
           .rd_acc_code    (xb_acc_code[(REQ_RD0+p)*STORED_W+:STORED_W]),
           .rd_acc_tag     (xb_acc_tag[(REQ_RD0+p)*TAG_W+:TAG_W]),
           .rd_pend        (req_pend[(REQ_RD0+p)*BANKS+:BANKS]),
+          .rd_queued      (req_queued[(REQ_RD0+p)*BANKS+:BANKS]),
           .rd_lock_wait   (req_lock_wait[(REQ_RD0+p)*HAZ_N+:HAZ_N]),
           .wr_req         (xb_req[(REQ_WR0+p)*BANKS+:BANKS]),
           .wr_gnt         (xb_gnt[(REQ_WR0+p)*BANKS+:BANKS]),
@@ -310,6 +312,7 @@ module sk_ecc_top #(
           .wr_acc_code    (xb_acc_code[(REQ_WR0+p)*STORED_W+:STORED_W]),
           .wr_acc_tag     (xb_acc_tag[(REQ_WR0+p)*TAG_W+:TAG_W]),
           .wr_pend        (req_pend[(REQ_WR0+p)*BANKS+:BANKS]),
+          .wr_queued      (req_queued[(REQ_WR0+p)*BANKS+:BANKS]),
           .wr_lock_wait   (req_lock_wait[(REQ_WR0+p)*HAZ_N+:HAZ_N]),
           .rmw_valid      (rmw_in_valid[p]),
           .rmw_ready      (rmw_in_ready[p]),
@@ -411,11 +414,13 @@ module sk_ecc_top #(
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire [NREQ-1:0] pend_of_bank;
+      wire [NREQ-1:0] queued_of_bank;
       genvar r;
       for (r = 0; r < NREQ; r = r + 1) begin : g_pend
-        assign pend_of_bank[r] = req_pend[r*BANKS+b];
+        assign pend_of_bank[r]   = req_pend[r*BANKS+b];
+        assign queued_of_bank[r] = req_queued[r*BANKS+b];
       end
-      assign bank_waiting[b] = |pend_of_bank;
+      assign bank_waiting[b] = |pend_of_bank || |queued_of_bank;
 
       sk_bank #(
           .DATA_W  (DATA_W),
@@ -540,6 +545,8 @@ module sk_ecc_top #(
       .sc_lock_wait     (req_lock_wait[REQ_SCRUB*HAZ_N+:HAZ_N])
   );
   assign req_pend[REQ_SCRUB*BANKS+:BANKS] = {BANKS{1'b0}};
+  assign req_queued[REQ_SCRUB*BANKS+:BANKS] = {BANKS{1'b0}};
+  assign req_queued[REQ_RMW*BANKS+:BANKS] = {BANKS{1'b0}};
 
   // decoder lanes
   genvar l;
