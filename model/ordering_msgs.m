@@ -154,8 +154,8 @@ begin
   return false;
 end;
 
--- an access in a port window or a table entry is for the bank; the patrol
--- and a waiting stored fault do not count
+-- a port request from its issue, queued or in a window, or a table entry is
+-- for the bank; the patrol and a waiting stored fault do not count
 function qactive(): boolean;
 begin
   for p: port_t do
