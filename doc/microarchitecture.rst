@@ -752,10 +752,6 @@ or a patrol read of the word is served within a bound.
      - out
      - as the window
      - the hazard table contents
-   * - ``lock_alloc_valid``, ``lock_alloc_word``
-     - out
-     - 1, ``WORD_W``
-     - the word allocated this cycle (neither the windows nor the scrubber use it)
    * - ``lock_wait``
      - in
      - ``NREQ x HAZ_N``

@@ -151,9 +151,6 @@ module sk_ecc_top #(
   wire [         HAZ_N-1:0] lock_valid;
   wire [  HAZ_N*WORD_W-1:0] lock_word;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the rmw engine still drives its allocation broadcast, which no unit reads
-  wire                      lock_alloc_valid;
-  wire [        WORD_W-1:0] lock_alloc_word;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         BANKS-1:0] haz_bank_busy;
 
@@ -662,8 +659,6 @@ module sk_ecc_top #(
       .bank_run        (bank_run),
       .lock_valid      (lock_valid),
       .lock_word       (lock_word),
-      .lock_alloc_valid(lock_alloc_valid),
-      .lock_alloc_word (lock_alloc_word),
       .lock_wait       (req_lock_wait),
       .xb_acc_valid    (xb_acc_valid),
       .xb_acc_bank     (xb_acc_bank),

@@ -29,8 +29,6 @@ module sk_rmw #(
     bank_run,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     lock_wait,
     xb_acc_valid,
     xb_acc_bank,
@@ -117,8 +115,6 @@ module sk_rmw #(
   // lock broadcast and the waits on it
   output [HAZ_N-1:0] lock_valid;
   output [HAZ_N*WORD_W-1:0] lock_word;
-  output lock_alloc_valid;
-  output [WORD_W-1:0] lock_alloc_word;
   input [NREQ*HAZ_N-1:0] lock_wait;
   input [NREQ-1:0] xb_acc_valid;
   input [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -448,11 +444,9 @@ module sk_rmw #(
     else alloc_kind = KIND_PART;
   end
 
-  assign in_port_ready    = port_ack_q;
-  assign in_scrub_ready   = src_pick[SRC_SCRUB];
-  assign in_inj_ready     = src_pick[SRC_INJ];
-  assign lock_alloc_valid = alloc_fire;
-  assign lock_alloc_word  = alloc_word;
+  assign in_port_ready  = port_ack_q;
+  assign in_scrub_ready = src_pick[SRC_SCRUB];
+  assign in_inj_ready   = src_pick[SRC_INJ];
 
   // interleaved parity of the entry payload, bit i in group i mod 8
   always @* begin

@@ -22,8 +22,8 @@ module sk_rmw_chk #(
     bank_run,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
+    alloc_fire,
+    alloc_word,
     rmw_req,
     rmw_gnt,
     rmw_acc_valid,
@@ -80,8 +80,8 @@ module sk_rmw_chk #(
   input logic [BANKS-1:0] bank_run;
   input logic [HAZ_N-1:0] lock_valid;
   input logic [HAZ_N*WORD_W-1:0] lock_word;
-  input logic lock_alloc_valid;
-  input logic [WORD_W-1:0] lock_alloc_word;
+  input logic alloc_fire;
+  input logic [WORD_W-1:0] alloc_word;
   input logic [BANKS-1:0] rmw_req;
   input logic [BANKS-1:0] rmw_gnt;
   input logic rmw_acc_valid;
@@ -128,7 +128,7 @@ module sk_rmw_chk #(
       chk_port_q  <= '0;
     end else begin
       chk_live    <= 1'b1;
-      chk_alloc_q <= lock_alloc_valid ? alloc_oh : '0;
+      chk_alloc_q <= alloc_fire ? alloc_oh : '0;
       chk_port_q  <= src_pick[PORTS-1:0];
     end
   end
@@ -139,7 +139,7 @@ module sk_rmw_chk #(
     chk_busy  = '0;
     for (int h = 0; h < HAZ_N; h++) begin
       if (ent_st_q[h*ST_W+:ST_W] != ST_FREE) chk_busy[ent_bank_q[h*BANK_W+:BANK_W]] = 1'b1;
-      chk_alloc_hit[h] = ent_held[h] && ent_word_q[h*WORD_W+:WORD_W] == lock_alloc_word;
+      chk_alloc_hit[h] = ent_held[h] && ent_word_q[h*WORD_W+:WORD_W] == alloc_word;
     end
     chk_acc_st = ent_st_q[rmw_acc_tag[HAZ_W-1:0]*ST_W+:ST_W];
     chk_ln_st = ent_st_q[rmw_ln_tag[HAZ_W-1:0]*ST_W+:ST_W];
@@ -156,19 +156,19 @@ module sk_rmw_chk #(
   // intake handshake: one source a cycle, only a valid one, only into a free slot
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_ready));
   assert property (@(posedge clk) disable iff (!rst_n) (chk_ready & ~chk_valid) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid == |chk_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire == |chk_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> $onehot(
       alloc_oh
   ) && (alloc_oh & ~ent_free) == '0);
 
   // a word is allocated only when no entry holds it (locked or barred) and its bank runs
-  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid |-> chk_alloc_hit == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid |-> bank_run[sk_bank_of(
-      lock_alloc_word
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> chk_alloc_hit == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> bank_run[sk_bank_of(
+      alloc_word
   )]);
 
   // a full table takes nothing
-  assert property (@(posedge clk) disable iff (!rst_n) ent_free == '0 |-> !lock_alloc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ent_free == '0 |-> !alloc_fire);
 
   // the allocation is locked from the next cycle
   assert property (@(posedge clk) disable iff (!rst_n) (chk_alloc_q & ~lock_valid) == '0);
@@ -206,7 +206,7 @@ module sk_rmw_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) haz_bank_busy == chk_busy);
   assert property (@(posedge clk) disable iff (!rst_n) lock_word == ent_word_q);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {chk_ready, lock_valid, lock_alloc_valid, rmw_req, rmw_acc_valid, done_valid, haz_bank_busy}
+      {chk_ready, lock_valid, alloc_fire, rmw_req, rmw_acc_valid, done_valid, haz_bank_busy}
   ));
 
   generate
@@ -266,7 +266,7 @@ module sk_rmw_chk #(
 
   cover property (@(posedge clk) disable iff (!rst_n) ent_free == '0);
   cover property (@(posedge clk) disable iff (!rst_n) ent_held[0] && ent_st_q[0+:ST_W] == ST_BAR);
-  cover property (@(posedge clk) disable iff (!rst_n) lock_alloc_valid && $countones(
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_fire && $countones(
       chk_valid
   ) > 2);
   cover property (@(posedge clk) disable iff (!rst_n) rmw_acc_valid && issue_valid);
@@ -297,8 +297,8 @@ bind sk_rmw sk_rmw_chk #(
     .bank_run        (bank_run),
     .lock_valid      (lock_valid),
     .lock_word       (lock_word),
-    .lock_alloc_valid(lock_alloc_valid),
-    .lock_alloc_word (lock_alloc_word),
+    .alloc_fire      (alloc_fire),
+    .alloc_word      (alloc_word),
     .rmw_req         (rmw_req),
     .rmw_gnt         (rmw_gnt),
     .rmw_acc_valid   (rmw_acc_valid),

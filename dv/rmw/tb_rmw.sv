@@ -71,8 +71,6 @@ module tb_rmw #(
   logic [BANKS-1:0] bank_run;
   wire [HAZ_N-1:0] lock_valid;
   wire [HAZ_N*WORD_W-1:0] lock_word;
-  wire lock_alloc_valid;
-  wire [WORD_W-1:0] lock_alloc_word;
   logic [NREQ*HAZ_N-1:0] lock_wait;
   logic [NREQ-1:0] xb_acc_valid;
   logic [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -93,6 +91,13 @@ module tb_rmw #(
   wire [PORTS*TAG_W-1:0] done_tag;
   wire [PORTS-1:0] done_err;
   wire [BANKS-1:0] haz_bank_busy;
+
+  // the engine's allocation, probed inside it since no unit takes it as a port
+  wire alloc_valid;
+  wire [WORD_W-1:0] alloc_word;
+
+  assign alloc_valid = dut.alloc_fire;
+  assign alloc_word  = dut.alloc_word;
 
   sk_rmw #(
       .DATA_W(DATA_W),
@@ -122,8 +127,6 @@ module tb_rmw #(
       .bank_run        (bank_run),
       .lock_valid      (lock_valid),
       .lock_word       (lock_word),
-      .lock_alloc_valid(lock_alloc_valid),
-      .lock_alloc_word (lock_alloc_word),
       .lock_wait       (lock_wait),
       .xb_acc_valid    (xb_acc_valid),
       .xb_acc_bank     (xb_acc_bank),
@@ -293,7 +296,7 @@ module tb_rmw #(
     model_reset();
     repeat (3) begin
       @(posedge clk);
-      if ({in_port_ready, in_scrub_ready, in_inj_ready, lock_alloc_valid, done_valid} != '0 ||
+      if ({in_port_ready, in_scrub_ready, in_inj_ready, alloc_valid, done_valid} != '0 ||
           lock_valid != '0 || rmw_req != '0 || rmw_acc_valid || haz_bank_busy != '0)
         fail("engine active in reset");
     end

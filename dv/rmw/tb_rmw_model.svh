@@ -341,20 +341,20 @@ task automatic sample_alloc();
   if (first_cycle) begin
     first_cycle = 1'b0;
     if ({in_inj_valid, in_scrub_valid, in_port_valid} != '0) begin
-      if (!lock_alloc_valid) fail("no allocation in the first cycle after reset");
+      if (!alloc_valid) fail("no allocation in the first cycle after reset");
       else st_first_alloc++;
     end
   end
   n_ready = $countones({in_inj_ready, in_scrub_ready});
-  if (n_ready > (lock_alloc_valid ? 1 : 0)) fail("intake ready and allocation disagree");
-  if (!lock_alloc_valid) return;
+  if (n_ready > (alloc_valid ? 1 : 0)) fail("intake ready and allocation disagree");
+  if (!alloc_valid) return;
   last_progress = cycle;
   src = -1;
   if (in_scrub_ready) src = PORTS;
   if (in_inj_ready) src = PORTS + 1;
-  i = widx(lock_alloc_word);
+  i = widx(alloc_word);
   if (i < 0) begin
-    fail($sformatf("allocation of a word never offered: %h", lock_alloc_word));
+    fail($sformatf("allocation of a word never offered: %h", alloc_word));
     return;
   end
   if (if_v[i]) fail($sformatf("word %0d allocated while an entry holds it", i));
@@ -362,7 +362,7 @@ task automatic sample_alloc();
   if (src < 0) begin
     // a port's offer; which port is known from next cycle's ready
     pa_v = 1'b1;
-    pa_word = int'(lock_alloc_word);
+    pa_word = int'(alloc_word);
     for (int p = 0; p < PORTS; p++) begin
       pa_valid[p] = in_port_valid[p];
       pa_offer[p].word = in_port_word[p*WORD_W+:WORD_W];
@@ -372,12 +372,12 @@ task automatic sample_alloc();
     end
     if_kind[i] = K_PART;
   end else if (src == PORTS) begin
-    if (!in_scrub_valid || in_scrub_word != lock_alloc_word)
+    if (!in_scrub_valid || in_scrub_word != alloc_word)
       fail("allocation does not match the scrub offer");
     if_kind[i] = K_SCRUB;
     scrub_pop();
   end else begin
-    if (!in_inj_valid || in_inj_word != lock_alloc_word)
+    if (!in_inj_valid || in_inj_word != alloc_word)
       fail("allocation does not match the injection offer");
     if_kind[i] = K_INJ;
     if_mask[i] = in_inj_mask;
@@ -571,7 +571,7 @@ task automatic sample_release();
       for (int r = 0; r < NREQ; r++) rec[r] = lock_wait[r*HAZ_N+h] && r != REQ_RMW;
       rec = rec & ~acc_here;
       if (rec != '0) st_bar_set++;
-      else if (lock_alloc_valid && lock_alloc_word == wd_addr[i]) st_relock_now++;
+      else if (alloc_valid && alloc_word == wd_addr[i]) st_relock_now++;
       bar_r[i] |= rec;
     end
   end
@@ -591,9 +591,9 @@ endfunction
 
 // the bar: a recorded waiter is served before its word is allocated again
 task automatic sample_bar();
-  if (lock_alloc_valid) begin
+  if (alloc_valid) begin
     int i;
-    i = widx(lock_alloc_word);
+    i = widx(alloc_word);
     if (i >= 0 && (bar_r[i] & ~acc_at_bank(wd_bank[i])) != '0)
       fail($sformatf("word %0d allocated before its recorded waiters %b were served", i, bar_r[i]));
   end
@@ -627,7 +627,7 @@ task automatic sample_waiters();
           if (bank_run[wd_bank[w_word[r]]]) lock_wait_next[r*HAZ_N+h] = 1'b1;
         end
       end
-      alloc = lock_alloc_valid && lock_alloc_word == wd_addr[w_word[r]];
+      alloc = alloc_valid && alloc_word == wd_addr[w_word[r]];
       if (alloc && w_seen[r]) begin
         w_locks[r]++;
         if (w_locks[r] > st_max_locks) st_max_locks = w_locks[r];
@@ -712,10 +712,10 @@ task automatic sample_occupancy();
   if (occ > HAZ_N) fail("more entries in flight than the table holds");
   if (occ > st_max_occ) st_max_occ = occ;
   // entries locked before this cycle's allocation
-  if (lock_alloc_valid) occ--;
+  if (alloc_valid) occ--;
   if (occ == HAZ_N) begin
     st_full_cycles++;
-    if (lock_alloc_valid) fail("allocation while the table is full");
+    if (alloc_valid) fail("allocation while the table is full");
   end
   // exclusive ownership seen at the ports
   for (int a = 0; a < HAZ_N; a++)

@@ -107,7 +107,7 @@ task automatic stop_step();
   if (!stim_on || $urandom_range(999, 0) >= p_stop) return;
   stop_bank = model_banks[$urandom_range(2, 0)];
   if (haz_bank_busy[stop_bank]) return;
-  if (lock_alloc_valid && m_bank_of(lock_alloc_word) == BANK_W'(stop_bank)) return;
+  if (alloc_valid && m_bank_of(alloc_word) == BANK_W'(stop_bank)) return;
   stop_left = $urandom_range(200, 20);
   st_stops++;
 endtask
