@@ -184,6 +184,7 @@ module sk_rmw #(
   wire    [        NSRC-1:0] src_valid;
   wire    [ NSRC*WORD_W-1:0] src_word;
   reg     [ NSRC*BANK_W-1:0] src_bank;
+  reg     [  NSRC*BANKS-1:0] src_boh;
   reg     [        NSRC-1:0] src_ok;
   reg     [        NSRC-1:0] src_pick;
   reg     [        NSRC-1:0] src_above;
@@ -390,6 +391,9 @@ module sk_rmw #(
   always @* begin
     for (s = 0; s < NSRC; s = s + 1) begin
       src_bank[s*BANK_W+:BANK_W] = sk_bank_of(src_word[s*WORD_W+:WORD_W]);
+      for (k = 0; k < BANKS; k = k + 1) begin
+        src_boh[s*BANKS+k] = src_bank[s*BANK_W+:BANK_W] == k[BANK_W-1:0];
+      end
       src_ok[s] = src_valid[s] & bank_run[src_bank[s*BANK_W+:BANK_W]] & |ent_free;
       for (h = 0; h < HAZ_N; h = h + 1) begin
         if (ent_held[h] && ent_word_q[h*WORD_W+:WORD_W] == src_word[s*WORD_W+:WORD_W])
@@ -415,10 +419,11 @@ module sk_rmw #(
     alloc_idx = sk_index(alloc_oh);
   end
 
-  // allocated source's fields
+  // allocated source's fields; the bank is decoded per source ahead of the late pick
   always @* begin
     alloc_word = {WORD_W{1'b0}};
     alloc_bank = {BANK_W{1'b0}};
+    alloc_boh  = {BANKS{1'b0}};
     alloc_port = {PORT_W{1'b0}};
     alloc_tag  = {TAG_W{1'b0}};
     alloc_pay  = {PAY_W{1'b0}};
@@ -426,6 +431,7 @@ module sk_rmw #(
       if (src_pick[s]) begin
         alloc_word = alloc_word | src_word[s*WORD_W+:WORD_W];
         alloc_bank = alloc_bank | src_bank[s*BANK_W+:BANK_W];
+        alloc_boh  = alloc_boh | src_boh[s*BANKS+:BANKS];
       end
     end
     for (s = 0; s < PORTS; s = s + 1) begin
@@ -437,8 +443,6 @@ module sk_rmw #(
       end
     end
     if (src_pick[SRC_INJ]) alloc_pay[STORED_W-1:0] = alloc_pay[STORED_W-1:0] | in_inj_mask;
-    alloc_boh = {BANKS{1'b0}};
-    alloc_boh[alloc_bank] = 1'b1;
     if (src_pick[SRC_SCRUB]) alloc_kind = KIND_SCRUB;
     else if (src_pick[SRC_INJ]) alloc_kind = KIND_INJ;
     else alloc_kind = KIND_PART;
