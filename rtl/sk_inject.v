@@ -220,7 +220,13 @@ module sk_inject #(
   reg ij_lt_ad_q;
   reg ij_lt_disarm_q;
   reg ij_lt_draw_q;
-  reg [FOLD_W-1:0] ij_lt_fold_q;
+
+  // the matching access's bank and row are registered unpicked, since the crossbar grant that
+  // selects them arrives late; the pick and the fold follow in the next cycle
+  reg [BANKS-1:0] ij_lt_hit_q;
+  reg [BANKS*ROW_W-1:0] ij_lt_row_q;
+  reg [BANKS-1:0] ij_lt_lower;
+  reg [FOLD_W-1:0] ij_lt_fold;
 
   // next state
   reg ij_unlocked_d;
@@ -248,7 +254,6 @@ module sk_inject #(
   reg [KIND_W-1:0] ij_last_kind_d;
   reg [FOLD_W-1:0] ij_last_fold_d;
   reg ij_go_d;
-  reg [NTH_W:0] ij_nth_eff_d;
   reg [RG_DATA_W:0] ij_fired_sum;
   reg [SRC_N-1:0] ij_req_sel_d;
   reg [BANKS-1:0] ij_bank_ok_d;
@@ -288,7 +293,6 @@ module sk_inject #(
   reg [BANKS-1:0] ij_in_hit;
   reg [BANKS-1:0] ij_in_pick;
   reg [BANKS-1:0] ij_in_lower;
-  reg [FOLD_W-1:0] ij_in_fold;
   reg [BANKS-1:0] ij_out_hit;
   reg [PORTS-1:0] ij_rr_hit;
   reg [PORTS-1:0] ij_rr_pick;
@@ -322,6 +326,15 @@ module sk_inject #(
   wire [DRAW_W-1:0] ij_left_eff;
   wire [STORED_W-1:0] ij_mask_eff;
   wire [FOLD_W-1:0] ij_fold_eff;
+
+  // firing compares for the next cycle, one per case of the late apb write
+  reg [NTH_W-1:0] ij_count_run;
+  reg [NTH_W:0] ij_nth_eff_keep;
+  reg [NTH_W:0] ij_nth_eff_new;
+  reg ij_fn_none_keep;
+  reg ij_fn_none_new;
+  reg ij_fn_step_keep;
+  reg ij_fn_step_new;
 
   // position draw
   reg [LFSR_W-1:0] ij_lfsr_step;
@@ -392,10 +405,6 @@ module sk_inject #(
       ij_in_lower[b] = ij_in_lower[b-1] | ij_in_hit[b-1];
     end
     ij_in_pick = ij_in_hit & ~ij_in_lower;
-    ij_in_fold = {FOLD_W{1'b0}};
-    for (b = 0; b < BANKS; b = b + 1) begin
-      if (ij_in_pick[b]) ij_in_fold = ij_in_fold | {bk_in_row[b*ROW_W+:ROW_W], b[BANK_W-1:0]};
-    end
   end
 
   // bank outputs: reads of a port's read stream, then the lowest lane
@@ -512,6 +521,21 @@ module sk_inject #(
     ij_draw_start = (ij_arm_wr && ij_ctrl_next[CT_LFSR]) || (ij_rr_fire && ij_lfsr_q);
   end
 
+  // The count and INJ_NTH of the next cycle depend on the apb write of this one, which arrives
+  // late, so each compare is made for the count and INJ_NTH with and without the write and the
+  // write only picks among the results. An arming write restarts the count at zero.
+  always @* begin
+    ij_count_run = ij_count_eff;
+    if (ij_rr_count) ij_count_run = ij_fire_next ? {NTH_W{1'b0}} : ij_count_eff + 1'b1;
+    ij_nth_eff_keep = (ij_nth_q == {NTH_W{1'b0}}) ? {{NTH_W{1'b0}}, 1'b1} : {1'b0, ij_nth_q};
+    ij_nth_eff_new = (ij_nth_next[NTH_W-1:0] == {NTH_W{1'b0}}) ? {{NTH_W{1'b0}}, 1'b1} :
+        {1'b0, ij_nth_next[NTH_W-1:0]};
+    ij_fn_none_keep = {1'b0, ij_count_run} + {{NTH_W{1'b0}}, 1'b1} >= ij_nth_eff_keep;
+    ij_fn_none_new = {1'b0, ij_count_run} + {{NTH_W{1'b0}}, 1'b1} >= ij_nth_eff_new;
+    ij_fn_step_keep = {1'b0, ij_count_run} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_keep;
+    ij_fn_step_new = {1'b0, ij_count_run} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_new;
+  end
+
   // next state of the registers and the trigger
   always @* begin
     // unlock sequence: every completed write moves it, refused or not
@@ -553,9 +577,7 @@ module sk_inject #(
     if (ij_lock_now) ij_armed_d = 1'b0;
 
     // the nth matching access fires and the count restarts
-    ij_count_d = ij_count_eff;
-    if (ij_arm_wr) ij_count_d = {NTH_W{1'b0}};
-    else if (ij_rr_count) ij_count_d = ij_fire_next ? {NTH_W{1'b0}} : ij_count_eff + 1'b1;
+    ij_count_d = ij_arm_wr ? {NTH_W{1'b0}} : ij_count_run;
 
     // stored fault waits for the rmw intake
     ij_pend_d = ij_pend_eff;
@@ -611,12 +633,11 @@ module sk_inject #(
       ij_last_fold_d = ij_rr_fold;
     end else if (ij_lt_ad_q) begin
       ij_last_kind_d = KIND_ADDR;
-      ij_last_fold_d = ij_lt_fold_q;
+      ij_last_fold_d = ij_lt_fold;
     end
 
     // gates for the next cycle, and whether its access is the nth after each event of this one
     ij_go_d = ij_armed_d && ij_unlocked_d && !ij_pend_d && !ij_drawing_d;
-    ij_nth_eff_d = (ij_nth_d == {NTH_W{1'b0}}) ? {{NTH_W{1'b0}}, 1'b1} : {1'b0, ij_nth_d};
     ij_req_sel_d = {SRC_N{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
       ij_req_sel_d[REQ_RD0+p] = ij_ports_d[p];
@@ -699,9 +720,12 @@ module sk_inject #(
       ij_go_st_q      <= ij_go_d && ij_kind_d == KIND_STORED;
       ij_go_rr_q      <= ij_go_d && ij_kind_d == KIND_RETURN;
       ij_go_ad_q      <= ij_go_d && ij_kind_d == KIND_ADDR;
-      ij_fn_none_q    <= {1'b0, ij_count_d} + {{NTH_W{1'b0}}, 1'b1} >= ij_nth_eff_d;
-      ij_fn_step_q    <= {1'b0, ij_count_d} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_d;
-      ij_fn_zero_q    <= ij_nth_eff_d == {{NTH_W{1'b0}}, 1'b1};
+      ij_fn_none_q    <= ij_arm_wr ? ij_nth_eff_keep <= {{NTH_W{1'b0}}, 1'b1} :
+          ij_wr_nth ? ij_fn_none_new : ij_fn_none_keep;
+      ij_fn_step_q    <= ij_arm_wr ? ij_nth_eff_keep <= {{(NTH_W - 1) {1'b0}}, 2'd2} :
+          ij_wr_nth ? ij_fn_step_new : ij_fn_step_keep;
+      ij_fn_zero_q    <= ij_wr_nth ? ij_nth_eff_new == {{NTH_W{1'b0}}, 1'b1} :
+          ij_nth_eff_keep == {{NTH_W{1'b0}}, 1'b1};
       ij_req_sel_q    <= ij_req_sel_d;
       ij_bank_ok_q    <= ij_bank_ok_d;
       ij_lt_cnt_q     <= ij_lt_cnt_d;
@@ -717,15 +741,29 @@ module sk_inject #(
   // would fire, so the copy does not wait on the bank input match; the gates stay closed
   // while a stored fault waits, so its copy holds.
   always @(posedge clk) begin
-    ij_lt_fold_q <= ij_in_fold;
+    ij_lt_hit_q <= ij_in_hit;
+    ij_lt_row_q <= bk_in_row;
     if ((ij_go_st && ij_fire_next) || ij_rr_fire) ij_fire_mask_q <= ij_mask_q;
     if (ij_rr_fire) ij_fire_fold_q <= ij_fold_flip_q;
     if (ij_lt_st_q) begin
-      ij_pend_fold_q <= ij_lt_fold_q;
+      ij_pend_fold_q <= ij_lt_fold;
       ij_pend_word_q <= {
-        ij_lt_fold_q[FOLD_W-1:ROW_LO],
-        ij_lt_fold_q[BANK_W-1:0] ^ sk_bank_of({ij_lt_fold_q[FOLD_W-1:ROW_LO], {BANK_W{1'b0}}})
+        ij_lt_fold[FOLD_W-1:ROW_LO],
+        ij_lt_fold[BANK_W-1:0] ^ sk_bank_of({ij_lt_fold[FOLD_W-1:ROW_LO], {BANK_W{1'b0}}})
       };
+    end
+  end
+
+  // last cycle's matching access at the lowest bank
+  always @* begin
+    ij_lt_lower[0] = 1'b0;
+    for (b = 1; b < BANKS; b = b + 1) begin
+      ij_lt_lower[b] = ij_lt_lower[b-1] | ij_lt_hit_q[b-1];
+    end
+    ij_lt_fold = {FOLD_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (ij_lt_hit_q[b] && !ij_lt_lower[b])
+        ij_lt_fold = ij_lt_fold | {ij_lt_row_q[b*ROW_W+:ROW_W], b[BANK_W-1:0]};
     end
   end
 
