@@ -335,6 +335,9 @@ module sk_inject #(
   reg ij_fn_none_new;
   reg ij_fn_step_keep;
   reg ij_fn_step_new;
+  reg ij_fn_none_d;
+  reg ij_fn_step_d;
+  reg ij_fn_zero_d;
 
   // position draw
   reg [LFSR_W-1:0] ij_lfsr_step;
@@ -534,6 +537,17 @@ module sk_inject #(
     ij_fn_none_new = {1'b0, ij_count_run} + {{NTH_W{1'b0}}, 1'b1} >= ij_nth_eff_new;
     ij_fn_step_keep = {1'b0, ij_count_run} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_keep;
     ij_fn_step_new = {1'b0, ij_count_run} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_new;
+    if (ij_arm_wr) begin
+      ij_fn_none_d = ij_nth_eff_keep <= {{NTH_W{1'b0}}, 1'b1};
+      ij_fn_step_d = ij_nth_eff_keep <= {{(NTH_W - 1) {1'b0}}, 2'd2};
+    end else if (ij_wr_nth) begin
+      ij_fn_none_d = ij_fn_none_new;
+      ij_fn_step_d = ij_fn_step_new;
+    end else begin
+      ij_fn_none_d = ij_fn_none_keep;
+      ij_fn_step_d = ij_fn_step_keep;
+    end
+    ij_fn_zero_d = (ij_wr_nth ? ij_nth_eff_new : ij_nth_eff_keep) == {{NTH_W{1'b0}}, 1'b1};
   end
 
   // next state of the registers and the trigger
@@ -580,7 +594,7 @@ module sk_inject #(
     ij_count_d = ij_arm_wr ? {NTH_W{1'b0}} : ij_count_run;
 
     // stored fault waits for the rmw intake
-    ij_pend_d = ij_pend_eff;
+    ij_pend_d  = ij_pend_eff;
     if (ij_take) ij_pend_d = 1'b0;
     if (ij_lock_now) ij_pend_d = 1'b0;
 
@@ -720,12 +734,9 @@ module sk_inject #(
       ij_go_st_q      <= ij_go_d && ij_kind_d == KIND_STORED;
       ij_go_rr_q      <= ij_go_d && ij_kind_d == KIND_RETURN;
       ij_go_ad_q      <= ij_go_d && ij_kind_d == KIND_ADDR;
-      ij_fn_none_q    <= ij_arm_wr ? ij_nth_eff_keep <= {{NTH_W{1'b0}}, 1'b1} :
-          ij_wr_nth ? ij_fn_none_new : ij_fn_none_keep;
-      ij_fn_step_q    <= ij_arm_wr ? ij_nth_eff_keep <= {{(NTH_W - 1) {1'b0}}, 2'd2} :
-          ij_wr_nth ? ij_fn_step_new : ij_fn_step_keep;
-      ij_fn_zero_q    <= ij_wr_nth ? ij_nth_eff_new == {{NTH_W{1'b0}}, 1'b1} :
-          ij_nth_eff_keep == {{NTH_W{1'b0}}, 1'b1};
+      ij_fn_none_q    <= ij_fn_none_d;
+      ij_fn_step_q    <= ij_fn_step_d;
+      ij_fn_zero_q    <= ij_fn_zero_d;
       ij_req_sel_q    <= ij_req_sel_d;
       ij_bank_ok_q    <= ij_bank_ok_d;
       ij_lt_cnt_q     <= ij_lt_cnt_d;
