@@ -186,12 +186,12 @@ module sk_axi_banks #(
 
   // burst fields, no reset
   always @(posedge clk) begin
-    bq1_addr_q   <= bq_addr;
-    bq1_len_q    <= bq_len;
-    bq1_size_q   <= bq_size;
-    bq1_burst_q  <= bq_burst;
-    bq2_first_q  <= bq1_first_addr[BYTE_OFF_W+:WORD_W];
-    bq2_last_q   <= bq1_last_addr[BYTE_OFF_W+:WORD_W];
+    bq1_addr_q  <= bq_addr;
+    bq1_len_q   <= bq_len;
+    bq1_size_q  <= bq_size;
+    bq1_burst_q <= bq_burst;
+    bq2_first_q <= bq1_first_addr[BYTE_OFF_W+:WORD_W];
+    bq2_last_q  <= bq1_last_addr[BYTE_OFF_W+:WORD_W];
   end
 
   // banks of every slot

@@ -541,9 +541,9 @@ module sk_ecc_top #(
       .lock_word        (lock_word),
       .sc_lock_wait     (req_lock_wait[REQ_SCRUB*HAZ_N+:HAZ_N])
   );
-  assign req_pend[REQ_SCRUB*BANKS+:BANKS] = {BANKS{1'b0}};
+  assign req_pend[REQ_SCRUB*BANKS+:BANKS]   = {BANKS{1'b0}};
   assign req_queued[REQ_SCRUB*BANKS+:BANKS] = {BANKS{1'b0}};
-  assign req_queued[REQ_RMW*BANKS+:BANKS] = {BANKS{1'b0}};
+  assign req_queued[REQ_RMW*BANKS+:BANKS]   = {BANKS{1'b0}};
 
   // decoder lanes
   genvar l;
@@ -641,44 +641,44 @@ module sk_ecc_top #(
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
   ) u_rmw (
-      .clk             (clk),
-      .rst_n           (top_rst_n),
-      .in_port_valid   (rmw_in_valid),
-      .in_port_ready   (rmw_in_ready),
-      .in_port_word    (rmw_in_word),
-      .in_port_data    (rmw_in_data),
-      .in_port_strb    (rmw_in_strb),
-      .in_port_tag     (rmw_in_tag),
-      .in_scrub_valid  (scrub_wb_valid),
-      .in_scrub_ready  (scrub_wb_ready),
-      .in_scrub_word   (scrub_wb_word),
-      .in_inj_valid    (inj_valid),
-      .in_inj_ready    (inj_ready),
-      .in_inj_word     (inj_word),
-      .in_inj_mask     (inj_mask),
-      .bank_run        (bank_run),
-      .lock_valid      (lock_valid),
-      .lock_word       (lock_word),
-      .lock_wait       (req_lock_wait),
-      .xb_acc_valid    (xb_acc_valid),
-      .xb_acc_bank     (xb_acc_bank),
-      .rmw_req         (xb_req[REQ_RMW*BANKS+:BANKS]),
-      .rmw_gnt         (xb_gnt[REQ_RMW*BANKS+:BANKS]),
-      .rmw_acc_valid   (xb_acc_valid[REQ_RMW]),
-      .rmw_acc_bank    (xb_acc_bank[REQ_RMW*BANK_W+:BANK_W]),
-      .rmw_acc_we      (xb_acc_we[REQ_RMW]),
-      .rmw_acc_row     (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
-      .rmw_acc_code    (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
-      .rmw_acc_tag     (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
-      .rmw_ln_valid    (dec_out_valid[LANE_RMW]),
-      .rmw_ln_status   (dec_out_status[LANE_RMW*3+:3]),
-      .rmw_ln_data     (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
-      .rmw_ln_raw      (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
-      .rmw_ln_tag      (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
-      .done_valid      (rmw_done_valid),
-      .done_tag        (rmw_done_tag),
-      .done_err        (rmw_done_err),
-      .haz_bank_busy   (haz_bank_busy)
+      .clk           (clk),
+      .rst_n         (top_rst_n),
+      .in_port_valid (rmw_in_valid),
+      .in_port_ready (rmw_in_ready),
+      .in_port_word  (rmw_in_word),
+      .in_port_data  (rmw_in_data),
+      .in_port_strb  (rmw_in_strb),
+      .in_port_tag   (rmw_in_tag),
+      .in_scrub_valid(scrub_wb_valid),
+      .in_scrub_ready(scrub_wb_ready),
+      .in_scrub_word (scrub_wb_word),
+      .in_inj_valid  (inj_valid),
+      .in_inj_ready  (inj_ready),
+      .in_inj_word   (inj_word),
+      .in_inj_mask   (inj_mask),
+      .bank_run      (bank_run),
+      .lock_valid    (lock_valid),
+      .lock_word     (lock_word),
+      .lock_wait     (req_lock_wait),
+      .xb_acc_valid  (xb_acc_valid),
+      .xb_acc_bank   (xb_acc_bank),
+      .rmw_req       (xb_req[REQ_RMW*BANKS+:BANKS]),
+      .rmw_gnt       (xb_gnt[REQ_RMW*BANKS+:BANKS]),
+      .rmw_acc_valid (xb_acc_valid[REQ_RMW]),
+      .rmw_acc_bank  (xb_acc_bank[REQ_RMW*BANK_W+:BANK_W]),
+      .rmw_acc_we    (xb_acc_we[REQ_RMW]),
+      .rmw_acc_row   (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
+      .rmw_acc_code  (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
+      .rmw_acc_tag   (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
+      .rmw_ln_valid  (dec_out_valid[LANE_RMW]),
+      .rmw_ln_status (dec_out_status[LANE_RMW*3+:3]),
+      .rmw_ln_data   (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
+      .rmw_ln_raw    (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
+      .rmw_ln_tag    (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      .done_valid    (rmw_done_valid),
+      .done_tag      (rmw_done_tag),
+      .done_err      (rmw_done_err),
+      .haz_bank_busy (haz_bank_busy)
   );
   assign req_pend[REQ_RMW*BANKS+:BANKS]      = haz_bank_busy;
   assign req_lock_wait[REQ_RMW*HAZ_N+:HAZ_N] = {HAZ_N{1'b0}};

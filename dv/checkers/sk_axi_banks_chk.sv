@@ -49,9 +49,12 @@ module sk_axi_banks_chk #(
     end
   end
 
-  c_full : cover property (@(posedge clk) disable iff (!rst_n) &bq_live_q);
-  c_push_pop : cover property (@(posedge clk) disable iff (!rst_n) bq_push && bq_pop);
-  c_all_banks : cover property (@(posedge clk) disable iff (!rst_n) &bq_banks);
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &bq_live_q);
+  c_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) bq_push && bq_pop);
+  c_all_banks :
+  cover property (@(posedge clk) disable iff (!rst_n) &bq_banks);
 
 endmodule
 
@@ -72,8 +75,11 @@ module sk_axi_wr_banks_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ef_count == 2'(eb_head_valid_q) + 2'(eb_next_valid_q) && (eb_head_valid_q || !eb_next_valid_q));
   a_shadow_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (eb_head_valid_q |-> $onehot(eb_head_q)) and (eb_next_valid_q |-> $onehot(eb_next_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) (eb_head_valid_q |-> $onehot(
+      eb_head_q
+  )) and(eb_next_valid_q |-> $onehot(
+      eb_next_q
+  )));
 
 endmodule
 
