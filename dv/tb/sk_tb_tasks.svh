@@ -436,6 +436,7 @@ task automatic run_test(input string name);
     "apb_regs": t_apb_regs();
     "qch_reset_stopped": t_qch_hold();
     "qch_deny": t_qch_deny();
+    "qch_queued": t_qch_queued();
     "latency_clean": t_latency(0);
     "latency_corrected": t_latency(1);
     "throughput": t_throughput();

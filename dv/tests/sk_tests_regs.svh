@@ -177,6 +177,132 @@ task automatic t_qch_deny();
   summary = "retention requests on filling and running banks denied";
 endtask
 
+// a retention request for bank b is denied while an accepted burst that will access b waits
+// unsequenced: at several AR and AW queue positions, in the read sequencer mid-burst and in W
+// assembly waiting for W beats. A retained bank c holds the read window full so that later reads
+// stay queued, and write bursts wait for W beats that the test holds back.
+function automatic void qq_aw_only(input int p, input int id, input longint w, input int len,
+                                   inout wbeat_t held[$]);
+  ax_t    a;
+  wbeat_t beat;
+  a.id    = id;
+  a.addr  = byte_of(w);
+  a.len   = len;
+  a.size  = MAX_SIZE;
+  a.burst = B_INCR;
+  a.lock  = 0;
+  q_aw[p].push_back(a);
+  c_aw_pushed[p]++;
+  for (int n = 0; n <= len; n++) begin
+    beat.data = rand_data();
+    beat.strb = '1;
+    beat.last = n == len;
+    held.push_back(beat);
+  end
+endfunction
+
+task automatic qq_settle(input int p);
+  int n;
+  n = 0;
+  while (n < 2000 && (c_aw_done[p] != c_aw_pushed[p] || c_ar_done[p] != c_ar_pushed[p])) begin
+    @(posedge clk);
+    n++;
+  end
+  if (c_aw_done[p] != c_aw_pushed[p] || c_ar_done[p] != c_ar_pushed[p])
+    `SK_ERR(("qch_queued: port %0d address handshakes not all taken", p));
+  // the deny rule counts a burst from the third cycle after its handshake
+  repeat (4) @(posedge clk);
+endtask
+
+task automatic qq_expect_deny(input int b, input string what);
+  bit acc;
+  bit den;
+  q_request_stop(b, acc, den);
+  n_checks++;
+  if (acc || !den)
+    `SK_ERR(("qch_queued: bank %0d with %s: accepted %0d denied %0d, expected a deny", b, what,
+             acc, den));
+  q_request_run(b);
+endtask
+
+task automatic t_qch_queued();
+  localparam int WIN_FILL = 8;
+  localparam int PAGE_WORDS = 4096 / (DATA_W / 8);
+  int     b;
+  int     c;
+  int     pos[3];
+  longint w;
+  wbeat_t held[$];
+  start_all();
+  b = 6 % BANKS;
+  c = 9 % BANKS;
+  pos = '{0, 7, 15};
+
+  // read bursts behind a full read window, at queue positions 0, 7 and 15
+  foreach (pos[i]) begin
+    retain_bank(c);
+    for (int r = 0; r < WIN_FILL + pos[i]; r++) read_word(0, 1, u_model.word_at(c, r));
+    read_word(0, 2, u_model.word_at(b, 3 + i));
+    qq_settle(0);
+    qq_expect_deny(b, $sformatf("a read at AR queue position %0d", pos[i]));
+    exit_bank(c, 0);
+    quiesce();
+  end
+
+  // a 16-beat read stopped after its first beat, bank b among the later ones
+  w = 0;
+  for (longint r = 0; r < ROWS; r++) begin
+    longint v;
+    bit     later;
+    v = u_model.word_at(c, int'(r));
+    later = 0;
+    for (int k = 1; k < 16; k++) if (u_model.bank_of(v + k) == b) later = 1;
+    if (later && (v % PAGE_WORDS) + 16 <= PAGE_WORDS && v + 16 <= longint'(BANKS) * ROWS) begin
+      w = v;
+      break;
+    end
+  end
+  retain_bank(c);
+  for (int r = 0; r < WIN_FILL - 1; r++) read_word(0, 1, u_model.word_at(c, ROWS - 1 - r));
+  axi_read(0, 3, byte_of(w), 15, MAX_SIZE, B_INCR);
+  qq_settle(0);
+  qq_expect_deny(b, "a read burst in the sequencer after its first beat");
+  exit_bank(c, 0);
+  quiesce();
+
+  // write bursts waiting for their W beats, at AW positions 0 (W assembly), 7 and 15
+  foreach (pos[i]) begin
+    held.delete();
+    for (int k = 0; k < pos[i]; k++) qq_aw_only(0, 4, u_model.word_at(c, k), 0, held);
+    qq_aw_only(0, 5, u_model.word_at(b, 8 + i), 0, held);
+    qq_settle(0);
+    qq_expect_deny(b, $sformatf("a write waiting for W beats at AW position %0d", pos[i]));
+    foreach (held[k]) q_w[0].push_back(held[k]);
+    quiesce();
+  end
+
+  // a two-beat write whose first beat is taken and whose second, in bank b, is held back
+  w = 0;
+  for (longint v = 0; v < longint'(BANKS) * ROWS - 1; v++) begin
+    if (u_model.bank_of(v) != b && u_model.bank_of(v + 1) == b && v % PAGE_WORDS != PAGE_WORDS - 1)
+    begin
+      w = v;
+      break;
+    end
+  end
+  held.delete();
+  qq_aw_only(0, 6, w, 1, held);
+  q_w[0].push_back(held.pop_front());
+  qq_settle(0);
+  while (c_w_done[0] == 0 || q_w[0].size() != 0) @(posedge clk);
+  repeat (4) @(posedge clk);
+  qq_expect_deny(b, "a write burst in W assembly after its first beat");
+  q_w[0].push_back(held.pop_front());
+  quiesce();
+  check_log();
+  summary = "retention denied for bursts queued, mid-sequence and waiting for W beats";
+endtask
+
 // ordering-model counterexample of design-review fix 6: qreqn falls during the reset fill; the
 // request is denied, the fill completes and every row reads zero
 task automatic t_model_fix6();
