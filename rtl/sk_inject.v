@@ -207,9 +207,15 @@ module sk_inject #(
   reg ij_go_st_q;
   reg ij_go_rr_q;
   reg ij_go_ad_q;
-  reg ij_fn_none_q;
-  reg ij_fn_step_q;
-  reg ij_fn_zero_q;
+  reg ij_none_keep_q;
+  reg ij_none_new_q;
+  reg ij_step_keep_q;
+  reg ij_step_new_q;
+  reg ij_step_arm_q;
+  reg ij_zero_keep_q;
+  reg ij_zero_new_q;
+  reg ij_fn_arm_q;
+  reg ij_fn_nth_q;
   reg [SRC_N-1:0] ij_req_sel_q;
   reg [BANKS-1:0] ij_bank_ok_q;
 
@@ -254,7 +260,8 @@ module sk_inject #(
   reg [KIND_W-1:0] ij_last_kind_d;
   reg [FOLD_W-1:0] ij_last_fold_d;
   reg ij_go_d;
-  reg [RG_DATA_W:0] ij_fired_sum;
+  reg [RG_DATA_W-1:0] ij_fired_up1;
+  reg [RG_DATA_W-1:0] ij_fired_up2;
   reg [SRC_N-1:0] ij_req_sel_d;
   reg [BANKS-1:0] ij_bank_ok_d;
 
@@ -335,9 +342,9 @@ module sk_inject #(
   reg ij_fn_none_new;
   reg ij_fn_step_keep;
   reg ij_fn_step_new;
-  reg ij_fn_none_d;
-  reg ij_fn_step_d;
-  reg ij_fn_zero_d;
+  wire ij_fn_none;
+  wire ij_fn_step;
+  wire ij_fn_zero;
 
   // position draw
   reg [LFSR_W-1:0] ij_lfsr_step;
@@ -451,7 +458,7 @@ module sk_inject #(
   assign ij_go_st = ij_go_st_q && !ij_lt_disarm_q && !ij_lt_st_q && !ij_lt_draw_q;
   assign ij_go_rr = ij_go_rr_q && !ij_lt_disarm_q && !ij_lt_st_q && !ij_lt_draw_q;
   assign ij_go_ad = ij_go_ad_q && !ij_lt_disarm_q && !ij_lt_st_q && !ij_lt_draw_q;
-  assign ij_fire_next = !ij_lt_cnt_q ? ij_fn_none_q : ij_lt_fire_q ? ij_fn_zero_q : ij_fn_step_q;
+  assign ij_fire_next = !ij_lt_cnt_q ? ij_fn_none : ij_lt_fire_q ? ij_fn_zero : ij_fn_step;
 
   // counting and firing, one matching access a cycle
   assign ij_in_any = |ij_in_hit;
@@ -525,8 +532,9 @@ module sk_inject #(
   end
 
   // The count and INJ_NTH of the next cycle depend on the apb write of this one, which arrives
-  // late, so each compare is made for the count and INJ_NTH with and without the write and the
-  // write only picks among the results. An arming write restarts the count at zero.
+  // late, so each compare is made and registered for the count and INJ_NTH with and without the
+  // write, and the registered kind of the write picks among them. An arming write restarts the
+  // count at zero, where the compares reduce to INJ_NTH alone.
   always @* begin
     ij_count_run = ij_count_eff;
     if (ij_rr_count) ij_count_run = ij_fire_next ? {NTH_W{1'b0}} : ij_count_eff + 1'b1;
@@ -537,18 +545,12 @@ module sk_inject #(
     ij_fn_none_new = {1'b0, ij_count_run} + {{NTH_W{1'b0}}, 1'b1} >= ij_nth_eff_new;
     ij_fn_step_keep = {1'b0, ij_count_run} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_keep;
     ij_fn_step_new = {1'b0, ij_count_run} + {{(NTH_W - 1) {1'b0}}, 2'd2} >= ij_nth_eff_new;
-    if (ij_arm_wr) begin
-      ij_fn_none_d = ij_nth_eff_keep <= {{NTH_W{1'b0}}, 1'b1};
-      ij_fn_step_d = ij_nth_eff_keep <= {{(NTH_W - 1) {1'b0}}, 2'd2};
-    end else if (ij_wr_nth) begin
-      ij_fn_none_d = ij_fn_none_new;
-      ij_fn_step_d = ij_fn_step_new;
-    end else begin
-      ij_fn_none_d = ij_fn_none_keep;
-      ij_fn_step_d = ij_fn_step_keep;
-    end
-    ij_fn_zero_d = (ij_wr_nth ? ij_nth_eff_new : ij_nth_eff_keep) == {{NTH_W{1'b0}}, 1'b1};
   end
+
+  // the write's kind is registered too and picks among the registered compares
+  assign ij_fn_none = ij_fn_arm_q ? ij_zero_keep_q : ij_fn_nth_q ? ij_none_new_q : ij_none_keep_q;
+  assign ij_fn_step = ij_fn_arm_q ? ij_step_arm_q : ij_fn_nth_q ? ij_step_new_q : ij_step_keep_q;
+  assign ij_fn_zero = ij_fn_nth_q ? ij_zero_new_q : ij_zero_keep_q;
 
   // next state of the registers and the trigger
   always @* begin
@@ -632,13 +634,21 @@ module sk_inject #(
           ij_draw_count(ij_bits_d, (ij_region_d > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_d);
     end
 
-    // faults applied and the last one; a late address fault can meet a read-return fault
-    ij_fired_sum = {1'b0, ij_fired_q} + {{RG_DATA_W{1'b0}}, ij_lt_ad_q} +
-        {{RG_DATA_W{1'b0}}, ij_take || ij_rr_apply};
-    ij_fired_d = ij_fired_sum[RG_DATA_W] ? FIRED_MAX : ij_fired_sum[RG_DATA_W-1:0];
+    // Faults applied and the last one. A late address fault can meet a read-return fault, and the
+    // engine's take arrives late, so it only picks one of the saturated sums.
+    ij_fired_up1 = (ij_fired_q == FIRED_MAX) ? FIRED_MAX : ij_fired_q + 1'b1;
+    ij_fired_up2 = (ij_fired_q >= FIRED_MAX - 1'b1) ? FIRED_MAX :
+        ij_fired_q + {{(RG_DATA_W - 2) {1'b0}}, 2'd2};
+    case ({
+      ij_lt_ad_q, ij_take || ij_rr_apply
+    })
+      2'b00:   ij_fired_d = ij_fired_q;
+      2'b11:   ij_fired_d = ij_fired_up2;
+      default: ij_fired_d = ij_fired_up1;
+    endcase
     ij_last_valid_d = ij_last_valid_q || ij_take || ij_rr_apply || ij_lt_ad_q;
-    ij_last_kind_d = ij_last_kind_q;
-    ij_last_fold_d = ij_last_fold_q;
+    ij_last_kind_d  = ij_last_kind_q;
+    ij_last_fold_d  = ij_last_fold_q;
     if (ij_take) begin
       ij_last_kind_d = KIND_STORED;
       ij_last_fold_d = ij_pend_fold_q;
@@ -693,9 +703,15 @@ module sk_inject #(
       ij_go_st_q      <= 1'b0;
       ij_go_rr_q      <= 1'b0;
       ij_go_ad_q      <= 1'b0;
-      ij_fn_none_q    <= 1'b0;
-      ij_fn_step_q    <= 1'b0;
-      ij_fn_zero_q    <= 1'b0;
+      ij_none_keep_q  <= 1'b0;
+      ij_none_new_q   <= 1'b0;
+      ij_step_keep_q  <= 1'b0;
+      ij_step_new_q   <= 1'b0;
+      ij_step_arm_q   <= 1'b0;
+      ij_zero_keep_q  <= 1'b0;
+      ij_zero_new_q   <= 1'b0;
+      ij_fn_arm_q     <= 1'b0;
+      ij_fn_nth_q     <= 1'b0;
       ij_req_sel_q    <= {SRC_N{1'b0}};
       ij_bank_ok_q    <= {BANKS{1'b0}};
       ij_lt_cnt_q     <= 1'b0;
@@ -734,9 +750,15 @@ module sk_inject #(
       ij_go_st_q      <= ij_go_d && ij_kind_d == KIND_STORED;
       ij_go_rr_q      <= ij_go_d && ij_kind_d == KIND_RETURN;
       ij_go_ad_q      <= ij_go_d && ij_kind_d == KIND_ADDR;
-      ij_fn_none_q    <= ij_fn_none_d;
-      ij_fn_step_q    <= ij_fn_step_d;
-      ij_fn_zero_q    <= ij_fn_zero_d;
+      ij_none_keep_q  <= ij_fn_none_keep;
+      ij_none_new_q   <= ij_fn_none_new;
+      ij_step_keep_q  <= ij_fn_step_keep;
+      ij_step_new_q   <= ij_fn_step_new;
+      ij_step_arm_q   <= ij_nth_eff_keep <= {{(NTH_W - 1) {1'b0}}, 2'd2};
+      ij_zero_keep_q  <= ij_nth_eff_keep == {{NTH_W{1'b0}}, 1'b1};
+      ij_zero_new_q   <= ij_nth_eff_new == {{NTH_W{1'b0}}, 1'b1};
+      ij_fn_arm_q     <= ij_arm_wr;
+      ij_fn_nth_q     <= ij_wr_nth;
       ij_req_sel_q    <= ij_req_sel_d;
       ij_bank_ok_q    <= ij_bank_ok_d;
       ij_lt_cnt_q     <= ij_lt_cnt_d;
