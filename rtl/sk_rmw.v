@@ -291,6 +291,8 @@ module sk_rmw #(
   reg     [  HAZ_N*ST_W-1:0] st_d;
   reg     [  HAZ_N*NREQ-1:0] wait_d;
   reg     [       HAZ_N-1:0] release_now;
+  reg     [       HAZ_N-1:0] alloc_now;
+  reg     [  HAZ_N*ST_W-1:0] st_kept;
   reg     [       BANKS-1:0] busy;
 
   // lowest set bit
@@ -610,7 +612,9 @@ module sk_rmw #(
         default:  ;
       endcase
       if (release_now[h]) st_d[h*ST_W+:ST_W] = ST_REL;
-      if (alloc_fire && alloc_oh[h]) st_d[h*ST_W+:ST_W] = ST_RREQ;
+      st_kept[h*ST_W+:ST_W] = st_d[h*ST_W+:ST_W];
+      alloc_now[h] = alloc_fire && alloc_oh[h];
+      if (alloc_now[h]) st_d[h*ST_W+:ST_W] = ST_RREQ;
     end
   end
 
@@ -634,10 +638,12 @@ module sk_rmw #(
     end else begin
       ent_st_q   <= st_d;
       port_ack_q <= src_pick[PORTS-1:0];
+      // the late allocation only overrides the decode of the kept state
       for (h = 0; h < HAZ_N; h = h + 1) begin
-        ent_free_q[h] <= st_d[h*ST_W+:ST_W] == ST_FREE;
-        ent_hold_q[h] <= st_d[h*ST_W+:ST_W] != ST_FREE && st_d[h*ST_W+:ST_W] != ST_REL;
-        ent_rel_q[h]  <= st_d[h*ST_W+:ST_W] == ST_REL;
+        ent_free_q[h] <= !alloc_now[h] && st_kept[h*ST_W+:ST_W] == ST_FREE;
+        ent_hold_q[h] <= alloc_now[h] ||
+            (st_kept[h*ST_W+:ST_W] != ST_FREE && st_kept[h*ST_W+:ST_W] != ST_REL);
+        ent_rel_q[h] <= !alloc_now[h] && st_kept[h*ST_W+:ST_W] == ST_REL;
       end
       ent_wait_q <= wait_d;
       if (alloc_fire) begin
