@@ -802,7 +802,8 @@ with the gate and the synchronized strap.
 
 Only the address fault needs that decision in the cycle of the access. Everything else that a
 bank input match triggers is booked in the next cycle from registered copies of the match: the
-fold address of the picked access, and flags for a counted access, a firing, a stored fault that
+per-bank match bits and the rows of every bank input, from which the booking cycle picks the
+lowest bank and forms its fold address, and flags for a counted access, a firing, a stored fault that
 was not dropped by a lock in the same cycle, a disarm (one-shot and no write to ``ARM`` in that
 cycle) and a draw start. In the booking cycle the unit works on its state with that event applied
 (the count restarted or advanced, the unit disarmed, the stored fault waiting, the draw running
@@ -811,7 +812,11 @@ read-return path see the state as if the event had been applied at the end of th
 The gates registered in the match cycle could not see the match, so in the booking cycle they are
 closed by a disarm, a stored fault or a draw start flag, and three registered bits say whether the
 access of that cycle is the Nth after no counted access, after a counted access that fired and
-after one that did not.
+after one that did not. An APB write of ``INJ_NTH`` or an arming write reaches the unit late in its
+access phase, so each of these bits is registered twice, for ``INJ_NTH`` and the count as they stand
+and for the values that the write would give, together with the kind of write, which picks among
+them in the booking cycle. ``INJ_FIRED`` likewise takes one of two precomputed saturated sums,
+because the engine's take of a stored fault arrives late from the intake's pick.
 
 The stored fault's word address and fold address are taken from the registered copy, so the hash
 of its row sits in the booking cycle. The stored mask is copied into the fault register in every
