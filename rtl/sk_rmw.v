@@ -648,14 +648,16 @@ module sk_rmw #(
       ent_wait_q <= wait_d;
       if (alloc_fire) begin
         src_rr_q <= src_above;
-        for (h = 0; h < HAZ_N; h = h + 1) begin
-          if (alloc_oh[h]) begin
-            ent_word_q[h*WORD_W+:WORD_W] <= alloc_word;
-            ent_bank_q[h*BANK_W+:BANK_W] <= alloc_bank;
-            ent_boh_q[h*BANKS+:BANKS]    <= alloc_boh;
-            ent_kind_q[h*KIND_W+:KIND_W] <= alloc_kind;
-            ent_port_q[h*PORT_W+:PORT_W] <= alloc_port;
-          end
+      end
+      // The first free entry takes the intake's fields in every cycle, allocated or not, so the
+      // late allocation decides only entry states. A free entry's fields are never read.
+      for (h = 0; h < HAZ_N; h = h + 1) begin
+        if (alloc_oh[h]) begin
+          ent_word_q[h*WORD_W+:WORD_W] <= alloc_word;
+          ent_bank_q[h*BANK_W+:BANK_W] <= alloc_bank;
+          ent_boh_q[h*BANKS+:BANKS]    <= alloc_boh;
+          ent_kind_q[h*KIND_W+:KIND_W] <= alloc_kind;
+          ent_port_q[h*PORT_W+:PORT_W] <= alloc_port;
         end
       end
       // the new entry is the youngest; without an allocation only a free entry's order changes
@@ -672,7 +674,7 @@ module sk_rmw #(
   // entry tag, no reset
   always @(posedge clk) begin
     for (h = 0; h < HAZ_N; h = h + 1) begin
-      if (alloc_fire && alloc_oh[h]) ent_tag_q[h*TAG_W+:TAG_W] <= alloc_tag;
+      if (alloc_oh[h]) ent_tag_q[h*TAG_W+:TAG_W] <= alloc_tag;
     end
   end
 
