@@ -697,7 +697,9 @@ The hazard table has ``HAZ_N = 16`` entries. The intake allocates at most one en
 the port windows' partial words, the scrubber's write-back requests and the injection unit's stored
 faults, in round-robin order among the sources that can be allocated. A source can be allocated
 when its word is not locked, its bank is running, a free entry exists, and the word is not barred.
-The table holds the word from the cycle after allocation. The intake checks its own source words
+The table holds the word from the cycle after allocation. The first free entry takes the intake's
+word, bank and fields in every cycle, allocated or not, so the allocation, which is decided late
+in the cycle, only sets the entry's state. The intake checks its own source words
 against the table, and the port windows see the word through the table, so a port access may
 still be accepted up to two cycles after the allocation (see the window section). The ready to a port window is registered, so
 the window learns of the allocation in the next cycle, and the intake ignores that port's offer in
