@@ -148,7 +148,16 @@ module sk_axi_banks #(
       bq2_part_first | (bq2_part_last & {BANKS{bq2_two_rows}}) : {BANKS{1'b1}};
 
   // the mask lands in its slot unless the burst was sequenced meanwhile
-  wire bq2_write = bq2_valid_q && bq_live_q[bq2_slot_q] && !(bq_pop && bq_out_ptr_q == bq2_slot_q);
+  reg bq2_live;
+
+  always @(*) begin
+    bq2_live = 1'b0;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (bq2_slot_q == s[SLOT_W-1:0]) bq2_live = bq_live_q[s];
+    end
+  end
+
+  wire bq2_write = bq2_valid_q && bq2_live && !(bq_pop && bq_out_ptr_q == bq2_slot_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
