@@ -399,9 +399,33 @@ same edge as the state.
 The drain counts ``DRAIN_CYCLES = DEC_LAT + 8`` cycles from ``sk_params.vh``. The bank enters the
 drain in the cycle after it sees QREQn low, so QACCEPTn falls ``DRAIN_CYCLES + 3`` clock edges
 after the edge at which the first synchronizer flop samples QREQn low. In the last drain cycle the bank
-denies when ``pwr_haz_busy``, ``pwr_wb_pend`` or the QACTIVE flop is high. A QREQn seen high in
-any drain cycle, the last one included, withdraws the request. QACTIVE is ``pwr_waiting`` one
-cycle later.
+denies when ``pwr_haz_busy``, ``pwr_wb_pend``, ``pwr_waiting`` or the QACTIVE flop is high. A QREQn
+seen high in any drain cycle, the last one included, withdraws the request. QACTIVE is
+``pwr_waiting`` one cycle later.
+
+``pwr_waiting`` of bank b is the OR, at the top, of bit b of every stream's ``win_pend``, of
+``haz_bank_busy`` and of every stream's queued-bank vector (``rd_queued``, ``wr_queued``). The
+queued-bank vector of a stream comes from ``sk_axi_banks``, which keeps one slot for each burst
+accepted and not yet sequenced, ``AQ_DEPTH + 1`` slots in acceptance order (the queue and the
+sequencer together hold at most that many). A slot is taken at the handshake and freed in the
+cycle the stream reports the burst sequenced: the read stream when the last beat fires, the write
+stream when the last W beat is taken. The burst's bank mask is computed in two registered stages
+from the handshake's address, length, size, type and burst check, and written into the slot at the
+end of the second cycle after the handshake unless the slot was freed before. The vector is the OR
+of the slot masks, so a burst counts from the third cycle after its handshake. The write stream
+ORs in the bank of each word in its encoder stage, kept in a two-entry shadow that follows the
+stage's pushes and pops, so a merged word counts from the cycle after it leaves W assembly until
+its push into the window.
+
+The mask is computed from the burst's word range. Every burst type covers one run of consecutive
+words: from the start word to the word of the last beat (start address aligned to the size, plus
+``AxLEN`` times the size) for INCR, the words of the wrap container for WRAP, and the start word for
+FIXED. The first stage forms the first and last word of the run. A legal burst stays in its 4 KiB
+page, so the last word is formed by a 12-bit add. The second stage maps the run to banks. Within
+one aligned group of ``BANKS`` words the bank is the low field XORed with the fold of the upper
+fields, which is the same for the whole group. A run that contains a whole group covers every
+bank. Any other run lies in at most two groups, and each part is a range of low fields, turned into
+a thermometer mask and permuted by its group's fold. A burst with an error kind gets an empty mask.
 
 The clock enable drives the latch of ``sk_clock_gate``, which is open while the clock is low. It
 is high from the first cycle of a fill or exit pass, two cycles before the first fill row reaches
@@ -433,7 +457,7 @@ bank, so every bank fills in parallel, and ends each pass with ``pwr_fill_done``
    * - ``pwr_waiting``
      - in
      - 1
-     - a window entry or RMW entry is for the bank
+     - work waits for the bank: a window or RMW entry, a word in a write encoder stage or a queued burst
    * - ``pwr_haz_busy``
      - in
      - 1
@@ -709,7 +733,9 @@ The hazard table has ``HAZ_N = 16`` entries. The intake allocates at most one en
 the port windows' partial words, the scrubber's write-back requests and the injection unit's stored
 faults, in round-robin order among the sources that can be allocated. A source can be allocated
 when its word is not locked, its bank is running, a free entry exists, and the word is not barred.
-The table holds the word from the cycle after allocation. The intake checks its own source words
+The table holds the word from the cycle after allocation. The first free entry takes the intake's
+word, bank and fields in every cycle, allocated or not, so the allocation, which is decided late
+in the cycle, only sets the entry's state. The intake checks its own source words
 against the table, and the port windows see the word through the table, so a port access may
 still be accepted up to two cycles after the allocation (see the window section). The ready to a port window is registered, so
 the window learns of the allocation in the next cycle, and the intake ignores that port's offer in
@@ -764,10 +790,6 @@ or a patrol read of the word is served within a bound.
      - out
      - as the window
      - the hazard table contents
-   * - ``lock_alloc_valid``, ``lock_alloc_word``
-     - out
-     - 1, ``WORD_W``
-     - the word allocated this cycle (neither the windows nor the scrubber use it)
    * - ``lock_wait``
      - in
      - ``NREQ x HAZ_N``
@@ -818,7 +840,8 @@ with the gate and the synchronized strap.
 
 Only the address fault needs that decision in the cycle of the access. Everything else that a
 bank input match triggers is booked in the next cycle from registered copies of the match: the
-fold address of the picked access, and flags for a counted access, a firing, a stored fault that
+per-bank match bits and the rows of every bank input, from which the booking cycle picks the
+lowest bank and forms its fold address, and flags for a counted access, a firing, a stored fault that
 was not dropped by a lock in the same cycle, a disarm (one-shot and no write to ``ARM`` in that
 cycle) and a draw start. In the booking cycle the unit works on its state with that event applied
 (the count restarted or advanced, the unit disarmed, the stored fault waiting, the draw running
@@ -827,7 +850,11 @@ read-return path see the state as if the event had been applied at the end of th
 The gates registered in the match cycle could not see the match, so in the booking cycle they are
 closed by a disarm, a stored fault or a draw start flag, and three registered bits say whether the
 access of that cycle is the Nth after no counted access, after a counted access that fired and
-after one that did not.
+after one that did not. An APB write of ``INJ_NTH`` or an arming write reaches the unit late in its
+access phase, so each of these bits is registered twice, for ``INJ_NTH`` and the count as they stand
+and for the values that the write would give, together with the kind of write, which picks among
+them in the booking cycle. ``INJ_FIRED`` likewise takes one of two precomputed saturated sums,
+because the engine's take of a stored fault arrives late from the intake's pick.
 
 The stored fault's word address and fold address are taken from the registered copy, so the hash
 of its row sits in the booking cycle. The stored mask is copied into the fault register in every

@@ -52,6 +52,7 @@ module sk_axi_port #(
     rd_acc_code,
     rd_acc_tag,
     rd_pend,
+    rd_queued,
     rd_lock_wait,
     wr_req,
     wr_head,
@@ -63,6 +64,7 @@ module sk_axi_port #(
     wr_acc_code,
     wr_acc_tag,
     wr_pend,
+    wr_queued,
     wr_lock_wait,
     rmw_valid,
     rmw_ready,
@@ -136,6 +138,7 @@ module sk_axi_port #(
   output [STORED_W-1:0] rd_acc_code;
   output [TAG_W-1:0] rd_acc_tag;
   output [BANKS-1:0] rd_pend;
+  output [BANKS-1:0] rd_queued;
   output [HAZ_N-1:0] rd_lock_wait;
 
   // write-stream requester
@@ -149,6 +152,7 @@ module sk_axi_port #(
   output [STORED_W-1:0] wr_acc_code;
   output [TAG_W-1:0] wr_acc_tag;
   output [BANKS-1:0] wr_pend;
+  output [BANKS-1:0] wr_queued;
   output [HAZ_N-1:0] wr_lock_wait;
 
   // rmw intake and completion
@@ -207,6 +211,7 @@ module sk_axi_port #(
       .wr_acc_code   (wr_acc_code),
       .wr_acc_tag    (wr_acc_tag),
       .wr_pend       (wr_pend),
+      .wr_queued     (wr_queued),
       .wr_lock_wait  (wr_lock_wait),
       .rmw_valid     (rmw_valid),
       .rmw_ready     (rmw_ready),
@@ -260,6 +265,7 @@ module sk_axi_port #(
       .rd_acc_code    (rd_acc_code),
       .rd_acc_tag     (rd_acc_tag),
       .rd_pend        (rd_pend),
+      .rd_queued      (rd_queued),
       .rd_lock_wait   (rd_lock_wait),
       .lock_valid     (lock_valid),
       .lock_word      (lock_word),

@@ -105,6 +105,7 @@ module sk_ecc_top #(
   wire [ NREQ*STORED_W-1:0] xb_acc_code;
   wire [    NREQ*TAG_W-1:0] xb_acc_tag;
   wire [    NREQ*BANKS-1:0] req_pend;
+  wire [    NREQ*BANKS-1:0] req_queued;
   wire [    NREQ*HAZ_N-1:0] req_lock_wait;
 
   // bank side of the crossbar
@@ -151,9 +152,6 @@ module sk_ecc_top #(
   wire [         HAZ_N-1:0] lock_valid;
   wire [  HAZ_N*WORD_W-1:0] lock_word;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the rmw engine still drives its allocation broadcast, which no unit reads
-  wire                      lock_alloc_valid;
-  wire [        WORD_W-1:0] lock_alloc_word;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         BANKS-1:0] haz_bank_busy;
 
@@ -302,6 +300,7 @@ module sk_ecc_top #(
           .rd_acc_code    (xb_acc_code[(REQ_RD0+p)*STORED_W+:STORED_W]),
           .rd_acc_tag     (xb_acc_tag[(REQ_RD0+p)*TAG_W+:TAG_W]),
           .rd_pend        (req_pend[(REQ_RD0+p)*BANKS+:BANKS]),
+          .rd_queued      (req_queued[(REQ_RD0+p)*BANKS+:BANKS]),
           .rd_lock_wait   (req_lock_wait[(REQ_RD0+p)*HAZ_N+:HAZ_N]),
           .wr_req         (xb_req[(REQ_WR0+p)*BANKS+:BANKS]),
           .wr_head        (xb_head[(REQ_WR0+p)*BANKS+:BANKS]),
@@ -313,6 +312,7 @@ module sk_ecc_top #(
           .wr_acc_code    (xb_acc_code[(REQ_WR0+p)*STORED_W+:STORED_W]),
           .wr_acc_tag     (xb_acc_tag[(REQ_WR0+p)*TAG_W+:TAG_W]),
           .wr_pend        (req_pend[(REQ_WR0+p)*BANKS+:BANKS]),
+          .wr_queued      (req_queued[(REQ_WR0+p)*BANKS+:BANKS]),
           .wr_lock_wait   (req_lock_wait[(REQ_WR0+p)*HAZ_N+:HAZ_N]),
           .rmw_valid      (rmw_in_valid[p]),
           .rmw_ready      (rmw_in_ready[p]),
@@ -418,11 +418,13 @@ module sk_ecc_top #(
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       wire [NREQ-1:0] pend_of_bank;
+      wire [NREQ-1:0] queued_of_bank;
       genvar r;
       for (r = 0; r < NREQ; r = r + 1) begin : g_pend
-        assign pend_of_bank[r] = req_pend[r*BANKS+b];
+        assign pend_of_bank[r]   = req_pend[r*BANKS+b];
+        assign queued_of_bank[r] = req_queued[r*BANKS+b];
       end
-      assign bank_waiting[b] = |pend_of_bank;
+      assign bank_waiting[b] = |pend_of_bank || |queued_of_bank;
 
       sk_bank #(
           .DATA_W  (DATA_W),
@@ -546,7 +548,9 @@ module sk_ecc_top #(
       .lock_word        (lock_word),
       .sc_lock_wait     (req_lock_wait[REQ_SCRUB*HAZ_N+:HAZ_N])
   );
-  assign req_pend[REQ_SCRUB*BANKS+:BANKS] = {BANKS{1'b0}};
+  assign req_pend[REQ_SCRUB*BANKS+:BANKS]   = {BANKS{1'b0}};
+  assign req_queued[REQ_SCRUB*BANKS+:BANKS] = {BANKS{1'b0}};
+  assign req_queued[REQ_RMW*BANKS+:BANKS]   = {BANKS{1'b0}};
 
   // decoder lanes
   genvar l;
@@ -644,46 +648,44 @@ module sk_ecc_top #(
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
   ) u_rmw (
-      .clk             (clk),
-      .rst_n           (top_rst_n),
-      .in_port_valid   (rmw_in_valid),
-      .in_port_ready   (rmw_in_ready),
-      .in_port_word    (rmw_in_word),
-      .in_port_data    (rmw_in_data),
-      .in_port_strb    (rmw_in_strb),
-      .in_port_tag     (rmw_in_tag),
-      .in_scrub_valid  (scrub_wb_valid),
-      .in_scrub_ready  (scrub_wb_ready),
-      .in_scrub_word   (scrub_wb_word),
-      .in_inj_valid    (inj_valid),
-      .in_inj_ready    (inj_ready),
-      .in_inj_word     (inj_word),
-      .in_inj_mask     (inj_mask),
-      .bank_run        (bank_run),
-      .lock_valid      (lock_valid),
-      .lock_word       (lock_word),
-      .lock_alloc_valid(lock_alloc_valid),
-      .lock_alloc_word (lock_alloc_word),
-      .lock_wait       (req_lock_wait),
-      .xb_acc_valid    (xb_acc_valid),
-      .xb_acc_bank     (xb_acc_bank),
-      .rmw_req         (xb_req[REQ_RMW*BANKS+:BANKS]),
-      .rmw_gnt         (xb_gnt[REQ_RMW*BANKS+:BANKS]),
-      .rmw_acc_valid   (xb_acc_valid[REQ_RMW]),
-      .rmw_acc_bank    (xb_acc_bank[REQ_RMW*BANK_W+:BANK_W]),
-      .rmw_acc_we      (xb_acc_we[REQ_RMW]),
-      .rmw_acc_row     (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
-      .rmw_acc_code    (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
-      .rmw_acc_tag     (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
-      .rmw_ln_valid    (dec_out_valid[LANE_RMW]),
-      .rmw_ln_status   (dec_out_status[LANE_RMW*3+:3]),
-      .rmw_ln_data     (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
-      .rmw_ln_raw      (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
-      .rmw_ln_tag      (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
-      .done_valid      (rmw_done_valid),
-      .done_tag        (rmw_done_tag),
-      .done_err        (rmw_done_err),
-      .haz_bank_busy   (haz_bank_busy)
+      .clk           (clk),
+      .rst_n         (top_rst_n),
+      .in_port_valid (rmw_in_valid),
+      .in_port_ready (rmw_in_ready),
+      .in_port_word  (rmw_in_word),
+      .in_port_data  (rmw_in_data),
+      .in_port_strb  (rmw_in_strb),
+      .in_port_tag   (rmw_in_tag),
+      .in_scrub_valid(scrub_wb_valid),
+      .in_scrub_ready(scrub_wb_ready),
+      .in_scrub_word (scrub_wb_word),
+      .in_inj_valid  (inj_valid),
+      .in_inj_ready  (inj_ready),
+      .in_inj_word   (inj_word),
+      .in_inj_mask   (inj_mask),
+      .bank_run      (bank_run),
+      .lock_valid    (lock_valid),
+      .lock_word     (lock_word),
+      .lock_wait     (req_lock_wait),
+      .xb_acc_valid  (xb_acc_valid),
+      .xb_acc_bank   (xb_acc_bank),
+      .rmw_req       (xb_req[REQ_RMW*BANKS+:BANKS]),
+      .rmw_gnt       (xb_gnt[REQ_RMW*BANKS+:BANKS]),
+      .rmw_acc_valid (xb_acc_valid[REQ_RMW]),
+      .rmw_acc_bank  (xb_acc_bank[REQ_RMW*BANK_W+:BANK_W]),
+      .rmw_acc_we    (xb_acc_we[REQ_RMW]),
+      .rmw_acc_row   (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
+      .rmw_acc_code  (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
+      .rmw_acc_tag   (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
+      .rmw_ln_valid  (dec_out_valid[LANE_RMW]),
+      .rmw_ln_status (dec_out_status[LANE_RMW*3+:3]),
+      .rmw_ln_data   (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
+      .rmw_ln_raw    (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
+      .rmw_ln_tag    (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      .done_valid    (rmw_done_valid),
+      .done_tag      (rmw_done_tag),
+      .done_err      (rmw_done_err),
+      .haz_bank_busy (haz_bank_busy)
   );
   assign req_pend[REQ_RMW*BANKS+:BANKS]      = haz_bank_busy;
   assign req_lock_wait[REQ_RMW*HAZ_N+:HAZ_N] = {HAZ_N{1'b0}};

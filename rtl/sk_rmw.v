@@ -29,8 +29,6 @@ module sk_rmw #(
     bank_run,
     lock_valid,
     lock_word,
-    lock_alloc_valid,
-    lock_alloc_word,
     lock_wait,
     xb_acc_valid,
     xb_acc_bank,
@@ -117,8 +115,6 @@ module sk_rmw #(
   // lock broadcast and the waits on it
   output [HAZ_N-1:0] lock_valid;
   output [HAZ_N*WORD_W-1:0] lock_word;
-  output lock_alloc_valid;
-  output [WORD_W-1:0] lock_alloc_word;
   input [NREQ*HAZ_N-1:0] lock_wait;
   input [NREQ-1:0] xb_acc_valid;
   input [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -188,6 +184,7 @@ module sk_rmw #(
   wire    [        NSRC-1:0] src_valid;
   wire    [ NSRC*WORD_W-1:0] src_word;
   reg     [ NSRC*BANK_W-1:0] src_bank;
+  reg     [  NSRC*BANKS-1:0] src_boh;
   reg     [        NSRC-1:0] src_ok;
   reg     [        NSRC-1:0] src_pick;
   reg     [        NSRC-1:0] src_above;
@@ -294,6 +291,8 @@ module sk_rmw #(
   reg     [  HAZ_N*ST_W-1:0] st_d;
   reg     [  HAZ_N*NREQ-1:0] wait_d;
   reg     [       HAZ_N-1:0] release_now;
+  reg     [       HAZ_N-1:0] alloc_now;
+  reg     [  HAZ_N*ST_W-1:0] st_kept;
   reg     [       BANKS-1:0] busy;
 
   // lowest set bit
@@ -394,6 +393,9 @@ module sk_rmw #(
   always @* begin
     for (s = 0; s < NSRC; s = s + 1) begin
       src_bank[s*BANK_W+:BANK_W] = sk_bank_of(src_word[s*WORD_W+:WORD_W]);
+      for (k = 0; k < BANKS; k = k + 1) begin
+        src_boh[s*BANKS+k] = src_bank[s*BANK_W+:BANK_W] == k[BANK_W-1:0];
+      end
       src_ok[s] = src_valid[s] & bank_run[src_bank[s*BANK_W+:BANK_W]] & |ent_free;
       for (h = 0; h < HAZ_N; h = h + 1) begin
         if (ent_held[h] && ent_word_q[h*WORD_W+:WORD_W] == src_word[s*WORD_W+:WORD_W])
@@ -419,10 +421,11 @@ module sk_rmw #(
     alloc_idx = sk_index(alloc_oh);
   end
 
-  // allocated source's fields
+  // allocated source's fields; the bank is decoded per source ahead of the late pick
   always @* begin
     alloc_word = {WORD_W{1'b0}};
     alloc_bank = {BANK_W{1'b0}};
+    alloc_boh  = {BANKS{1'b0}};
     alloc_port = {PORT_W{1'b0}};
     alloc_tag  = {TAG_W{1'b0}};
     alloc_pay  = {PAY_W{1'b0}};
@@ -430,6 +433,7 @@ module sk_rmw #(
       if (src_pick[s]) begin
         alloc_word = alloc_word | src_word[s*WORD_W+:WORD_W];
         alloc_bank = alloc_bank | src_bank[s*BANK_W+:BANK_W];
+        alloc_boh  = alloc_boh | src_boh[s*BANKS+:BANKS];
       end
     end
     for (s = 0; s < PORTS; s = s + 1) begin
@@ -441,18 +445,14 @@ module sk_rmw #(
       end
     end
     if (src_pick[SRC_INJ]) alloc_pay[STORED_W-1:0] = alloc_pay[STORED_W-1:0] | in_inj_mask;
-    alloc_boh = {BANKS{1'b0}};
-    alloc_boh[alloc_bank] = 1'b1;
     if (src_pick[SRC_SCRUB]) alloc_kind = KIND_SCRUB;
     else if (src_pick[SRC_INJ]) alloc_kind = KIND_INJ;
     else alloc_kind = KIND_PART;
   end
 
-  assign in_port_ready    = port_ack_q;
-  assign in_scrub_ready   = src_pick[SRC_SCRUB];
-  assign in_inj_ready     = src_pick[SRC_INJ];
-  assign lock_alloc_valid = alloc_fire;
-  assign lock_alloc_word  = alloc_word;
+  assign in_port_ready  = port_ack_q;
+  assign in_scrub_ready = src_pick[SRC_SCRUB];
+  assign in_inj_ready   = src_pick[SRC_INJ];
 
   // interleaved parity of the entry payload, bit i in group i mod 8
   always @* begin
@@ -612,7 +612,9 @@ module sk_rmw #(
         default:  ;
       endcase
       if (release_now[h]) st_d[h*ST_W+:ST_W] = ST_REL;
-      if (alloc_fire && alloc_oh[h]) st_d[h*ST_W+:ST_W] = ST_RREQ;
+      st_kept[h*ST_W+:ST_W] = st_d[h*ST_W+:ST_W];
+      alloc_now[h] = alloc_fire && alloc_oh[h];
+      if (alloc_now[h]) st_d[h*ST_W+:ST_W] = ST_RREQ;
     end
   end
 
@@ -636,22 +638,26 @@ module sk_rmw #(
     end else begin
       ent_st_q   <= st_d;
       port_ack_q <= src_pick[PORTS-1:0];
+      // the late allocation only overrides the decode of the kept state
       for (h = 0; h < HAZ_N; h = h + 1) begin
-        ent_free_q[h] <= st_d[h*ST_W+:ST_W] == ST_FREE;
-        ent_hold_q[h] <= st_d[h*ST_W+:ST_W] != ST_FREE && st_d[h*ST_W+:ST_W] != ST_REL;
-        ent_rel_q[h]  <= st_d[h*ST_W+:ST_W] == ST_REL;
+        ent_free_q[h] <= !alloc_now[h] && st_kept[h*ST_W+:ST_W] == ST_FREE;
+        ent_hold_q[h] <= alloc_now[h] ||
+            (st_kept[h*ST_W+:ST_W] != ST_FREE && st_kept[h*ST_W+:ST_W] != ST_REL);
+        ent_rel_q[h] <= !alloc_now[h] && st_kept[h*ST_W+:ST_W] == ST_REL;
       end
       ent_wait_q <= wait_d;
       if (alloc_fire) begin
         src_rr_q <= src_above;
-        for (h = 0; h < HAZ_N; h = h + 1) begin
-          if (alloc_oh[h]) begin
-            ent_word_q[h*WORD_W+:WORD_W] <= alloc_word;
-            ent_bank_q[h*BANK_W+:BANK_W] <= alloc_bank;
-            ent_boh_q[h*BANKS+:BANKS]    <= alloc_boh;
-            ent_kind_q[h*KIND_W+:KIND_W] <= alloc_kind;
-            ent_port_q[h*PORT_W+:PORT_W] <= alloc_port;
-          end
+      end
+      // The first free entry takes the intake's fields in every cycle, allocated or not, so the
+      // late allocation decides only entry states. A free entry's fields are never read.
+      for (h = 0; h < HAZ_N; h = h + 1) begin
+        if (alloc_oh[h]) begin
+          ent_word_q[h*WORD_W+:WORD_W] <= alloc_word;
+          ent_bank_q[h*BANK_W+:BANK_W] <= alloc_bank;
+          ent_boh_q[h*BANKS+:BANKS]    <= alloc_boh;
+          ent_kind_q[h*KIND_W+:KIND_W] <= alloc_kind;
+          ent_port_q[h*PORT_W+:PORT_W] <= alloc_port;
         end
       end
       // the new entry is the youngest; without an allocation only a free entry's order changes
@@ -668,7 +674,7 @@ module sk_rmw #(
   // entry tag, no reset
   always @(posedge clk) begin
     for (h = 0; h < HAZ_N; h = h + 1) begin
-      if (alloc_fire && alloc_oh[h]) ent_tag_q[h*TAG_W+:TAG_W] <= alloc_tag;
+      if (alloc_oh[h]) ent_tag_q[h*TAG_W+:TAG_W] <= alloc_tag;
     end
   end
 

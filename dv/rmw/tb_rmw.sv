@@ -71,8 +71,6 @@ module tb_rmw #(
   logic [BANKS-1:0] bank_run;
   wire [HAZ_N-1:0] lock_valid;
   wire [HAZ_N*WORD_W-1:0] lock_word;
-  wire lock_alloc_valid;
-  wire [WORD_W-1:0] lock_alloc_word;
   logic [NREQ*HAZ_N-1:0] lock_wait;
   logic [NREQ-1:0] xb_acc_valid;
   logic [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -94,6 +92,13 @@ module tb_rmw #(
   wire [PORTS-1:0] done_err;
   wire [BANKS-1:0] haz_bank_busy;
 
+  // the engine's allocation, probed inside it since no unit takes it as a port
+  wire alloc_valid;
+  wire [WORD_W-1:0] alloc_word;
+
+  assign alloc_valid = dut.alloc_fire;
+  assign alloc_word  = dut.alloc_word;
+
   sk_rmw #(
       .DATA_W(DATA_W),
       .ECC_T (ECC_T),
@@ -104,46 +109,44 @@ module tb_rmw #(
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_port_valid   (in_port_valid),
-      .in_port_ready   (in_port_ready),
-      .in_port_word    (in_port_word),
-      .in_port_data    (in_port_data),
-      .in_port_strb    (in_port_strb),
-      .in_port_tag     (in_port_tag),
-      .in_scrub_valid  (in_scrub_valid),
-      .in_scrub_ready  (in_scrub_ready),
-      .in_scrub_word   (in_scrub_word),
-      .in_inj_valid    (in_inj_valid),
-      .in_inj_ready    (in_inj_ready),
-      .in_inj_word     (in_inj_word),
-      .in_inj_mask     (in_inj_mask),
-      .bank_run        (bank_run),
-      .lock_valid      (lock_valid),
-      .lock_word       (lock_word),
-      .lock_alloc_valid(lock_alloc_valid),
-      .lock_alloc_word (lock_alloc_word),
-      .lock_wait       (lock_wait),
-      .xb_acc_valid    (xb_acc_valid),
-      .xb_acc_bank     (xb_acc_bank),
-      .rmw_req         (rmw_req),
-      .rmw_gnt         (rmw_gnt),
-      .rmw_acc_valid   (rmw_acc_valid),
-      .rmw_acc_bank    (rmw_acc_bank),
-      .rmw_acc_we      (rmw_acc_we),
-      .rmw_acc_row     (rmw_acc_row),
-      .rmw_acc_code    (rmw_acc_code),
-      .rmw_acc_tag     (rmw_acc_tag),
-      .rmw_ln_valid    (rmw_ln_valid),
-      .rmw_ln_status   (rmw_ln_status),
-      .rmw_ln_data     (rmw_ln_data),
-      .rmw_ln_raw      (rmw_ln_raw),
-      .rmw_ln_tag      (rmw_ln_tag),
-      .done_valid      (done_valid),
-      .done_tag        (done_tag),
-      .done_err        (done_err),
-      .haz_bank_busy   (haz_bank_busy)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_port_valid (in_port_valid),
+      .in_port_ready (in_port_ready),
+      .in_port_word  (in_port_word),
+      .in_port_data  (in_port_data),
+      .in_port_strb  (in_port_strb),
+      .in_port_tag   (in_port_tag),
+      .in_scrub_valid(in_scrub_valid),
+      .in_scrub_ready(in_scrub_ready),
+      .in_scrub_word (in_scrub_word),
+      .in_inj_valid  (in_inj_valid),
+      .in_inj_ready  (in_inj_ready),
+      .in_inj_word   (in_inj_word),
+      .in_inj_mask   (in_inj_mask),
+      .bank_run      (bank_run),
+      .lock_valid    (lock_valid),
+      .lock_word     (lock_word),
+      .lock_wait     (lock_wait),
+      .xb_acc_valid  (xb_acc_valid),
+      .xb_acc_bank   (xb_acc_bank),
+      .rmw_req       (rmw_req),
+      .rmw_gnt       (rmw_gnt),
+      .rmw_acc_valid (rmw_acc_valid),
+      .rmw_acc_bank  (rmw_acc_bank),
+      .rmw_acc_we    (rmw_acc_we),
+      .rmw_acc_row   (rmw_acc_row),
+      .rmw_acc_code  (rmw_acc_code),
+      .rmw_acc_tag   (rmw_acc_tag),
+      .rmw_ln_valid  (rmw_ln_valid),
+      .rmw_ln_status (rmw_ln_status),
+      .rmw_ln_data   (rmw_ln_data),
+      .rmw_ln_raw    (rmw_ln_raw),
+      .rmw_ln_tag    (rmw_ln_tag),
+      .done_valid    (done_valid),
+      .done_tag      (done_tag),
+      .done_err      (done_err),
+      .haz_bank_busy (haz_bank_busy)
   );
 
   // the rmw lane: the committed decoder behind a fixed bank latency
@@ -293,7 +296,7 @@ module tb_rmw #(
     model_reset();
     repeat (3) begin
       @(posedge clk);
-      if ({in_port_ready, in_scrub_ready, in_inj_ready, lock_alloc_valid, done_valid} != '0 ||
+      if ({in_port_ready, in_scrub_ready, in_inj_ready, alloc_valid, done_valid} != '0 ||
           lock_valid != '0 || rmw_req != '0 || rmw_acc_valid || haz_bank_busy != '0)
         fail("engine active in reset");
     end
