@@ -1,0 +1,83 @@
+# line, branch and functional coverage in Verilator: make coverage (every run below),
+# coverage-ci (the subset that CI runs), cov-report (merge and summary of what has run)
+
+COV_OUT    := $(BUILD)/cov
+COV_DAT    := $(COV_OUT)/dat
+COV_FLAGS  := --coverage-line --coverage-user
+COV_JOBS   ?= 2
+COV_REPORT := $(COV_OUT)/report.txt
+COV_DIR    := dv/cov
+
+# unit bench runs: codec builds, and the crossbar and RMW runs of their benches
+COV_CODEC_BUILDS ?= $(CODEC_VL_BUILDS)
+COV_XB_RUNS      ?= $(XB_RUNS)
+COV_RMW_RUNS     ?= $(RMW_RUNS)
+
+# top-level runs, one coverage file per test
+COV_TOP_LIST  ?= $(TB_LIST)
+COV_TOP_TESTS ?= $(shell sed -e 's/\#.*//' $(COV_TOP_LIST) | awk 'NF {print $$1}')
+
+COV_LEAF = $(addprefix cov-codec-,$(COV_CODEC_BUILDS)) $(addprefix cov-xbar-,$(COV_XB_RUNS)) \
+           $(addprefix cov-rmw-,$(COV_RMW_RUNS)) $(addprefix cov-top-,$(COV_TOP_TESTS))
+
+.SECONDEXPANSION:
+.PHONY: coverage coverage-ci cov-runs cov-report
+
+# every run goes ahead when one fails, then the merge and the check decide
+coverage:
+	@rm -rf $(COV_DAT)
+	@mkdir -p $(COV_DAT)
+	@fail=0; \
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) cov-runs || fail=1; \
+	$(MAKE) --no-print-directory cov-report || fail=1; \
+	test $$fail -eq 0
+
+.PRECIOUS: $(COV_OUT)/codec-%/Vtb $(COV_OUT)/xbar-%/Vtb $(COV_OUT)/rmw-%/Vtb
+
+cov-runs: $$(COV_LEAF)
+
+cov-report:
+	@ls $(COV_DAT)/*.dat > /dev/null 2>&1 || { echo "cov-report: no coverage files in $(COV_DAT)"; exit 1; }
+	verilator_coverage --write $(COV_OUT)/merged.dat $(COV_DAT)/*.dat
+	python3 $(COV_DIR)/cov_report.py --merged $(COV_OUT)/merged.dat --root . \
+	  --filelist $(RTL)/sk_ecc.f --exclusions $(COV_DIR)/exclusions.tsv \
+	  --answers $(COV_DIR)/unhit_bins.tsv --corners $(COV_DIR)/corners.list \
+	  --test-dir $(COV_DAT) --report $(COV_REPORT) $(COV_REPORT_ARGS)
+
+# codec bench
+$(COV_OUT)/codec-%/Vtb: $$(CODEC_RTL) $$(CODEC_TB)
+	@mkdir -p $(@D)
+	verilator --binary --timing --assert $(COV_FLAGS) -j $(JOBS) --top-module tb_codec -Wno-fatal \
+	  -Wno-lint -Wno-style -Wno-TIMESCALEMOD --x-initial unique --x-assign unique \
+	  $(call codec_params,$*) $(CODEC_SRC) -f dv/codec/codec.f --Mdir $(@D) -o Vtb \
+	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+
+cov-codec-%: $(COV_OUT)/codec-%/Vtb $$(call codec_vec,$$*)/directed.hex
+	@mkdir -p $(COV_DAT)
+	@LOG_DIR=$(abspath $(COV_OUT))/log dv/run_test.sh cov-codec-$* -- \
+	  $< +vectors=$(call codec_vec,$*) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(COV_DAT)/codec-$*.dat
+
+# crossbar bench
+$(COV_OUT)/xbar-%/Vtb: $$(XB_SRC)
+	@mkdir -p $(@D)
+	verilator $(XB_VL_FLAGS) $(COV_FLAGS) -Mdir $(@D) -o Vtb $(XB_ARGS_$*) $(XB_FILES) \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+cov-xbar-%: $(COV_OUT)/xbar-$$(call xb_build,$$*)/Vtb
+	@mkdir -p $(COV_DAT)
+	@LOG_DIR=$(abspath $(COV_OUT))/log dv/run_test.sh cov-xbar-$* -- \
+	  $< +TEST=$(call xb_test,$*) +SEED=$(call xb_seed,$*) +verilator+seed+$(call xb_seed,$*) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DAT)/xbar-$*.dat
+
+# rmw bench
+$(COV_OUT)/rmw-%/Vtb: $$(RMW_SRC)
+	@mkdir -p $(@D)
+	verilator $(RMW_VL_FLAGS) $(COV_FLAGS) -Mdir $(@D) -o Vtb $(RMW_ARGS_$*) $(RMW_FILES) \
+	  > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+cov-rmw-%: $(COV_OUT)/rmw-$$(call rmw_build,$$*)/Vtb
+	@mkdir -p $(COV_DAT)
+	@LOG_DIR=$(abspath $(COV_OUT))/log dv/run_test.sh cov-rmw-$* -- \
+	  $< +TEST=$(call rmw_test,$*) +SEED=$(call rmw_seed,$*) +verilator+seed+$(call rmw_seed,$*) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DAT)/rmw-$*.dat
