@@ -194,6 +194,40 @@ module sk_errlog_chk #(
     end
   end
 
+  // samples start after a clock edge in reset, not in the random state before the first reset
+  bit cov_on = 1'b0;
+  always @(posedge clk) if (!rst_n) cov_on <= 1'b1;
+
+  // a write and an event at one listed address in the same cycle, and a hard fault that meets
+  // a saturated HARD_COUNT
+  covergroup cg_write_event_same_cycle with function sample (bit hit);
+    cp_write_event_same_cycle: coverpoint hit {bins hit = {1'b1};}
+  endgroup
+  covergroup cg_hard_count_saturated with function sample (bit hit);
+    cp_hard_count_saturated: coverpoint hit {bins hit = {1'b1};}
+  endgroup
+
+  cg_write_event_same_cycle cov_write_event = new;
+  cg_hard_count_saturated   cov_hard_saturated = new;
+
+  always @(posedge clk) begin
+    if (rst_n && cov_on) begin
+      bit same;
+      same = 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        for (int k = 0; k < REPEAT_N; k++) begin
+          for (int b = 0; b < BANKS; b++) begin
+            if (ev_valid[l] && ref_valid_q[k] && ref_fold_q[k] == ev_fold[l*FOLD_W+:FOLD_W] &&
+                el_wr_valid[b] && ref_fold_q[k] == {el_wr_row[b*ROW_W+:ROW_W], BANK_W'(b)})
+              same = 1'b1;
+          end
+        end
+      end
+      if (same) cov_write_event.sample(1'b1);
+      if (n_hard != 0 && el_hard_count == COUNT_MAX) cov_hard_saturated.sample(1'b1);
+    end
+  end
+
   // reference spacing counter, loaded in the cycle after irq falls
   logic irq_prev_q;
   logic [RG_SPACING_W-1:0] space_q;

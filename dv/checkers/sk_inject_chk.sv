@@ -33,7 +33,11 @@ module sk_inject_chk #(
     ctrl_bits,
     ctrl_region,
     mask,
-    fold_mask
+    fold_mask,
+    ctrl_every,
+    ctrl_lfsr,
+    ctrl_nth,
+    ctrl_match_mask
 );
 
   `include "sk_params.vh"
@@ -62,6 +66,95 @@ module sk_inject_chk #(
   input logic [2:0] ctrl_region;
   input logic [STORED_W-1:0] mask;
   input logic [FOLD_W-1:0] fold_mask;
+  input logic ctrl_every;
+  input logic ctrl_lfsr;
+  input logic [15:0] ctrl_nth;
+  input logic [FOLD_W-1:0] ctrl_match_mask;
+
+  // faults by kind, target and trigger, and the weight of each fault in every region it touches
+  localparam int K_STORED = 0;
+  localparam int K_RETURN = 1;
+  localparam int K_ADDR = 2;
+  localparam int T_WORD_MASK = 0;
+  localparam int T_WORD_LFSR = 1;
+  localparam int T_WIDE_MASK = 2;
+  localparam int T_WIDE_LFSR = 3;
+  localparam int G_ONCE_FIRST = 0;
+  localparam int G_ONCE_NTH = 1;
+  localparam int G_EVERY_FIRST = 2;
+  localparam int G_EVERY_NTH = 3;
+  localparam int R_DATA = 0;
+  localparam int R_CHECK = 1;
+  localparam int R_PARITY = 2;
+  localparam int R_FOLD = 3;
+
+  // samples start after a clock edge in reset, not in the random state before the first reset
+  bit cov_on = 1'b0;
+  always @(posedge clk) if (!rst_n) cov_on <= 1'b1;
+
+  covergroup cg_inj_fault with function sample (int kind, int target, int trigger);
+    cp_kind: coverpoint kind {bins stored = {K_STORED}; bins read_return = {K_RETURN}; bins address = {K_ADDR};}
+    cp_target: coverpoint target {
+      bins word_mask = {T_WORD_MASK}; bins word_lfsr = {T_WORD_LFSR};
+      bins wide_mask = {T_WIDE_MASK}; bins wide_lfsr = {T_WIDE_LFSR};
+    }
+    cp_trigger: coverpoint trigger {
+      bins once_first = {G_ONCE_FIRST}; bins once_nth = {G_ONCE_NTH};
+      bins every_first = {G_EVERY_FIRST}; bins every_nth = {G_EVERY_NTH};
+    }
+    x_inj_fault: cross cp_kind, cp_target, cp_trigger;
+  endgroup
+
+  covergroup cg_err_weight with function sample (int weight, int region);
+    cp_weight: coverpoint weight {bins weight[] = {[1 : ECC_T + 1]};}
+    cp_region: coverpoint region {
+      bins data = {R_DATA}; bins check = {R_CHECK}; bins parity = {R_PARITY}; bins fold = {R_FOLD};
+    }
+    x_err_weight: cross cp_weight, cp_region;
+  endgroup
+
+  cg_inj_fault  cov_inj_fault = new;
+  cg_err_weight cov_err_weight = new;
+
+  function automatic void cov_weight(input logic [STORED_W-1:0] m, input logic [FOLD_W-1:0] f);
+    int w;
+    w = $countones(m) + $countones(f);
+    if (|m[DATA_W-1:0]) cov_err_weight.sample(w, R_DATA);
+    if (|m[STORED_W-2:DATA_W]) cov_err_weight.sample(w, R_CHECK);
+    if (m[STORED_W-1]) cov_err_weight.sample(w, R_PARITY);
+    if (|f) cov_err_weight.sample(w, R_FOLD);
+  endfunction
+
+  // a firing in the cycle right after a firing of the same kind
+  covergroup cg_inj_back_to_back with function sample (int kind);
+    cp_kind: coverpoint kind {bins stored = {K_STORED}; bins read_return = {K_RETURN}; bins address = {K_ADDR};}
+  endgroup
+
+  cg_inj_back_to_back cov_back_to_back = new;
+  logic [2:0] cov_fire_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cov_fire_q <= '0;
+    else cov_fire_q <= {fire_addr, fire_return, fire_stored};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cov_on) begin
+      int target;
+      int trigger;
+      target  = (ctrl_match_mask == {FOLD_W{1'b1}}) ? T_WORD_MASK : T_WIDE_MASK;
+      target  = target + (ctrl_lfsr ? 1 : 0);
+      trigger = (ctrl_every ? G_EVERY_FIRST : G_ONCE_FIRST) + (ctrl_nth > 1 ? 1 : 0);
+      if (fire_stored) cov_inj_fault.sample(K_STORED, target, trigger);
+      if (fire_return) cov_inj_fault.sample(K_RETURN, target, trigger);
+      if (fire_addr) cov_inj_fault.sample(K_ADDR, target, trigger);
+      if (fire_stored && cov_fire_q[0]) cov_back_to_back.sample(K_STORED);
+      if (fire_return && cov_fire_q[1]) cov_back_to_back.sample(K_RETURN);
+      if (fire_addr && cov_fire_q[2]) cov_back_to_back.sample(K_ADDR);
+      if (inj_valid && inj_ready) cov_weight(inj_mask, '0);
+      if (fire_return) cov_weight(mask, fold_mask);
+    end
+  end
 
   // nothing fires while locked or with the strap low
   a_fire_unlocked :
@@ -236,5 +329,9 @@ bind sk_inject sk_inject_chk #(
     .ctrl_bits      (ij_bits_q),
     .ctrl_region    (ij_region_q),
     .mask           (ij_mask_eff),
-    .fold_mask      (ij_fold_eff)
+    .fold_mask      (ij_fold_eff),
+    .ctrl_every     (ij_every_q),
+    .ctrl_lfsr      (ij_lfsr_q),
+    .ctrl_nth       (ij_nth_q),
+    .ctrl_match_mask(ij_mmask_q)
 );

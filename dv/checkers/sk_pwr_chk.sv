@@ -69,6 +69,93 @@ module sk_pwr_chk #(
     end
   end
 
+  // state transitions of the specification's table, deny reasons, and the corner case of a
+  // retention request while a write-back (a partial write's or the patrol's) is pending
+  localparam int TR_W = 2 * ST_W;
+
+  function automatic logic [TR_W-1:0] tr(input int from, input int to);
+    return TR_W'((from << ST_W) | to);
+  endfunction
+
+  // samples start after a clock edge in reset, not in the random state before the first reset
+  bit cov_on = 1'b0;
+  always @(posedge clk) if (!rst_n) cov_on <= 1'b1;
+
+  covergroup cg_qch_trans with function sample (logic [TR_W-1:0] trans);
+    cp_trans: coverpoint trans {
+      bins stopped_fill = {(ST_STOPPED << ST_W) | ST_FILL};
+      bins fill_run = {(ST_FILL << ST_W) | ST_RUN};
+      bins fill_fill_deny = {(ST_FILL << ST_W) | ST_FILL_DENY};
+      bins fill_deny_fill = {(ST_FILL_DENY << ST_W) | ST_FILL};
+      bins fill_deny_run_deny = {(ST_FILL_DENY << ST_W) | ST_RUN_DENY};
+      bins run_drain = {(ST_RUN << ST_W) | ST_DRAIN};
+      bins drain_run = {(ST_DRAIN << ST_W) | ST_RUN};
+      bins drain_run_deny = {(ST_DRAIN << ST_W) | ST_RUN_DENY};
+      bins drain_retained = {(ST_DRAIN << ST_W) | ST_RETAINED};
+      bins run_deny_run = {(ST_RUN_DENY << ST_W) | ST_RUN};
+      bins retained_exit = {(ST_RETAINED << ST_W) | ST_EXIT};
+      bins retained_fill = {(ST_RETAINED << ST_W) | ST_FILL};
+      bins exit_run = {(ST_EXIT << ST_W) | ST_RUN};
+      bins exit_exit_deny = {(ST_EXIT << ST_W) | ST_EXIT_DENY};
+      bins exit_deny_exit = {(ST_EXIT_DENY << ST_W) | ST_EXIT};
+      bins exit_deny_run_deny = {(ST_EXIT_DENY << ST_W) | ST_RUN_DENY};
+    }
+  endgroup
+
+  localparam int WHY_RMW = 0;
+  localparam int WHY_WB = 1;
+  localparam int WHY_ACTIVE = 2;
+  localparam int WHY_FILL = 3;
+  localparam int WHY_EXIT = 4;
+
+  covergroup cg_qch_deny with function sample (int why);
+    cp_deny: coverpoint why {
+      bins rmw_entry = {WHY_RMW}; bins wb_queued = {WHY_WB}; bins qactive = {WHY_ACTIVE};
+      bins in_fill = {WHY_FILL}; bins in_exit_pass = {WHY_EXIT};
+    }
+  endgroup
+
+  covergroup cg_qch_wb_pending with function sample (bit hit);
+    cp_qch_wb_pending: coverpoint hit {bins hit = {1'b1};}
+  endgroup
+
+  cg_qch_trans      cov_trans = new;
+  cg_qch_deny       cov_deny = new;
+  cg_qch_wb_pending cov_wb_pending = new;
+
+  reg [ST_W-1:0] cov_prev_q;
+  reg            cov_haz_q;
+  reg            cov_wb_q;
+  reg            cov_active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_prev_q   <= ST_W'(ST_STOPPED);
+      cov_haz_q    <= 1'b0;
+      cov_wb_q     <= 1'b0;
+      cov_active_q <= 1'b0;
+    end else begin
+      cov_prev_q   <= state_q;
+      cov_haz_q    <= pwr_haz_busy;
+      cov_wb_q     <= pwr_wb_pend;
+      cov_active_q <= q_active;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cov_on && cov_prev_q != state_q) begin
+      cov_trans.sample(tr(int'(cov_prev_q), int'(state_q)));
+      if (cov_prev_q == ST_W'(ST_DRAIN) && state_q == ST_W'(ST_RUN_DENY)) begin
+        if (cov_haz_q || pwr_haz_busy) cov_deny.sample(WHY_RMW);
+        if (cov_wb_q || pwr_wb_pend) cov_deny.sample(WHY_WB);
+        if (cov_active_q || q_active) cov_deny.sample(WHY_ACTIVE);
+      end
+      if (cov_prev_q == ST_W'(ST_FILL) && state_q == ST_W'(ST_FILL_DENY)) cov_deny.sample(WHY_FILL);
+      if (cov_prev_q == ST_W'(ST_EXIT) && state_q == ST_W'(ST_EXIT_DENY)) cov_deny.sample(WHY_EXIT);
+    end
+    if (rst_n && cov_on && st_drain && (pwr_wb_pend || pwr_haz_busy)) cov_wb_pending.sample(1'b1);
+  end
+
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       st_stopped || st_fill || st_run || st_drain || st_retained || st_exit);

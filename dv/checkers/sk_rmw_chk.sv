@@ -48,7 +48,12 @@ module sk_rmw_chk #(
     src_pick,
     issue_valid,
     issue_idx,
-    last_idx_q
+    last_idx_q,
+    lock_wait,
+    in_port_word,
+    in_scrub_word,
+    in_inj_word,
+    rmw_ln_status
 );
 
   `include "sk_params.vh"
@@ -109,6 +114,11 @@ module sk_rmw_chk #(
   input logic issue_valid;
   input logic [HAZ_W-1:0] issue_idx;
   input logic [HAZ_W-1:0] last_idx_q;
+  input logic [NREQ*HAZ_N-1:0] lock_wait;
+  input logic [PORTS*WORD_W-1:0] in_port_word;
+  input logic [WORD_W-1:0] in_scrub_word;
+  input logic [WORD_W-1:0] in_inj_word;
+  input logic [2:0] rmw_ln_status;
 
   logic [NSRC-1:0] chk_ready;
   logic [NSRC-1:0] chk_valid;
@@ -274,6 +284,126 @@ module sk_rmw_chk #(
       lock_valid & ~ent_held
   ) == 0 && |lock_valid);
 
+  // lock hits by requester kind: a crossbar requester newly waiting on a locked word, or an
+  // intake source newly held off because its word is in the table
+  localparam [KIND_W-1:0] KIND_SCRUB = 2'd1;
+  localparam [KIND_W-1:0] KIND_INJ = 2'd2;
+  localparam int HIT_PORT_READ = 0;
+  localparam int HIT_PORT_WRITE = 1;
+  localparam int HIT_PATROL_READ = 2;
+  localparam int HIT_PARTIAL = 3;
+  localparam int HIT_WRITE_BACK = 4;
+  localparam int HIT_INJECT = 5;
+
+  // samples start after a clock edge in reset, not in the random state before the first reset
+  bit cov_on = 1'b0;
+  always @(posedge clk) if (!rst_n) cov_on <= 1'b1;
+
+  covergroup cg_lock_hit with function sample (int kind);
+    cp_kind: coverpoint kind {
+      bins port_read = {HIT_PORT_READ}; bins port_write = {HIT_PORT_WRITE};
+      bins patrol_read = {HIT_PATROL_READ}; bins partial_write = {HIT_PARTIAL};
+      bins patrol_write_back = {HIT_WRITE_BACK}; bins stored_fault = {HIT_INJECT};
+    }
+  endgroup
+
+  // corner cases: a patrol write-back and a partial write of one word meeting at the engine, a
+  // corrected read inside a partial write, a stored fault on a word that already holds an error
+  covergroup cg_scrub_wb_race with function sample (bit hit);
+    cp_scrub_wb_race: coverpoint hit {bins hit = {1'b1};}
+  endgroup
+  covergroup cg_rmw_corrected with function sample (bit hit);
+    cp_rmw_corrected: coverpoint hit {bins hit = {1'b1};}
+  endgroup
+  covergroup cg_inj_on_error with function sample (bit hit);
+    cp_inj_on_error: coverpoint hit {bins hit = {1'b1};}
+  endgroup
+
+  cg_lock_hit      cov_lock_hit = new;
+  cg_scrub_wb_race cov_scrub_wb_race = new;
+  cg_rmw_corrected cov_rmw_corrected = new;
+  cg_inj_on_error  cov_inj_on_error = new;
+
+  // intake sources: ports, then the scrubber, then injection
+  logic [NSRC*WORD_W-1:0] cov_src_word;
+  logic [NSRC-1:0] cov_src_valid;
+  logic [NSRC-1:0] cov_src_held;
+  logic [NREQ-1:0] cov_wait;
+  logic [NSRC-1:0] cov_src_held_q;
+  logic [NREQ-1:0] cov_wait_q;
+
+  always_comb begin
+    cov_src_word  = {in_inj_word, in_scrub_word, in_port_word};
+    cov_src_valid = {in_inj_valid, in_scrub_valid, in_port_valid};
+    for (int r = 0; r < NREQ; r++) cov_wait[r] = |lock_wait[r*HAZ_N+:HAZ_N];
+    cov_src_held = '0;
+    for (int i = 0; i < NSRC; i++) begin
+      for (int h = 0; h < HAZ_N; h++) begin
+        if (cov_src_valid[i] && ent_held[h] &&
+            ent_word_q[h*WORD_W+:WORD_W] == cov_src_word[i*WORD_W+:WORD_W])
+          cov_src_held[i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_wait_q     <= '0;
+      cov_src_held_q <= '0;
+    end else begin
+      cov_wait_q     <= cov_wait;
+      cov_src_held_q <= cov_src_held;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cov_on) begin
+      bit race;
+      int entry;
+      for (int r = 0; r < NREQ; r++) begin
+        if (cov_wait[r] && !cov_wait_q[r]) begin
+          if (r < PORTS) cov_lock_hit.sample(HIT_PORT_READ);
+          else if (r < 2 * PORTS) cov_lock_hit.sample(HIT_PORT_WRITE);
+          else if (r == REQ_SCRUB) cov_lock_hit.sample(HIT_PATROL_READ);
+        end
+      end
+      for (int i = 0; i < NSRC; i++) begin
+        if (cov_src_held[i] && !cov_src_held_q[i]) begin
+          if (i < PORTS) cov_lock_hit.sample(HIT_PARTIAL);
+          else if (i == PORTS) cov_lock_hit.sample(HIT_WRITE_BACK);
+          else cov_lock_hit.sample(HIT_INJECT);
+        end
+      end
+
+      // the two on one word: both at the intake, or one in the table and the other at the intake
+      race = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (in_port_valid[p] && in_scrub_valid && in_port_word[p*WORD_W+:WORD_W] == in_scrub_word)
+          race = 1'b1;
+      end
+      for (int h = 0; h < HAZ_N; h++) begin
+        if (ent_st_q[h*ST_W+:ST_W] != ST_FREE) begin
+          if (ent_kind_q[h*KIND_W+:KIND_W] == KIND_PART && in_scrub_valid &&
+              ent_word_q[h*WORD_W+:WORD_W] == in_scrub_word)
+            race = 1'b1;
+          for (int p = 0; p < PORTS; p++) begin
+            if (ent_kind_q[h*KIND_W+:KIND_W] == KIND_SCRUB && in_port_valid[p] &&
+                ent_word_q[h*WORD_W+:WORD_W] == in_port_word[p*WORD_W+:WORD_W])
+              race = 1'b1;
+          end
+        end
+      end
+      if (race) cov_scrub_wb_race.sample(1'b1);
+
+      entry = int'(rmw_ln_tag[HAZ_W-1:0]);
+      if (rmw_ln_valid && rmw_ln_status == DEC_CORR &&
+          ent_kind_q[entry*KIND_W+:KIND_W] == KIND_PART)
+        cov_rmw_corrected.sample(1'b1);
+      if (rmw_ln_valid && rmw_ln_status != DEC_CLEAN && ent_kind_q[entry*KIND_W+:KIND_W] == KIND_INJ)
+        cov_inj_on_error.sample(1'b1);
+    end
+  end
+
 endmodule
 
 bind sk_rmw sk_rmw_chk #(
@@ -323,5 +453,10 @@ bind sk_rmw sk_rmw_chk #(
     .src_pick        (src_pick),
     .issue_valid     (issue_valid),
     .issue_idx       (issue_idx),
-    .last_idx_q      (last_idx_q)
+    .last_idx_q      (last_idx_q),
+    .lock_wait       (lock_wait),
+    .in_port_word    (in_port_word),
+    .in_scrub_word   (in_scrub_word),
+    .in_inj_word     (in_inj_word),
+    .rmw_ln_status   (rmw_ln_status)
 );
