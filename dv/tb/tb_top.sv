@@ -460,6 +460,7 @@ module tb #(
   `include "sk_tests_dev_inject.svh"
   `include "sk_tests_dev_errlog.svh"
   `include "sk_tests_alloc.svh"
+  `include "sk_tests_cov.svh"
 
   initial begin
     n_err = 0;

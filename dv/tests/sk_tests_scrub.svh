@@ -579,7 +579,8 @@ task automatic t_scrub_wb_race();
   foreach (ws[i]) begin
     logic [STRB_W-1:0] s;
     longint at;
-    at = t0 + ws[i] + $urandom_range(16) - 8;
+    // the patrol reads at most every second cycle, so word w is visited about 2 w cycles in
+    at = t0 + 2 * ws[i] + $urandom_range(16) - 4;
     while (cycle < at) @(posedge clk);
     s = '0;
     s[i%STRB_W] = 1'b1;
