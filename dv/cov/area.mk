@@ -13,22 +13,24 @@ COV_CODEC_BUILDS ?= $(CODEC_VL_BUILDS)
 COV_XB_RUNS      ?= $(XB_RUNS)
 COV_RMW_RUNS     ?= $(RMW_RUNS)
 
-# top-level runs, one coverage file per test
-COV_TOP_LIST  ?= $(TB_LIST)
-COV_TOP_TESTS ?= $(shell sed -e 's/\#.*//' $(COV_TOP_LIST) | awk 'NF {print $$1}')
+# top-level runs, one coverage file per test: what Verilator runs of the test list, and the
+# long runs named here from their own list
+COV_TOP_LONG  ?= hard_count_saturate
+COV_TOP_TESTS ?= $(TB_VL_TESTS)
 
 COV_LEAF = $(addprefix cov-codec-,$(COV_CODEC_BUILDS)) $(addprefix cov-xbar-,$(COV_XB_RUNS)) \
            $(addprefix cov-rmw-,$(COV_RMW_RUNS)) $(addprefix cov-top-,$(COV_TOP_TESTS))
 
 .SECONDEXPANSION:
-.PHONY: coverage coverage-ci cov-runs cov-report
+.PHONY: coverage coverage-ci cov-runs cov-long cov-report
 
 # every run goes ahead when one fails, then the merge and the check decide
 coverage:
 	@rm -rf $(COV_DAT)
 	@mkdir -p $(COV_DAT)
 	@fail=0; \
-	$(MAKE) --no-print-directory -k -j$(COV_JOBS) cov-runs || fail=1; \
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) VL_COVERAGE=1 cov-runs || fail=1; \
+	$(MAKE) --no-print-directory VL_COVERAGE=1 cov-long || fail=1; \
 	$(MAKE) --no-print-directory cov-report || fail=1; \
 	test $$fail -eq 0
 
@@ -81,3 +83,19 @@ cov-rmw-%: $(COV_OUT)/rmw-$$(call rmw_build,$$*)/Vtb
 	@LOG_DIR=$(abspath $(COV_OUT))/log dv/run_test.sh cov-rmw-$* -- \
 	  $< +TEST=$(call rmw_test,$*) +SEED=$(call rmw_seed,$*) +verilator+seed+$(call rmw_seed,$*) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DAT)/rmw-$*.dat
+
+# top-level tests through the testbench's own Verilator runs, built with VL_COVERAGE=1
+cov-top-%: test-top-verilator-%
+	@mkdir -p $(COV_DAT)
+	@test -f $(TB_OUT)/coverage/top-$*.dat || { echo "cov-top-$*: no coverage file"; exit 1; }
+	@cp $(TB_OUT)/coverage/top-$*.dat $(COV_DAT)/$*.dat
+
+# long runs from their own list, one after another once the builds exist
+cov-long:
+	@mkdir -p $(COV_DAT)
+	@fail=0; for t in $(COV_TOP_LONG); do \
+	  rm -f $(TB_OUT)/coverage/top-$$t.dat; \
+	  $(MAKE) --no-print-directory test-top-verilator-$$t TB_LIST=dv/tb/tests_long.list || fail=1; \
+	  if [ -f $(TB_OUT)/coverage/top-$$t.dat ]; then cp $(TB_OUT)/coverage/top-$$t.dat $(COV_DAT)/$$t.dat; \
+	  else echo "cov-long: no coverage file of $$t"; fail=1; fi; \
+	done; test $$fail -eq 0
