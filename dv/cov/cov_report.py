@@ -3,8 +3,9 @@
 
 Line coverage: every source line of an rtl/ file that lies in a Verilator line block or branch
 arm counts once, and is hit when at least one point that holds it has a non-zero count.
-Branch coverage: every arm of an if, case item, default or ?: that Verilator instruments is one
-branch, hit when its count is non-zero. Points of several builds and instances are added up by
+Branch coverage: every arm that Verilator instruments is one branch, hit when its count is
+non-zero. The arms are its branch points (if and else arms, both sides of ?:) and the line points
+that it names after an if, else, else-if or case item. Points of several builds and instances are added up by
 file, line, column and kind. Exit status 1 when a figure is below its target, an input is
 missing, or a line cannot be parsed.
 """
@@ -19,6 +20,7 @@ from collections import defaultdict
 LINE_MIN = 90.0
 BRANCH_MIN = 90.0
 UNIT_MIN = 80.0
+ARM_KINDS = ("if", "else", "elsif", "case")
 
 
 def parse_dat(path, problems):
@@ -191,7 +193,8 @@ def main():
             continue
         for ln in held:
             lines[rel][ln] += p["count"]
-        if page.startswith("v_branch/"):
+        # Verilator files some arms as line points named after their statement
+        if page.startswith("v_branch/") or p.get("o", "") in ARM_KINDS:
             branches[(rel, int(p["l"]), p.get("n", ""), p.get("o", ""))] += p["count"]
 
     def excluded(rel, ln, kind):
