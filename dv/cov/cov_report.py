@@ -11,7 +11,6 @@ missing, or a line cannot be parsed.
 """
 
 import argparse
-import fnmatch
 import os
 import re
 import sys
@@ -96,7 +95,7 @@ def read_exclusions(path, problems):
 
 
 def read_answers(path, problems):
-    """Rows: bin pattern (covergroup.point.bin, shell wildcards), answer."""
+    """Rows: bin pattern (covergroup.point.bin, where * stands for any text), answer."""
     rows = []
     if not os.path.isfile(path):
         problems.append(f"missing answer file {path}")
@@ -110,7 +109,8 @@ def read_answers(path, problems):
             if len(cols) != 2 or not cols[1].strip():
                 problems.append(f"{path}:{number}: expected pattern, answer: {text!r}")
                 continue
-            rows.append((cols[0], cols[1].strip()))
+            pattern = ".*".join(re.escape(part) for part in cols[0].split("*"))
+            rows.append((re.compile(pattern + "$"), cols[1].strip()))
     return rows
 
 
@@ -296,7 +296,7 @@ def main():
         out.append(f"bins no test hits: {len(unhit)}")
         unanswered = 0
         for b in unhit:
-            answer = next((a for pat, a in answers if fnmatch.fnmatchcase(b, pat)), None)
+            answer = next((a for pat, a in answers if pat.match(b)), None)
             if answer is None:
                 unanswered += 1
                 answer = "NO ANSWER"
