@@ -62,6 +62,7 @@ module sk_ecc_model #(
 
   // geometry from the specification
   localparam int STRB_W = DATA_W / 8;
+
   localparam int OFF_W = $clog2(STRB_W);
   localparam int BANK_W = $clog2(BANKS);
   localparam int ROW_W = $clog2(ROWS);
@@ -74,19 +75,20 @@ module sk_ecc_model #(
 
   // outcomes and their mask bits
   localparam int OC_CLEAN = 0;
+
   localparam int OC_CORR = 1;
   localparam int OC_UE = 2;
   localparam int OC_ADDR = 3;
   localparam int OC_POISON = 4;
   localparam logic [4:0] OM_ANY = 5'b11111;
   localparam logic [4:0] OM_BAD = 5'b11100;
-
   localparam logic [1:0] R_OKAY = 2'b00;
   localparam logic [1:0] R_SLVERR = 2'b10;
   localparam logic [1:0] R_DECERR = 2'b11;
 
   // patrol: on since reset, words it may visit, events not yet accounted
   bit           scrub_ever;
+
   bit           scrub_live;
   bit           scrub_unsettled;
   bit           late_known;
@@ -94,65 +96,18 @@ module sk_ecc_model #(
   logic  [31:0] passes_read;
 
   `include "sk_axi_beats.svh"
+
   `include "sk_gf.svh"
-`ifdef SK_HAVE_TABLES
+
+  `ifdef SK_HAVE_TABLES
   `include "sk_bch_tables.vh"
-`endif
-
-  // ---------------------------------------------------------------------------------------------
-  // address map
-
-  function automatic int bank_of(input longint w);
-    int b;
-    b = 0;
-    for (int k = 0; k < WORD_W; k += BANK_W) b = b ^ int'((w >> k) & (BANKS - 1));
-    return b;
-  endfunction
-
-  function automatic int row_of(input longint w);
-    return int'(w >> BANK_W);
-  endfunction
-
-  function automatic logic [M_FOLD_W-1:0] fold_of(input longint w);
-    logic [M_FOLD_W-1:0] f;
-    f = M_FOLD_W'(row_of(w)) << BANK_W;
-    f[BANK_W-1:0] = bank_of(w);
-    return f;
-  endfunction
-
-  // word address of a bank and row
-  function automatic longint word_at(input int bank, input int row);
-    longint w;
-    w = longint'(row) << BANK_W;
-    return w | longint'(bank ^ bank_of(w));
-  endfunction
+  `endif
 
   // generated tables
   bit tables_warned = 0;
 
-  function automatic int col_of(input int i);
-`ifdef SK_HAVE_TABLES
-    return sk_col_of(GF_M, ECC_T, DATA_W, i);
-`else
-    if (!tables_warned) `SK_ERR(("model: sk_bch_tables.vh missing, column order unknown"));
-    tables_warned = 1;
-    return i;
-`endif
-  endfunction
-
-  function automatic logic [M_STORED_W-1:0] poison_pat();
-`ifdef SK_HAVE_TABLES
-    return M_STORED_W'(sk_poison_pattern(GF_M, ECC_T, DATA_W));
-`else
-    if (!tables_warned) `SK_ERR(("model: sk_bch_tables.vh missing, poison pattern unknown"));
-    tables_warned = 1;
-    return '0;
-`endif
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // word states: every value a read may see, by how many writes of each stream are applied
-
   typedef struct packed {
     logic [3:0][31:0]      pre;
     logic                  poison;
@@ -188,255 +143,6 @@ module sk_ecc_model #(
   bit     dirty             [longint];
   int     max_states = 4096;
 
-  function automatic st_t default_state(input longint w);
-    st_t s;
-    s = '0;
-    s.fsrc = fold_of(w);
-    return s;
-  endfunction
-
-  function automatic void touch(input longint w);
-    if (!sts.exists(w)) sts[w].push_back(default_state(w));
-  endfunction
-
-  function automatic longint key_of(input longint w, input int p);
-    return w * 4 + p;
-  endfunction
-
-  function automatic logic [DATA_W-1:0] merge(
-      input logic [DATA_W-1:0] old, input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] mask);
-    logic [DATA_W-1:0] v;
-    v = old;
-    for (int b = 0; b < STRB_W; b++) if (mask[b]) v[b*8+:8] = data[b*8+:8];
-    return v;
-  endfunction
-
-  function automatic int popc_stored(input logic [M_STORED_W-1:0] v);
-    int n;
-    n = 0;
-    for (int i = 0; i < M_STORED_W; i++) n += v[i];
-    return n;
-  endfunction
-
-  function automatic int popc_fold(input logic [M_FOLD_W-1:0] v);
-    int n;
-    n = 0;
-    for (int i = 0; i < M_FOLD_W; i++) n += v[i];
-    return n;
-  endfunction
-
-  // single upset or two upsets in physically adjacent columns
-  function automatic bit single_or_adjacent(input logic [M_STORED_W-1:0] flips);
-    int n;
-    int c0;
-    int c1;
-    n = popc_stored(flips);
-    if (n == 1) return 1;
-    if (n != 2) return 0;
-    c0 = -1;
-    c1 = -1;
-    for (int i = 0; i < M_STORED_W; i++) begin
-      if (flips[i]) begin
-        if (c0 < 0) c0 = col_of(i);
-        else c1 = col_of(i);
-      end
-    end
-    return (c0 - c1 == 1) || (c1 - c0 == 1);
-  endfunction
-
-  // stored error vector of a state
-  function automatic logic [M_STORED_W-1:0] err_of(input st_t s);
-    return s.flips ^ (s.poison ? poison_pat() : '0);
-  endfunction
-
-  function automatic logic [M_SYN_W-1:0] syn_of(input st_t s, input longint w);
-    return gf_syndrome(err_of(s), s.fsrc ^ fold_of(w));
-  endfunction
-
-  // allowed decode outcomes of a state read at word w
-  function automatic logic [4:0] classify(input st_t s, input longint w);
-    return classify_at(s, fold_of(w));
-  endfunction
-
-  // classification against an explicit expected fold address
-  function automatic logic [4:0] classify_at(input st_t s, input logic [M_FOLD_W-1:0] fold);
-    logic [M_STORED_W-1:0] e;
-    logic [  M_FOLD_W-1:0] fd;
-    int                    weight;
-    e = err_of(s);
-    fd = s.fsrc ^ fold;
-    weight = popc_stored(e) + popc_fold(fd);
-    if (weight == 0) return 5'b00001;
-    if (gf_syndrome(e, fd) == gf_syndrome(poison_pat(), '0)) return 5'b10000;
-    if (s.poison && fd == '0 && single_or_adjacent(s.flips)) return 5'b00100;
-    if (weight <= ECC_T) return (fd != '0) ? 5'b01000 : 5'b00010;
-    if (weight == ECC_T + 1) return 5'b01100;
-    return OM_ANY;
-  endfunction
-
-  // outcome of stored-bit and fold-address errors alone
-  function automatic logic [4:0] classify_err(input logic [M_STORED_W-1:0] flips, input bit poison,
-                                              input logic [M_FOLD_W-1:0] ferr);
-    st_t s;
-    s = '0;
-    s.flips = flips;
-    s.poison = poison;
-    s.fsrc = ferr;
-    return classify_at(s, '0);
-  endfunction
-
-  function automatic bit is_bad(input logic [4:0] om);
-    return (om & 5'b00011) == '0;
-  endfunction
-
-  // apply write id to a state of word w
-  function automatic st_t apply(input st_t s, input int id, input longint w);
-    st_t ns;
-    wr_t x;
-    logic [4:0] om;
-    ns = s;
-    x  = wrs[id];
-    if (!x.partial) begin
-      ns.val = x.data;
-      ns.poison = 1'b0;
-    end else begin
-      om = classify(s, w);
-      if (is_bad(om)) begin
-        ns.val = merge(s.val ^ s.flips[DATA_W-1:0], x.data, x.mask);
-        ns.poison = 1'b1;
-        x.saw_bad = 1'b1;
-      end else begin
-        ns.val = merge(s.val, x.data, x.mask);
-        ns.poison = 1'b0;
-        x.saw_ok = 1'b1;
-        if (om == OM_ANY) x.saw_bad = 1'b1;
-      end
-      if (!x.ev_set) begin
-        x.ev_set    = 1'b1;
-        x.ev_flips  = s.flips;
-        x.ev_fsrc   = s.fsrc;
-        x.ev_poison = s.poison;
-      end else if (x.ev_flips != s.flips || x.ev_fsrc != s.fsrc || x.ev_poison != s.poison) begin
-        x.ev_multi = 1'b1;
-      end
-      wrs[id] = x;
-    end
-    ns.flips = '0;
-    ns.fsrc  = fold_of(w);
-    return ns;
-  endfunction
-
-  // a patrol or exit-pass write-back of a state: corrected rewritten, bad words poisoned over the
-  // raw data, clean and poison words left
-  function automatic st_t scrub_of(input st_t s, input longint w);
-    st_t ns;
-    logic [4:0] om;
-    ns = s;
-    om = classify(s, w);
-    if (om == 5'b00001 || om == 5'b10000 || om == OM_ANY) return ns;
-    if (om == 5'b00010) begin
-      ns.flips = '0;
-      ns.fsrc  = fold_of(w);
-      return ns;
-    end
-    ns.val    = s.val ^ s.flips[DATA_W-1:0];
-    ns.poison = 1'b1;
-    ns.flips  = '0;
-    ns.fsrc   = fold_of(w);
-    return ns;
-  endfunction
-
-  // close the state set of word w under every pending write
-  function automatic void expand(input longint w);
-    bit seen[string];
-    st_t work[$];
-    st_t s;
-    st_t ns;
-    string k;
-    for (int i = 0; i < sts[w].size(); i++) begin
-      seen[$sformatf("%h", sts[w][i])] = 1;
-      work.push_back(sts[w][i]);
-    end
-    while (work.size() != 0) begin
-      s = work.pop_front();
-      if (scrub_live) begin
-        ns = scrub_of(s, w);
-        k  = $sformatf("%h", ns);
-        if (!seen.exists(k)) begin
-          seen[k] = 1;
-          sts[w].push_back(ns);
-          work.push_back(ns);
-        end
-      end
-      for (int q = 0; q < PORTS; q++) begin
-        longint key;
-        longint idx;
-        key = key_of(w, q);
-        if (!nwr.exists(key)) continue;
-        idx = s.pre[q];
-        if (idx < nwr[key]) begin
-          ns = apply(s, pw[key][idx-pbase[key]], w);
-          ns.pre[q] = idx + 1;
-          k = $sformatf("%h", ns);
-          if (!seen.exists(k)) begin
-            seen[k] = 1;
-            if (sts[w].size() >= max_states) begin
-              `SK_ERR(("model: word 0x%0h has more than %0d possible states", w, max_states));
-              return;
-            end
-            sts[w].push_back(ns);
-            work.push_back(ns);
-          end
-        end
-      end
-    end
-  endfunction
-
-  function automatic int add_write(input longint w, input int port, input int bseq,
-                                   input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] mask);
-    wr_t    x;
-    longint key;
-    int     id;
-    touch(w);
-    if (scrub_live)
-      for (int i = 0; i < sts[w].size(); i++)
-      if (scrub_of(sts[w][i], w) != sts[w][i])
-        make_uncertain("a write to a word with an error that the patrol may visit");
-    x = '0;
-    x.word = w;
-    x.port = port;
-    x.bseq = bseq;
-    x.data = data;
-    x.mask = mask;
-    x.partial = (mask != '1);
-    id = wr_next++;
-    wrs[id] = x;
-    key = key_of(w, port);
-    if (!nwr.exists(key)) nwr[key] = 0;
-    if (!pw.exists(key) || pw[key].size() == 0) pbase[key] = nwr[key];
-    pw[key].push_back(id);
-    nwr[key]++;
-    dirty[w] = 1;
-    expand(w);
-    if (w == trace_word) begin
-      $display("trace %0d: word 0x%0h write id %0d port %0d bseq %0d mask %h data %h, %0d states",
-               cycle, w, id, port, bseq, mask, data, sts[w].size());
-      for (int i = 0; i < sts[w].size(); i++)
-      $display(
-          "trace   state %0d: pre %0d,%0d,%0d,%0d poison %0d flips %h val %h",
-          i,
-          sts[w][i].pre[0],
-          sts[w][i].pre[1],
-          sts[w][i].pre[2],
-          sts[w][i].pre[3],
-          sts[w][i].poison,
-          sts[w][i].flips,
-          sts[w][i].val
-      );
-    end
-    return id;
-  endfunction
-
   // per-port counts of accepted b responses, and the floor still seen by reads in flight
   longint bcount[4];
 
@@ -455,68 +161,8 @@ module sk_ecc_model #(
 
   rd_t rd_q[4][$];
 
-  function automatic longint mand_index(input longint w, input int q, input longint bs);
-    longint key;
-    longint m;
-    key = key_of(w, q);
-    if (!nwr.exists(key)) return 0;
-    m = pbase.exists(key) ? pbase[key] : nwr[key];
-    for (int i = 0; i < pw[key].size(); i++) begin
-      if (wrs[pw[key][i]].bseq < bs) m = pbase[key] + i + 1;
-    end
-    return m;
-  endfunction
-
-  function automatic void gc(input longint w);
-    longint fl[4];
-    longint m[4];
-    st_t    keep[$];
-    for (int q = 0; q < 4; q++) fl[q] = bcount[q];
-    for (int p = 0; p < PORTS; p++)
-    for (int i = 0; i < rd_q[p].size(); i++)
-    for (int q = 0; q < 4; q++) if (rd_q[p][i].bsnap[q] < fl[q]) fl[q] = rd_q[p][i].bsnap[q];
-    for (int q = 0; q < PORTS; q++) m[q] = mand_index(w, q, fl[q]);
-    for (int i = 0; i < sts[w].size(); i++) begin
-      bit ok;
-      ok = 1;
-      for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < m[q]) ok = 0;
-      if (ok) keep.push_back(sts[w][i]);
-    end
-    if (keep.size() == 0) begin
-      `SK_ERR(("model: word 0x%0h lost every state", w));
-      return;
-    end
-    sts[w] = keep;
-    for (int q = 0; q < PORTS; q++) begin
-      longint key;
-      longint lo;
-      key = key_of(w, q);
-      if (!nwr.exists(key)) continue;
-      lo = sts[w][0].pre[q];
-      for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo) lo = sts[w][i].pre[q];
-      while (pw[key].size() != 0 && pbase[key] < lo) begin
-        wrs.delete(pw[key].pop_front());
-        pbase[key]++;
-      end
-    end
-    if (sts[w].size() == 1) begin
-      bit busy;
-      busy = 0;
-      for (int q = 0; q < PORTS; q++)
-      if (pw.exists(key_of(w, q)) && pw[key_of(w, q)].size() != 0) busy = 1;
-      if (!busy) dirty.delete(w);
-    end
-  endfunction
-
-  function automatic void gc_all();
-    longint ws[$];
-    foreach (dirty[w]) ws.push_back(w);
-    foreach (ws[i]) gc(ws[i]);
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // error events, counters, captures and alarms
-
   typedef struct packed {
     int                  bank;
     logic [M_FOLD_W-1:0] fold;
@@ -541,6 +187,7 @@ module sk_ecc_model #(
 
   // registers
   logic         cfg_lock;
+
   logic  [31:0] r_wrr0;
   logic  [31:0] r_wrr1;
   logic  [15:0] r_ce_thresh;
@@ -556,108 +203,12 @@ module sk_ecc_model #(
   bit           bank_ret_known;
   logic  [31:0] bank_pass_expect;
   bit           bank_pass_known;
-
   int           apb_checks;
   int           beats_checked;
   int           b_checked;
 
-  // weight fields of requesters that do not exist read zero
-  function automatic logic [31:0] wrr_mask(input int first);
-    logic [31:0] m;
-    m = '0;
-    for (int r = 0; r < 8; r++) if (first + r < NREQ) m[4*r+:4] = 4'hf;
-    return m;
-  endfunction
-
-  function automatic void reg_reset();
-    cfg_lock        = 0;
-    r_wrr0          = 32'h11111111 & wrr_mask(0);
-    r_wrr1          = 32'h00000011 & wrr_mask(8);
-    r_ce_thresh     = 16'h0010;
-    r_scrub_period  = '0;
-    r_scrub_backlog = 16'h0004;
-    r_exit_mode     = '0;
-    r_irq_spacing   = '0;
-    r_irq_enable    = '0;
-    r_scrub_enable  = 0;
-    status          = '0;
-    scrub_ever      = 0;
-    scrub_live      = 0;
-    scrub_unsettled = 0;
-    late_known      = 1;
-    passes_last     = 0;
-    passes_read     = 0;
-    bank_ret_known  = 0;
-    bank_pass_known = 0;
-    for (int b = 0; b < 32; b++) ce_count[b] = 0;
-    ue_count     = 0;
-    addr_count   = 0;
-    poison_count = 0;
-    amb_count    = 0;
-    first_valid  = 0;
-    last_valid   = 0;
-    first_ev     = '0;
-    last_ev      = '0;
-    uncertain    = 0;
-    events       = 0;
-    inj_reset();  // injection hook
-  endfunction
-
-  function automatic void sat_inc(ref int c);
-    if (c < 16'hffff) c++;
-  endfunction
-
-  function automatic void make_uncertain(input string why);
-    if (!uncertain) $display("model: counters and captures no longer predicted: %s", why);
-    uncertain = 1;
-    uncertain_why = why;
-  endfunction
-
-  // record one decode event, due: cycle by which its alarm must be high
-  function automatic void event_in(input ev_t e, input longint due);
-    events++;
-    el_event(e, due);  // injection hook: repeat-address detection
-    case (e.om)
-      5'b00010: begin
-        sat_inc(ce_count[e.bank]);
-        if (r_ce_thresh != 0 && ce_count[e.bank] >= r_ce_thresh && !status[0]) begin
-          status[0] = 1'b1;
-          tb.u_safety.expect_by(0, due, "correctable count reached CE_THRESH");
-        end
-      end
-      5'b00100: sat_inc(ue_count);
-      5'b01000: sat_inc(addr_count);
-      5'b10000: sat_inc(poison_count);
-      5'b01100: amb_count++;
-      default:  make_uncertain("an event of unpredictable outcome");
-    endcase
-    if ((e.om & 5'b01100) != 0 && (e.om & 5'b10011) == 0) begin
-      if (!status[1]) tb.u_safety.expect_by(1, due, "uncorrectable or address error");
-      status[1] = 1'b1;
-    end
-    if (first_valid) status[4] = 1'b1;
-    else begin
-      first_valid = 1;
-      first_ev = e;
-    end
-    last_valid = 1;
-    last_ev = e;
-  endfunction
-
-  function automatic ev_t make_event(input st_t s, input longint w, input int source,
-                                     input logic [4:0] om);
-    ev_t e;
-    e.bank   = bank_of(w);
-    e.fold   = fold_of(w);
-    e.syn    = syn_of(s, w);
-    e.om     = om;
-    e.source = source;
-    return e;
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // write bursts
-
   typedef struct {
     int                id;
     longint            addr;
@@ -687,282 +238,6 @@ module sk_ecc_model #(
   logic [PORTS-1:0] rh_q;
   logic [PORTS-1:0] bv_q;
   logic [PORTS-1:0] bh_q;
-
-  function automatic bit in_cube(input longint a);
-    return a < CUBE_BYTES;
-  endfunction
-
-  function automatic void close_group(input int p, input int i);
-    if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr &&
-        !inj_port_write(p, wb_q[p][i].gword, wb_q[p][i].gdata, wb_q[p][i].gmask))  // injection hook
-      bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(
-          add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask));
-    wb_q[p][i].gopen = 0;
-    wb_q[p][i].gmask = '0;
-    wb_q[p][i].gdata = '0;
-  endfunction
-
-  function automatic void w_beat(input int p, input logic [DATA_W-1:0] d,
-                                 input logic [STRB_W-1:0] s, input bit last);
-    int i;
-    int n;
-    longint a;
-    longint wd;
-    logic [STRB_W-1:0] lanes;
-    i = w_ptr[p];
-    if (i >= wb_q[p].size()) begin
-      `SK_ERR(("model: port %0d w beat with no accepted aw", p));
-      return;
-    end
-    n = wb_q[p][i].beat;
-    wb_q[p][i].beat++;
-    if (wb_q[p][i].draining) begin
-      if (last) begin
-        wb_q[p][i].wdone = 1;
-        w_ptr[p]++;
-      end
-      return;
-    end
-    a = axb_addr(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
-    wd = a >> OFF_W;
-    lanes = axb_lanes(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
-    if (wb_q[p][i].gopen && wb_q[p][i].gword != wd) close_group(p, i);
-    wb_q[p][i].gopen = 1;
-    wb_q[p][i].gword = wd;
-    for (int b = 0; b < STRB_W; b++) begin
-      if (s[b] && lanes[b]) begin
-        wb_q[p][i].gmask[b] = 1'b1;
-        wb_q[p][i].gdata[b*8+:8] = d[b*8+:8];
-      end
-    end
-    // the group ends where the next beat leaves the word or the burst ends
-    if (n == wb_q[p][i].len || last || (axb_addr(
-            wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n + 1
-        ) >> OFF_W) != wd)
-      close_group(p, i);
-    if (last && n < wb_q[p][i].len) begin
-      wb_q[p][i].framing = 1;
-      wb_q[p][i].wdone   = 1;
-      w_ptr[p]++;
-    end else if (n == wb_q[p][i].len) begin
-      if (last) begin
-        wb_q[p][i].wdone = 1;
-        w_ptr[p]++;
-      end else begin
-        wb_q[p][i].framing  = 1;
-        wb_q[p][i].draining = 1;
-      end
-    end
-  endfunction
-
-  function automatic void b_resp(input int p, input int id, input logic [1:0] resp);
-    wb_t    x;
-    bit     may_ok;
-    bit     may_slv;
-    int     wids    [$];
-    longint bk;
-    if (wb_q[p].size() == 0) begin
-      `SK_ERR(("model: port %0d b with no write outstanding", p));
-      return;
-    end
-    x = wb_q[p].pop_front();
-    if (w_ptr[p] > 0) w_ptr[p]--;
-    if (trace_word >= 0 && x.addr >> OFF_W <= trace_word && trace_word <= (x.addr >> OFF_W) + x.len)
-      $display("trace %0d: port %0d b id %0h bseq %0d resp %0d", cycle, p, id, x.bseq, resp);
-    bk = longint'(p) * 64'h1_0000_0000 + x.bseq;
-    if (bwids.exists(bk)) begin
-      wids = bwids[bk];
-      bwids.delete(bk);
-    end
-    b_checked++;
-    if (!x.wdone) `SK_ERR(("model: port %0d b for id %0h before its last w beat", p, x.id));
-    if (id != x.id) `SK_ERR(("model: port %0d bid %0h, expected %0h (aw order)", p, id, x.id));
-    may_ok  = 1;
-    may_slv = 0;
-    if (x.decerr) begin
-      if (resp != R_DECERR)
-        `SK_ERR(
-            ("model: port %0d bresp %0d for a burst at 0x%0h outside the cube, expected DECERR",
-               p, resp, x.addr));
-    end else if (x.illegal || x.framing) begin
-      if (resp != R_SLVERR)
-        `SK_ERR(
-            ("model: port %0d bresp %0d for an %s burst at 0x%0h, expected SLVERR", p, resp,
-               x.illegal ? "illegal" : "ill-framed", x.addr));
-    end else begin
-      foreach (wids[k]) begin
-        wr_t w;
-        w = wrs[wids[k]];
-        if (w.partial && w.saw_bad) may_slv = 1;
-        if (w.partial && w.saw_bad && !w.saw_ok) may_ok = 0;
-      end
-      if (!((resp == R_OKAY && may_ok) || (resp == R_SLVERR && may_slv)))
-        `SK_ERR(
-            ("model: port %0d bresp %0d for id %0h at 0x%0h, expected %s", p, resp, x.id, x.addr,
-               may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
-    end
-    // read-modify-write decode events of the burst
-    foreach (wids[k]) begin
-      wr_t w;
-      st_t s;
-      logic [4:0] om;
-      w = wrs[wids[k]];
-      if (!w.partial || !w.ev_set) continue;
-      if (w.ev_multi) begin
-        make_uncertain("a partial write that may have met different stored errors");
-        continue;
-      end
-      s = '0;
-      s.flips = w.ev_flips;
-      s.fsrc = w.ev_fsrc;
-      s.poison = w.ev_poison;
-      om = classify(s, w.word);
-      if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3);
-    end
-    foreach (wids[k]) el_written(wrs[wids[k]].word);  // injection hook: rewritten flags
-    bcount[p]++;
-  endfunction
-
-  // ---------------------------------------------------------------------------------------------
-  // read beats
-
-  function automatic void r_beat(input int p, input int id, input logic [DATA_W-1:0] d,
-                                 input logic [1:0] resp, input bit last, input bit poison);
-    rd_t    x;
-    int     n;
-    longint a;
-    longint w;
-    bit     matched;
-    bit     ev_have;
-    ev_t    ev;
-    int     inj_rb;
-    inj_rb = inj_rbeat(p, d, resp, poison);  // injection hook
-    if (rd_q[p].size() == 0) begin
-      `SK_ERR(("model: port %0d r beat with no read outstanding", p));
-      return;
-    end
-    x = rd_q[p][0];
-    n = x.beat;
-    rd_q[p][0].beat++;
-    beats_checked++;
-    if (id != x.id) `SK_ERR(("model: port %0d rid %0h, expected %0h (ar order)", p, id, x.id));
-    if (last != (n == x.len))
-      `SK_ERR(("model: port %0d rlast %0d on beat %0d of %0d", p, last, n, x.len + 1));
-    if (x.decerr || x.illegal) begin
-      if (resp != (x.decerr ? R_DECERR : R_SLVERR) || poison || d != '0)
-        `SK_ERR(
-            ("model: port %0d beat %0d of %s read at 0x%0h: resp %0d poison %0d data %0s",
-               p, n, x.decerr ? "outside" : "illegal", x.addr, resp, poison,
-               d == '0 ? "zero" : "nonzero"));
-    end else begin
-      st_t cand[$];
-      a = axb_addr(x.addr, x.len, x.size, x.burst, n);
-      w = a >> OFF_W;
-      touch(w);
-      for (int i = 0; i < sts[w].size(); i++) begin
-        bit ok;
-        ok = 1;
-        for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
-        if (ok) cand.push_back(sts[w][i]);
-      end
-      if (inj_rb >= 0) inj_cand(p, inj_rb, w, cand);  // injection hook
-      matched = 0;
-      ev_have = 0;
-      if (w == trace_word)
-        $display(
-            "trace %0d: word 0x%0h read port %0d resp %0d poison %0d data %h, %0d candidates",
-            cycle,
-            w,
-            p,
-            resp,
-            poison,
-            d,
-            cand.size()
-        );
-      foreach (cand[i]) begin
-        logic [4:0] om;
-        bit hit;
-        logic [4:0] eom;
-        om  = classify(cand[i], w);
-        hit = 0;
-        if (resp == R_OKAY && !poison) begin
-          if (om == OM_ANY) hit = 1;
-          else if ((om & 5'b00011) != 0 && d == cand[i].val) hit = 1;
-          eom = om & 5'b00011;
-        end else if (resp == R_SLVERR && poison) begin
-          hit = (om & OM_BAD) != 0;
-          eom = om & OM_BAD;
-        end
-        if (hit) begin
-          ev_t e;
-          e = inj_ev(p, make_event(cand[i], w, inj_src(p, inj_rb), (eom == OM_ANY) ? OM_ANY : eom));  // injection hook
-          if (!matched) begin
-            ev = e;
-            ev_have = (eom != 5'b00001);
-          end else if (e != ev) begin
-            if (ev_have || eom != 5'b00001) make_uncertain("a read that matched several states");
-          end
-          matched = 1;
-        end
-      end
-      if (!matched) begin
-        string exp;
-        exp = "";
-        foreach (cand[i]) begin
-          logic [4:0] om;
-          om  = classify(cand[i], w);
-          exp = {exp, $sformatf(" [outcomes %b data %h]", om, cand[i].val)};
-          if (i >= 3) break;
-        end
-        `SK_ERR(
-            ("model: port %0d read id %0h beat %0d word 0x%0h (bank %0d row %0d): resp %0d poison %0d data %h; expected one of%s",
-               p, id, n, w, bank_of(
-            w), row_of(w), resp, poison, d, exp));
-      end else if (ev_have) begin
-        event_in(ev, r_present[p] + 3);
-      end
-    end
-    if (last) begin
-      void'(rd_q[p].pop_front());
-    end
-  endfunction
-
-  // ---------------------------------------------------------------------------------------------
-  // monitor
-
-  function automatic void reset_all();
-    sts.delete();
-    pw.delete();
-    pbase.delete();
-    nwr.delete();
-    wrs.delete();
-    dirty.delete();
-    bwids.delete();
-    bank_run_known = 0;
-    wr_next = 0;
-    for (int p = 0; p < 4; p++) begin
-      rd_q[p].delete();
-      wb_q[p].delete();
-      w_ptr[p] = 0;
-      aw_seq[p] = 0;
-      bcount[p] = 0;
-      r_present[p] = 0;
-      b_present[p] = 0;
-    end
-    reg_reset();
-  endfunction
-
-  // every codeword of the model's encoder has a zero syndrome
-  function automatic void self_check();
-    for (int k = 0; k < 8; k++) begin
-      logic [  DATA_W-1:0] d;
-      logic [M_FOLD_W-1:0] f;
-      for (int b = 0; b < DATA_W; b += 32) d[b+:32] = $urandom();
-      for (int b = 0; b < M_FOLD_W; b++) f[b] = $urandom_range(1);
-      if (gf_syndrome(gf_encode(d, f), f) != '0)
-        $fatal(1, "model: encoder word of data %h fold %h has a nonzero syndrome", d, f);
-    end
-  endfunction
 
   initial begin
     gf_init();
@@ -1055,438 +330,1314 @@ module sk_ecc_model #(
   // injection unit and its registers
   `include "sk_model_inject.svh"
 
-  // registers
+  class sk_model_core;
+
+    // ---------------------------------------------------------------------------------------------
+    // address map
+    function automatic int bank_of(input longint w);
+      int b;
+      b = 0;
+      for (int k = 0; k < WORD_W; k += BANK_W) b = b ^ int'((w >> k) & (BANKS - 1));
+      return b;
+    endfunction
+
+    function automatic int row_of(input longint w);
+      return int'(w >> BANK_W);
+    endfunction
+
+    function automatic logic [M_FOLD_W-1:0] fold_of(input longint w);
+      logic [M_FOLD_W-1:0] f;
+      f = M_FOLD_W'(row_of(w)) << BANK_W;
+      f[BANK_W-1:0] = bank_of(w);
+      return f;
+    endfunction
+
+    // word address of a bank and row
+    function automatic longint word_at(input int bank, input int row);
+      longint w;
+      w = longint'(row) << BANK_W;
+      return w | longint'(bank ^ bank_of(w));
+    endfunction
+
+    function automatic int col_of(input int i);
+    `ifdef SK_HAVE_TABLES
+      return sk_col_of(GF_M, ECC_T, DATA_W, i);
+    `else
+      if (!tables_warned) `SK_ERR(("model: sk_bch_tables.vh missing, column order unknown"));
+      tables_warned = 1;
+      return i;
+    `endif
+    endfunction
+
+    function automatic logic [M_STORED_W-1:0] poison_pat();
+    `ifdef SK_HAVE_TABLES
+      return M_STORED_W'(sk_poison_pattern(GF_M, ECC_T, DATA_W));
+    `else
+      if (!tables_warned) `SK_ERR(("model: sk_bch_tables.vh missing, poison pattern unknown"));
+      tables_warned = 1;
+      return '0;
+    `endif
+    endfunction
+
+    function automatic st_t default_state(input longint w);
+      st_t s;
+      s = '0;
+      s.fsrc = fold_of(w);
+      return s;
+    endfunction
+
+    function automatic void touch(input longint w);
+      if (!sts.exists(w)) sts[w].push_back(default_state(w));
+    endfunction
+
+    function automatic longint key_of(input longint w, input int p);
+      return w * 4 + p;
+    endfunction
+
+    function automatic logic [DATA_W-1:0] merge(
+        input logic [DATA_W-1:0] old, input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] mask);
+      logic [DATA_W-1:0] v;
+      v = old;
+      for (int b = 0; b < STRB_W; b++) if (mask[b]) v[b*8+:8] = data[b*8+:8];
+      return v;
+    endfunction
+
+    function automatic int popc_stored(input logic [M_STORED_W-1:0] v);
+      int n;
+      n = 0;
+      for (int i = 0; i < M_STORED_W; i++) n += v[i];
+      return n;
+    endfunction
+
+    function automatic int popc_fold(input logic [M_FOLD_W-1:0] v);
+      int n;
+      n = 0;
+      for (int i = 0; i < M_FOLD_W; i++) n += v[i];
+      return n;
+    endfunction
+
+    // single upset or two upsets in physically adjacent columns
+    function automatic bit single_or_adjacent(input logic [M_STORED_W-1:0] flips);
+      int n;
+      int c0;
+      int c1;
+      n = popc_stored(flips);
+      if (n == 1) return 1;
+      if (n != 2) return 0;
+      c0 = -1;
+      c1 = -1;
+      for (int i = 0; i < M_STORED_W; i++) begin
+        if (flips[i]) begin
+          if (c0 < 0) c0 = col_of(i);
+          else c1 = col_of(i);
+        end
+      end
+      return (c0 - c1 == 1) || (c1 - c0 == 1);
+    endfunction
+
+    // stored error vector of a state
+    function automatic logic [M_STORED_W-1:0] err_of(input st_t s);
+      return s.flips ^ (s.poison ? poison_pat() : '0);
+    endfunction
+
+    function automatic logic [M_SYN_W-1:0] syn_of(input st_t s, input longint w);
+      return gf_syndrome(err_of(s), s.fsrc ^ fold_of(w));
+    endfunction
+
+    // allowed decode outcomes of a state read at word w
+    function automatic logic [4:0] classify(input st_t s, input longint w);
+      return classify_at(s, fold_of(w));
+    endfunction
+
+    // classification against an explicit expected fold address
+    function automatic logic [4:0] classify_at(input st_t s, input logic [M_FOLD_W-1:0] fold);
+      logic [M_STORED_W-1:0] e;
+      logic [  M_FOLD_W-1:0] fd;
+      int                    weight;
+      e = err_of(s);
+      fd = s.fsrc ^ fold;
+      weight = popc_stored(e) + popc_fold(fd);
+      if (weight == 0) return 5'b00001;
+      if (gf_syndrome(e, fd) == gf_syndrome(poison_pat(), '0)) return 5'b10000;
+      if (s.poison && fd == '0 && single_or_adjacent(s.flips)) return 5'b00100;
+      if (weight <= ECC_T) return (fd != '0) ? 5'b01000 : 5'b00010;
+      if (weight == ECC_T + 1) return 5'b01100;
+      return OM_ANY;
+    endfunction
+
+    // outcome of stored-bit and fold-address errors alone
+    function automatic logic [4:0] classify_err(input logic [M_STORED_W-1:0] flips, input bit poison,
+                                                input logic [M_FOLD_W-1:0] ferr);
+      st_t s;
+      s = '0;
+      s.flips = flips;
+      s.poison = poison;
+      s.fsrc = ferr;
+      return classify_at(s, '0);
+    endfunction
+
+    function automatic bit is_bad(input logic [4:0] om);
+      return (om & 5'b00011) == '0;
+    endfunction
+
+    // apply write id to a state of word w
+    function automatic st_t apply(input st_t s, input int id, input longint w);
+      st_t ns;
+      wr_t x;
+      logic [4:0] om;
+      ns = s;
+      x  = wrs[id];
+      if (!x.partial) begin
+        ns.val = x.data;
+        ns.poison = 1'b0;
+      end else begin
+        om = classify(s, w);
+        if (is_bad(om)) begin
+          ns.val = merge(s.val ^ s.flips[DATA_W-1:0], x.data, x.mask);
+          ns.poison = 1'b1;
+          x.saw_bad = 1'b1;
+        end else begin
+          ns.val = merge(s.val, x.data, x.mask);
+          ns.poison = 1'b0;
+          x.saw_ok = 1'b1;
+          if (om == OM_ANY) x.saw_bad = 1'b1;
+        end
+        if (!x.ev_set) begin
+          x.ev_set    = 1'b1;
+          x.ev_flips  = s.flips;
+          x.ev_fsrc   = s.fsrc;
+          x.ev_poison = s.poison;
+        end else if (x.ev_flips != s.flips || x.ev_fsrc != s.fsrc || x.ev_poison != s.poison) begin
+          x.ev_multi = 1'b1;
+        end
+        wrs[id] = x;
+      end
+      ns.flips = '0;
+      ns.fsrc  = fold_of(w);
+      return ns;
+    endfunction
+
+    // a patrol or exit-pass write-back of a state: corrected rewritten, bad words poisoned over the
+    // raw data, clean and poison words left
+    function automatic st_t scrub_of(input st_t s, input longint w);
+      st_t ns;
+      logic [4:0] om;
+      ns = s;
+      om = classify(s, w);
+      if (om == 5'b00001 || om == 5'b10000 || om == OM_ANY) return ns;
+      if (om == 5'b00010) begin
+        ns.flips = '0;
+        ns.fsrc  = fold_of(w);
+        return ns;
+      end
+      ns.val    = s.val ^ s.flips[DATA_W-1:0];
+      ns.poison = 1'b1;
+      ns.flips  = '0;
+      ns.fsrc   = fold_of(w);
+      return ns;
+    endfunction
+
+    // close the state set of word w under every pending write
+    function automatic void expand(input longint w);
+      bit seen[string];
+      st_t work[$];
+      st_t s;
+      st_t ns;
+      string k;
+      for (int i = 0; i < sts[w].size(); i++) begin
+        seen[$sformatf("%h", sts[w][i])] = 1;
+        work.push_back(sts[w][i]);
+      end
+      while (work.size() != 0) begin
+        s = work.pop_front();
+        if (scrub_live) begin
+          ns = scrub_of(s, w);
+          k  = $sformatf("%h", ns);
+          if (!seen.exists(k)) begin
+            seen[k] = 1;
+            sts[w].push_back(ns);
+            work.push_back(ns);
+          end
+        end
+        for (int q = 0; q < PORTS; q++) begin
+          longint key;
+          longint idx;
+          key = key_of(w, q);
+          if (!nwr.exists(key)) continue;
+          idx = s.pre[q];
+          if (idx < nwr[key]) begin
+            ns = apply(s, pw[key][idx-pbase[key]], w);
+            ns.pre[q] = idx + 1;
+            k = $sformatf("%h", ns);
+            if (!seen.exists(k)) begin
+              seen[k] = 1;
+              if (sts[w].size() >= max_states) begin
+                `SK_ERR(("model: word 0x%0h has more than %0d possible states", w, max_states));
+                return;
+              end
+              sts[w].push_back(ns);
+              work.push_back(ns);
+            end
+          end
+        end
+      end
+    endfunction
+
+    function automatic int add_write(input longint w, input int port, input int bseq,
+                                     input logic [DATA_W-1:0] data, input logic [STRB_W-1:0] mask);
+      wr_t    x;
+      longint key;
+      int     id;
+      touch(w);
+      if (scrub_live)
+        for (int i = 0; i < sts[w].size(); i++)
+        if (scrub_of(sts[w][i], w) != sts[w][i])
+          make_uncertain("a write to a word with an error that the patrol may visit");
+      x = '0;
+      x.word = w;
+      x.port = port;
+      x.bseq = bseq;
+      x.data = data;
+      x.mask = mask;
+      x.partial = (mask != '1);
+      id = wr_next++;
+      wrs[id] = x;
+      key = key_of(w, port);
+      if (!nwr.exists(key)) nwr[key] = 0;
+      if (!pw.exists(key) || pw[key].size() == 0) pbase[key] = nwr[key];
+      pw[key].push_back(id);
+      nwr[key]++;
+      dirty[w] = 1;
+      expand(w);
+      if (w == trace_word) begin
+        $display("trace %0d: word 0x%0h write id %0d port %0d bseq %0d mask %h data %h, %0d states",
+                 cycle, w, id, port, bseq, mask, data, sts[w].size());
+        for (int i = 0; i < sts[w].size(); i++)
+        $display(
+            "trace   state %0d: pre %0d,%0d,%0d,%0d poison %0d flips %h val %h",
+            i,
+            sts[w][i].pre[0],
+            sts[w][i].pre[1],
+            sts[w][i].pre[2],
+            sts[w][i].pre[3],
+            sts[w][i].poison,
+            sts[w][i].flips,
+            sts[w][i].val
+        );
+      end
+      return id;
+    endfunction
+
+    function automatic longint mand_index(input longint w, input int q, input longint bs);
+      longint key;
+      longint m;
+      key = key_of(w, q);
+      if (!nwr.exists(key)) return 0;
+      m = pbase.exists(key) ? pbase[key] : nwr[key];
+      for (int i = 0; i < pw[key].size(); i++) begin
+        if (wrs[pw[key][i]].bseq < bs) m = pbase[key] + i + 1;
+      end
+      return m;
+    endfunction
+
+    function automatic void gc(input longint w);
+      longint fl[4];
+      longint m[4];
+      st_t    keep[$];
+      for (int q = 0; q < 4; q++) fl[q] = bcount[q];
+      for (int p = 0; p < PORTS; p++)
+      for (int i = 0; i < rd_q[p].size(); i++)
+      for (int q = 0; q < 4; q++) if (rd_q[p][i].bsnap[q] < fl[q]) fl[q] = rd_q[p][i].bsnap[q];
+      for (int q = 0; q < PORTS; q++) m[q] = mand_index(w, q, fl[q]);
+      for (int i = 0; i < sts[w].size(); i++) begin
+        bit ok;
+        ok = 1;
+        for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < m[q]) ok = 0;
+        if (ok) keep.push_back(sts[w][i]);
+      end
+      if (keep.size() == 0) begin
+        `SK_ERR(("model: word 0x%0h lost every state", w));
+        return;
+      end
+      sts[w] = keep;
+      for (int q = 0; q < PORTS; q++) begin
+        longint key;
+        longint lo;
+        key = key_of(w, q);
+        if (!nwr.exists(key)) continue;
+        lo = sts[w][0].pre[q];
+        for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo) lo = sts[w][i].pre[q];
+        while (pw[key].size() != 0 && pbase[key] < lo) begin
+          wrs.delete(pw[key].pop_front());
+          pbase[key]++;
+        end
+      end
+      if (sts[w].size() == 1) begin
+        bit busy;
+        busy = 0;
+        for (int q = 0; q < PORTS; q++)
+        if (pw.exists(key_of(w, q)) && pw[key_of(w, q)].size() != 0) busy = 1;
+        if (!busy) dirty.delete(w);
+      end
+    endfunction
+
+    function automatic void gc_all();
+      longint ws[$];
+      foreach (dirty[w]) ws.push_back(w);
+      foreach (ws[i]) gc(ws[i]);
+    endfunction
+
+    // weight fields of requesters that do not exist read zero
+    function automatic logic [31:0] wrr_mask(input int first);
+      logic [31:0] m;
+      m = '0;
+      for (int r = 0; r < 8; r++) if (first + r < NREQ) m[4*r+:4] = 4'hf;
+      return m;
+    endfunction
+
+    function automatic void reg_reset();
+      cfg_lock        = 0;
+      r_wrr0          = 32'h11111111 & wrr_mask(0);
+      r_wrr1          = 32'h00000011 & wrr_mask(8);
+      r_ce_thresh     = 16'h0010;
+      r_scrub_period  = '0;
+      r_scrub_backlog = 16'h0004;
+      r_exit_mode     = '0;
+      r_irq_spacing   = '0;
+      r_irq_enable    = '0;
+      r_scrub_enable  = 0;
+      status          = '0;
+      scrub_ever      = 0;
+      scrub_live      = 0;
+      scrub_unsettled = 0;
+      late_known      = 1;
+      passes_last     = 0;
+      passes_read     = 0;
+      bank_ret_known  = 0;
+      bank_pass_known = 0;
+      for (int b = 0; b < 32; b++) ce_count[b] = 0;
+      ue_count     = 0;
+      addr_count   = 0;
+      poison_count = 0;
+      amb_count    = 0;
+      first_valid  = 0;
+      last_valid   = 0;
+      first_ev     = '0;
+      last_ev      = '0;
+      uncertain    = 0;
+      events       = 0;
+      inj_reset();  // injection hook
+    endfunction
+
+    function automatic void sat_inc(ref int c);
+      if (c < 16'hffff) c++;
+    endfunction
+
+    function automatic void make_uncertain(input string why);
+      if (!uncertain) $display("model: counters and captures no longer predicted: %s", why);
+      uncertain = 1;
+      uncertain_why = why;
+    endfunction
+
+    // record one decode event, due: cycle by which its alarm must be high
+    function automatic void event_in(input ev_t e, input longint due);
+      events++;
+      el_event(e, due);  // injection hook: repeat-address detection
+      case (e.om)
+        5'b00010: begin
+          sat_inc(ce_count[e.bank]);
+          if (r_ce_thresh != 0 && ce_count[e.bank] >= r_ce_thresh && !status[0]) begin
+            status[0] = 1'b1;
+            tb.u_safety.expect_by(0, due, "correctable count reached CE_THRESH");
+          end
+        end
+        5'b00100: sat_inc(ue_count);
+        5'b01000: sat_inc(addr_count);
+        5'b10000: sat_inc(poison_count);
+        5'b01100: amb_count++;
+        default:  make_uncertain("an event of unpredictable outcome");
+      endcase
+      if ((e.om & 5'b01100) != 0 && (e.om & 5'b10011) == 0) begin
+        if (!status[1]) tb.u_safety.expect_by(1, due, "uncorrectable or address error");
+        status[1] = 1'b1;
+      end
+      if (first_valid) status[4] = 1'b1;
+      else begin
+        first_valid = 1;
+        first_ev = e;
+      end
+      last_valid = 1;
+      last_ev = e;
+    endfunction
+
+    function automatic ev_t make_event(input st_t s, input longint w, input int source,
+                                       input logic [4:0] om);
+      ev_t e;
+      e.bank   = bank_of(w);
+      e.fold   = fold_of(w);
+      e.syn    = syn_of(s, w);
+      e.om     = om;
+      e.source = source;
+      return e;
+    endfunction
+
+    function automatic bit in_cube(input longint a);
+      return a < CUBE_BYTES;
+    endfunction
+
+    function automatic void close_group(input int p, input int i);
+      if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr &&
+          !inj_port_write(p, wb_q[p][i].gword, wb_q[p][i].gdata, wb_q[p][i].gmask))  // injection hook
+        bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(
+            add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask));
+      wb_q[p][i].gopen = 0;
+      wb_q[p][i].gmask = '0;
+      wb_q[p][i].gdata = '0;
+    endfunction
+
+    function automatic void w_beat(input int p, input logic [DATA_W-1:0] d,
+                                   input logic [STRB_W-1:0] s, input bit last);
+      int i;
+      int n;
+      longint a;
+      longint wd;
+      logic [STRB_W-1:0] lanes;
+      i = w_ptr[p];
+      if (i >= wb_q[p].size()) begin
+        `SK_ERR(("model: port %0d w beat with no accepted aw", p));
+        return;
+      end
+      n = wb_q[p][i].beat;
+      wb_q[p][i].beat++;
+      if (wb_q[p][i].draining) begin
+        if (last) begin
+          wb_q[p][i].wdone = 1;
+          w_ptr[p]++;
+        end
+        return;
+      end
+      a = axb_addr(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
+      wd = a >> OFF_W;
+      lanes = axb_lanes(wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n);
+      if (wb_q[p][i].gopen && wb_q[p][i].gword != wd) close_group(p, i);
+      wb_q[p][i].gopen = 1;
+      wb_q[p][i].gword = wd;
+      for (int b = 0; b < STRB_W; b++) begin
+        if (s[b] && lanes[b]) begin
+          wb_q[p][i].gmask[b] = 1'b1;
+          wb_q[p][i].gdata[b*8+:8] = d[b*8+:8];
+        end
+      end
+      // the group ends where the next beat leaves the word or the burst ends
+      if (n == wb_q[p][i].len || last || (axb_addr(
+              wb_q[p][i].addr, wb_q[p][i].len, wb_q[p][i].size, wb_q[p][i].burst, n + 1
+          ) >> OFF_W) != wd)
+        close_group(p, i);
+      if (last && n < wb_q[p][i].len) begin
+        wb_q[p][i].framing = 1;
+        wb_q[p][i].wdone   = 1;
+        w_ptr[p]++;
+      end else if (n == wb_q[p][i].len) begin
+        if (last) begin
+          wb_q[p][i].wdone = 1;
+          w_ptr[p]++;
+        end else begin
+          wb_q[p][i].framing  = 1;
+          wb_q[p][i].draining = 1;
+        end
+      end
+    endfunction
+
+    function automatic void b_resp(input int p, input int id, input logic [1:0] resp);
+      wb_t    x;
+      bit     may_ok;
+      bit     may_slv;
+      int     wids    [$];
+      longint bk;
+      if (wb_q[p].size() == 0) begin
+        `SK_ERR(("model: port %0d b with no write outstanding", p));
+        return;
+      end
+      x = wb_q[p].pop_front();
+      if (w_ptr[p] > 0) w_ptr[p]--;
+      if (trace_word >= 0 && x.addr >> OFF_W <= trace_word && trace_word <= (x.addr >> OFF_W) + x.len)
+        $display("trace %0d: port %0d b id %0h bseq %0d resp %0d", cycle, p, id, x.bseq, resp);
+      bk = longint'(p) * 64'h1_0000_0000 + x.bseq;
+      if (bwids.exists(bk)) begin
+        wids = bwids[bk];
+        bwids.delete(bk);
+      end
+      b_checked++;
+      if (!x.wdone) `SK_ERR(("model: port %0d b for id %0h before its last w beat", p, x.id));
+      if (id != x.id) `SK_ERR(("model: port %0d bid %0h, expected %0h (aw order)", p, id, x.id));
+      may_ok  = 1;
+      may_slv = 0;
+      if (x.decerr) begin
+        if (resp != R_DECERR)
+          `SK_ERR(
+              ("model: port %0d bresp %0d for a burst at 0x%0h outside the cube, expected DECERR",
+                 p, resp, x.addr));
+      end else if (x.illegal || x.framing) begin
+        if (resp != R_SLVERR)
+          `SK_ERR(
+              ("model: port %0d bresp %0d for an %s burst at 0x%0h, expected SLVERR", p, resp,
+                 x.illegal ? "illegal" : "ill-framed", x.addr));
+      end else begin
+        foreach (wids[k]) begin
+          wr_t w;
+          w = wrs[wids[k]];
+          if (w.partial && w.saw_bad) may_slv = 1;
+          if (w.partial && w.saw_bad && !w.saw_ok) may_ok = 0;
+        end
+        if (!((resp == R_OKAY && may_ok) || (resp == R_SLVERR && may_slv)))
+          `SK_ERR(
+              ("model: port %0d bresp %0d for id %0h at 0x%0h, expected %s", p, resp, x.id, x.addr,
+                 may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
+      end
+      // read-modify-write decode events of the burst
+      foreach (wids[k]) begin
+        wr_t w;
+        st_t s;
+        logic [4:0] om;
+        w = wrs[wids[k]];
+        if (!w.partial || !w.ev_set) continue;
+        if (w.ev_multi) begin
+          make_uncertain("a partial write that may have met different stored errors");
+          continue;
+        end
+        s = '0;
+        s.flips = w.ev_flips;
+        s.fsrc = w.ev_fsrc;
+        s.poison = w.ev_poison;
+        om = classify(s, w.word);
+        if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3);
+      end
+      foreach (wids[k]) el_written(wrs[wids[k]].word);  // injection hook: rewritten flags
+      bcount[p]++;
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // read beats
+    function automatic void r_beat(input int p, input int id, input logic [DATA_W-1:0] d,
+                                   input logic [1:0] resp, input bit last, input bit poison);
+      rd_t    x;
+      int     n;
+      longint a;
+      longint w;
+      bit     matched;
+      bit     ev_have;
+      ev_t    ev;
+      int     inj_rb;
+      inj_rb = inj_rbeat(p, d, resp, poison);  // injection hook
+      if (rd_q[p].size() == 0) begin
+        `SK_ERR(("model: port %0d r beat with no read outstanding", p));
+        return;
+      end
+      x = rd_q[p][0];
+      n = x.beat;
+      rd_q[p][0].beat++;
+      beats_checked++;
+      if (id != x.id) `SK_ERR(("model: port %0d rid %0h, expected %0h (ar order)", p, id, x.id));
+      if (last != (n == x.len))
+        `SK_ERR(("model: port %0d rlast %0d on beat %0d of %0d", p, last, n, x.len + 1));
+      if (x.decerr || x.illegal) begin
+        if (resp != (x.decerr ? R_DECERR : R_SLVERR) || poison || d != '0)
+          `SK_ERR(
+              ("model: port %0d beat %0d of %s read at 0x%0h: resp %0d poison %0d data %0s",
+                 p, n, x.decerr ? "outside" : "illegal", x.addr, resp, poison,
+                 d == '0 ? "zero" : "nonzero"));
+      end else begin
+        st_t cand[$];
+        a = axb_addr(x.addr, x.len, x.size, x.burst, n);
+        w = a >> OFF_W;
+        touch(w);
+        for (int i = 0; i < sts[w].size(); i++) begin
+          bit ok;
+          ok = 1;
+          for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
+          if (ok) cand.push_back(sts[w][i]);
+        end
+        if (inj_rb >= 0) inj_cand(p, inj_rb, w, cand);  // injection hook
+        matched = 0;
+        ev_have = 0;
+        if (w == trace_word)
+          $display(
+              "trace %0d: word 0x%0h read port %0d resp %0d poison %0d data %h, %0d candidates",
+              cycle,
+              w,
+              p,
+              resp,
+              poison,
+              d,
+              cand.size()
+          );
+        foreach (cand[i]) begin
+          logic [4:0] om;
+          bit hit;
+          logic [4:0] eom;
+          om  = classify(cand[i], w);
+          hit = 0;
+          if (resp == R_OKAY && !poison) begin
+            if (om == OM_ANY) hit = 1;
+            else if ((om & 5'b00011) != 0 && d == cand[i].val) hit = 1;
+            eom = om & 5'b00011;
+          end else if (resp == R_SLVERR && poison) begin
+            hit = (om & OM_BAD) != 0;
+            eom = om & OM_BAD;
+          end
+          if (hit) begin
+            ev_t e;
+            e = inj_ev(p, make_event(cand[i], w, inj_src(p, inj_rb), (eom == OM_ANY) ? OM_ANY : eom));  // injection hook
+            if (!matched) begin
+              ev = e;
+              ev_have = (eom != 5'b00001);
+            end else if (e != ev) begin
+              if (ev_have || eom != 5'b00001) make_uncertain("a read that matched several states");
+            end
+            matched = 1;
+          end
+        end
+        if (!matched) begin
+          string exp;
+          exp = "";
+          foreach (cand[i]) begin
+            logic [4:0] om;
+            om  = classify(cand[i], w);
+            exp = {exp, $sformatf(" [outcomes %b data %h]", om, cand[i].val)};
+            if (i >= 3) break;
+          end
+          `SK_ERR(
+              ("model: port %0d read id %0h beat %0d word 0x%0h (bank %0d row %0d): resp %0d poison %0d data %h; expected one of%s",
+                 p, id, n, w, bank_of(
+              w), row_of(w), resp, poison, d, exp));
+        end else if (ev_have) begin
+          event_in(ev, r_present[p] + 3);
+        end
+      end
+      if (last) begin
+        void'(rd_q[p].pop_front());
+      end
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // monitor
+    function automatic void reset_all();
+      sts.delete();
+      pw.delete();
+      pbase.delete();
+      nwr.delete();
+      wrs.delete();
+      dirty.delete();
+      bwids.delete();
+      bank_run_known = 0;
+      wr_next = 0;
+      for (int p = 0; p < 4; p++) begin
+        rd_q[p].delete();
+        wb_q[p].delete();
+        w_ptr[p] = 0;
+        aw_seq[p] = 0;
+        bcount[p] = 0;
+        r_present[p] = 0;
+        b_present[p] = 0;
+      end
+      reg_reset();
+    endfunction
+
+    // every codeword of the model's encoder has a zero syndrome
+    function automatic void self_check();
+      for (int k = 0; k < 8; k++) begin
+        logic [  DATA_W-1:0] d;
+        logic [M_FOLD_W-1:0] f;
+        for (int b = 0; b < DATA_W; b += 32) d[b+:32] = $urandom();
+        for (int b = 0; b < M_FOLD_W; b++) f[b] = $urandom_range(1);
+        if (gf_syndrome(gf_encode(d, f), f) != '0)
+          $fatal(1, "model: encoder word of data %h fold %h has a nonzero syndrome", d, f);
+      end
+    endfunction
+
+    // registers
+    function automatic bit quiet();
+      for (int p = 0; p < PORTS; p++) if (rd_q[p].size() != 0 || wb_q[p].size() != 0) return 0;
+      return 1;
+    endfunction
+
+    function automatic bit is_config(input logic [11:0] a);
+      case (a)
+        12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c, 12'h030:
+        return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    // registers a write can change
+    function automatic bit is_writable(input logic [11:0] a);
+      if (is_config(a)) return 1;
+      case (a)
+        12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c: return 1;
+        default: ;
+      endcase
+      return a >= 12'h100 && a < 12'h100 + 4 * BANKS;
+    endfunction
+
+    function automatic bit is_mapped(input logic [11:0] a);
+      if (is_config(a)) return 1;
+      case (a)
+        12'h000, 12'h004, 12'h034, 12'h038, 12'h03c, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050,
+        12'h054, 12'h058, 12'h05c, 12'h060, 12'h064, 12'h068, 12'h06c, 12'h070, 12'h074, 12'h078,
+        12'h300, 12'h304, 12'h308:
+        return 1;
+        default: ;
+      endcase
+      if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && a[1:0] == 2'b00) return 1;
+      if (a >= 12'h180 && a < 12'h1a0) return 1;
+      return 0;
+    endfunction
+
+    function automatic logic [31:0] strobed(input logic [31:0] old, input logic [31:0] data,
+                                            input logic [3:0] strb);
+      logic [31:0] v;
+      v = old;
+      for (int b = 0; b < 4; b++) if (strb[b]) v[b*8+:8] = data[b*8+:8];
+      return v;
+    endfunction
+
+    function automatic logic [31:0] info_of(input ev_t e, input logic [2:0] code);
+      return {1'b1, 23'h0, 4'(e.source), 1'b0, code};
+    endfunction
+
+    function automatic logic [4:0] alarm_levels();
+      logic [4:0] a;
+      a[3:0] = status[3:0];
+      a[4]   = el_irq_level(|(status & r_irq_enable));  // injection hook: spacing
+      return a;
+    endfunction
+
+    // compare one capture register read
+    function automatic void check_capture(input logic [11:0] a, input logic [31:0] v);
+      bit  valid;
+      ev_t e;
+      valid = (a < 12'h070) ? first_valid : last_valid;
+      e     = (a < 12'h070) ? first_ev : last_ev;
+      if (uncertain || scrub_unsettled || !quiet()) return;
+      if (!valid) begin
+        if (v != 0) `SK_ERR(("model: empty capture register 0x%03h read 0x%0h, expected 0", a, v));
+        return;
+      end
+      case (a[3:0])
+        4'h0:
+        if (valid && v != 32'(e.fold))
+          `SK_ERR(("model: capture address 0x%03h read 0x%0h, expected 0x%0h", a, v, e.fold));
+        4'h4:
+        if (valid && v != 32'(e.syn))
+          `SK_ERR(("model: capture syndrome 0x%03h read 0x%0h, expected 0x%0h", a, v, e.syn));
+        4'h8: begin
+          if (v[31] != valid)
+            `SK_ERR(("model: capture 0x%03h valid %0d, expected %0d", a, v[31], valid));
+          if (valid) begin
+            if (v[2:0] > 4 || !e.om[v[2:0]])
+              `SK_ERR(("model: capture 0x%03h outcome %0d, expected one of %b", a, v[2:0], e.om));
+            if (v[7:4] != e.source)
+              `SK_ERR(("model: capture 0x%03h source %0d, expected %0d", a, v[7:4], e.source));
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function automatic void apb_xfer();
+      logic [11:0] a;
+      logic        exp_err;
+      logic [31:0] exp;
+      bit          chk;
+      a = {paddr[11:2], 2'b00};
+      apb_checks++;
+      if (pwrite) inj_apb_write_seen(a);  // injection hook
+      if (el_apb_xfer(a)) return;  // injection hook
+      if (a >= 12'h080 && a < 12'h100) begin
+        inj_apb_xfer(a);
+        return;
+      end
+      exp_err = !is_mapped(a);
+      if (pwrite && is_config(a) && cfg_lock) exp_err = 1;
+      if (pwrite && is_writable(a) && !pprot[0]) exp_err = 1;
+      if (pslverr !== exp_err)
+        `SK_ERR(
+            ("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
+               a, pprot, pslverr, exp_err));
+      if (exp_err) return;
+      if (pwrite) begin
+        case (a)
+          12'h008: if (pstrb[0] && pwdata[0]) cfg_lock = 1;
+          12'h010: r_wrr0 = strobed(r_wrr0, pwdata, pstrb) & wrr_mask(0);
+          12'h014: r_wrr1 = strobed(r_wrr1, pwdata, pstrb) & wrr_mask(8);
+          12'h018: r_ce_thresh = 16'(strobed({16'h0, r_ce_thresh}, pwdata, pstrb));
+          12'h01c: r_scrub_period = 24'(strobed({8'h0, r_scrub_period}, pwdata, pstrb));
+          12'h020: r_scrub_backlog = 16'(strobed({16'h0, r_scrub_backlog}, pwdata, pstrb));
+          12'h024:
+          r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) &
+              ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
+          12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
+          12'h02c: r_irq_enable = 6'(strobed({26'h0, r_irq_enable}, pwdata, pstrb));
+          12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
+          12'h040: if (pstrb[0]) status = status & ~pwdata[5:0];
+          12'h048: if (pstrb != 0) ue_count = 0;
+          12'h04c: if (pstrb != 0) addr_count = 0;
+          12'h050: if (pstrb != 0) poison_count = 0;
+          12'h06c: begin
+            if (pstrb[0] && pwdata[0]) first_valid = 0;
+            if (pstrb[0] && pwdata[1]) last_valid = 0;
+          end
+          default:
+          if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && pstrb != 0) ce_count[(a-12'h100)>>2] = 0;
+        endcase
+        if ((a == 12'h048 || a == 12'h04c) && pstrb != 0) amb_count = 0;
+        if (a == 12'h030 || a == 12'h01c) scrub_update();
+        return;
+      end
+      chk = 1;
+      exp = '0;
+      case (a)
+        12'h000: exp = 32'h534B4543;
+        12'h004: exp = {16'(DATA_W), 4'(ECC_T), 4'(PORTS), 8'(BANKS)};
+        12'h008: exp = {31'h0, cfg_lock};
+        12'h010: exp = r_wrr0;
+        12'h014: exp = r_wrr1;
+        12'h018: exp = {16'h0, r_ce_thresh};
+        12'h01c: exp = {8'h0, r_scrub_period};
+        12'h020: exp = {16'h0, r_scrub_backlog};
+        12'h024: exp = r_exit_mode;
+        12'h028: exp = {16'h0, r_irq_spacing};
+        12'h02c: exp = {26'h0, r_irq_enable};
+        12'h030: exp = {31'h0, r_scrub_enable};
+        12'h034: begin
+          chk = 0;
+          check_passes(prdata);
+        end
+        12'h038: begin
+          exp = 0;
+          chk = !scrub_ever;
+        end
+        12'h03c: begin
+          chk = 0;
+          if (prdata[30:WORD_W] != 0 || prdata[31] != scrub_on())
+            `SK_ERR(("model: SCRUB_POS 0x%08h, expected reserved bits zero and patrol on %0d",
+                     prdata, scrub_on()));
+        end
+        12'h040: begin
+          exp = {26'h0, status};
+          chk = quiet() && !uncertain && !scrub_unsettled;
+          if (!late_known) begin
+            exp[5] = prdata[5];
+            if (prdata[5] !== 1'b0 && prdata[5] !== 1'b1) exp[5] = 1'b0;
+          end
+        end
+        12'h044: begin
+          exp = {27'h0, alarm_levels()};
+          chk = quiet() && !uncertain && !scrub_unsettled && (late_known || !r_irq_enable[5]);
+        end
+        // hard-fault values are predicted with the injection unit
+        12'h054, 12'h058, 12'h05c: chk = 0;
+        12'h048, 12'h04c: begin
+          chk = 0;
+          if (quiet() && !uncertain && !scrub_unsettled) begin
+            int v;
+            int lo;
+            v = (a == 12'h048) ? ue_count : addr_count;
+            if (prdata[31:16] != 0 || prdata[15:0] < v || prdata[15:0] > v + amb_count)
+              `SK_ERR(
+                  ("model: %s read %0d, expected %0d to %0d", a == 12'h048 ? "UE_COUNT" : "ADDR_COUNT",
+                     prdata, v, v + amb_count));
+          end
+        end
+        12'h050: begin
+          exp = {16'h0, 16'(poison_count)};
+          chk = quiet() && !uncertain && !scrub_unsettled;
+        end
+        12'h060, 12'h064, 12'h068, 12'h070, 12'h074, 12'h078: begin
+          chk = 0;
+          check_capture(a, prdata);
+        end
+        12'h06c: chk = 0;
+        12'h300: begin
+          exp = bank_run_expect;
+          chk = bank_run_known;
+        end
+        12'h304: begin
+          exp = bank_ret_expect;
+          chk = bank_ret_known;
+        end
+        12'h308: begin
+          exp = bank_pass_expect;
+          chk = bank_pass_known;
+        end
+        default: begin
+          if (a >= 12'h180 && a < 12'h1a0) begin
+            chk = 0;
+          end else begin
+          exp = {16'h0, 16'(ce_count[(a-12'h100)>>2])};
+          chk = quiet() && !uncertain && !scrub_unsettled;
+          end
+        end
+      endcase
+      if (chk && prdata !== exp)
+        `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
+    endfunction
+
+    // ue and addr counters read together
+    function automatic void check_ue_sum(input int ue, input int ad);
+      if (uncertain || scrub_unsettled) return;
+      if (ue < ue_count || ad < addr_count || ue + ad != ue_count + addr_count + amb_count)
+        `SK_ERR(
+            ("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
+               ad, ue_count, addr_count, amb_count));
+    endfunction
+
+    // alarm pins against the prediction, when nothing is in flight
+    function automatic void check_alarms();
+      logic [4:0] lv;
+      lv = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+      if (uncertain || scrub_unsettled || (!late_known && r_irq_enable[5])) return;
+      if (lv !== alarm_levels())
+        `SK_ERR(("model: alarms {irq, cfg, hard, ue, ce} = %b, expected %b", lv, alarm_levels()));
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // backdoor bookkeeping for tests, the tb changes the macro
+    function automatic bit word_quiet(input longint w);
+      touch(w);
+      return sts[w].size() == 1 && !dirty.exists(w);
+    endfunction
+
+    function automatic void flip_stored(input longint w, input int i);
+      touch(w);
+      if (!word_quiet(w)) `SK_ERR(("model: backdoor flip on word 0x%0h with writes in flight", w));
+      sts[w][0].flips[i] = ~sts[w][0].flips[i];
+      if (scrub_live) expand(w);
+      if (w == trace_word) $display("trace %0d: word 0x%0h flip stored bit %0d", cycle, w, i);
+    endfunction
+
+    // a quiet word holding a clean codeword
+    function automatic bit word_clean(input longint w);
+      touch(w);
+      return word_quiet(
+          w
+      ) && sts[w][0].flips == '0 && !sts[w][0].poison && sts[w][0].fsrc == fold_of(
+          w
+      );
+    endfunction
+
+    // the stored codeword of word src copied over word dst
+    function automatic void copy_stored(input longint src, input longint dst);
+      st_t s;
+      touch(src);
+      touch(dst);
+      if (!word_quiet(src) || !word_quiet(dst))
+        `SK_ERR(("model: backdoor copy 0x%0h to 0x%0h with writes in flight", src, dst));
+      s = sts[src][0];
+      s.pre = sts[dst][0].pre;
+      sts[dst][0] = s;
+      if (scrub_live) expand(dst);
+    endfunction
+
+    // expected stored word of a quiet word in logical bit order
+    function automatic logic [M_STORED_W-1:0] stored_of(input longint w);
+      st_t s;
+      touch(w);
+      s = sts[w][0];
+      return gf_encode(s.val, s.fsrc) ^ err_of(s);
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // patrol, exit passes and fills
+    function automatic bit scrub_on();
+      return r_scrub_enable && r_scrub_period != 0;
+    endfunction
+
+    // the patrol turned on: every word with an error may be written back from now on
+    function automatic void scrub_update();
+      longint ws[$];
+      if (!scrub_on() || scrub_live) return;
+      scrub_ever      = 1;
+      scrub_live      = 1;
+      scrub_unsettled = 1;
+      late_known      = 0;
+      foreach (sts[w]) ws.push_back(w);
+      foreach (ws[i]) expand(ws[i]);
+    endfunction
+
+    function automatic void check_passes(input logic [31:0] v);
+      if (!scrub_ever && v != 0)
+        `SK_ERR(("model: SCRUB_PASSES %0d with the patrol never on since reset", v));
+      if (v < passes_last)
+        `SK_ERR(("model: SCRUB_PASSES went back from %0d to %0d", passes_last, v));
+      passes_last = v;
+      passes_read = v;
+    endfunction
+
+    // states of word w that are not the write-back image of another state
+    function automatic void base_states(input longint w, output st_t base[$]);
+      base.delete();
+      for (int i = 0; i < sts[w].size(); i++) begin
+        bit image;
+        image = 0;
+        for (int j = 0; j < sts[w].size(); j++)
+        if (j != i && sts[w][j] != sts[w][i] && scrub_of(sts[w][j], w) == sts[w][i]) image = 1;
+        if (!image) base.push_back(sts[w][i]);
+      end
+    endfunction
+
+    // the test knows the patrol is off and made exactly visits passes over every word below upto
+    // since it was turned on, skipping the banks in skip; its events are added in visiting order
+    function automatic void patrol_settle(input int visits, input logic [31:0] skip = 0,
+                                         input longint upto = -1);
+      longint ws  [$];
+      st_t    cur [longint];
+      if (scrub_on()) `SK_ERR(("model: patrol settled while it is still on"));
+      foreach (sts[w]) ws.push_back(w);
+      foreach (ws[i]) begin
+        longint w;
+        st_t    base[$];
+        w = ws[i];
+        base_states(w, base);
+        if (visits == 0 || skip[bank_of(w)] || (upto >= 0 && w >= upto)) begin
+          sts[w] = base;
+          continue;
+        end
+        if (base.size() == 1) cur[w] = base[0];
+        else
+          foreach (base[k])
+          if (classify(base[k], w) != 5'b00001)
+            make_uncertain("the patrol met a word with several possible states");
+        for (int k = 0; k < sts[w].size(); k++) sts[w][k] = scrub_of(sts[w][k], w);
+        begin
+          st_t uniq[$];
+          bit  seen[string];
+          for (int k = 0; k < sts[w].size(); k++) begin
+            string key;
+            key = $sformatf("%h", sts[w][k]);
+            if (!seen.exists(key)) uniq.push_back(sts[w][k]);
+            seen[key] = 1;
+          end
+          sts[w] = uniq;
+        end
+      end
+      for (int v = 0; v < visits; v++) begin
+        foreach (cur[w]) begin
+          logic [4:0] om;
+          om = classify(cur[w], w);
+          if (om == 5'b00001) continue;
+          event_in(make_event(cur[w], w, PORTS + 1, om), cycle + 4);
+          if (om == 5'b10000 || om == OM_ANY) continue;
+          event_in(make_event(cur[w], w, PORTS, om), cycle + 4);
+          cur[w] = scrub_of(cur[w], w);
+        end
+      end
+      scrub_live      = 0;
+      scrub_unsettled = 0;
+    endfunction
+
+    // states of bank b's words with no pending write applied
+    function automatic void bank_bases(input longint w, output st_t base[$]);
+      longint lo[4];
+      base.delete();
+      for (int q = 0; q < 4; q++) begin
+        lo[q] = sts[w][0].pre[q];
+        for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo[q]) lo[q] = sts[w][i].pre[q];
+      end
+      for (int i = 0; i < sts[w].size(); i++) begin
+        bit ok;
+        ok = 1;
+        for (int q = 0; q < 4; q++) if (sts[w][i].pre[q] != lo[q]) ok = 0;
+        if (ok) base.push_back(sts[w][i]);
+      end
+    endfunction
+
+    // exit scrub pass of bank b done (fill: zero fill); writes waiting for the bank apply after it
+    function automatic void bank_pass(input int b, input bit fill, input longint slack = 4);
+      longint ws[$];
+      foreach (sts[w]) if (bank_of(w) == b) ws.push_back(w);
+      foreach (ws[i]) begin
+        longint w;
+        st_t    base[$];
+        st_t    nb;
+        w = ws[i];
+        bank_bases(w, base);
+        if (base.size() != 1) begin
+          make_uncertain("an exit pass over a word with several possible states");
+          continue;
+        end
+        if (fill) begin
+          nb = default_state(w);
+          nb.pre = base[0].pre;
+        end else begin
+          logic [4:0] om;
+          om = classify(base[0], w);
+          if (om != 5'b00001) event_in(make_event(base[0], w, PORTS + 1, om), cycle + slack);
+          nb = scrub_of(base[0], w);
+        end
+        sts[w].delete();
+        sts[w].push_back(nb);
+        expand(w);
+      end
+    endfunction
+
+    function automatic logic [DATA_W-1:0] value_of(input longint w);
+      touch(w);
+      return sts[w][0].val;
+    endfunction
+
+  endclass
+
+  sk_model_core core = new();
+
+  function automatic int bank_of(input longint w);
+    return core.bank_of(w);
+  endfunction
+
+  function automatic int row_of(input longint w);
+    return core.row_of(w);
+  endfunction
+
+  function automatic logic [M_FOLD_W-1:0] fold_of(input longint w);
+    return core.fold_of(w);
+  endfunction
+
+  function automatic longint word_at(input int bank, input int row);
+    return core.word_at(bank, row);
+  endfunction
+
+  function automatic int col_of(input int i);
+    return core.col_of(i);
+  endfunction
+
+  function automatic logic [M_STORED_W-1:0] poison_pat();
+    return core.poison_pat();
+  endfunction
+
+  function automatic void touch(input longint w);
+    core.touch(w);
+  endfunction
+
+  function automatic longint key_of(input longint w, input int p);
+    return core.key_of(w, p);
+  endfunction
+
+  function automatic logic [M_STORED_W-1:0] err_of(input st_t s);
+    return core.err_of(s);
+  endfunction
+
+  function automatic logic [4:0] classify(input st_t s, input longint w);
+    return core.classify(s, w);
+  endfunction
+
+  function automatic logic [4:0] classify_err(input logic [M_STORED_W-1:0] flips, input bit poison,
+                                              input logic [M_FOLD_W-1:0] ferr);
+    return core.classify_err(flips, poison, ferr);
+  endfunction
+
+  function automatic void expand(input longint w);
+    core.expand(w);
+  endfunction
+
+  function automatic void gc(input longint w);
+    core.gc(w);
+  endfunction
+
+  function automatic void gc_all();
+    core.gc_all();
+  endfunction
+
+  function automatic void make_uncertain(input string why);
+    core.make_uncertain(why);
+  endfunction
+
+  function automatic void event_in(input ev_t e, input longint due);
+    core.event_in(e, due);
+  endfunction
+
+  function automatic ev_t make_event(input st_t s, input longint w, input int source,
+                                     input logic [4:0] om);
+    return core.make_event(s, w, source, om);
+  endfunction
+
+  function automatic bit in_cube(input longint a);
+    return core.in_cube(a);
+  endfunction
+
+  function automatic void w_beat(input int p, input logic [DATA_W-1:0] d,
+                                 input logic [STRB_W-1:0] s, input bit last);
+    core.w_beat(p, d, s, last);
+  endfunction
+
+  function automatic void b_resp(input int p, input int id, input logic [1:0] resp);
+    core.b_resp(p, id, resp);
+  endfunction
+
+  function automatic void r_beat(input int p, input int id, input logic [DATA_W-1:0] d,
+                                 input logic [1:0] resp, input bit last, input bit poison);
+    core.r_beat(p, id, d, resp, last, poison);
+  endfunction
+
+  function automatic void reset_all();
+    core.reset_all();
+  endfunction
+
+  function automatic void self_check();
+    core.self_check();
+  endfunction
 
   function automatic bit quiet();
-    for (int p = 0; p < PORTS; p++) if (rd_q[p].size() != 0 || wb_q[p].size() != 0) return 0;
-    return 1;
-  endfunction
-
-  function automatic bit is_config(input logic [11:0] a);
-    case (a)
-      12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c, 12'h030:
-      return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  // registers a write can change
-  function automatic bit is_writable(input logic [11:0] a);
-    if (is_config(a)) return 1;
-    case (a)
-      12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c: return 1;
-      default: ;
-    endcase
-    return a >= 12'h100 && a < 12'h100 + 4 * BANKS;
-  endfunction
-
-  function automatic bit is_mapped(input logic [11:0] a);
-    if (is_config(a)) return 1;
-    case (a)
-      12'h000, 12'h004, 12'h034, 12'h038, 12'h03c, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050,
-      12'h054, 12'h058, 12'h05c, 12'h060, 12'h064, 12'h068, 12'h06c, 12'h070, 12'h074, 12'h078,
-      12'h300, 12'h304, 12'h308:
-      return 1;
-      default: ;
-    endcase
-    if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && a[1:0] == 2'b00) return 1;
-    if (a >= 12'h180 && a < 12'h1a0) return 1;
-    return 0;
+    return core.quiet();
   endfunction
 
   function automatic logic [31:0] strobed(input logic [31:0] old, input logic [31:0] data,
                                           input logic [3:0] strb);
-    logic [31:0] v;
-    v = old;
-    for (int b = 0; b < 4; b++) if (strb[b]) v[b*8+:8] = data[b*8+:8];
-    return v;
-  endfunction
-
-  function automatic logic [31:0] info_of(input ev_t e, input logic [2:0] code);
-    return {1'b1, 23'h0, 4'(e.source), 1'b0, code};
-  endfunction
-
-  function automatic logic [4:0] alarm_levels();
-    logic [4:0] a;
-    a[3:0] = status[3:0];
-    a[4]   = el_irq_level(|(status & r_irq_enable));  // injection hook: spacing
-    return a;
-  endfunction
-
-  // compare one capture register read
-  function automatic void check_capture(input logic [11:0] a, input logic [31:0] v);
-    bit  valid;
-    ev_t e;
-    valid = (a < 12'h070) ? first_valid : last_valid;
-    e     = (a < 12'h070) ? first_ev : last_ev;
-    if (uncertain || scrub_unsettled || !quiet()) return;
-    if (!valid) begin
-      if (v != 0) `SK_ERR(("model: empty capture register 0x%03h read 0x%0h, expected 0", a, v));
-      return;
-    end
-    case (a[3:0])
-      4'h0:
-      if (valid && v != 32'(e.fold))
-        `SK_ERR(("model: capture address 0x%03h read 0x%0h, expected 0x%0h", a, v, e.fold));
-      4'h4:
-      if (valid && v != 32'(e.syn))
-        `SK_ERR(("model: capture syndrome 0x%03h read 0x%0h, expected 0x%0h", a, v, e.syn));
-      4'h8: begin
-        if (v[31] != valid)
-          `SK_ERR(("model: capture 0x%03h valid %0d, expected %0d", a, v[31], valid));
-        if (valid) begin
-          if (v[2:0] > 4 || !e.om[v[2:0]])
-            `SK_ERR(("model: capture 0x%03h outcome %0d, expected one of %b", a, v[2:0], e.om));
-          if (v[7:4] != e.source)
-            `SK_ERR(("model: capture 0x%03h source %0d, expected %0d", a, v[7:4], e.source));
-        end
-      end
-      default: ;
-    endcase
+    return core.strobed(old, data, strb);
   endfunction
 
   function automatic void apb_xfer();
-    logic [11:0] a;
-    logic        exp_err;
-    logic [31:0] exp;
-    bit          chk;
-    a = {paddr[11:2], 2'b00};
-    apb_checks++;
-    if (pwrite) inj_apb_write_seen(a);  // injection hook
-    if (el_apb_xfer(a)) return;  // injection hook
-    if (a >= 12'h080 && a < 12'h100) begin
-      inj_apb_xfer(a);
-      return;
-    end
-    exp_err = !is_mapped(a);
-    if (pwrite && is_config(a) && cfg_lock) exp_err = 1;
-    if (pwrite && is_writable(a) && !pprot[0]) exp_err = 1;
-    if (pslverr !== exp_err)
-      `SK_ERR(
-          ("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
-             a, pprot, pslverr, exp_err));
-    if (exp_err) return;
-    if (pwrite) begin
-      case (a)
-        12'h008: if (pstrb[0] && pwdata[0]) cfg_lock = 1;
-        12'h010: r_wrr0 = strobed(r_wrr0, pwdata, pstrb) & wrr_mask(0);
-        12'h014: r_wrr1 = strobed(r_wrr1, pwdata, pstrb) & wrr_mask(8);
-        12'h018: r_ce_thresh = 16'(strobed({16'h0, r_ce_thresh}, pwdata, pstrb));
-        12'h01c: r_scrub_period = 24'(strobed({8'h0, r_scrub_period}, pwdata, pstrb));
-        12'h020: r_scrub_backlog = 16'(strobed({16'h0, r_scrub_backlog}, pwdata, pstrb));
-        12'h024:
-        r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) &
-            ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
-        12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
-        12'h02c: r_irq_enable = 6'(strobed({26'h0, r_irq_enable}, pwdata, pstrb));
-        12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
-        12'h040: if (pstrb[0]) status = status & ~pwdata[5:0];
-        12'h048: if (pstrb != 0) ue_count = 0;
-        12'h04c: if (pstrb != 0) addr_count = 0;
-        12'h050: if (pstrb != 0) poison_count = 0;
-        12'h06c: begin
-          if (pstrb[0] && pwdata[0]) first_valid = 0;
-          if (pstrb[0] && pwdata[1]) last_valid = 0;
-        end
-        default:
-        if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && pstrb != 0) ce_count[(a-12'h100)>>2] = 0;
-      endcase
-      if ((a == 12'h048 || a == 12'h04c) && pstrb != 0) amb_count = 0;
-      if (a == 12'h030 || a == 12'h01c) scrub_update();
-      return;
-    end
-    chk = 1;
-    exp = '0;
-    case (a)
-      12'h000: exp = 32'h534B4543;
-      12'h004: exp = {16'(DATA_W), 4'(ECC_T), 4'(PORTS), 8'(BANKS)};
-      12'h008: exp = {31'h0, cfg_lock};
-      12'h010: exp = r_wrr0;
-      12'h014: exp = r_wrr1;
-      12'h018: exp = {16'h0, r_ce_thresh};
-      12'h01c: exp = {8'h0, r_scrub_period};
-      12'h020: exp = {16'h0, r_scrub_backlog};
-      12'h024: exp = r_exit_mode;
-      12'h028: exp = {16'h0, r_irq_spacing};
-      12'h02c: exp = {26'h0, r_irq_enable};
-      12'h030: exp = {31'h0, r_scrub_enable};
-      12'h034: begin
-        chk = 0;
-        check_passes(prdata);
-      end
-      12'h038: begin
-        exp = 0;
-        chk = !scrub_ever;
-      end
-      12'h03c: begin
-        chk = 0;
-        if (prdata[30:WORD_W] != 0 || prdata[31] != scrub_on())
-          `SK_ERR(("model: SCRUB_POS 0x%08h, expected reserved bits zero and patrol on %0d",
-                   prdata, scrub_on()));
-      end
-      12'h040: begin
-        exp = {26'h0, status};
-        chk = quiet() && !uncertain && !scrub_unsettled;
-        if (!late_known) begin
-          exp[5] = prdata[5];
-          if (prdata[5] !== 1'b0 && prdata[5] !== 1'b1) exp[5] = 1'b0;
-        end
-      end
-      12'h044: begin
-        exp = {27'h0, alarm_levels()};
-        chk = quiet() && !uncertain && !scrub_unsettled && (late_known || !r_irq_enable[5]);
-      end
-      // hard-fault values are predicted with the injection unit
-      12'h054, 12'h058, 12'h05c: chk = 0;
-      12'h048, 12'h04c: begin
-        chk = 0;
-        if (quiet() && !uncertain && !scrub_unsettled) begin
-          int v;
-          int lo;
-          v = (a == 12'h048) ? ue_count : addr_count;
-          if (prdata[31:16] != 0 || prdata[15:0] < v || prdata[15:0] > v + amb_count)
-            `SK_ERR(
-                ("model: %s read %0d, expected %0d to %0d", a == 12'h048 ? "UE_COUNT" : "ADDR_COUNT",
-                   prdata, v, v + amb_count));
-        end
-      end
-      12'h050: begin
-        exp = {16'h0, 16'(poison_count)};
-        chk = quiet() && !uncertain && !scrub_unsettled;
-      end
-      12'h060, 12'h064, 12'h068, 12'h070, 12'h074, 12'h078: begin
-        chk = 0;
-        check_capture(a, prdata);
-      end
-      12'h06c: chk = 0;
-      12'h300: begin
-        exp = bank_run_expect;
-        chk = bank_run_known;
-      end
-      12'h304: begin
-        exp = bank_ret_expect;
-        chk = bank_ret_known;
-      end
-      12'h308: begin
-        exp = bank_pass_expect;
-        chk = bank_pass_known;
-      end
-      default: begin
-        if (a >= 12'h180 && a < 12'h1a0) begin
-          chk = 0;
-        end else begin
-        exp = {16'h0, 16'(ce_count[(a-12'h100)>>2])};
-        chk = quiet() && !uncertain && !scrub_unsettled;
-        end
-      end
-    endcase
-    if (chk && prdata !== exp)
-      `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
+    core.apb_xfer();
   endfunction
 
-  // ue and addr counters read together
   function automatic void check_ue_sum(input int ue, input int ad);
-    if (uncertain || scrub_unsettled) return;
-    if (ue < ue_count || ad < addr_count || ue + ad != ue_count + addr_count + amb_count)
-      `SK_ERR(
-          ("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
-             ad, ue_count, addr_count, amb_count));
+    core.check_ue_sum(ue, ad);
   endfunction
 
-  // alarm pins against the prediction, when nothing is in flight
   function automatic void check_alarms();
-    logic [4:0] lv;
-    lv = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
-    if (uncertain || scrub_unsettled || (!late_known && r_irq_enable[5])) return;
-    if (lv !== alarm_levels())
-      `SK_ERR(("model: alarms {irq, cfg, hard, ue, ce} = %b, expected %b", lv, alarm_levels()));
+    core.check_alarms();
   endfunction
-
-  // ---------------------------------------------------------------------------------------------
-  // backdoor bookkeeping for tests, the tb changes the macro
 
   function automatic bit word_quiet(input longint w);
-    touch(w);
-    return sts[w].size() == 1 && !dirty.exists(w);
+    return core.word_quiet(w);
   endfunction
 
   function automatic void flip_stored(input longint w, input int i);
-    touch(w);
-    if (!word_quiet(w)) `SK_ERR(("model: backdoor flip on word 0x%0h with writes in flight", w));
-    sts[w][0].flips[i] = ~sts[w][0].flips[i];
-    if (scrub_live) expand(w);
-    if (w == trace_word) $display("trace %0d: word 0x%0h flip stored bit %0d", cycle, w, i);
+    core.flip_stored(w, i);
   endfunction
 
-  // a quiet word holding a clean codeword
   function automatic bit word_clean(input longint w);
-    touch(w);
-    return word_quiet(
-        w
-    ) && sts[w][0].flips == '0 && !sts[w][0].poison && sts[w][0].fsrc == fold_of(
-        w
-    );
+    return core.word_clean(w);
   endfunction
 
-  // the stored codeword of word src copied over word dst
   function automatic void copy_stored(input longint src, input longint dst);
-    st_t s;
-    touch(src);
-    touch(dst);
-    if (!word_quiet(src) || !word_quiet(dst))
-      `SK_ERR(("model: backdoor copy 0x%0h to 0x%0h with writes in flight", src, dst));
-    s = sts[src][0];
-    s.pre = sts[dst][0].pre;
-    sts[dst][0] = s;
-    if (scrub_live) expand(dst);
+    core.copy_stored(src, dst);
   endfunction
 
-  // expected stored word of a quiet word in logical bit order
   function automatic logic [M_STORED_W-1:0] stored_of(input longint w);
-    st_t s;
-    touch(w);
-    s = sts[w][0];
-    return gf_encode(s.val, s.fsrc) ^ err_of(s);
+    return core.stored_of(w);
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
-  // patrol, exit passes and fills
-
-  function automatic bit scrub_on();
-    return r_scrub_enable && r_scrub_period != 0;
-  endfunction
-
-  // the patrol turned on: every word with an error may be written back from now on
-  function automatic void scrub_update();
-    longint ws[$];
-    if (!scrub_on() || scrub_live) return;
-    scrub_ever      = 1;
-    scrub_live      = 1;
-    scrub_unsettled = 1;
-    late_known      = 0;
-    foreach (sts[w]) ws.push_back(w);
-    foreach (ws[i]) expand(ws[i]);
-  endfunction
-
-  function automatic void check_passes(input logic [31:0] v);
-    if (!scrub_ever && v != 0)
-      `SK_ERR(("model: SCRUB_PASSES %0d with the patrol never on since reset", v));
-    if (v < passes_last)
-      `SK_ERR(("model: SCRUB_PASSES went back from %0d to %0d", passes_last, v));
-    passes_last = v;
-    passes_read = v;
-  endfunction
-
-  // states of word w that are not the write-back image of another state
-  function automatic void base_states(input longint w, output st_t base[$]);
-    base.delete();
-    for (int i = 0; i < sts[w].size(); i++) begin
-      bit image;
-      image = 0;
-      for (int j = 0; j < sts[w].size(); j++)
-      if (j != i && sts[w][j] != sts[w][i] && scrub_of(sts[w][j], w) == sts[w][i]) image = 1;
-      if (!image) base.push_back(sts[w][i]);
-    end
-  endfunction
-
-  // the test knows the patrol is off and made exactly visits passes over every word below upto
-  // since it was turned on, skipping the banks in skip; its events are added in visiting order
   function automatic void patrol_settle(input int visits, input logic [31:0] skip = 0,
                                        input longint upto = -1);
-    longint ws  [$];
-    st_t    cur [longint];
-    if (scrub_on()) `SK_ERR(("model: patrol settled while it is still on"));
-    foreach (sts[w]) ws.push_back(w);
-    foreach (ws[i]) begin
-      longint w;
-      st_t    base[$];
-      w = ws[i];
-      base_states(w, base);
-      if (visits == 0 || skip[bank_of(w)] || (upto >= 0 && w >= upto)) begin
-        sts[w] = base;
-        continue;
-      end
-      if (base.size() == 1) cur[w] = base[0];
-      else
-        foreach (base[k])
-        if (classify(base[k], w) != 5'b00001)
-          make_uncertain("the patrol met a word with several possible states");
-      for (int k = 0; k < sts[w].size(); k++) sts[w][k] = scrub_of(sts[w][k], w);
-      begin
-        st_t uniq[$];
-        bit  seen[string];
-        for (int k = 0; k < sts[w].size(); k++) begin
-          string key;
-          key = $sformatf("%h", sts[w][k]);
-          if (!seen.exists(key)) uniq.push_back(sts[w][k]);
-          seen[key] = 1;
-        end
-        sts[w] = uniq;
-      end
-    end
-    for (int v = 0; v < visits; v++) begin
-      foreach (cur[w]) begin
-        logic [4:0] om;
-        om = classify(cur[w], w);
-        if (om == 5'b00001) continue;
-        event_in(make_event(cur[w], w, PORTS + 1, om), cycle + 4);
-        if (om == 5'b10000 || om == OM_ANY) continue;
-        event_in(make_event(cur[w], w, PORTS, om), cycle + 4);
-        cur[w] = scrub_of(cur[w], w);
-      end
-    end
-    scrub_live      = 0;
-    scrub_unsettled = 0;
+    core.patrol_settle(visits, skip, upto);
   endfunction
 
-  // states of bank b's words with no pending write applied
-  function automatic void bank_bases(input longint w, output st_t base[$]);
-    longint lo[4];
-    base.delete();
-    for (int q = 0; q < 4; q++) begin
-      lo[q] = sts[w][0].pre[q];
-      for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo[q]) lo[q] = sts[w][i].pre[q];
-    end
-    for (int i = 0; i < sts[w].size(); i++) begin
-      bit ok;
-      ok = 1;
-      for (int q = 0; q < 4; q++) if (sts[w][i].pre[q] != lo[q]) ok = 0;
-      if (ok) base.push_back(sts[w][i]);
-    end
-  endfunction
-
-  // exit scrub pass of bank b done (fill: zero fill); writes waiting for the bank apply after it
   function automatic void bank_pass(input int b, input bit fill, input longint slack = 4);
-    longint ws[$];
-    foreach (sts[w]) if (bank_of(w) == b) ws.push_back(w);
-    foreach (ws[i]) begin
-      longint w;
-      st_t    base[$];
-      st_t    nb;
-      w = ws[i];
-      bank_bases(w, base);
-      if (base.size() != 1) begin
-        make_uncertain("an exit pass over a word with several possible states");
-        continue;
-      end
-      if (fill) begin
-        nb = default_state(w);
-        nb.pre = base[0].pre;
-      end else begin
-        logic [4:0] om;
-        om = classify(base[0], w);
-        if (om != 5'b00001) event_in(make_event(base[0], w, PORTS + 1, om), cycle + slack);
-        nb = scrub_of(base[0], w);
-      end
-      sts[w].delete();
-      sts[w].push_back(nb);
-      expand(w);
-    end
+    core.bank_pass(b, fill, slack);
   endfunction
 
   function automatic logic [DATA_W-1:0] value_of(input longint w);
-    touch(w);
-    return sts[w][0].val;
+    return core.value_of(w);
   endfunction
 
 endmodule

@@ -9,11 +9,13 @@ localparam int INJ_MAX_BEATS = 64;
 
 // strap as the block sees it
 logic [2:0] inj_strap_q;
+
 longint inj_strap_stable;
 longint inj_rst_cycle;
 
 // lock and registers
 bit inj_unlocked;
+
 bit inj_seq;
 logic [31:0] inj_ctrl;
 bit inj_armed;
@@ -32,6 +34,7 @@ int inj_draws;
 
 // the position draw, one candidate a cycle; edges up to inj_draw_last are applied
 bit inj_drawing;
+
 int inj_draw_want;
 int inj_draw_got;
 int inj_draw_region;
@@ -45,6 +48,7 @@ bit inj_masks_unknown;
 
 // the stored fault between its firing and the engine taking it
 bit inj_wait;
+
 bit inj_open;
 bit inj_dropped_maybe;
 longint inj_wait_word;
@@ -68,6 +72,7 @@ longint inj_rd_taken[4];
 
 // last received beat of each port, for exact checks in tests
 logic [DATA_W-1:0] inj_rx_data[4];
+
 logic [1:0] inj_rx_resp[4];
 bit inj_rx_poison[4];
 int inj_rx_src[4];
@@ -75,6 +80,7 @@ logic [M_FOLD_W-1:0] inj_rx_fmask[4];
 
 // repeat-address list and hard-fault list
 logic [M_FOLD_W-1:0] rp_fold[INJ_REPEAT_N];
+
 bit rp_valid[INJ_REPEAT_N];
 bit rp_flag[INJ_REPEAT_N];
 int rp_ptr;
@@ -87,487 +93,13 @@ int hard_seen;
 
 // interrupt spacing monitor
 bit irq_q;
+
 longint irq_fall;
 int irq_fall_spacing;
 longint irq_cond_chg;
 bit irq_cond_q;
 longint irq_rises;
 int irq_spacing_checked;
-
-function automatic void inj_reset();
-  inj_unlocked = 0;
-  inj_seq = 0;
-  inj_ctrl = '0;
-  inj_armed = 0;
-  inj_match = '0;
-  inj_mmask = '0;
-  inj_nth = '0;
-  inj_seed = 16'h0001;
-  inj_lfsr = 16'h0001;
-  inj_row_flip = '0;
-  inj_fold_flip = '0;
-  inj_mask = '0;
-  inj_fired = 0;
-  inj_last = '0;
-  inj_count = 0;
-  inj_drawing = 0;
-  inj_draw_last = cycle;
-  inj_draw_fired = 0;
-  inj_draw_end = -1000;
-  inj_masks_unknown = 0;
-  inj_wait = 0;
-  inj_open = 0;
-  inj_dropped_maybe = 0;
-  for (int p = 0; p < 4; p++) begin
-    inj_beats[p].delete();
-    inj_rd_serial[p] = 0;
-    inj_rd_taken[p] = 0;
-  end
-  for (int k = 0; k < INJ_REPEAT_N; k++) begin
-    rp_valid[k] = 0;
-    rp_flag[k]  = 0;
-    rp_fold[k]  = '0;
-  end
-  rp_ptr = 0;
-  for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
-  hd_n = 0;
-  hd_ovf = 0;
-  hard_count = 0;
-  el_unsure = 0;
-  irq_fall = -1;
-  irq_fall_spacing = 0;
-  irq_cond_chg = cycle;
-  inj_rst_cycle = cycle;
-endfunction
-
-// ---------------------------------------------------------------------------------------------
-// exact decode, as the outcome table of the specification reads it
-
-function automatic int gf_inv(input int a);
-  return gf_exp[(GF_N-gf_log[a])%GF_N];
-endfunction
-
-function automatic int gf_pw(input int a, input int e);
-  int v;
-  v = 1;
-  for (int k = 0; k < e; k++) v = gf_mul(v, a);
-  return v;
-endfunction
-
-// outcome code of a received word; fix is the stored-bit pattern the decoder flips
-function automatic int dec_exact(input logic [M_STORED_W-1:0] err, input logic [M_FOLD_W-1:0] ferr,
-                                 output logic [M_STORED_W-1:0] fix);
-  logic [M_SYN_W-1:0] syn;
-  int s1;
-  int s3;
-  int s5;
-  int par;
-  int deg;
-  int sig[4];
-  int d;
-  int roots;
-  int rpos[4];
-  bit ok;
-  fix = '0;
-  syn = gf_syndrome(err, ferr);
-  if (syn == '0) return OC_CLEAN;
-  if (syn == gf_syndrome(poison_pat(), '0)) return OC_POISON;
-  s1 = syn[GF_M-1:0];
-  s3 = syn[GF_M+:GF_M];
-  s5 = (ECC_T == 3) ? int'(syn[2*GF_M+:GF_M]) : 0;
-  par = syn[M_SYN_W-1];
-  for (int k = 0; k < 4; k++) sig[k] = 0;
-  sig[0] = 1;
-  deg = 0;
-  ok = 1;
-  if (ECC_T == 2) begin
-    if (s1 == 0) ok = (s3 == 0);
-    else begin
-      d = s3 ^ gf_pw(s1, 3);
-      sig[1] = s1;
-      if (d == 0) deg = 1;
-      else begin
-        deg = 2;
-        sig[2] = gf_mul(d, gf_inv(s1));
-      end
-    end
-  end else begin
-    d = gf_pw(s1, 3) ^ s3;
-    if (d != 0) begin
-      sig[1] = s1;
-      sig[2] = gf_mul(gf_mul(gf_mul(s1, s1), s3) ^ s5, gf_inv(d));
-      sig[3] = d ^ gf_mul(s1, sig[2]);
-      deg = (sig[3] != 0) ? 3 : 2;
-    end else if (s1 != 0) begin
-      ok = (s5 == gf_pw(s1, 5));
-      sig[1] = s1;
-      deg = 1;
-    end else ok = (s3 == 0 && s5 == 0);
-  end
-  if (!ok) return OC_UE;
-  roots = 0;
-  for (int j = 0; j < M_NPOS; j++) begin
-    int v;
-    v = sig[0];
-    for (int k = 1; k <= deg; k++) v = v ^ gf_mul(sig[k], gf_exp[(GF_N-((j*k)%GF_N))%GF_N]);
-    if (v == 0) begin
-      if (roots < 4) rpos[roots] = j;
-      roots++;
-    end
-  end
-  if (roots != deg) return OC_UE;
-  // the parity bit counts in the bound for both outcomes
-  if (deg + ((par != (deg & 1)) ? 1 : 0) > ECC_T) return OC_UE;
-  for (int k = 0; k < deg; k++) if (rpos[k] >= M_CHECK + DATA_W) return OC_ADDR;
-  for (int k = 0; k < deg; k++)
-  fix[(rpos[k] < M_CHECK) ? DATA_W + rpos[k] : rpos[k] - M_CHECK] = 1'b1;
-  if (par != (deg & 1)) fix[DATA_W+M_CHECK] = 1'b1;
-  return OC_CORR;
-endfunction
-
-// exact outcome and returned data of a quiet word read with extra stored and fold errors
-function automatic void dec_expect(input longint w, input logic [M_STORED_W-1:0] extra,
-                                   input logic [M_FOLD_W-1:0] fextra, output int oc,
-                                   output logic [DATA_W-1:0] data);
-  st_t s;
-  logic [M_STORED_W-1:0] e;
-  logic [M_STORED_W-1:0] fix;
-  touch(w);
-  s = sts[w][0];
-  e = err_of(s) ^ extra;
-  oc = dec_exact(e, s.fsrc ^ fold_of(w) ^ fextra, fix);
-  data = s.val ^ e[DATA_W-1:0] ^ fix[DATA_W-1:0];
-endfunction
-
-// ---------------------------------------------------------------------------------------------
-// strap, lock and position draw
-
-function automatic bit inj_strap_now();
-  return inj_strap_q[2];
-endfunction
-
-// the synchronized strap is settled: stable long enough and out of reset long enough
-function automatic bit inj_strap_settled();
-  return cycle - inj_strap_stable > 6 && cycle - inj_rst_cycle > 8;
-endfunction
-
-function automatic void inj_lock();
-  if (inj_unlocked && inj_wait) begin
-    inj_dropped_maybe = 1;
-    inj_wait = 0;
-  end
-  inj_unlocked = 0;
-  inj_armed = 0;
-  inj_ctrl[31] = 1'b0;
-endfunction
-
-// a draw starts at edge e and takes its first candidate at edge e + 1
-function automatic void inj_draw_start(input longint e, input bit fired);
-  int region;
-  int size;
-  int base;
-  int cnt;
-  int kbits;
-  region = inj_ctrl[10:8];
-  case (region)
-    1: begin
-      size = DATA_W;
-      base = 0;
-    end
-    2: begin
-      size = M_CHECK;
-      base = DATA_W;
-    end
-    3: begin
-      size = 1;
-      base = DATA_W + M_CHECK;
-    end
-    4: begin
-      size = M_FOLD_W;
-      base = 0;
-    end
-    default: begin
-      size = M_STORED_W;
-      base = 0;
-    end
-  endcase
-  cnt = inj_ctrl[6:4];
-  if (cnt == 0) cnt = 1;
-  if (cnt > ECC_T + 1) cnt = ECC_T + 1;
-  if (cnt > size) cnt = size;
-  kbits = 0;
-  while ((1 << kbits) < size) kbits++;
-  if (region > 4) region = 0;
-  inj_drawing = 1;
-  inj_draw_want = cnt;
-  inj_draw_got = 0;
-  inj_draw_region = region;
-  inj_draw_size = size;
-  inj_draw_base = base;
-  inj_draw_kbits = kbits;
-  inj_draw_last = e;
-  inj_draw_fired = fired;
-  inj_masks_unknown = 0;
-  inj_mask = '0;
-  inj_fold_flip = '0;
-  inj_draws++;
-endfunction
-
-// one cycle of a draw
-function automatic void inj_draw_step(input longint e);
-  int c;
-  if (!inj_drawing) return;
-  inj_lfsr = {inj_lfsr[14:0], inj_lfsr[15] ^ inj_lfsr[13] ^ inj_lfsr[12] ^ inj_lfsr[10]};
-  c = (inj_draw_kbits == 0) ? 0 : int'(inj_lfsr & ((16'h1 << inj_draw_kbits) - 1));
-  if (c >= inj_draw_size) return;
-  if (inj_draw_region == 4) begin
-    if (inj_fold_flip[c]) return;
-    inj_fold_flip[c] = 1'b1;
-  end else begin
-    if (inj_mask[inj_draw_base+c]) return;
-    inj_mask[inj_draw_base+c] = 1'b1;
-  end
-  inj_draw_got++;
-  if (inj_draw_got == inj_draw_want) begin
-    inj_drawing = 0;
-    inj_draw_end = e;
-  end
-endfunction
-
-// apply the draw's edges up to e
-function automatic void inj_draw_to(input longint e);
-  while (inj_draw_last < e) begin
-    inj_draw_last++;
-    inj_draw_step(inj_draw_last);
-  end
-endfunction
-
-// a draw started by a firing runs from the block's firing, which the model places only roughly
-function automatic bit inj_draw_settled();
-  if (inj_masks_unknown) return 0;
-  if (!inj_draw_fired) return 1;
-  return !inj_drawing && cycle - inj_draw_end > 64;
-endfunction
-
-// ---------------------------------------------------------------------------------------------
-// matching accesses
-
-// a matching access counts; 1 when it fires
-function automatic bit inj_count_access(input int p, input longint w, input bit is_read);
-  int kind;
-  kind = inj_ctrl[1:0];
-  inj_draw_to(cycle - 1);
-  if (!inj_armed || inj_wait || !inj_unlocked || inj_drawing) return 0;
-  if (kind == 3 || (kind == 1 && !is_read)) return 0;
-  if (!inj_ctrl[16+p]) return 0;
-  if (((fold_of(w) ^ inj_match) & inj_mmask) != '0) return 0;
-  inj_count++;
-  if (inj_count < ((inj_nth == 0) ? 1 : inj_nth)) return 0;
-  inj_count = 0;
-  if (!inj_ctrl[2]) begin
-    inj_armed = 0;
-    inj_ctrl[31] = 1'b0;
-  end
-  return 1;
-endfunction
-
-function automatic void inj_after_fire();
-  if (inj_ctrl[3]) inj_draw_start(cycle, 1);
-endfunction
-
-function automatic void inj_note_fired(input longint w, input int kind);
-  if (inj_fired < 64'hffffffff) inj_fired++;
-  inj_last = {1'b1, 5'h0, 2'(kind), 24'(fold_of(w))};
-endfunction
-
-// every beat of an accepted read burst, in the port's beat order
-function automatic void inj_port_read(input int p, input rd_t x);
-  for (int n = 0; n <= x.len; n++) begin
-    longint    s;
-    longint    w;
-    inj_beat_t f;
-    s = inj_rd_serial[p]++;
-    if (x.decerr || x.illegal) continue;
-    w = axb_addr(x.addr, x.len, x.size, x.burst, n) >> OFF_W;
-    if (!inj_count_access(p, w, 1)) continue;
-    case (inj_ctrl[1:0])
-      0: begin
-        inj_wait = 1;
-        inj_open = 0;
-        inj_wait_word = w;
-        inj_wait_mask = inj_mask;
-        inj_wait_port = p;
-        inj_wait_read = 1;
-        inj_wait_serial = s;
-        inj_wait_min_pre = 0;
-      end
-      1: begin
-        f.kind = 1;
-        f.mask = inj_mask;
-        f.fmask = inj_fold_flip;
-        f.victim = w;
-        inj_beats[p][s] = f;
-        inj_note_fired(w, 1);
-      end
-      default: begin
-        f.kind = 2;
-        f.mask = '0;
-        f.fmask = '0;
-        f.victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
-        inj_beats[p][s] = f;
-        inj_note_fired(w, 2);
-      end
-    endcase
-    inj_after_fire();
-  end
-endfunction
-
-// a merged write word; 1 when an address fault sends it to another row
-function automatic bit inj_port_write(input int p, input longint w, input logic [DATA_W-1:0] d,
-                                      input logic [STRB_W-1:0] m);
-  longint key;
-  longint victim;
-  if (m != '1) return 0;
-  if (!inj_count_access(p, w, 0)) return 0;
-  if (inj_ctrl[1:0] == 0) begin
-    key = key_of(w, p);
-    inj_wait = 1;
-    inj_open = 1;
-    inj_wait_word = w;
-    inj_wait_mask = inj_mask;
-    inj_wait_port = p;
-    inj_wait_read = 0;
-    inj_wait_min_pre = (nwr.exists(key) ? nwr[key] : 0) + 1;
-    inj_after_fire();
-    return 0;
-  end
-  // address fault: the victim row takes the word with the intended fold address
-  victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
-  touch(victim);
-  if (!word_quiet(victim))
-    `SK_ERR(("model: address fault on a write to 0x%0h, victim 0x%0h has writes in flight", w,
-             victim));
-  sts[victim][0].val = d;
-  sts[victim][0].flips = '0;
-  sts[victim][0].poison = 1'b0;
-  sts[victim][0].fsrc = fold_of(w);
-  inj_note_fired(w, 2);
-  inj_after_fire();
-  return 1;
-endfunction
-
-// r beat hook: the fault record of this beat, -1 for none
-function automatic int inj_rbeat(input int p, input logic [DATA_W-1:0] d, input logic [1:0] resp,
-                                 input bit poison);
-  longint s;
-  s = inj_rd_taken[p]++;
-  inj_rx_data[p] = d;
-  inj_rx_resp[p] = resp;
-  inj_rx_poison[p] = poison;
-  inj_rx_src[p] = p;
-  inj_rx_fmask[p] = '0;
-  if (!inj_beats[p].exists(s)) return -1;
-  if (inj_beats[p][s].kind == 1) inj_rx_src[p] = 8 + p;
-  return int'(s);
-endfunction
-
-// candidate states of a faulted beat
-function automatic void inj_cand(input int p, input int s, input longint w, ref st_t cand[$]);
-  inj_beat_t f;
-  f = inj_beats[p][s];
-  inj_beats[p].delete(s);
-  if (f.kind == 1) begin
-    inj_rx_fmask[p] = f.fmask;
-    foreach (cand[i]) begin
-      cand[i].flips = cand[i].flips ^ f.mask;
-      cand[i].fsrc  = cand[i].fsrc ^ f.fmask;
-    end
-  end else begin
-    touch(f.victim);
-    cand.delete();
-    for (int i = 0; i < sts[f.victim].size(); i++) cand.push_back(sts[f.victim][i]);
-  end
-endfunction
-
-// event source of a beat
-function automatic int inj_src(input int p, input int s);
-  return inj_rx_src[p];
-endfunction
-
-// the lane decodes against the fold address with the fold mask applied
-function automatic ev_t inj_ev(input int p, input ev_t e);
-  e.fold = e.fold ^ inj_rx_fmask[p];
-  return e;
-endfunction
-
-// ---------------------------------------------------------------------------------------------
-// the stored fault: states with it applied, resolved when the block shows it taken or dropped
-
-function automatic void inj_open_variants();
-  longint w;
-  longint key;
-  int     n;
-  st_t    ns;
-  bit     have[string];
-  w = inj_wait_word;
-  touch(w);
-  key = key_of(w, inj_wait_port);
-  for (int i = 0; i < sts[w].size(); i++) have[$sformatf("%h", sts[w][i])] = 1;
-  n = sts[w].size();
-  for (int i = 0; i < n; i++) begin
-    if (sts[w][i].inj) continue;
-    if (!inj_wait_read && sts[w][i].pre[inj_wait_port] < inj_wait_min_pre) continue;
-    ns = sts[w][i];
-    ns.flips = ns.flips ^ inj_wait_mask;
-    ns.inj = 1'b1;
-    if (!have.exists($sformatf("%h", ns))) begin
-      sts[w].push_back(ns);
-      have[$sformatf("%h", ns)] = 1;
-    end
-  end
-  dirty[w] = 1;
-  expand(w);
-endfunction
-
-// keep only the states with (taken) or without (dropped) the fault
-function automatic void inj_resolve(input bit taken);
-  longint w;
-  st_t    keep[$];
-  st_t    pre[$];
-  w = inj_wait_word;
-  if (taken) inj_open_variants();
-  for (int i = 0; i < sts[w].size(); i++) begin
-    if (sts[w][i].inj == taken) keep.push_back(sts[w][i]);
-    else pre.push_back(sts[w][i]);
-  end
-  if (keep.size() == 0) begin
-    `SK_ERR(("model: stored fault on word 0x%0h %s, but no state of the word allows it", w,
-             taken ? "taken" : "dropped"));
-    return;
-  end
-  if (taken) begin
-    // the engine's read of the word before the fault is an event
-    if (pre.size() == 1 && !dirty_writes(w)) begin
-      logic [M_STORED_W-1:0] fix;
-      int oc;
-      oc = dec_exact(err_of(pre[0]), pre[0].fsrc ^ fold_of(w), fix);
-      if (oc != OC_CLEAN) event_in(make_event(pre[0], w, PORTS, 5'(1 << oc)), cycle + 40);
-    end else make_uncertain("a stored fault taken while the word had several possible states");
-    el_written(w);
-    inj_note_fired(w, 0);
-  end
-  for (int i = 0; i < keep.size(); i++) keep[i].inj = 1'b0;
-  sts[w] = keep;
-  inj_wait = 0;
-  inj_open = 0;
-  inj_dropped_maybe = 0;
-  gc(w);
-endfunction
-
-function automatic bit dirty_writes(input longint w);
-  for (int q = 0; q < PORTS; q++) if (pw.exists(key_of(w, q)) && pw[key_of(w, q)].size() != 0) return 1;
-  return 0;
-endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -592,59 +124,6 @@ always @(posedge clk) begin
     end
   end
 end
-
-// ---------------------------------------------------------------------------------------------
-// repeat-address detection and the hard-fault list
-
-function automatic void el_event(input ev_t e, input longint due);
-  int hit;
-  if (e.om == 5'b10000) return;
-  if ((e.om & 5'b10001) != 0) begin
-    if (!el_unsure) $display("model: hard-fault list no longer predicted: an event of unknown outcome");
-    el_unsure = 1;
-    return;
-  end
-  hit = -1;
-  for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == e.fold) hit = k;
-  if (hit < 0) begin
-    rp_fold[rp_ptr] = e.fold;
-    rp_valid[rp_ptr] = 1;
-    rp_flag[rp_ptr] = 0;
-    rp_ptr = (rp_ptr + 1) % INJ_REPEAT_N;
-    return;
-  end
-  if (!rp_flag[hit]) return;
-  rp_flag[hit] = 0;
-  hard_seen++;
-  if (hard_count < 16'hffff) hard_count++;
-  if (!status[2]) tb.u_safety.expect_by(2, due, "hard fault");
-  status[2] = 1'b1;
-  hit = -1;
-  for (int k = 0; k < hd_n; k++) if (hd_fold[k] == e.fold) hit = k;
-  if (hit < 0) begin
-    if (hd_n < INJ_HARD_N) hd_fold[hd_n++] = e.fold;
-    else hd_ovf = 1;
-  end
-endfunction
-
-// a write accepted at the word's bank and row
-function automatic void el_written(input longint w);
-  for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == fold_of(w)) rp_flag[k] = 1;
-endfunction
-
-// ---------------------------------------------------------------------------------------------
-// interrupt spacing: the pin is checked here, the level only where it is settled
-
-function automatic bit el_irq_cond();
-  return |(status & r_irq_enable);
-endfunction
-
-function automatic bit el_irq_level(input bit cond);
-  if (cycle - irq_cond_chg < 8) return irq;
-  if (irq_fall >= 0 && cycle - irq_fall < longint'(irq_fall_spacing) + 8)
-    return irq;
-  return cond;
-endfunction
 
 always @(posedge clk) begin
   if (!rst_n || !tb.armed || uncertain) begin
@@ -682,182 +161,790 @@ always @(posedge clk) begin
   end
 end
 
-// ---------------------------------------------------------------------------------------------
-// registers
+class sk_model_inject_core;
 
-// every apb write, refused or not, before it is decoded
-function automatic void inj_apb_write_seen(input logic [11:0] a);
-  if (a != 12'h080) inj_seq = 0;
-endfunction
+  function automatic void inj_reset();
+    inj_unlocked = 0;
+    inj_seq = 0;
+    inj_ctrl = '0;
+    inj_armed = 0;
+    inj_match = '0;
+    inj_mmask = '0;
+    inj_nth = '0;
+    inj_seed = 16'h0001;
+    inj_lfsr = 16'h0001;
+    inj_row_flip = '0;
+    inj_fold_flip = '0;
+    inj_mask = '0;
+    inj_fired = 0;
+    inj_last = '0;
+    inj_count = 0;
+    inj_drawing = 0;
+    inj_draw_last = cycle;
+    inj_draw_fired = 0;
+    inj_draw_end = -1000;
+    inj_masks_unknown = 0;
+    inj_wait = 0;
+    inj_open = 0;
+    inj_dropped_maybe = 0;
+    for (int p = 0; p < 4; p++) begin
+      inj_beats[p].delete();
+      inj_rd_serial[p] = 0;
+      inj_rd_taken[p] = 0;
+    end
+    for (int k = 0; k < INJ_REPEAT_N; k++) begin
+      rp_valid[k] = 0;
+      rp_flag[k]  = 0;
+      rp_fold[k]  = '0;
+    end
+    rp_ptr = 0;
+    for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
+    hd_n = 0;
+    hd_ovf = 0;
+    hard_count = 0;
+    el_unsure = 0;
+    irq_fall = -1;
+    irq_fall_spacing = 0;
+    irq_cond_chg = cycle;
+    inj_rst_cycle = cycle;
+  endfunction
 
-function automatic logic [31:0] inj_ctrl_mask();
-  return 32'h800f077f;
-endfunction
+  // ---------------------------------------------------------------------------------------------
+  // exact decode, as the outcome table of the specification reads it
+  function automatic int gf_inv(input int a);
+    return gf_exp[(GF_N-gf_log[a])%GF_N];
+  endfunction
 
-function automatic logic [31:0] inj_reg_value(input logic [11:0] a, output bit chk);
-  logic [31:0] v;
-  chk = 1;
-  v = '0;
-  case (a)
-    12'h080: begin
-      v = {30'h0, inj_strap_now(), inj_unlocked};
-      chk = inj_strap_settled();
-    end
-    12'h084: begin
-      v = inj_ctrl & inj_ctrl_mask();
-      v[31] = inj_armed;
-    end
-    12'h088: v = 32'(inj_match);
-    12'h08c: v = 32'(inj_mmask);
-    12'h090: v = {16'h0, inj_nth};
-    12'h094: v = {16'h0, inj_seed};
-    12'h098: v = 32'(inj_row_flip);
-    12'h09c: begin
-      v = 32'(inj_fold_flip);
-      chk = inj_draw_settled();
-    end
-    12'h0c4: begin
-      v = {27'h0, inj_wait, inj_drawing, inj_strap_now(), inj_unlocked, inj_armed};
-      // the model fires a stored fault when the port accepts the access, the block when the
-      // bank does, which a locked word can hold back
-      chk = inj_strap_settled() && !inj_wait && !inj_dropped_maybe && inj_draw_settled();
-    end
-    12'h0c8: begin
-      v = 32'(inj_fired);
-      chk = !inj_open && !inj_dropped_maybe;
-    end
-    12'h0cc: v = inj_last;
-    default: begin
-      int k;
-      k = (a - 12'h0a0) >> 2;
-      for (int b = 0; b < 32; b++) if (32 * k + b < M_STORED_W) v[b] = inj_mask[32*k+b];
-      chk = inj_draw_settled();
-    end
-  endcase
-  return v;
-endfunction
+  function automatic int gf_pw(input int a, input int e);
+    int v;
+    v = 1;
+    for (int k = 0; k < e; k++) v = gf_mul(v, a);
+    return v;
+  endfunction
 
-function automatic void inj_apb_xfer(input logic [11:0] a);
-  bit          mapped;
-  bit          ro;
-  bit          exp_err;
-  logic [31:0] exp;
-  logic [31:0] nv;
-  bit          chk;
-  // a write acts at this edge, a read shows the setup cycle's value
-  inj_draw_to(pwrite ? cycle - 1 : cycle - 2);
-  mapped = (a <= 12'h0cc);
-  ro = (a >= 12'h0c4 && a <= 12'h0cc);
-  exp_err = !mapped;
-  if (pwrite && mapped && !ro && !pprot[0]) exp_err = 1;
-  if (pwrite && a >= 12'h084 && a <= 12'h0c0 && !inj_unlocked) exp_err = 1;
-  if (pslverr !== exp_err)
-    `SK_ERR(("model: apb %s 0x%03h prot %b (unit %s) pslverr %0d, expected %0d",
-             pwrite ? "write" : "read", a, pprot, inj_unlocked ? "unlocked" : "locked", pslverr,
-             exp_err));
-  if (pwrite) begin
-    if (a == 12'h080 && exp_err) inj_seq = 0;
-    if (exp_err || ro) return;
-    if (a == 12'h080) begin
-      bit strap;
-      bit k1;
-      bit k2;
-      bit was_seq;
-      if (!inj_strap_settled()) $display("model: INJ_KEY written while the strap settles");
-      strap = inj_strap_now();
-      k1 = (pstrb == 4'hf) && (pwdata == INJ_KEY1) && strap;
-      k2 = (pstrb == 4'hf) && (pwdata == INJ_KEY2) && strap;
-      was_seq = inj_seq;
-      if (inj_unlocked) inj_lock();
-      inj_seq = k1;
-      if (k2 && was_seq) inj_unlocked = 1;
+  // outcome code of a received word; fix is the stored-bit pattern the decoder flips
+  function automatic int dec_exact(input logic [M_STORED_W-1:0] err, input logic [M_FOLD_W-1:0] ferr,
+                                   output logic [M_STORED_W-1:0] fix);
+    logic [M_SYN_W-1:0] syn;
+    int s1;
+    int s3;
+    int s5;
+    int par;
+    int deg;
+    int sig[4];
+    int d;
+    int roots;
+    int rpos[4];
+    bit ok;
+    fix = '0;
+    syn = gf_syndrome(err, ferr);
+    if (syn == '0) return OC_CLEAN;
+    if (syn == gf_syndrome(poison_pat(), '0)) return OC_POISON;
+    s1 = syn[GF_M-1:0];
+    s3 = syn[GF_M+:GF_M];
+    s5 = (ECC_T == 3) ? int'(syn[2*GF_M+:GF_M]) : 0;
+    par = syn[M_SYN_W-1];
+    for (int k = 0; k < 4; k++) sig[k] = 0;
+    sig[0] = 1;
+    deg = 0;
+    ok = 1;
+    if (ECC_T == 2) begin
+      if (s1 == 0) ok = (s3 == 0);
+      else begin
+        d = s3 ^ gf_pw(s1, 3);
+        sig[1] = s1;
+        if (d == 0) deg = 1;
+        else begin
+          deg = 2;
+          sig[2] = gf_mul(d, gf_inv(s1));
+        end
+      end
+    end else begin
+      d = gf_pw(s1, 3) ^ s3;
+      if (d != 0) begin
+        sig[1] = s1;
+        sig[2] = gf_mul(gf_mul(gf_mul(s1, s1), s3) ^ s5, gf_inv(d));
+        sig[3] = d ^ gf_mul(s1, sig[2]);
+        deg = (sig[3] != 0) ? 3 : 2;
+      end else if (s1 != 0) begin
+        ok = (s5 == gf_pw(s1, 5));
+        sig[1] = s1;
+        deg = 1;
+      end else ok = (s3 == 0 && s5 == 0);
+    end
+    if (!ok) return OC_UE;
+    roots = 0;
+    for (int j = 0; j < M_NPOS; j++) begin
+      int v;
+      v = sig[0];
+      for (int k = 1; k <= deg; k++) v = v ^ gf_mul(sig[k], gf_exp[(GF_N-((j*k)%GF_N))%GF_N]);
+      if (v == 0) begin
+        if (roots < 4) rpos[roots] = j;
+        roots++;
+      end
+    end
+    if (roots != deg) return OC_UE;
+    // the parity bit counts in the bound for both outcomes
+    if (deg + ((par != (deg & 1)) ? 1 : 0) > ECC_T) return OC_UE;
+    for (int k = 0; k < deg; k++) if (rpos[k] >= M_CHECK + DATA_W) return OC_ADDR;
+    for (int k = 0; k < deg; k++)
+    fix[(rpos[k] < M_CHECK) ? DATA_W + rpos[k] : rpos[k] - M_CHECK] = 1'b1;
+    if (par != (deg & 1)) fix[DATA_W+M_CHECK] = 1'b1;
+    return OC_CORR;
+  endfunction
+
+  // exact outcome and returned data of a quiet word read with extra stored and fold errors
+  function automatic void dec_expect(input longint w, input logic [M_STORED_W-1:0] extra,
+                                     input logic [M_FOLD_W-1:0] fextra, output int oc,
+                                     output logic [DATA_W-1:0] data);
+    st_t s;
+    logic [M_STORED_W-1:0] e;
+    logic [M_STORED_W-1:0] fix;
+    touch(w);
+    s = sts[w][0];
+    e = err_of(s) ^ extra;
+    oc = dec_exact(e, s.fsrc ^ fold_of(w) ^ fextra, fix);
+    data = s.val ^ e[DATA_W-1:0] ^ fix[DATA_W-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // strap, lock and position draw
+  function automatic bit inj_strap_now();
+    return inj_strap_q[2];
+  endfunction
+
+  // the synchronized strap is settled: stable long enough and out of reset long enough
+  function automatic bit inj_strap_settled();
+    return cycle - inj_strap_stable > 6 && cycle - inj_rst_cycle > 8;
+  endfunction
+
+  function automatic void inj_lock();
+    if (inj_unlocked && inj_wait) begin
+      inj_dropped_maybe = 1;
+      inj_wait = 0;
+    end
+    inj_unlocked = 0;
+    inj_armed = 0;
+    inj_ctrl[31] = 1'b0;
+  endfunction
+
+  // a draw starts at edge e and takes its first candidate at edge e + 1
+  function automatic void inj_draw_start(input longint e, input bit fired);
+    int region;
+    int size;
+    int base;
+    int cnt;
+    int kbits;
+    region = inj_ctrl[10:8];
+    case (region)
+      1: begin
+        size = DATA_W;
+        base = 0;
+      end
+      2: begin
+        size = M_CHECK;
+        base = DATA_W;
+      end
+      3: begin
+        size = 1;
+        base = DATA_W + M_CHECK;
+      end
+      4: begin
+        size = M_FOLD_W;
+        base = 0;
+      end
+      default: begin
+        size = M_STORED_W;
+        base = 0;
+      end
+    endcase
+    cnt = inj_ctrl[6:4];
+    if (cnt == 0) cnt = 1;
+    if (cnt > ECC_T + 1) cnt = ECC_T + 1;
+    if (cnt > size) cnt = size;
+    kbits = 0;
+    while ((1 << kbits) < size) kbits++;
+    if (region > 4) region = 0;
+    inj_drawing = 1;
+    inj_draw_want = cnt;
+    inj_draw_got = 0;
+    inj_draw_region = region;
+    inj_draw_size = size;
+    inj_draw_base = base;
+    inj_draw_kbits = kbits;
+    inj_draw_last = e;
+    inj_draw_fired = fired;
+    inj_masks_unknown = 0;
+    inj_mask = '0;
+    inj_fold_flip = '0;
+    inj_draws++;
+  endfunction
+
+  // one cycle of a draw
+  function automatic void inj_draw_step(input longint e);
+    int c;
+    if (!inj_drawing) return;
+    inj_lfsr = {inj_lfsr[14:0], inj_lfsr[15] ^ inj_lfsr[13] ^ inj_lfsr[12] ^ inj_lfsr[10]};
+    c = (inj_draw_kbits == 0) ? 0 : int'(inj_lfsr & ((16'h1 << inj_draw_kbits) - 1));
+    if (c >= inj_draw_size) return;
+    if (inj_draw_region == 4) begin
+      if (inj_fold_flip[c]) return;
+      inj_fold_flip[c] = 1'b1;
+    end else begin
+      if (inj_mask[inj_draw_base+c]) return;
+      inj_mask[inj_draw_base+c] = 1'b1;
+    end
+    inj_draw_got++;
+    if (inj_draw_got == inj_draw_want) begin
+      inj_drawing = 0;
+      inj_draw_end = e;
+    end
+  endfunction
+
+  // apply the draw's edges up to e
+  function automatic void inj_draw_to(input longint e);
+    while (inj_draw_last < e) begin
+      inj_draw_last++;
+      inj_draw_step(inj_draw_last);
+    end
+  endfunction
+
+  // a draw started by a firing runs from the block's firing, which the model places only roughly
+  function automatic bit inj_draw_settled();
+    if (inj_masks_unknown) return 0;
+    if (!inj_draw_fired) return 1;
+    return !inj_drawing && cycle - inj_draw_end > 64;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // matching accesses
+  // a matching access counts; 1 when it fires
+  function automatic bit inj_count_access(input int p, input longint w, input bit is_read);
+    int kind;
+    kind = inj_ctrl[1:0];
+    inj_draw_to(cycle - 1);
+    if (!inj_armed || inj_wait || !inj_unlocked || inj_drawing) return 0;
+    if (kind == 3 || (kind == 1 && !is_read)) return 0;
+    if (!inj_ctrl[16+p]) return 0;
+    if (((fold_of(w) ^ inj_match) & inj_mmask) != '0) return 0;
+    inj_count++;
+    if (inj_count < ((inj_nth == 0) ? 1 : inj_nth)) return 0;
+    inj_count = 0;
+    if (!inj_ctrl[2]) begin
+      inj_armed = 0;
+      inj_ctrl[31] = 1'b0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void inj_after_fire();
+    if (inj_ctrl[3]) inj_draw_start(cycle, 1);
+  endfunction
+
+  function automatic void inj_note_fired(input longint w, input int kind);
+    if (inj_fired < 64'hffffffff) inj_fired++;
+    inj_last = {1'b1, 5'h0, 2'(kind), 24'(fold_of(w))};
+  endfunction
+
+  // every beat of an accepted read burst, in the port's beat order
+  function automatic void inj_port_read(input int p, input rd_t x);
+    for (int n = 0; n <= x.len; n++) begin
+      longint    s;
+      longint    w;
+      inj_beat_t f;
+      s = inj_rd_serial[p]++;
+      if (x.decerr || x.illegal) continue;
+      w = axb_addr(x.addr, x.len, x.size, x.burst, n) >> OFF_W;
+      if (!inj_count_access(p, w, 1)) continue;
+      case (inj_ctrl[1:0])
+        0: begin
+          inj_wait = 1;
+          inj_open = 0;
+          inj_wait_word = w;
+          inj_wait_mask = inj_mask;
+          inj_wait_port = p;
+          inj_wait_read = 1;
+          inj_wait_serial = s;
+          inj_wait_min_pre = 0;
+        end
+        1: begin
+          f.kind = 1;
+          f.mask = inj_mask;
+          f.fmask = inj_fold_flip;
+          f.victim = w;
+          inj_beats[p][s] = f;
+          inj_note_fired(w, 1);
+        end
+        default: begin
+          f.kind = 2;
+          f.mask = '0;
+          f.fmask = '0;
+          f.victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
+          inj_beats[p][s] = f;
+          inj_note_fired(w, 2);
+        end
+      endcase
+      inj_after_fire();
+    end
+  endfunction
+
+  // a merged write word; 1 when an address fault sends it to another row
+  function automatic bit inj_port_write(input int p, input longint w, input logic [DATA_W-1:0] d,
+                                        input logic [STRB_W-1:0] m);
+    longint key;
+    longint victim;
+    if (m != '1) return 0;
+    if (!inj_count_access(p, w, 0)) return 0;
+    if (inj_ctrl[1:0] == 0) begin
+      key = key_of(w, p);
+      inj_wait = 1;
+      inj_open = 1;
+      inj_wait_word = w;
+      inj_wait_mask = inj_mask;
+      inj_wait_port = p;
+      inj_wait_read = 0;
+      inj_wait_min_pre = (nwr.exists(key) ? nwr[key] : 0) + 1;
+      inj_after_fire();
+      return 0;
+    end
+    // address fault: the victim row takes the word with the intended fold address
+    victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
+    touch(victim);
+    if (!word_quiet(victim))
+      `SK_ERR(("model: address fault on a write to 0x%0h, victim 0x%0h has writes in flight", w,
+               victim));
+    sts[victim][0].val = d;
+    sts[victim][0].flips = '0;
+    sts[victim][0].poison = 1'b0;
+    sts[victim][0].fsrc = fold_of(w);
+    inj_note_fired(w, 2);
+    inj_after_fire();
+    return 1;
+  endfunction
+
+  // r beat hook: the fault record of this beat, -1 for none
+  function automatic int inj_rbeat(input int p, input logic [DATA_W-1:0] d, input logic [1:0] resp,
+                                   input bit poison);
+    longint s;
+    s = inj_rd_taken[p]++;
+    inj_rx_data[p] = d;
+    inj_rx_resp[p] = resp;
+    inj_rx_poison[p] = poison;
+    inj_rx_src[p] = p;
+    inj_rx_fmask[p] = '0;
+    if (!inj_beats[p].exists(s)) return -1;
+    if (inj_beats[p][s].kind == 1) inj_rx_src[p] = 8 + p;
+    return int'(s);
+  endfunction
+
+  // candidate states of a faulted beat
+  function automatic void inj_cand(input int p, input int s, input longint w, ref st_t cand[$]);
+    inj_beat_t f;
+    f = inj_beats[p][s];
+    inj_beats[p].delete(s);
+    if (f.kind == 1) begin
+      inj_rx_fmask[p] = f.fmask;
+      foreach (cand[i]) begin
+        cand[i].flips = cand[i].flips ^ f.mask;
+        cand[i].fsrc  = cand[i].fsrc ^ f.fmask;
+      end
+    end else begin
+      touch(f.victim);
+      cand.delete();
+      for (int i = 0; i < sts[f.victim].size(); i++) cand.push_back(sts[f.victim][i]);
+    end
+  endfunction
+
+  // event source of a beat
+  function automatic int inj_src(input int p, input int s);
+    return inj_rx_src[p];
+  endfunction
+
+  // the lane decodes against the fold address with the fold mask applied
+  function automatic ev_t inj_ev(input int p, input ev_t e);
+    e.fold = e.fold ^ inj_rx_fmask[p];
+    return e;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // the stored fault: states with it applied, resolved when the block shows it taken or dropped
+  function automatic void inj_open_variants();
+    longint w;
+    longint key;
+    int     n;
+    st_t    ns;
+    bit     have[string];
+    w = inj_wait_word;
+    touch(w);
+    key = key_of(w, inj_wait_port);
+    for (int i = 0; i < sts[w].size(); i++) have[$sformatf("%h", sts[w][i])] = 1;
+    n = sts[w].size();
+    for (int i = 0; i < n; i++) begin
+      if (sts[w][i].inj) continue;
+      if (!inj_wait_read && sts[w][i].pre[inj_wait_port] < inj_wait_min_pre) continue;
+      ns = sts[w][i];
+      ns.flips = ns.flips ^ inj_wait_mask;
+      ns.inj = 1'b1;
+      if (!have.exists($sformatf("%h", ns))) begin
+        sts[w].push_back(ns);
+        have[$sformatf("%h", ns)] = 1;
+      end
+    end
+    dirty[w] = 1;
+    expand(w);
+  endfunction
+
+  // keep only the states with (taken) or without (dropped) the fault
+  function automatic void inj_resolve(input bit taken);
+    longint w;
+    st_t    keep[$];
+    st_t    pre[$];
+    w = inj_wait_word;
+    if (taken) inj_open_variants();
+    for (int i = 0; i < sts[w].size(); i++) begin
+      if (sts[w][i].inj == taken) keep.push_back(sts[w][i]);
+      else pre.push_back(sts[w][i]);
+    end
+    if (keep.size() == 0) begin
+      `SK_ERR(("model: stored fault on word 0x%0h %s, but no state of the word allows it", w,
+               taken ? "taken" : "dropped"));
       return;
     end
-    nv = strobed(inj_reg_value(a, chk), pwdata, pstrb);
+    if (taken) begin
+      // the engine's read of the word before the fault is an event
+      if (pre.size() == 1 && !dirty_writes(w)) begin
+        logic [M_STORED_W-1:0] fix;
+        int oc;
+        oc = dec_exact(err_of(pre[0]), pre[0].fsrc ^ fold_of(w), fix);
+        if (oc != OC_CLEAN) event_in(make_event(pre[0], w, PORTS, 5'(1 << oc)), cycle + 40);
+      end else make_uncertain("a stored fault taken while the word had several possible states");
+      el_written(w);
+      inj_note_fired(w, 0);
+    end
+    for (int i = 0; i < keep.size(); i++) keep[i].inj = 1'b0;
+    sts[w] = keep;
+    inj_wait = 0;
+    inj_open = 0;
+    inj_dropped_maybe = 0;
+    gc(w);
+  endfunction
+
+  function automatic bit dirty_writes(input longint w);
+    for (int q = 0; q < PORTS; q++) if (pw.exists(key_of(w, q)) && pw[key_of(w, q)].size() != 0) return 1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // repeat-address detection and the hard-fault list
+  function automatic void el_event(input ev_t e, input longint due);
+    int hit;
+    if (e.om == 5'b10000) return;
+    if ((e.om & 5'b10001) != 0) begin
+      if (!el_unsure) $display("model: hard-fault list no longer predicted: an event of unknown outcome");
+      el_unsure = 1;
+      return;
+    end
+    hit = -1;
+    for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == e.fold) hit = k;
+    if (hit < 0) begin
+      rp_fold[rp_ptr] = e.fold;
+      rp_valid[rp_ptr] = 1;
+      rp_flag[rp_ptr] = 0;
+      rp_ptr = (rp_ptr + 1) % INJ_REPEAT_N;
+      return;
+    end
+    if (!rp_flag[hit]) return;
+    rp_flag[hit] = 0;
+    hard_seen++;
+    if (hard_count < 16'hffff) hard_count++;
+    if (!status[2]) tb.u_safety.expect_by(2, due, "hard fault");
+    status[2] = 1'b1;
+    hit = -1;
+    for (int k = 0; k < hd_n; k++) if (hd_fold[k] == e.fold) hit = k;
+    if (hit < 0) begin
+      if (hd_n < INJ_HARD_N) hd_fold[hd_n++] = e.fold;
+      else hd_ovf = 1;
+    end
+  endfunction
+
+  // a write accepted at the word's bank and row
+  function automatic void el_written(input longint w);
+    for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == fold_of(w)) rp_flag[k] = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // interrupt spacing: the pin is checked here, the level only where it is settled
+  function automatic bit el_irq_cond();
+    return |(status & r_irq_enable);
+  endfunction
+
+  function automatic bit el_irq_level(input bit cond);
+    if (cycle - irq_cond_chg < 8) return irq;
+    if (irq_fall >= 0 && cycle - irq_fall < longint'(irq_fall_spacing) + 8)
+      return irq;
+    return cond;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // registers
+  // every apb write, refused or not, before it is decoded
+  function automatic void inj_apb_write_seen(input logic [11:0] a);
+    if (a != 12'h080) inj_seq = 0;
+  endfunction
+
+  function automatic logic [31:0] inj_ctrl_mask();
+    return 32'h800f077f;
+  endfunction
+
+  function automatic logic [31:0] inj_reg_value(input logic [11:0] a, output bit chk);
+    logic [31:0] v;
+    chk = 1;
+    v = '0;
     case (a)
+      12'h080: begin
+        v = {30'h0, inj_strap_now(), inj_unlocked};
+        chk = inj_strap_settled();
+      end
       12'h084: begin
-        inj_ctrl = nv & inj_ctrl_mask();
-        if (pstrb[3]) begin
-          inj_armed = nv[31];
-          if (inj_armed) begin
-            inj_count = 0;
-            if (inj_ctrl[3]) inj_draw_start(cycle, 0);
-          end
-        end
-        inj_ctrl[31] = inj_armed;
+        v = inj_ctrl & inj_ctrl_mask();
+        v[31] = inj_armed;
       end
-      12'h088: inj_match = M_FOLD_W'(nv);
-      12'h08c: inj_mmask = M_FOLD_W'(nv);
-      12'h090: inj_nth = nv[15:0];
-      12'h094: begin
-        inj_seed = nv[15:0];
-        inj_lfsr = (nv[15:0] == 0) ? 16'h1 : nv[15:0];
-        // no candidate at this edge
-        if (inj_drawing) inj_draw_last = cycle;
-        if (inj_draw_fired && !inj_draw_settled() && !inj_masks_unknown) begin
-          $display("model: INJ_SEED written near a draw after a firing, masks no longer predicted");
-          inj_masks_unknown = 1;
-        end
+      12'h088: v = 32'(inj_match);
+      12'h08c: v = 32'(inj_mmask);
+      12'h090: v = {16'h0, inj_nth};
+      12'h094: v = {16'h0, inj_seed};
+      12'h098: v = 32'(inj_row_flip);
+      12'h09c: begin
+        v = 32'(inj_fold_flip);
+        chk = inj_draw_settled();
       end
-      12'h098: inj_row_flip = ROW_W'(nv);
-      12'h09c: inj_fold_flip = M_FOLD_W'(nv);
+      12'h0c4: begin
+        v = {27'h0, inj_wait, inj_drawing, inj_strap_now(), inj_unlocked, inj_armed};
+        // the model fires a stored fault when the port accepts the access, the block when the
+        // bank does, which a locked word can hold back
+        chk = inj_strap_settled() && !inj_wait && !inj_dropped_maybe && inj_draw_settled();
+      end
+      12'h0c8: begin
+        v = 32'(inj_fired);
+        chk = !inj_open && !inj_dropped_maybe;
+      end
+      12'h0cc: v = inj_last;
       default: begin
         int k;
         k = (a - 12'h0a0) >> 2;
-        for (int b = 0; b < 32; b++) if (32 * k + b < M_STORED_W) inj_mask[32*k+b] = nv[b];
+        for (int b = 0; b < 32; b++) if (32 * k + b < M_STORED_W) v[b] = inj_mask[32*k+b];
+        chk = inj_draw_settled();
       end
     endcase
-    return;
-  end
-  if (exp_err) return;
-  exp = inj_reg_value(a, chk);
-  // the stored fault is resolved by what the block shows of it
-  if (a == 12'h0c4 && inj_open && inj_wait && inj_strap_settled()) begin
-    if (!prdata[4]) inj_resolve(1);
-    chk = !inj_open;
+    return v;
+  endfunction
+
+  function automatic void inj_apb_xfer(input logic [11:0] a);
+    bit          mapped;
+    bit          ro;
+    bit          exp_err;
+    logic [31:0] exp;
+    logic [31:0] nv;
+    bit          chk;
+    // a write acts at this edge, a read shows the setup cycle's value
+    inj_draw_to(pwrite ? cycle - 1 : cycle - 2);
+    mapped = (a <= 12'h0cc);
+    ro = (a >= 12'h0c4 && a <= 12'h0cc);
+    exp_err = !mapped;
+    if (pwrite && mapped && !ro && !pprot[0]) exp_err = 1;
+    if (pwrite && a >= 12'h084 && a <= 12'h0c0 && !inj_unlocked) exp_err = 1;
+    if (pslverr !== exp_err)
+      `SK_ERR(("model: apb %s 0x%03h prot %b (unit %s) pslverr %0d, expected %0d",
+               pwrite ? "write" : "read", a, pprot, inj_unlocked ? "unlocked" : "locked", pslverr,
+               exp_err));
+    if (pwrite) begin
+      if (a == 12'h080 && exp_err) inj_seq = 0;
+      if (exp_err || ro) return;
+      if (a == 12'h080) begin
+        bit strap;
+        bit k1;
+        bit k2;
+        bit was_seq;
+        if (!inj_strap_settled()) $display("model: INJ_KEY written while the strap settles");
+        strap = inj_strap_now();
+        k1 = (pstrb == 4'hf) && (pwdata == INJ_KEY1) && strap;
+        k2 = (pstrb == 4'hf) && (pwdata == INJ_KEY2) && strap;
+        was_seq = inj_seq;
+        if (inj_unlocked) inj_lock();
+        inj_seq = k1;
+        if (k2 && was_seq) inj_unlocked = 1;
+        return;
+      end
+      nv = strobed(inj_reg_value(a, chk), pwdata, pstrb);
+      case (a)
+        12'h084: begin
+          inj_ctrl = nv & inj_ctrl_mask();
+          if (pstrb[3]) begin
+            inj_armed = nv[31];
+            if (inj_armed) begin
+              inj_count = 0;
+              if (inj_ctrl[3]) inj_draw_start(cycle, 0);
+            end
+          end
+          inj_ctrl[31] = inj_armed;
+        end
+        12'h088: inj_match = M_FOLD_W'(nv);
+        12'h08c: inj_mmask = M_FOLD_W'(nv);
+        12'h090: inj_nth = nv[15:0];
+        12'h094: begin
+          inj_seed = nv[15:0];
+          inj_lfsr = (nv[15:0] == 0) ? 16'h1 : nv[15:0];
+          // no candidate at this edge
+          if (inj_drawing) inj_draw_last = cycle;
+          if (inj_draw_fired && !inj_draw_settled() && !inj_masks_unknown) begin
+            $display("model: INJ_SEED written near a draw after a firing, masks no longer predicted");
+            inj_masks_unknown = 1;
+          end
+        end
+        12'h098: inj_row_flip = ROW_W'(nv);
+        12'h09c: inj_fold_flip = M_FOLD_W'(nv);
+        default: begin
+          int k;
+          k = (a - 12'h0a0) >> 2;
+          for (int b = 0; b < 32; b++) if (32 * k + b < M_STORED_W) inj_mask[32*k+b] = nv[b];
+        end
+      endcase
+      return;
+    end
+    if (exp_err) return;
     exp = inj_reg_value(a, chk);
-  end else if (a == 12'h0c8 && (inj_open || inj_dropped_maybe)) begin
-    if (prdata == 32'(inj_fired + 1)) inj_resolve(1);
-    else if (prdata == 32'(inj_fired) && inj_dropped_maybe) inj_resolve(0);
-    exp = inj_reg_value(a, chk);
-    chk = 1;
-  end
-  if (chk && prdata !== exp)
-    `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
+    // the stored fault is resolved by what the block shows of it
+    if (a == 12'h0c4 && inj_open && inj_wait && inj_strap_settled()) begin
+      if (!prdata[4]) inj_resolve(1);
+      chk = !inj_open;
+      exp = inj_reg_value(a, chk);
+    end else if (a == 12'h0c8 && (inj_open || inj_dropped_maybe)) begin
+      if (prdata == 32'(inj_fired + 1)) inj_resolve(1);
+      else if (prdata == 32'(inj_fired) && inj_dropped_maybe) inj_resolve(0);
+      exp = inj_reg_value(a, chk);
+      chk = 1;
+    end
+    if (chk && prdata !== exp)
+      `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
+  endfunction
+
+  // error-log registers of this file; 1 when a is one of them
+  function automatic bit el_apb_xfer(input logic [11:0] a);
+    bit          exp_err;
+    logic [31:0] exp;
+    bit          chk;
+    if (!(a == 12'h054 || a == 12'h058 || a == 12'h05c || (a >= 12'h180 && a < 12'h1a0))) return 0;
+    exp_err = pwrite && (a == 12'h054 || a == 12'h05c) && !pprot[0];
+    if (pslverr !== exp_err)
+      `SK_ERR(("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
+               a, pprot, pslverr, exp_err));
+    if (exp_err) return 1;
+    if (pwrite) begin
+      if (a == 12'h054 && pstrb != 0) hard_count = 0;
+      if (a == 12'h05c && pstrb[0] && pwdata[0]) begin
+        hd_n = 0;
+        hd_ovf = 0;
+        for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
+      end
+      return 1;
+    end
+    chk = quiet() && !uncertain && !el_unsure;
+    case (a)
+      12'h054: exp = {16'h0, 16'(hard_count)};
+      12'h058: exp = {23'h0, hd_ovf, 4'h0, 4'(hd_n)};
+      12'h05c: chk = 0;
+      default: begin
+        int k;
+        k = (a - 12'h180) >> 2;
+        exp = (k < hd_n) ? {1'b1, 31'(hd_fold[k])} : 32'h0;
+      end
+    endcase
+    if (chk && prdata !== exp)
+      `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
+    return 1;
+  endfunction
+
+endclass
+
+sk_model_inject_core inj_core = new();
+
+function automatic void inj_reset();
+  inj_core.inj_reset();
 endfunction
 
-// error-log registers of this file; 1 when a is one of them
+function automatic int dec_exact(input logic [M_STORED_W-1:0] err, input logic [M_FOLD_W-1:0] ferr,
+                                 output logic [M_STORED_W-1:0] fix);
+  return inj_core.dec_exact(err, ferr, fix);
+endfunction
+
+function automatic void dec_expect(input longint w, input logic [M_STORED_W-1:0] extra,
+                                   input logic [M_FOLD_W-1:0] fextra, output int oc,
+                                   output logic [DATA_W-1:0] data);
+  inj_core.dec_expect(w, extra, fextra, oc, data);
+endfunction
+
+function automatic void inj_lock();
+  inj_core.inj_lock();
+endfunction
+
+function automatic void inj_draw_to(input longint e);
+  inj_core.inj_draw_to(e);
+endfunction
+
+function automatic void inj_port_read(input int p, input rd_t x);
+  inj_core.inj_port_read(p, x);
+endfunction
+
+function automatic bit inj_port_write(input int p, input longint w, input logic [DATA_W-1:0] d,
+                                      input logic [STRB_W-1:0] m);
+  return inj_core.inj_port_write(p, w, d, m);
+endfunction
+
+function automatic int inj_rbeat(input int p, input logic [DATA_W-1:0] d, input logic [1:0] resp,
+                                 input bit poison);
+  return inj_core.inj_rbeat(p, d, resp, poison);
+endfunction
+
+function automatic void inj_cand(input int p, input int s, input longint w, ref st_t cand[$]);
+  inj_core.inj_cand(p, s, w, cand);
+endfunction
+
+function automatic int inj_src(input int p, input int s);
+  return inj_core.inj_src(p, s);
+endfunction
+
+function automatic ev_t inj_ev(input int p, input ev_t e);
+  return inj_core.inj_ev(p, e);
+endfunction
+
+function automatic void inj_open_variants();
+  inj_core.inj_open_variants();
+endfunction
+
+function automatic void el_event(input ev_t e, input longint due);
+  inj_core.el_event(e, due);
+endfunction
+
+function automatic void el_written(input longint w);
+  inj_core.el_written(w);
+endfunction
+
+function automatic bit el_irq_cond();
+  return inj_core.el_irq_cond();
+endfunction
+
+function automatic bit el_irq_level(input bit cond);
+  return inj_core.el_irq_level(cond);
+endfunction
+
+function automatic void inj_apb_write_seen(input logic [11:0] a);
+  inj_core.inj_apb_write_seen(a);
+endfunction
+
+function automatic void inj_apb_xfer(input logic [11:0] a);
+  inj_core.inj_apb_xfer(a);
+endfunction
+
 function automatic bit el_apb_xfer(input logic [11:0] a);
-  bit          exp_err;
-  logic [31:0] exp;
-  bit          chk;
-  if (!(a == 12'h054 || a == 12'h058 || a == 12'h05c || (a >= 12'h180 && a < 12'h1a0))) return 0;
-  exp_err = pwrite && (a == 12'h054 || a == 12'h05c) && !pprot[0];
-  if (pslverr !== exp_err)
-    `SK_ERR(("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
-             a, pprot, pslverr, exp_err));
-  if (exp_err) return 1;
-  if (pwrite) begin
-    if (a == 12'h054 && pstrb != 0) hard_count = 0;
-    if (a == 12'h05c && pstrb[0] && pwdata[0]) begin
-      hd_n = 0;
-      hd_ovf = 0;
-      for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
-    end
-    return 1;
-  end
-  chk = quiet() && !uncertain && !el_unsure;
-  case (a)
-    12'h054: exp = {16'h0, 16'(hard_count)};
-    12'h058: exp = {23'h0, hd_ovf, 4'h0, 4'(hd_n)};
-    12'h05c: chk = 0;
-    default: begin
-      int k;
-      k = (a - 12'h180) >> 2;
-      exp = (k < hd_n) ? {1'b1, 31'(hd_fold[k])} : 32'h0;
-    end
-  endcase
-  if (chk && prdata !== exp)
-    `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
-  return 1;
+  return inj_core.el_apb_xfer(a);
 endfunction

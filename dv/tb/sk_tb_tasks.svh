@@ -25,7 +25,6 @@ localparam logic [11:0] REG_LAST_SYN = 12'h074;
 localparam logic [11:0] REG_LAST_INFO = 12'h078;
 localparam logic [11:0] REG_CE_COUNT0 = 12'h100;
 localparam logic [11:0] REG_BANK_RUN = 12'h300;
-
 localparam logic [1:0] B_FIXED = 2'b00;
 localparam logic [1:0] B_INCR = 2'b01;
 localparam logic [1:0] B_WRAP = 2'b10;
@@ -35,18 +34,72 @@ localparam int MAX_SIZE = $clog2(STRB_W);
 localparam int LAT_CLEAN_MAX = 12;
 localparam int LAT_CORR_MAX = 22;
 localparam real TPUT_SHARE = 0.85;
-
 typedef logic [DATA_W-1:0] data_q_t[$];
 typedef logic [STRB_W-1:0] strb_q_t[$];
+localparam int STORED_CHECK0 = DATA_W;
+localparam int STORED_PARITY = DATA_W + GF_M * ECC_T;
+
+// beats moved on every r and w channel, cumulative per cycle from the first beat
+longint tp_beats;
+longint tp_first;
+longint tp_last;
+bit     tp_on;
+longint tp_cum   [$];
+
+always @(posedge clk) begin
+  if (tp_on) begin
+    int n;
+    n = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      n += (s_axi_rvalid[p] && s_axi_rready[p]);
+      n += (s_axi_wvalid[p] && s_axi_wready[p]);
+    end
+    if (n != 0) begin
+      if (tp_first < 0) tp_first = cycle;
+      tp_last = cycle;
+    end
+    tp_beats += n;
+    if (tp_first >= 0) tp_cum.push_back(tp_beats);
+  end
+end
+
+// the long steps run in one service process, so their bodies are elaborated once
+int svc_req;
+int svc_done;
+int svc_op;
+int svc_arg;
+
+initial begin
+  svc_req  = 0;
+  svc_done = 0;
+  forever begin
+    wait (svc_req != svc_done);
+    case (svc_op)
+      0: quiesce_body(svc_arg);
+      default: check_log_body();
+    endcase
+    svc_done = svc_req;
+  end
+end
+
+// patrol, retention and error-log helpers
+localparam logic [11:0] REG_PATROL_CTRL = 12'h030;
+localparam logic [11:0] REG_PATROL_PASSES = 12'h034;
+localparam logic [11:0] REG_PATROL_LAST = 12'h038;
+localparam logic [11:0] REG_PATROL_POS = 12'h03c;
+localparam logic [11:0] REG_HARD_FAULTS = 12'h054;
+localparam logic [11:0] REG_RETAINED = 12'h304;
+localparam logic [11:0] REG_IN_PASS = 12'h308;
+localparam int SRC_RMW = PORTS;
+localparam int SRC_SCRUB = PORTS + 1;
+localparam real PATROL_SHARE = 1.1;
+
+// longest patrol period of the patrol target; the specification gives no patrol read rate, so
+// the tests expect a pass to keep up with its credits only at this period or longer
+localparam int PATROL_PERIOD_TGT = 8;
 
 function automatic longint byte_of(input longint w);
   return w << OFF_W;
-endfunction
-
-function automatic logic [DATA_W-1:0] rand_data();
-  logic [DATA_W-1:0] d;
-  for (int k = 0; k < DATA_W; k += 32) d[k+:32] = $urandom();
-  return d;
 endfunction
 
 task automatic apb_xfer(input bit write, input logic [11:0] a, input logic [31:0] d,
@@ -70,6 +123,137 @@ endtask
 task automatic apb_rd(input logic [11:0] a, output logic [31:0] d, input logic [2:0] prot = 3'b001);
   apb_xfer(1'b0, a, 32'h0, 4'h0, prot, d);
 endtask
+
+function automatic void axi_read(input int p, input int id, input longint addr, input int len,
+                                 input int size, input int burst, input bit lock = 0);
+  ax_t a;
+  a.id    = id;
+  a.addr  = addr;
+  a.len   = len;
+  a.size  = size;
+  a.burst = burst;
+  a.lock  = lock;
+  q_ar[p].push_back(a);
+  c_ar_pushed[p]++;
+endfunction
+
+function automatic int pending(input int p);
+  return q_aw[p].size() + q_ar[p].size() + (c_aw_pushed[p] - c_b_done[p]) +
+      (c_ar_pushed[p] - c_rlast_done[p]);
+endfunction
+
+task automatic service(input int op, input int arg);
+  svc_op  = op;
+  svc_arg = arg;
+  svc_req++;
+  wait (svc_done == svc_req);
+endtask
+
+// wait until every port is idle and the model has nothing in flight
+task automatic quiesce(input int limit = 200000);
+  service(0, limit);
+endtask
+
+task automatic check_log();
+  service(1, 0);
+endtask
+
+task automatic quiesce_body(input int limit);
+  longint t0;
+  t0 = cycle;
+  while (cycle - t0 < limit) begin
+    bit busy;
+    busy = 0;
+    for (int p = 0; p < PORTS; p++) if (pending(p) != 0) busy = 1;
+    if (!busy && u_model.quiet()) break;
+    @(posedge clk);
+  end
+  for (int p = 0; p < PORTS; p++)
+    if (pending(p) != 0)
+      `SK_ERR(("tb: port %0d still has %0d transfers after %0d cycles", p, pending(p), limit));
+  if (!u_model.quiet()) `SK_ERR(("tb: model still expects responses after %0d cycles", limit));
+  repeat (8) @(posedge clk);
+  u_model.gc_all();
+endtask
+
+// read every counter, capture and alarm register, the model checks each read
+task automatic check_log_body();
+  logic [31:0] ue;
+  logic [31:0] ad;
+  logic [31:0] v;
+  apb_rd(REG_UE_COUNT, ue);
+  apb_rd(REG_ADDR_COUNT, ad);
+  u_model.check_ue_sum(ue, ad);
+  apb_rd(REG_POISON_COUNT, v);
+  for (int b = 0; b < BANKS; b++) apb_rd(REG_CE_COUNT0 + 4 * b, v);
+  apb_rd(REG_STATUS, v);
+  apb_rd(REG_ALARM, v);
+  apb_rd(REG_FIRST_ADDR, v);
+  apb_rd(REG_FIRST_SYN, v);
+  apb_rd(REG_FIRST_INFO, v);
+  apb_rd(REG_LAST_ADDR, v);
+  apb_rd(REG_LAST_SYN, v);
+  apb_rd(REG_LAST_INFO, v);
+  u_model.check_alarms();
+endtask
+
+task automatic finish_test();
+  quiesce();
+  if (u_model.beats_checked == 0 && u_model.apb_checks == 0 && n_checks == 0)
+    `SK_ERR(("tb: the test checked nothing"));
+  if (n_err == 0)
+    $display(
+        "PASS %s: %s (%0d r beats, %0d b, %0d apb accesses, %0d alarm deadlines checked, %0d cycles)",
+        test_name,
+        summary,
+        u_model.beats_checked,
+        u_model.b_checked,
+        u_model.apb_checks,
+        u_safety.checked,
+        cycle
+    );
+  else
+    $display(
+        "FAIL %s: %0d errors; %s (%0d r beats, %0d b checked, %0d cycles)",
+        test_name,
+        n_err,
+        summary,
+        u_model.beats_checked,
+        u_model.b_checked,
+        cycle
+    );
+  $finish;
+endtask
+
+task automatic run_test(input string name);
+  bit found;
+  found = 0;
+  dispatch_files(name, found);
+  // a sweep-build run of a test is named after it with the build as suffix
+  if (!found && sweep_base(name) != name) dispatch_files(sweep_base(name), found);
+  if (!found && name.len() > 7 && name.substr(0, 6) == "random_") dispatch_files("random", found);
+  if (!found) `SK_ERR(("tb: unknown test %s", name));
+endtask
+
+function automatic string sweep_base(input string name);
+  string builds[5] = '{"_t3", "_w128", "_b4", "_b32", "_p1"};
+  foreach (builds[k]) begin
+    int n;
+    n = builds[k].len();
+    if (name.len() > n && name.substr(name.len() - n, name.len() - 1) == builds[k])
+      return name.substr(0, name.len() - n - 1);
+  end
+  return name;
+endfunction
+
+// steps shared by the test classes, which extend this one
+class sk_tb_steps;
+
+function automatic logic [DATA_W-1:0] rand_data();
+  logic [DATA_W-1:0] d;
+  for (int k = 0; k < DATA_W; k += 32) d[k+:32] = $urandom();
+  return d;
+endfunction
 
 task automatic set_all_reqn(input bit v);
   qreqn_set = v ? '1 : '0;
@@ -186,19 +370,6 @@ function automatic void axi_write(
   end
 endfunction
 
-function automatic void axi_read(input int p, input int id, input longint addr, input int len,
-                                 input int size, input int burst, input bit lock = 0);
-  ax_t a;
-  a.id    = id;
-  a.addr  = addr;
-  a.len   = len;
-  a.size  = size;
-  a.burst = burst;
-  a.lock  = lock;
-  q_ar[p].push_back(a);
-  c_ar_pushed[p]++;
-endfunction
-
 function automatic bit chance(input int pct);
   return ($urandom_range(99) < pct);
 endfunction
@@ -277,11 +448,6 @@ function automatic void axi_rand_read(input int p, input int id, input longint l
   axi_read(p, id, addr, len, size, burst, $urandom_range(7) == 0);
 endfunction
 
-function automatic int pending(input int p);
-  return q_aw[p].size() + q_ar[p].size() + (c_aw_pushed[p] - c_b_done[p]) +
-      (c_ar_pushed[p] - c_rlast_done[p]);
-endfunction
-
 // simple word accesses
 function automatic void write_word(input int p, input int id, input longint w,
                                    input logic [DATA_W-1:0] d);
@@ -305,193 +471,49 @@ function automatic void read_word(input int p, input int id, input longint w);
   axi_read(p, id, byte_of(w), 0, MAX_SIZE, B_INCR);
 endfunction
 
-// the long steps run in one service process, so their bodies are elaborated once
-int svc_req;
-int svc_done;
-int svc_op;
-int svc_arg;
-
-initial begin
-  svc_req  = 0;
-  svc_done = 0;
-  forever begin
-    wait (svc_req != svc_done);
-    case (svc_op)
-      0: quiesce_body(svc_arg);
-      default: check_log_body();
-    endcase
-    svc_done = svc_req;
+// distinct random logical stored bits
+function automatic void pick_bits(input int k, output int bits[$]);
+  bits.delete();
+  while (bits.size() < k) begin
+    int i;
+    bit dup;
+    i   = $urandom_range(STORED_W - 1);
+    dup = 0;
+    foreach (bits[j]) if (bits[j] == i) dup = 1;
+    if (!dup) bits.push_back(i);
   end
-end
-
-task automatic service(input int op, input int arg);
-  svc_op  = op;
-  svc_arg = arg;
-  svc_req++;
-  wait (svc_done == svc_req);
-endtask
-
-// wait until every port is idle and the model has nothing in flight
-task automatic quiesce(input int limit = 200000);
-  service(0, limit);
-endtask
-
-task automatic check_log();
-  service(1, 0);
-endtask
-
-task automatic quiesce_body(input int limit);
-  longint t0;
-  t0 = cycle;
-  while (cycle - t0 < limit) begin
-    bit busy;
-    busy = 0;
-    for (int p = 0; p < PORTS; p++) if (pending(p) != 0) busy = 1;
-    if (!busy && u_model.quiet()) break;
-    @(posedge clk);
-  end
-  for (int p = 0; p < PORTS; p++)
-    if (pending(p) != 0)
-      `SK_ERR(("tb: port %0d still has %0d transfers after %0d cycles", p, pending(p), limit));
-  if (!u_model.quiet()) `SK_ERR(("tb: model still expects responses after %0d cycles", limit));
-  repeat (8) @(posedge clk);
-  u_model.gc_all();
-endtask
-
-// read every counter, capture and alarm register, the model checks each read
-task automatic check_log_body();
-  logic [31:0] ue;
-  logic [31:0] ad;
-  logic [31:0] v;
-  apb_rd(REG_UE_COUNT, ue);
-  apb_rd(REG_ADDR_COUNT, ad);
-  u_model.check_ue_sum(ue, ad);
-  apb_rd(REG_POISON_COUNT, v);
-  for (int b = 0; b < BANKS; b++) apb_rd(REG_CE_COUNT0 + 4 * b, v);
-  apb_rd(REG_STATUS, v);
-  apb_rd(REG_ALARM, v);
-  apb_rd(REG_FIRST_ADDR, v);
-  apb_rd(REG_FIRST_SYN, v);
-  apb_rd(REG_FIRST_INFO, v);
-  apb_rd(REG_LAST_ADDR, v);
-  apb_rd(REG_LAST_SYN, v);
-  apb_rd(REG_LAST_INFO, v);
-  u_model.check_alarms();
-endtask
-
-task automatic finish_test();
-  quiesce();
-  if (u_model.beats_checked == 0 && u_model.apb_checks == 0 && n_checks == 0)
-    `SK_ERR(("tb: the test checked nothing"));
-  if (n_err == 0)
-    $display(
-        "PASS %s: %s (%0d r beats, %0d b, %0d apb accesses, %0d alarm deadlines checked, %0d cycles)",
-        test_name,
-        summary,
-        u_model.beats_checked,
-        u_model.b_checked,
-        u_model.apb_checks,
-        u_safety.checked,
-        cycle
-    );
-  else
-    $display(
-        "FAIL %s: %0d errors; %s (%0d r beats, %0d b checked, %0d cycles)",
-        test_name,
-        n_err,
-        summary,
-        u_model.beats_checked,
-        u_model.b_checked,
-        cycle
-    );
-  $finish;
-endtask
-
-task automatic run_test(input string name);
-  case (name)
-    "smoke": t_smoke();
-    "random": t_random();
-    "bursts": t_bursts();
-    "narrow": t_narrow();
-    "wrap_top": t_wrap_top();
-    "decerr": t_decerr();
-    "exclusive": t_exclusive();
-    "zero_strobe": t_zero_strobe();
-    "illegal": t_illegal();
-    "reset_traffic": t_reset_traffic();
-    "rmw_random": t_shared_partial();
-    "read_after_b": t_read_after_b();
-    "rmw_full_table": t_rmw_full_table();
-    "rmw_same_id_order": t_same_id_order();
-    "rmw_starve": t_partial_stream();
-    "model_starve": t_model_starve();
-    "model_fix1": t_model_fix1();
-    "model_fix6": t_model_fix6();
-    "flips": t_flips();
-    "flip_fold": t_fold_fault();
-    "partial_bad": t_partial_bad();
-    "codeword": t_codeword();
-    "vectors": t_vectors();
-    "hash_runs": t_hash();
-    "apb_regs": t_apb_regs();
-    "qch_reset_stopped": t_qch_hold();
-    "qch_deny": t_qch_deny();
-    "latency_clean": t_latency(0);
-    "latency_corrected": t_latency(1);
-    "throughput": t_throughput();
-    "stuck_bit_stream": t_stuck_bit();
-    "cfg_mismatch": t_cfg_mismatch();
-    "rob_parity": t_rob_parity();
-    default: begin
-      bit    found;
-      string base;
-      found = 0;
-      dispatch_files(name, found);
-      // a sweep-build run of a test is named after it with the build as suffix
-      base = sweep_base(name);
-      if (!found && base != name) dispatch_files(base, found);
-      if (found);
-      else if (name.len() > 7 && name.substr(0, 6) == "random_") t_random();
-      else `SK_ERR(("tb: unknown test %s", name));
-    end
-  endcase
-endtask
-
-task automatic dispatch_files(input string name, inout bit found);
-  t_dispatch_scrub(name, found);
-  if (!found) t_dispatch_inject(name, found);
-  if (!found) t_dispatch_dev_scrub(name, found);
-  if (!found) t_dispatch_dev_pwr(name, found);
-  if (!found) t_dispatch_dev_inject(name, found);
-  if (!found) t_dispatch_dev_errlog(name, found);
-  if (!found) t_dispatch_alloc(name, found);
-endtask
-
-function automatic string sweep_base(input string name);
-  string builds[5] = '{"_t3", "_w128", "_b4", "_b32", "_p1"};
-  foreach (builds[k]) begin
-    int n;
-    n = builds[k].len();
-    if (name.len() > n && name.substr(name.len() - n, name.len() - 1) == builds[k])
-      return name.substr(0, name.len() - n - 1);
-  end
-  return name;
 endfunction
 
-// patrol, retention and error-log helpers
-localparam logic [11:0] REG_PATROL_CTRL = 12'h030;
-localparam logic [11:0] REG_PATROL_PASSES = 12'h034;
-localparam logic [11:0] REG_PATROL_LAST = 12'h038;
-localparam logic [11:0] REG_PATROL_POS = 12'h03c;
-localparam logic [11:0] REG_HARD_FAULTS = 12'h054;
-localparam logic [11:0] REG_RETAINED = 12'h304;
-localparam logic [11:0] REG_IN_PASS = 12'h308;
-localparam int SRC_RMW = PORTS;
-localparam int SRC_SCRUB = PORTS + 1;
-localparam real PATROL_SHARE = 1.1;
-// longest patrol period of the patrol target; the specification gives no patrol read rate, so
-// the tests expect a pass to keep up with its credits only at this period or longer
-localparam int PATROL_PERIOD_TGT = 8;
+task automatic read_one(input int p, input longint w);
+  read_word(p, 0, w);
+  quiesce();
+endtask
+
+task automatic tp_start();
+  tp_beats = 0;
+  tp_first = -1;
+  tp_last  = -1;
+  tp_cum.delete();
+  tp_on = 1;
+endtask
+
+// share of the channels' peak over the run and over its middle 80% of beats
+function automatic void tp_stop(input int channels, output real whole, output real steady);
+  longint lo;
+  longint hi;
+  tp_on  = 0;
+  whole  = 0.0;
+  steady = 0.0;
+  if (tp_first < 0) return;
+  whole = real'(tp_beats) / (real'(tp_last - tp_first + 1) * channels);
+  lo = -1;
+  hi = -1;
+  for (int i = 0; i < tp_cum.size(); i++) begin
+    if (lo < 0 && tp_cum[i] * 10 >= tp_beats) lo = i;
+    if (hi < 0 && tp_cum[i] * 10 >= tp_beats * 9) hi = i;
+  end
+  if (hi > lo) steady = real'(tp_cum[hi] - tp_cum[lo]) / (real'(hi - lo) * channels);
+endfunction
 
 task automatic scrub_start(input int period, input int backlog = -1);
   if (backlog >= 0) apb_wr(REG_SCRUB_BACKLOG, backlog);
@@ -602,3 +624,5 @@ task automatic exit_bank(input int b, input bit fill);
   reg_expect(REG_RETAINED, 32'h1 << b, 32'h0, "bank after exit");
   reg_expect(REG_IN_PASS, 32'h1 << b, 32'h0, "bank after exit");
 endtask
+
+endclass

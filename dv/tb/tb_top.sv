@@ -448,18 +448,8 @@ module tb #(
   string summary;
 
   `include "sk_tb_tasks.svh"
-  `include "sk_tests_axi.svh"
-  `include "sk_tests_order.svh"
-  `include "sk_tests_ecc.svh"
-  `include "sk_tests_regs.svh"
-  `include "sk_tests_perf.svh"
-  `include "sk_tests_scrub.svh"
-  `include "sk_tests_inject.svh"
-  `include "sk_tests_dev_scrub.svh"
-  `include "sk_tests_dev_pwr.svh"
-  `include "sk_tests_dev_inject.svh"
-  `include "sk_tests_dev_errlog.svh"
-  `include "sk_tests_alloc.svh"
+  // test classes of this build and their dispatch, written by make
+  `include "sk_tb_group.svh"
 
   initial begin
     n_err = 0;

@@ -34,6 +34,8 @@ initial begin
   end
 end
 
+class sk_tests_alloc extends sk_tb_steps;
+
 task automatic ws_measure(input bit two, input int warm, input int span);
   ws_feed[0] = 1;
   ws_feed[1] = two;
@@ -117,3 +119,5 @@ task automatic t_dispatch_alloc(input string name, inout bit found);
     default: ;
   endcase
 endtask
+
+endclass

@@ -1,5 +1,7 @@
 // port-level tests: bursts, sizes, errors, reset
 
+class sk_tests_axi extends sk_tb_steps;
+
 task automatic t_smoke();
   start_all();
   for (int p = 0; p < PORTS; p++) begin
@@ -369,3 +371,22 @@ task automatic t_reset_traffic();
   check_log();
   summary = "three resets under random traffic, accesses in the first cycle after each";
 endtask
+
+task automatic t_dispatch_axi(input string name, inout bit found);
+  case (name)
+    "smoke": t_smoke();
+    "random": t_random();
+    "bursts": t_bursts();
+    "narrow": t_narrow();
+    "wrap_top": t_wrap_top();
+    "decerr": t_decerr();
+    "exclusive": t_exclusive();
+    "zero_strobe": t_zero_strobe();
+    "illegal": t_illegal();
+    "reset_traffic": t_reset_traffic();
+    default: return;
+  endcase
+  found = 1;
+endtask
+
+endclass

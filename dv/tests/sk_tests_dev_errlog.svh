@@ -6,6 +6,8 @@ localparam logic [11:0] REG_HARD_INFO = 12'h058;
 localparam logic [11:0] REG_HARD_CLEAR = 12'h05c;
 localparam logic [11:0] REG_HARD_ADDR0 = 12'h180;
 
+class sk_tests_dev_errlog extends sk_tb_steps;
+
 // The model does not predict hard faults or the interrupt spacing, so these tests check them
 // from the interface specification.
 task automatic el_expect(input logic [11:0] a, input logic [31:0] exp, input string what);
@@ -205,3 +207,5 @@ task automatic t_dispatch_dev_errlog(input string name, inout bit found);
     default: ;
   endcase
 endtask
+
+endclass

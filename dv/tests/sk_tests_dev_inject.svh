@@ -22,6 +22,8 @@ localparam int IJD_KIND_RETURN = 1;
 localparam int IJD_KIND_ADDR = 2;
 localparam int IJD_KIND_NONE = 3;
 
+class sk_tests_dev_inject extends sk_tb_steps;
+
 function automatic logic [31:0] dinj_ctrl(input int kind, input int ports, input bit arm,
                                           input bit every = 0, input bit lfsr = 0,
                                           input int nbits = 0, input int region = 0);
@@ -451,3 +453,5 @@ task automatic t_dispatch_dev_inject(input string name, inout bit found);
     default: ;
   endcase
 endtask
+
+endclass

@@ -5,6 +5,8 @@
 localparam int PWR_SYNC = 3;
 localparam int PWR_SLACK = 4;
 
+class sk_tests_dev_pwr extends sk_tb_steps;
+
 function automatic int pwr_drain_cycles();
   return u_dut.g_bank[0].u_pwr.DEC_LAT + 8;
 endfunction
@@ -354,3 +356,5 @@ task automatic t_dispatch_dev_pwr(input string name, inout bit found);
   endcase
   found = 1;
 endtask
+
+endclass

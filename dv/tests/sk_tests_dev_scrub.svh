@@ -7,6 +7,8 @@ localparam logic [11:0] REG_SCRUB_POS = 12'h03c;
 localparam int SC_LANE_SCRUB = PORTS + 1;
 localparam int SC_LANE_RMW = PORTS;
 
+class sk_tests_dev_scrub extends sk_tb_steps;
+
 // The model and the register checker's refusal rule do not know the patrol registers yet, so
 // these accesses are made with both paused.
 task automatic sc_pause(input bit on);
@@ -301,3 +303,5 @@ task automatic t_dispatch_dev_scrub(input string name, inout bit found);
     default: ;
   endcase
 endtask
+
+endclass

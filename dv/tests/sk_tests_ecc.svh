@@ -1,25 +1,29 @@
 // stored errors through the macro backdoor: correction, detection, poison, address faults
 
-localparam int STORED_CHECK0 = DATA_W;
-localparam int STORED_PARITY = DATA_W + GF_M * ECC_T;
+// reorder-buffer macros through their backdoor, one request at a time
+localparam int ROB_SLOTS = 64;
+localparam int ROB_TILE_W = 64;
+int          rb_port;
+int          rb_tile;
+int          rb_addr;
+logic [63:0] rb_mask;
+bit          rb_done;
+event        rb_go;
 
-// distinct random logical stored bits
-function automatic void pick_bits(input int k, output int bits[$]);
-  bits.delete();
-  while (bits.size() < k) begin
-    int i;
-    bit dup;
-    i   = $urandom_range(STORED_W - 1);
-    dup = 0;
-    foreach (bits[j]) if (bits[j] == i) dup = 1;
-    if (!dup) bits.push_back(i);
+`ifndef SK_NO_BACKDOOR
+for (genvar p = 0; p < PORTS; p++) begin : g_rob_bd
+  for (genvar k = 0; k < DATA_W / ROB_TILE_W; k++) begin : g_tile
+    always @(rb_go) begin
+      if (rb_port == p && rb_tile == k) begin
+        u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro.flip(6'(rb_addr), rb_mask);
+        rb_done = 1'b1;
+      end
+    end
   end
-endfunction
+end
+`endif
 
-task automatic read_one(input int p, input longint w);
-  read_word(p, 0, w);
-  quiesce();
-endtask
+class sk_tests_ecc extends sk_tb_steps;
 
 // 1 and 2 bit flips corrected, 3 bits detected, alarms and the log against the model
 task automatic t_flips();
@@ -357,30 +361,6 @@ task automatic t_vectors();
   summary = $sformatf("%0d galois vectors of %s against the model", n, dir);
 endtask
 
-// reorder-buffer macros through their backdoor, one request at a time
-localparam int ROB_SLOTS = 64;
-localparam int ROB_TILE_W = 64;
-
-int          rb_port;
-int          rb_tile;
-int          rb_addr;
-logic [63:0] rb_mask;
-bit          rb_done;
-event        rb_go;
-
-`ifndef SK_NO_BACKDOOR
-for (genvar p = 0; p < PORTS; p++) begin : g_rob_bd
-  for (genvar k = 0; k < DATA_W / ROB_TILE_W; k++) begin : g_tile
-    always @(rb_go) begin
-      if (rb_port == p && rb_tile == k) begin
-        u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro.flip(6'(rb_addr), rb_mask);
-        rb_done = 1'b1;
-      end
-    end
-  end
-end
-`endif
-
 // flip data bit i of the entry at a slot address
 task automatic rob_flip(input int p, input int addr, input int i);
 `ifdef SK_NO_BACKDOOR
@@ -494,3 +474,19 @@ task automatic t_rob_parity();
       "%0d reads held in the reorder buffer, every slot flipped: %0d SLVERR with poison, %0d OKAY from the R slice; words read back clean",
       NREAD, n_bad, n_ok);
 endtask
+
+task automatic t_dispatch_ecc(input string name, inout bit found);
+  case (name)
+    "flips": t_flips();
+    "flip_fold": t_fold_fault();
+    "partial_bad": t_partial_bad();
+    "codeword": t_codeword();
+    "vectors": t_vectors();
+    "hash_runs": t_hash();
+    "rob_parity": t_rob_parity();
+    default: return;
+  endcase
+  found = 1;
+endtask
+
+endclass

@@ -21,9 +21,10 @@ localparam int INJ_PARITY = DATA_W + INJ_CHECK_W;
 localparam int KIND_STORED = 0;
 localparam int KIND_RETURN = 1;
 localparam int KIND_ADDR = 2;
-
 typedef logic [STORED_W-1:0] smask_t;
 typedef logic [WORD_W-1:0] fmask_t;
+
+class sk_tests_inject extends sk_tb_steps;
 
 // shortened sweeps on the sweep builds
 function automatic bit inj_short();
@@ -167,7 +168,6 @@ endfunction
 
 // ---------------------------------------------------------------------------------------------
 // stored faults of 1, 2 and t + 1 bits on every port and bank
-
 task automatic t_inj_stored_sweep();
   int n;
   int kinds[3];
@@ -309,7 +309,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // injection on top of a real stored error
-
 task automatic t_inj_on_error();
   int n;
   int kmax;
@@ -367,7 +366,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // a stored fault racing a partial write to the same word
-
 task automatic t_inj_race();
   int n;
   int nrun;
@@ -406,7 +404,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // the lock
-
 task automatic t_inj_locked();
   logic [31:0] v;
   logic [11:0] regs[$];
@@ -535,7 +532,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // triggers: every Nth, one-shot, match mask, port selection, draw seeds
-
 task automatic t_inj_nth();
   logic [31:0] v;
   longint w;
@@ -619,7 +615,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // repeat-address detection and the hard-fault list
-
 // a correctable error at w seen by a read, rewritten, and seen again: a hard fault
 task automatic hard_fault_at(input longint w, input int p, input int how);
   int i;
@@ -784,7 +779,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // interrupt spacing and the counters
-
 task automatic t_errlog_irq_spacing();
   logic [31:0] v;
   int spacings[4];
@@ -885,7 +879,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // a stored fault racing a patrol write-back of the same word
-
 task automatic t_inj_race_patrol();
   int n;
   int nrun;
@@ -937,7 +930,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // a stored fault waiting on a word locked by a partial write, dropped by a relock
-
 task automatic t_inj_relock_drop();
   int n;
   int nrun;
@@ -1005,7 +997,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // every Nth access with EVERY set, each fault kind, and INJ_NTH written below the count
-
 task automatic t_inj_every();
   logic [31:0] v;
   longint w;
@@ -1164,3 +1155,5 @@ task automatic t_dispatch_inject(input string name, inout bit found);
   endcase
   if (mine) found = 1;
 endtask
+
+endclass

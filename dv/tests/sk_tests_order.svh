@@ -1,5 +1,7 @@
 // ordering tests: shared words, read after b, hazard table, same-id order
 
+class sk_tests_order extends sk_tb_steps;
+
 // partial and narrow writes from every port on a few shared words, with full writes and reads
 task automatic t_shared_partial();
   longint words[8];
@@ -313,3 +315,19 @@ task automatic t_model_fix1();
   check_log();
   summary = "32 same-id full and partial write pairs to one word under bank contention";
 endtask
+
+task automatic t_dispatch_order(input string name, inout bit found);
+  case (name)
+    "rmw_random": t_shared_partial();
+    "read_after_b": t_read_after_b();
+    "rmw_full_table": t_rmw_full_table();
+    "rmw_same_id_order": t_same_id_order();
+    "rmw_starve": t_partial_stream();
+    "model_starve": t_model_starve();
+    "model_fix1": t_model_fix1();
+    default: return;
+  endcase
+  found = 1;
+endtask
+
+endclass

@@ -1,5 +1,6 @@
 // measured tests: latency and throughput against the stated targets
 
+class sk_tests_perf extends sk_tb_steps;
 
 // cycles from the ar handshake of a lone read to its first rvalid
 task automatic measure_read(input int p, input longint w, output int lat);
@@ -51,56 +52,6 @@ task automatic t_latency(input bit corrected);
       bound
   );
 endtask
-
-// beats moved on every r and w channel, cumulative per cycle from the first beat
-longint tp_beats;
-longint tp_first;
-longint tp_last;
-bit     tp_on;
-longint tp_cum   [$];
-
-always @(posedge clk) begin
-  if (tp_on) begin
-    int n;
-    n = 0;
-    for (int p = 0; p < PORTS; p++) begin
-      n += (s_axi_rvalid[p] && s_axi_rready[p]);
-      n += (s_axi_wvalid[p] && s_axi_wready[p]);
-    end
-    if (n != 0) begin
-      if (tp_first < 0) tp_first = cycle;
-      tp_last = cycle;
-    end
-    tp_beats += n;
-    if (tp_first >= 0) tp_cum.push_back(tp_beats);
-  end
-end
-
-task automatic tp_start();
-  tp_beats = 0;
-  tp_first = -1;
-  tp_last  = -1;
-  tp_cum.delete();
-  tp_on = 1;
-endtask
-
-// share of the channels' peak over the run and over its middle 80% of beats
-function automatic void tp_stop(input int channels, output real whole, output real steady);
-  longint lo;
-  longint hi;
-  tp_on  = 0;
-  whole  = 0.0;
-  steady = 0.0;
-  if (tp_first < 0) return;
-  whole = real'(tp_beats) / (real'(tp_last - tp_first + 1) * channels);
-  lo = -1;
-  hi = -1;
-  for (int i = 0; i < tp_cum.size(); i++) begin
-    if (lo < 0 && tp_cum[i] * 10 >= tp_beats) lo = i;
-    if (hi < 0 && tp_cum[i] * 10 >= tp_beats * 9) hi = i;
-  end
-  if (hi > lo) steady = real'(tp_cum[hi] - tp_cum[lo]) / (real'(hi - lo) * channels);
-endfunction
 
 // every port writes 16-beat range lines and reads chirp-strided 16-beat bursts at once
 task automatic t_throughput();
@@ -186,3 +137,16 @@ task automatic t_stuck_bit();
       TPUT_SHARE
   );
 endtask
+
+task automatic t_dispatch_perf(input string name, inout bit found);
+  case (name)
+    "latency_clean": t_latency(0);
+    "latency_corrected": t_latency(1);
+    "throughput": t_throughput();
+    "stuck_bit_stream": t_stuck_bit();
+    default: return;
+  endcase
+  found = 1;
+endtask
+
+endclass

@@ -1,5 +1,15 @@
 // apb registers and q-channels
 
+// a value deposited in the second copy of CE_THRESH. The specification fixes that a mismatch of
+// the copies sets STATUS.CFG_MISMATCH and alarm_cfg, that the alarm is a level that stays set
+// until its STATUS bit is cleared, and that a register read returns the register's value, which
+// is the first copy. It gives no bound for the mismatch; the test takes the alarm bound of
+// 4 cycles. The model does not follow the deposit, so from the deposit on its register
+// predictions stand aside and this task checks STATUS and ALARM.
+localparam int CFG_ALARM_MAX = 4;
+
+class sk_tests_regs extends sk_tb_steps;
+
 task automatic t_apb_regs();
   logic [11:0] cfg[$];
   logic [11:0] ro[$];
@@ -204,14 +214,6 @@ task automatic t_model_fix6();
   summary = "retention requested early, midway and late in the fill: denied, every row reads zero";
 endtask
 
-// a value deposited in the second copy of CE_THRESH. The specification fixes that a mismatch of
-// the copies sets STATUS.CFG_MISMATCH and alarm_cfg, that the alarm is a level that stays set
-// until its STATUS bit is cleared, and that a register read returns the register's value, which
-// is the first copy. It gives no bound for the mismatch; the test takes the alarm bound of
-// 4 cycles. The model does not follow the deposit, so from the deposit on its register
-// predictions stand aside and this task checks STATUS and ALARM.
-localparam int CFG_ALARM_MAX = 4;
-
 task automatic cfg_wait_level(input bit lv, input string what);
   longint t0;
   t0 = cycle;
@@ -292,3 +294,17 @@ task automatic t_cfg_mismatch();
   check_log();
   summary = "a deposit in the second CE_THRESH copy sets CFG_MISMATCH and alarm_cfg until cleared, the register reads the first copy";
 endtask
+
+task automatic t_dispatch_regs(input string name, inout bit found);
+  case (name)
+    "apb_regs": t_apb_regs();
+    "qch_reset_stopped": t_qch_hold();
+    "qch_deny": t_qch_deny();
+    "model_fix6": t_model_fix6();
+    "cfg_mismatch": t_cfg_mismatch();
+    default: return;
+  endcase
+  found = 1;
+endtask
+
+endclass

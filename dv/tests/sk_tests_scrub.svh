@@ -1,5 +1,33 @@
 // poison, patrol scrubber, q-channel corner cases and the cube throughput target
 
+// port load kept on the banks while flag runs is set: kind 0 the whole cube, kind 1 the first
+// LOAD_BANKS banks
+localparam int LOAD_BANKS = 4;
+bit     load_on;
+int     load_kind;
+longint load_ops;
+
+// ---------------------------------------------------------------------------------------------
+// cube throughput with the patrol on
+//
+// The cube is range-major: sample (r, c, v) of 4 bytes, range bin r < 256, chirp c < 128 and
+// virtual channel v, sits at byte address ((v * 128 + c) * 256 + r) * 4. A range line of one
+// chirp and channel is 1 KiB (32 words), so the range stride is 4 bytes, the chirp stride 1 KiB
+// and the channel stride 128 KiB. A 16-beat range line write is an INCR burst of 16 whole
+// words (half a range line). A chirp-strided read walks one range word down 16 chirps 1 KiB
+// apart; no AXI burst type has a 1 KiB beat stride, so it is 16 single-beat INCR reads, and the
+// next one starts one chirp stride after the last. The full build holds 32 channels, the small
+// build one.
+localparam longint CUBE_RANGE_B = 4;
+localparam longint CUBE_CHIRP_B = 256 * CUBE_RANGE_B;
+localparam longint CUBE_CHAN_B = 128 * CUBE_CHIRP_B;
+bit          cube_feed;
+int          cube_frames;
+int unsigned cube_len       [$];
+longint      cube_pass_last [$];
+
+class sk_tests_scrub extends sk_tb_steps;
+
 task automatic t_dispatch_scrub(input string name, inout bit found);
   found = 1;
   case (name)
@@ -34,7 +62,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // poison
-
 task automatic t_poison_read();
   start_all();
   for (int k = 0; k < 8; k++) begin
@@ -165,7 +192,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // patrol
-
 // the patrol registers: access, lock and the values the specification fixes
 task automatic t_patrol_regs();
   logic [31:0] v;
@@ -433,13 +459,6 @@ task automatic t_patrol_stop();
   summary = "a stopped pass is not counted and leaves later words; a restart begins at word 0";
 endtask
 
-// port load kept on the banks while flag runs is set: kind 0 the whole cube, kind 1 the first
-// LOAD_BANKS banks
-localparam int LOAD_BANKS = 4;
-bit     load_on;
-int     load_kind;
-longint load_ops;
-
 task automatic load_run();
   int n;
   n = 0;
@@ -559,7 +578,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // corner cases
-
 // partial writes timed at the patrol's visits to words with a stored error
 task automatic t_scrub_wb_race();
   longint      ws   [$];
@@ -958,29 +976,9 @@ task automatic t_qch_deny_again();
   summary = "a denied request withdrawn, then a new request on the idle bank accepted and exited";
 endtask
 
-// ---------------------------------------------------------------------------------------------
-// cube throughput with the patrol on
-//
-// The cube is range-major: sample (r, c, v) of 4 bytes, range bin r < 256, chirp c < 128 and
-// virtual channel v, sits at byte address ((v * 128 + c) * 256 + r) * 4. A range line of one
-// chirp and channel is 1 KiB (32 words), so the range stride is 4 bytes, the chirp stride 1 KiB
-// and the channel stride 128 KiB. A 16-beat range line write is an INCR burst of 16 whole
-// words (half a range line). A chirp-strided read walks one range word down 16 chirps 1 KiB
-// apart; no AXI burst type has a 1 KiB beat stride, so it is 16 single-beat INCR reads, and the
-// next one starts one chirp stride after the last. The full build holds 32 channels, the small
-// build one.
-localparam longint CUBE_RANGE_B = 4;
-localparam longint CUBE_CHIRP_B = 256 * CUBE_RANGE_B;
-localparam longint CUBE_CHAN_B = 128 * CUBE_CHIRP_B;
-
 function automatic longint cube_addr(input int r, input int c, input int v);
   return longint'(v) * CUBE_CHAN_B + longint'(c) * CUBE_CHIRP_B + longint'(r) * CUBE_RANGE_B;
 endfunction
-
-bit          cube_feed;
-int          cube_frames;
-int unsigned cube_len       [$];
-longint      cube_pass_last [$];
 
 // port p writes the range lines (c, v) with (v * 128 + c) % PORTS == p and reads range words
 // w % PORTS == p down every chirp
@@ -1109,3 +1107,5 @@ task automatic t_throughput_cube();
       PATROL_SHARE
   );
 endtask
+
+endclass
