@@ -401,12 +401,13 @@ class sk_model_inject_core;
     end
   endfunction
 
-  // apply the draw's edges up to e
+  // apply the draw's edges up to e; edges outside a draw change nothing and are skipped at once
   function automatic void inj_draw_to(input longint e);
-    while (inj_draw_last < e) begin
+    while (inj_drawing && inj_draw_last < e) begin
       inj_draw_last++;
       inj_draw_step(inj_draw_last);
     end
+    if (inj_draw_last < e) inj_draw_last = e;
   endfunction
 
   // a draw started by a firing runs from the block's firing, which the model places only roughly

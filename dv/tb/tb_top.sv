@@ -24,7 +24,8 @@ module tb #(
   // clock, reset, cycle count
   logic        clk;
   logic        rst_n;
-  logic [63:0] cycle;
+  // set before any process starts, since the model's time-0 reset reads it
+  logic [63:0] cycle = '0;
   int          n_err;
   int          n_checks;
   bit          armed;
@@ -454,7 +455,6 @@ module tb #(
   initial begin
     n_err = 0;
     n_checks = 0;
-    cycle = 0;
     inj_strap = 1'b0;
     qreqn_set = '1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
