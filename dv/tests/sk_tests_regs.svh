@@ -263,7 +263,7 @@ task automatic t_cfg_mismatch();
   @(negedge clk);
   orig = 32'(u_dut.u_regs.u_shadow.sh_thresh_q);
   dep  = orig ^ 32'h1;
-  u_dut.u_regs.u_shadow.sh_thresh_q = dep;
+  u_dut.u_regs.u_shadow.sh_thresh_q <= dep;
   u_model.make_uncertain("a configuration mismatch deposited by the test");
   u_safety.expect_by(3, cycle + CFG_ALARM_MAX, "configuration copies differ");
   cfg_wait_level(1'b1, "the deposit");
@@ -283,7 +283,7 @@ task automatic t_cfg_mismatch();
   cfg_check_regs(1'b1, "after a clear during the mismatch");
   // copies equal again: the alarm stays until cleared
   @(negedge clk);
-  u_dut.u_regs.u_shadow.sh_thresh_q = orig;
+  u_dut.u_regs.u_shadow.sh_thresh_q <= orig;
   cfg_hold_level(1'b1, 50, "equal copies before the clear");
   cfg_check_regs(1'b1, "with equal copies before the clear");
   apb_wr(REG_STATUS, 32'h8);
