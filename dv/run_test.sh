@@ -9,8 +9,14 @@ logdir=${LOG_DIR:-$root/build/logs}
 mkdir -p "$logdir"
 log=$logdir/$name.log
 
-"$@" >"$log" 2>&1
+# a run that stops advancing simulation time starves every watchdog inside the simulation, so a
+# wall-clock limit ends it
+limit=${TEST_TIME_LIMIT:-3600}
+timeout -k 30 "$limit" "$@" >"$log" 2>&1
 rc=$?
+if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+  echo "FAIL $name: no end after $limit s of wall-clock time" >>"$log"
+fi
 
 # a run that printed an error or failed assertion fails even with exit 0
 if [ $rc -eq 0 ] && grep -Eq '^(FAIL|FATAL)|%Error|Assertion failed' "$log"; then
