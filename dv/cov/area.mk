@@ -34,7 +34,7 @@ coverage:
 	$(MAKE) --no-print-directory cov-report || fail=1; \
 	test $$fail -eq 0
 
-.PRECIOUS: $(COV_OUT)/codec-%/Vtb $(COV_OUT)/xbar-%/Vtb $(COV_OUT)/rmw-%/Vtb
+.PRECIOUS: $(COV_OUT)/codec-%/Vtb $(COV_OUT)/xbar-%/Vtb $(COV_OUT)/rmw-%/Vtb $(BUILD)/tb/vlcov-%/Vtb
 
 cov-runs: $$(COV_LEAF)
 

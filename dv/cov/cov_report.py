@@ -156,6 +156,7 @@ def main():
     ap.add_argument("--test-dir", help="folder of per-test coverage files, NAME.dat")
     ap.add_argument("--report", required=True)
     ap.add_argument("--no-bins", action="store_true", help="line and branch figures only")
+    ap.add_argument("--not-run", default="", help="tests that this subset leaves out, by name")
     args = ap.parse_args()
 
     root = os.path.abspath(args.root)
@@ -307,8 +308,12 @@ def main():
         if args.corners:
             out.append("")
             out.append("corner cases, each in the run of its own test")
+            left_out = set(args.not_run.split())
             for name, test in read_corners(args.corners, problems):
                 path = os.path.join(args.test_dir or ".", f"{test}.dat")
+                if test in left_out:
+                    out.append(f"  {name:48} {test:20} not run in this subset, not checked")
+                    continue
                 own = bins_of(parse_dat(path, problems)) if os.path.isfile(path) else None
                 if own is None:
                     status = "no run"
