@@ -84,11 +84,15 @@ cov-rmw-%: $(COV_OUT)/rmw-$$(call rmw_build,$$*)/Vtb
 	  $< +TEST=$(call rmw_test,$*) +SEED=$(call rmw_seed,$*) +verilator+seed+$(call rmw_seed,$*) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DAT)/rmw-$*.dat
 
-# top-level tests through the testbench's own Verilator runs, built with VL_COVERAGE=1
-cov-top-%: test-top-verilator-%
+# top-level tests through the testbench's own Verilator runs, built with VL_COVERAGE=1; the
+# build is a prerequisite here, so that parallel runs of one build wait for a single compile
+cov-top-%: $$(TB_VL_DIR)-$$(call tb_build,$$*)-$$(call tb_group,$$*)/Vtb
 	@mkdir -p $(COV_DAT)
-	@test -f $(TB_OUT)/coverage/top-$*.dat || { echo "cov-top-$*: no coverage file"; exit 1; }
-	@cp $(TB_OUT)/coverage/top-$*.dat $(COV_DAT)/$*.dat
+	@rm -f $(TB_OUT)/coverage/top-$*.dat
+	@$(MAKE) --no-print-directory test-top-verilator-$*; rc=$$?; \
+	if [ -f $(TB_OUT)/coverage/top-$*.dat ]; then cp $(TB_OUT)/coverage/top-$*.dat $(COV_DAT)/$*.dat; \
+	else echo "cov-top-$*: no coverage file"; rc=1; fi; \
+	exit $$rc
 
 # long runs from their own list, one after another once the builds exist
 cov-long:
