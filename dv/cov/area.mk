@@ -38,6 +38,18 @@ coverage:
 
 cov-runs: $$(COV_LEAF)
 
+# the CI subset: default unit builds, and the top-level tests of COV_CI_TOP
+COV_CI_TOP ?= scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
+              write_event_same_cycle random random_full apb_regs cfg_mismatch reset_traffic \
+              exit_scrub qch_withdraw qch_fill_request inj_stored_sweep inj_return_sweep \
+              inj_dev_lock inj_dev_draw errlog_hard errlog_counters patrol_late illegal
+cov_default = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
+
+coverage-ci:
+	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS=default \
+	  COV_XB_RUNS="$(call cov_default,$(XB_RUNS))" COV_RMW_RUNS="$(call cov_default,$(RMW_RUNS))" \
+	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= COV_REPORT_ARGS="--not-run '$(COV_TOP_LONG)' --bins-listed-only"
+
 cov-report:
 	@ls $(COV_DAT)/*.dat > /dev/null 2>&1 || { echo "cov-report: no coverage files in $(COV_DAT)"; exit 1; }
 	verilator_coverage --write $(COV_OUT)/merged.dat $(COV_DAT)/*.dat

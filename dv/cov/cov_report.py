@@ -157,6 +157,8 @@ def main():
     ap.add_argument("--report", required=True)
     ap.add_argument("--no-bins", action="store_true", help="line and branch figures only")
     ap.add_argument("--not-run", default="", help="tests that this subset leaves out, by name")
+    ap.add_argument("--bins-listed-only", action="store_true",
+                    help="a subset run: list unhit bins, do not fail on unanswered ones")
     args = ap.parse_args()
 
     root = os.path.abspath(args.root)
@@ -302,7 +304,9 @@ def main():
                 unanswered += 1
                 answer = "NO ANSWER"
             out.append(f"  {b}: {answer}")
-        if unanswered:
+        if unanswered and args.bins_listed_only:
+            out.append(f"{unanswered} unhit bins have no answer; this subset lists them and does not check them")
+        elif unanswered:
             fails.append(f"{unanswered} unhit bins have no answer in {args.answers}")
 
         if args.corners:
