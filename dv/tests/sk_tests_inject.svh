@@ -1148,7 +1148,7 @@ task automatic t_inj_back_to_back();
     quiesce();
     inj_disarm();
     apb_rd(IR_INJ_FIRED, v);
-    $display("tb: kind %0d on every beat, INJ_FIRED %0d, model %0d", kind, v, u_model.inj_core.inj_fired);
+    $display("tb: kind %0d on every beat, INJ_FIRED %0d, model %0d", kind, v, u_model.inj_fired);
     apb_rd(IR_INJ_LAST, v);
     check_log();
   end
@@ -1182,7 +1182,7 @@ task automatic t_inj_back_to_back_wait();
   quiesce();
   inj_disarm();
   apb_rd(IR_INJ_FIRED, v);
-  $display("tb: drawn positions, INJ_FIRED %0d, model %0d", v, u_model.inj_core.inj_fired);
+  $display("tb: drawn positions, INJ_FIRED %0d, model %0d", v, u_model.inj_fired);
   check_log();
 
   // stored faults
@@ -1193,7 +1193,7 @@ task automatic t_inj_back_to_back_wait();
   inj_disarm();
   inj_wait_taken();
   apb_rd(IR_INJ_FIRED, v);
-  $display("tb: stored faults, INJ_FIRED %0d, model %0d", v, u_model.inj_core.inj_fired);
+  $display("tb: stored faults, INJ_FIRED %0d, model %0d", v, u_model.inj_fired);
   for (int k = 0; k < 16; k++) read_one(1, base + k);
   check_log();
   summary = "16-beat bursts matching on every beat with drawn positions and with stored faults";
@@ -1217,7 +1217,7 @@ task automatic t_write_event_same_cycle();
   // The model orders a write and an event by their B and R responses, not by their cycles at the
   // bank and decoder, so from here the hard-fault registers are checked by the error log's bound
   // reference, which takes each cycle's writes before its events.
-  u_model.inj_core.el_unsure = 1;
+  u_model.el_unsure = 1;
   $display("tb: hard-fault registers checked by the bound reference of the error log from here");
 
   for (int d = 0; d < 24; d++) begin
@@ -1274,13 +1274,13 @@ task automatic t_hard_count_saturate();
   quiesce();
   apb_rd(IR_HARD_COUNT, count);
   n_checks++;
-  if (count !== 32'(u_model.inj_core.hard_count))
-    `SK_ERR(("hard_count_saturate: HARD_COUNT 0x%0h, model 0x%0h", count, u_model.inj_core.hard_count));
+  if (count !== 32'(u_model.hard_count))
+    `SK_ERR(("hard_count_saturate: HARD_COUNT 0x%0h, model 0x%0h", count, u_model.hard_count));
   apb_rd(IR_HARD_INFO, v);
   for (int j = 0; j < 8; j++) apb_rd(IR_HARD_ADDR0 + 12'(4 * j), v);
   check_log();
   summary = $sformatf("%0d rounds of eight hard faults, HARD_COUNT 0x%0h (model 0x%0h)", rounds,
-                      count, u_model.inj_core.hard_count);
+                      count, u_model.hard_count);
 endtask
 
 task automatic t_dispatch_inject(input string name, inout bit found);
