@@ -319,10 +319,14 @@ task automatic t_illegal();
   axi_write(0, 5, pg + 256, 16, MAX_SIZE, B_FIXED, 0, dq[0:16], sq[0:16]);
   axi_read(1 % PORTS, 6, pg + 4096 - 2 * STRB_W, 3, MAX_SIZE, B_INCR);
   axi_write(1 % PORTS, 6, pg + 4096 - 2 * STRB_W, 3, MAX_SIZE, B_INCR, 0, dq[0:3], sq[0:3]);
+  // the reserved burst type
+  axi_read(2 % PORTS, 13, pg + 2048, 1, MAX_SIZE, 2'b11);
+  axi_write(2 % PORTS, 13, pg + 2048, 1, MAX_SIZE, 2'b11, 0, dq[0:1], sq[0:1]);
   quiesce();
   // the words those bursts would have touched keep their data
   axi_read(0, 7, pg, 15, MAX_SIZE, B_INCR);
   axi_read(0, 7, pg + 4096, 3, MAX_SIZE, B_INCR);
+  axi_read(0, 7, pg + 2048, 1, MAX_SIZE, B_INCR);
   quiesce();
   // wlast early on beat 1 of 4, and missing on beat 3 of 4 with one more beat carrying it
   axi_write(2 % PORTS, 8, pg + 512, 3, MAX_SIZE, B_INCR, 0, dq[0:1], sq[0:1], 1);
@@ -338,7 +342,7 @@ task automatic t_illegal();
   axi_read(0, 12, pg + 1536, 3, MAX_SIZE, B_INCR);
   quiesce();
   check_log();
-  summary = "illegal size, wrap, fixed and 4 KiB bursts, wlast early and late";
+  summary = "illegal size, wrap, fixed, 4 KiB and reserved-type bursts, wlast early and late";
 endtask
 
 // reset in mid-traffic, then an access in the first cycle after reset
