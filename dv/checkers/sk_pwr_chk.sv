@@ -73,6 +73,7 @@ module sk_pwr_chk #(
   // retention request while a write-back (a partial write's or the patrol's) is pending
   localparam int TR_W = 2 * ST_W;
 
+  // the state parameters are as wide as the state, so the codes are built from int casts
   function automatic logic [TR_W-1:0] tr(input int from, input int to);
     return TR_W'((from << ST_W) | to);
   endfunction
@@ -83,22 +84,22 @@ module sk_pwr_chk #(
 
   covergroup cg_qch_trans with function sample (logic [TR_W-1:0] trans);
     cp_trans: coverpoint trans {
-      bins stopped_fill = {(ST_STOPPED << ST_W) | ST_FILL};
-      bins fill_run = {(ST_FILL << ST_W) | ST_RUN};
-      bins fill_fill_deny = {(ST_FILL << ST_W) | ST_FILL_DENY};
-      bins fill_deny_fill = {(ST_FILL_DENY << ST_W) | ST_FILL};
-      bins fill_deny_run_deny = {(ST_FILL_DENY << ST_W) | ST_RUN_DENY};
-      bins run_drain = {(ST_RUN << ST_W) | ST_DRAIN};
-      bins drain_run = {(ST_DRAIN << ST_W) | ST_RUN};
-      bins drain_run_deny = {(ST_DRAIN << ST_W) | ST_RUN_DENY};
-      bins drain_retained = {(ST_DRAIN << ST_W) | ST_RETAINED};
-      bins run_deny_run = {(ST_RUN_DENY << ST_W) | ST_RUN};
-      bins retained_exit = {(ST_RETAINED << ST_W) | ST_EXIT};
-      bins retained_fill = {(ST_RETAINED << ST_W) | ST_FILL};
-      bins exit_run = {(ST_EXIT << ST_W) | ST_RUN};
-      bins exit_exit_deny = {(ST_EXIT << ST_W) | ST_EXIT_DENY};
-      bins exit_deny_exit = {(ST_EXIT_DENY << ST_W) | ST_EXIT};
-      bins exit_deny_run_deny = {(ST_EXIT_DENY << ST_W) | ST_RUN_DENY};
+      bins stopped_fill = {(int'(ST_STOPPED) << ST_W) | int'(ST_FILL)};
+      bins fill_run = {(int'(ST_FILL) << ST_W) | int'(ST_RUN)};
+      bins fill_fill_deny = {(int'(ST_FILL) << ST_W) | int'(ST_FILL_DENY)};
+      bins fill_deny_fill = {(int'(ST_FILL_DENY) << ST_W) | int'(ST_FILL)};
+      bins fill_deny_run_deny = {(int'(ST_FILL_DENY) << ST_W) | int'(ST_RUN_DENY)};
+      bins run_drain = {(int'(ST_RUN) << ST_W) | int'(ST_DRAIN)};
+      bins drain_run = {(int'(ST_DRAIN) << ST_W) | int'(ST_RUN)};
+      bins drain_run_deny = {(int'(ST_DRAIN) << ST_W) | int'(ST_RUN_DENY)};
+      bins drain_retained = {(int'(ST_DRAIN) << ST_W) | int'(ST_RETAINED)};
+      bins run_deny_run = {(int'(ST_RUN_DENY) << ST_W) | int'(ST_RUN)};
+      bins retained_exit = {(int'(ST_RETAINED) << ST_W) | int'(ST_EXIT)};
+      bins retained_fill = {(int'(ST_RETAINED) << ST_W) | int'(ST_FILL)};
+      bins exit_run = {(int'(ST_EXIT) << ST_W) | int'(ST_RUN)};
+      bins exit_exit_deny = {(int'(ST_EXIT) << ST_W) | int'(ST_EXIT_DENY)};
+      bins exit_deny_exit = {(int'(ST_EXIT_DENY) << ST_W) | int'(ST_EXIT)};
+      bins exit_deny_run_deny = {(int'(ST_EXIT_DENY) << ST_W) | int'(ST_RUN_DENY)};
     }
   endgroup
 
