@@ -51,6 +51,7 @@ task automatic t_dispatch_scrub(input string name, inout bit found);
     "qch_patrol_error": t_qch_patrol_error();
     "qch_fill_request": t_qch_fill_request();
     "qch_exit_request": t_qch_exit_request();
+    "qch_exit_withdraw": t_qch_exit_withdraw();
     "qch_reset_retained": t_qch_reset_retained();
     "reset_first_cycle": t_reset_first_cycle();
     "qch_toggle": t_qch_toggle();
@@ -843,6 +844,46 @@ task automatic t_qch_exit_request();
   end
   check_log();
   summary = "retention requests in a scrub and a fill exit pass denied; the passes completed";
+endtask
+
+// a retention request in an exit pass, withdrawn before the pass ends: the bank goes back to the
+// pass without denying and runs when it ends
+task automatic t_qch_exit_withdraw();
+  start_all();
+  for (int mode = 0; mode < 2; mode++) begin
+    bit          acc;
+    bit          den;
+    int          b;
+    longint      w;
+    logic [31:0] m;
+    b = (5 + mode) % BANKS;
+    w = u_model.word_at(b, ROWS - 5);
+    plant_data(w, 1, 30 + mode);
+    retain_bank(b);
+    apb_rd(REG_EXIT_MODE, m);
+    m[b] = mode;
+    apb_wr(REG_EXIT_MODE, m);
+    u_model.bank_pass(b, mode, 4 * ROWS + 2000);
+    qreqn_set[b] <= 1'b1;
+    while (q_acceptn[b] !== 1'b1) @(posedge clk);
+    repeat (8) @(posedge clk);
+    u_model.bank_run_known = 0;
+    q_request_stop(b, acc, den);
+    n_checks++;
+    if (acc || !den)
+      `SK_ERR(("qch_exit_withdraw: bank %0d accepted %0d denied %0d in its %s exit", b, acc, den,
+               mode ? "fill" : "scrub"));
+    q_request_run(b);
+    reg_expect(REG_IN_PASS, 32'h1 << b, 32'h1 << b, "qch_exit_withdraw: still in the exit pass");
+    wait_running(all_banks(), 5 * ROWS + 200);
+    q_expect(b, 1'b1, 1'b0, "after the exit pass with the request withdrawn");
+    reg_expect(REG_IN_PASS, 32'h1 << b, 0, "qch_exit_withdraw: after the exit pass");
+    check_stored(w, "qch_exit_withdraw");
+    read_word(0, 1, w);
+    quiesce();
+  end
+  check_log();
+  summary = "retention requests withdrawn in a scrub and a fill exit pass; the passes completed";
 endtask
 
 // block reset with a bank retained: it stays stopped until qreqn rises, then fills
