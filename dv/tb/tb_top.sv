@@ -24,7 +24,8 @@ module tb #(
   // clock, reset, cycle count
   logic        clk;
   logic        rst_n;
-  logic [63:0] cycle;
+  // set before any process starts, since the model's time-0 reset reads it
+  logic [63:0] cycle = '0;
   int          n_err;
   int          n_checks;
   bit          armed;
@@ -448,24 +449,12 @@ module tb #(
   string summary;
 
   `include "sk_tb_tasks.svh"
-  `include "sk_tests_axi.svh"
-  `include "sk_tests_order.svh"
-  `include "sk_tests_ecc.svh"
-  `include "sk_tests_regs.svh"
-  `include "sk_tests_perf.svh"
-  `include "sk_tests_scrub.svh"
-  `include "sk_tests_inject.svh"
-  `include "sk_tests_dev_scrub.svh"
-  `include "sk_tests_dev_pwr.svh"
-  `include "sk_tests_dev_inject.svh"
-  `include "sk_tests_dev_errlog.svh"
-  `include "sk_tests_alloc.svh"
-  `include "sk_tests_qactive.svh"
+  // test classes of this build and their dispatch, written by make
+  `include "sk_tb_group.svh"
 
   initial begin
     n_err = 0;
     n_checks = 0;
-    cycle = 0;
     inj_strap = 1'b0;
     qreqn_set = '1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

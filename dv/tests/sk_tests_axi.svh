@@ -1,5 +1,7 @@
 // port-level tests: bursts, sizes, errors, reset
 
+class sk_tests_axi extends sk_tb_steps;
+
 task automatic t_smoke();
   start_all();
   for (int p = 0; p < PORTS; p++) begin
@@ -317,10 +319,14 @@ task automatic t_illegal();
   axi_write(0, 5, pg + 256, 16, MAX_SIZE, B_FIXED, 0, dq[0:16], sq[0:16]);
   axi_read(1 % PORTS, 6, pg + 4096 - 2 * STRB_W, 3, MAX_SIZE, B_INCR);
   axi_write(1 % PORTS, 6, pg + 4096 - 2 * STRB_W, 3, MAX_SIZE, B_INCR, 0, dq[0:3], sq[0:3]);
+  // the reserved burst type
+  axi_read(2 % PORTS, 13, pg + 2048, 1, MAX_SIZE, 2'b11);
+  axi_write(2 % PORTS, 13, pg + 2048, 1, MAX_SIZE, 2'b11, 0, dq[0:1], sq[0:1]);
   quiesce();
   // the words those bursts would have touched keep their data
   axi_read(0, 7, pg, 15, MAX_SIZE, B_INCR);
   axi_read(0, 7, pg + 4096, 3, MAX_SIZE, B_INCR);
+  axi_read(0, 7, pg + 2048, 1, MAX_SIZE, B_INCR);
   quiesce();
   // wlast early on beat 1 of 4, and missing on beat 3 of 4 with one more beat carrying it
   axi_write(2 % PORTS, 8, pg + 512, 3, MAX_SIZE, B_INCR, 0, dq[0:1], sq[0:1], 1);
@@ -336,7 +342,7 @@ task automatic t_illegal();
   axi_read(0, 12, pg + 1536, 3, MAX_SIZE, B_INCR);
   quiesce();
   check_log();
-  summary = "illegal size, wrap, fixed and 4 KiB bursts, wlast early and late";
+  summary = "illegal size, wrap, fixed, 4 KiB and reserved-type bursts, wlast early and late";
 endtask
 
 // reset in mid-traffic, then an access in the first cycle after reset
@@ -369,3 +375,22 @@ task automatic t_reset_traffic();
   check_log();
   summary = "three resets under random traffic, accesses in the first cycle after each";
 endtask
+
+task automatic t_dispatch_axi(input string name, inout bit found);
+  case (name)
+    "smoke": t_smoke();
+    "random": t_random();
+    "bursts": t_bursts();
+    "narrow": t_narrow();
+    "wrap_top": t_wrap_top();
+    "decerr": t_decerr();
+    "exclusive": t_exclusive();
+    "zero_strobe": t_zero_strobe();
+    "illegal": t_illegal();
+    "reset_traffic": t_reset_traffic();
+    default: return;
+  endcase
+  found = 1;
+endtask
+
+endclass

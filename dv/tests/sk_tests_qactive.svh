@@ -6,6 +6,8 @@ localparam int QA_QUEUE = 16;
 
 int qa_cap;
 
+class sk_tests_qactive extends sk_tb_steps;
+
 // bursts accepted on the stream of port p: reads or writes
 function automatic int qa_done(input int p, input bit wr);
   return wr ? c_aw_done[p] : c_ar_done[p];
@@ -338,3 +340,5 @@ task automatic t_dispatch_qactive(input string name, inout bit found);
     default: found = 0;
   endcase
 endtask
+
+endclass

@@ -1,5 +1,34 @@
 // poison, patrol scrubber, q-channel corner cases and the cube throughput target
 
+// port load kept on the banks while flag runs is set: kind 0 the whole cube, kind 1 the first
+// LOAD_BANKS banks
+localparam int LOAD_BANKS = 4;
+bit     load_on;
+int     load_kind;
+longint load_ops;
+
+// ---------------------------------------------------------------------------------------------
+// cube throughput with the patrol on
+//
+// The cube is range-major: sample (r, c, v) of 4 bytes, range bin r < 256, chirp c < 128 and
+// virtual channel v, sits at byte address ((v * 128 + c) * 256 + r) * 4. A range line of one
+// chirp and channel is 1 KiB (32 words), so the range stride is 4 bytes, the chirp stride 1 KiB
+// and the channel stride 128 KiB. The full build holds 32 channels, the small build one.
+//
+// Every port writes range lines, each as two 16-beat INCR bursts of whole words. The target load
+// reads 16-beat INCR bursts in sequences of 16 whose start addresses step by the chirp stride:
+// burst k of a sequence reads the 16 words of half a range line of chirp c0 + k. The corner-turn
+// load instead reads one word down 16 chirps as 16 single-beat reads 1 KiB apart.
+localparam longint CUBE_RANGE_B = 4;
+localparam longint CUBE_CHIRP_B = 256 * CUBE_RANGE_B;
+localparam longint CUBE_CHAN_B = 128 * CUBE_CHIRP_B;
+bit          cube_feed;
+int          cube_frames;
+int unsigned cube_len       [$];
+longint      cube_pass_last [$];
+
+class sk_tests_scrub extends sk_tb_steps;
+
 task automatic t_dispatch_scrub(input string name, inout bit found);
   found = 1;
   case (name)
@@ -23,6 +52,7 @@ task automatic t_dispatch_scrub(input string name, inout bit found);
     "qch_patrol_error": t_qch_patrol_error();
     "qch_fill_request": t_qch_fill_request();
     "qch_exit_request": t_qch_exit_request();
+    "qch_exit_withdraw": t_qch_exit_withdraw();
     "qch_reset_retained": t_qch_reset_retained();
     "reset_first_cycle": t_reset_first_cycle();
     "qch_toggle": t_qch_toggle();
@@ -35,7 +65,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // poison
-
 task automatic t_poison_read();
   start_all();
   for (int k = 0; k < 8; k++) begin
@@ -166,7 +195,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // patrol
-
 // the patrol registers: access, lock and the values the specification fixes
 task automatic t_patrol_regs();
   logic [31:0] v;
@@ -434,13 +462,6 @@ task automatic t_patrol_stop();
   summary = "a stopped pass is not counted and leaves later words; a restart begins at word 0";
 endtask
 
-// port load kept on the banks while flag runs is set: kind 0 the whole cube, kind 1 the first
-// LOAD_BANKS banks
-localparam int LOAD_BANKS = 1;
-bit     load_on;
-int     load_kind;
-longint load_ops;
-
 task automatic load_run();
   int n;
   n = 0;
@@ -560,7 +581,6 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // corner cases
-
 // partial writes timed at the patrol's visits to words with a stored error
 task automatic t_scrub_wb_race();
   longint      ws   [$];
@@ -580,7 +600,8 @@ task automatic t_scrub_wb_race();
   foreach (ws[i]) begin
     logic [STRB_W-1:0] s;
     longint at;
-    at = t0 + ws[i] + $urandom_range(16) - 8;
+    // the patrol reads at most every second cycle, so word w is visited about 2 w cycles in
+    at = t0 + 2 * ws[i] + $urandom_range(16) - 4;
     while (cycle < at) @(posedge clk);
     s = '0;
     s[i%STRB_W] = 1'b1;
@@ -827,6 +848,46 @@ task automatic t_qch_exit_request();
   summary = "retention requests in a scrub and a fill exit pass denied; the passes completed";
 endtask
 
+// a retention request in an exit pass, withdrawn before the pass ends: the bank goes back to the
+// pass without denying and runs when it ends
+task automatic t_qch_exit_withdraw();
+  start_all();
+  for (int mode = 0; mode < 2; mode++) begin
+    bit          acc;
+    bit          den;
+    int          b;
+    longint      w;
+    logic [31:0] m;
+    b = (5 + mode) % BANKS;
+    w = u_model.word_at(b, ROWS - 5);
+    plant_data(w, 1, 30 + mode);
+    retain_bank(b);
+    apb_rd(REG_EXIT_MODE, m);
+    m[b] = mode;
+    apb_wr(REG_EXIT_MODE, m);
+    u_model.bank_pass(b, mode, 4 * ROWS + 2000);
+    qreqn_set[b] <= 1'b1;
+    while (q_acceptn[b] !== 1'b1) @(posedge clk);
+    repeat (8) @(posedge clk);
+    u_model.bank_run_known = 0;
+    q_request_stop(b, acc, den);
+    n_checks++;
+    if (acc || !den)
+      `SK_ERR(("qch_exit_withdraw: bank %0d accepted %0d denied %0d in its %s exit", b, acc, den,
+               mode ? "fill" : "scrub"));
+    q_request_run(b);
+    reg_expect(REG_IN_PASS, 32'h1 << b, 32'h1 << b, "qch_exit_withdraw: still in the exit pass");
+    wait_running(all_banks(), 5 * ROWS + 200);
+    q_expect(b, 1'b1, 1'b0, "after the exit pass with the request withdrawn");
+    reg_expect(REG_IN_PASS, 32'h1 << b, 0, "qch_exit_withdraw: after the exit pass");
+    check_stored(w, "qch_exit_withdraw");
+    read_word(0, 1, w);
+    quiesce();
+  end
+  check_log();
+  summary = "retention requests withdrawn in a scrub and a fill exit pass; the passes completed";
+endtask
+
 // block reset with a bank retained: it stays stopped until qreqn rises, then fills
 task automatic t_qch_reset_retained();
   int     b;
@@ -959,30 +1020,9 @@ task automatic t_qch_deny_again();
   summary = "a denied request withdrawn, then a new request on the idle bank accepted and exited";
 endtask
 
-// ---------------------------------------------------------------------------------------------
-// cube throughput with the patrol on
-//
-// The cube is range-major: sample (r, c, v) of 4 bytes, range bin r < 256, chirp c < 128 and
-// virtual channel v, sits at byte address ((v * 128 + c) * 256 + r) * 4. A range line of one
-// chirp and channel is 1 KiB (32 words), so the range stride is 4 bytes, the chirp stride 1 KiB
-// and the channel stride 128 KiB. The full build holds 32 channels, the small build one.
-//
-// Every port writes range lines, each as two 16-beat INCR bursts of whole words. The target load
-// reads 16-beat INCR bursts in sequences of 16 whose start addresses step by the chirp stride:
-// burst k of a sequence reads the 16 words of half a range line of chirp c0 + k. The corner-turn
-// load instead reads one word down 16 chirps as 16 single-beat reads 1 KiB apart.
-localparam longint CUBE_RANGE_B = 4;
-localparam longint CUBE_CHIRP_B = 256 * CUBE_RANGE_B;
-localparam longint CUBE_CHAN_B = 128 * CUBE_CHIRP_B;
-
 function automatic longint cube_addr(input int r, input int c, input int v);
   return longint'(v) * CUBE_CHAN_B + longint'(c) * CUBE_CHIRP_B + longint'(r) * CUBE_RANGE_B;
 endfunction
-
-bit          cube_feed;
-int          cube_frames;
-int unsigned cube_len       [$];
-longint      cube_pass_last [$];
 
 // port p writes the range lines (c, v) with (v * 128 + c) % PORTS == p; its reads are spread
 // over the cube as below, so all ports together read every word of every channel in turn
@@ -1163,3 +1203,5 @@ task automatic t_throughput_cube(input bit corner);
       PATROL_SHARE
   );
 endtask
+
+endclass
