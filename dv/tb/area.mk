@@ -65,8 +65,8 @@ tb_seed  = $(call tb_field,$(1),3)
 tb_plus  = $(wordlist 4,99,$(shell awk '$$1 == "$(1)" {print; exit}' $(TB_LIST)))
 
 # the test and model coroutines are large, and the compiler takes several times longer on them
-# at its usual optimization level than at TB_VL_OPT
-TB_VL_OPT   ?= -O0
+# at its usual optimization level (-Os) than at TB_VL_OPT
+TB_VL_OPT   ?= -O1
 TB_VL_FLAGS := --binary --timing --assert -j $(JOBS) --top-module tb -Wno-fatal -Wno-lint \
                -Wno-style -Wno-TIMESCALEMOD --x-initial unique --x-assign unique \
                --unroll-count 4 --unroll-stmts 64 -MAKEFLAGS "OPT_FAST=$(TB_VL_OPT) OPT_SLOW=-O0"
