@@ -876,12 +876,20 @@ one cycle, the lowest-numbered source is captured and ``OVERFLOW`` is set.
 The arbiter weights of ``WRR_WEIGHT0`` and ``WRR_WEIGHT1`` belong to the requesters of the banks:
 port p's read stream is requester p, its write stream requester ``PORTS + p``, the
 read-modify-write engine requester ``2 x PORTS`` and the scrubber requester ``2 x PORTS + 1``. A
-weight of 0 counts as 1. A bank serves first the requesters whose oldest waiting word is in that
-bank, counting the read-modify-write engine and the scrubber always among them, and shares its
-accesses among those by weight. Requesters that keep asking for one bank and for no other share its
-accesses in proportion to their weights, and one requester alone gets an access every cycle. The
-scrubber's urgent accesses (see Patrol scrubber) are granted ahead of the weighted order and not
-counted.
+weight of 0 counts as 1. A bank serves first the requesters whose oldest eligible word (a bank
+access whose word is not locked, whose bank runs and which has no older word of the same bank in
+its stream) is in that bank, counting the read-modify-write engine and the scrubber always among
+them, and shares its accesses among those by weight. Requesters that keep asking for one bank and
+for no other share its accesses in proportion to their weights, within 5 % over 4,096 accesses, and
+one requester alone gets an access every cycle. The scrubber's urgent accesses (see Patrol
+scrubber) are granted ahead of the weighted order and not counted. The order among the head
+requesters of a bank is otherwise free, and a verifier checks it only through the shares and the
+bound below.
+
+A port stream's oldest eligible word is accepted at its bank within the sum of the other
+requesters' weights in non-urgent accepted grants of that bank, plus the scrubber's urgent grants
+there (at most one every second cycle). Each time the stream accepts an older word of its own
+instead, whose grant arrived just before its word was locked, the bound starts again.
 
 Every configuration register is held in two copies that are compared every cycle. A mismatch sets
 ``STATUS.CFG_MISMATCH`` and ``alarm_cfg``. ``CFG_LOCK`` is cleared only by reset.

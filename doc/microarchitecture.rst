@@ -231,9 +231,13 @@ When no head requester asks, all requesters asking are kept. It grants the first
 in requester order from the pointer, wrapping after ``NREQ - 1``. When that grant is accepted,
 the pointer moves to the granted requester and its count goes up by one, starting from zero when
 the pointer moved. Once the count reaches ``WEIGHT[r]`` (a weight of 0 counting as 1), the pointer
-moves one past the requester and the count is cleared. A grant that is not accepted leaves pointer
-and count as they were. When ``scrub_urgent`` is high and the scrubber requests a bank, that bank
-grants the scrubber, and that access changes neither pointer nor count.
+moves one past the requester and the count is cleared. The test is count at or above the weight,
+so a weight lowered in the middle of a run ends the run at the next accepted grant. A grant that
+is not accepted leaves pointer and count as they were. When ``scrub_urgent`` is high and the
+scrubber requests a bank, that bank grants the scrubber, and that access changes neither pointer
+nor count. A grant is marked urgent when it is decided, with the grant register, so a change of
+``scrub_urgent`` between the decision and the accept does not change how it is counted. The
+scrubber's exit-pass accesses are granted and counted like its patrol reads.
 
 Grants are registered. The arbiter decides with the pointer and count it will have if the
 registered grant is accepted, and commits them only when the grant is accepted. In the accept
@@ -243,15 +247,19 @@ bank's input register is loaded.
 The two rules keep the banks from granting in step. A requester usually holds grants of several
 banks and accepts one, and the banks it declined keep their pointers on it while the bank it
 accepted moves on, so their next grants go to different requesters. A grant to a head requester is
-for that requester's oldest eligible entry, and the window accepts it ahead of any other grant.
-The one exception is a head entry accepted in the cycle before: the head bank's grant then belongs
-to the next entry of that bank, asked for through its second eligible bit, and an older entry of
-another bank may be accepted instead.
+for that requester's oldest eligible entry. The window always accepts its oldest entry holding a
+grant, which is the head entry with two exceptions. After a head entry was accepted in the cycle
+before, the head bank's grant belongs to the next entry of that bank, asked for through its second
+eligible bit, and an older entry of another bank may be accepted instead. An older entry whose
+grant arrived in the cycle its word was locked (the case of Window and eligibility) is also
+accepted first, and the head grant is dropped.
 
-Among the head requesters of a bank the pointer passes every requester within the sum of their
-weights in accepted grants, so a port stream's head entry is granted and accepted in bounded time
-unless the scrubber's guaranteed slot or the lock holds it, and every other entry becomes a head
-entry in its turn.
+A port stream's head entry is accepted within the sum of the other requesters' weights in
+non-urgent accepted grants of its bank, plus the scrubber's urgent grants there, because the
+pointer passes every requester once per turn and a requester that becomes a head requester during
+the wait takes at most its weight. The bound starts again each time the head grant is dropped for
+an older entry as above (at most ``WIN_N - 1`` times). Every other entry becomes a head entry in
+its turn.
 
 Requesters that ask for one bank and for no other are head requesters of it, so they share its
 accesses in proportion to their weights, and one requester alone gets an access every cycle,
