@@ -880,7 +880,7 @@ weight of 0 counts as 1. A bank serves first the requesters whose oldest eligibl
 access whose word is not locked, whose bank runs and which has no older word of the same bank in
 its stream) is in that bank, counting the read-modify-write engine and the scrubber always among
 them, and shares its accesses among those by weight. Requesters that keep asking for one bank and
-for no other share its accesses in proportion to their weights, within 5 % over 4,096 accesses, and
+for no other share its accesses in proportion to their weights, each within 5 % of its weight share over 8,000 cycles, and
 one requester alone gets an access every cycle. The scrubber's urgent accesses (see Patrol
 scrubber) are granted ahead of the weighted order and not counted. The order among the head
 requesters of a bank is otherwise free, and a verifier checks it only through the shares and the
