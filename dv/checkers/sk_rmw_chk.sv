@@ -55,11 +55,7 @@ module sk_rmw_chk #(
     issue_valid,
     issue_idx,
     last_idx_q,
-    lock_wait,
-    in_port_word,
-    in_scrub_word,
-    in_inj_word,
-    rmw_ln_status
+    lock_wait
 );
 
   `include "sk_params.vh"
@@ -127,10 +123,6 @@ module sk_rmw_chk #(
   input logic [HAZ_W-1:0] issue_idx;
   input logic [HAZ_W-1:0] last_idx_q;
   input logic [NREQ*HAZ_N-1:0] lock_wait;
-  input logic [PORTS*WORD_W-1:0] in_port_word;
-  input logic [WORD_W-1:0] in_scrub_word;
-  input logic [WORD_W-1:0] in_inj_word;
-  input logic [2:0] rmw_ln_status;
 
   logic [NSRC-1:0] chk_ready;
   logic [NSRC-1:0] chk_valid;
@@ -583,9 +575,5 @@ bind sk_rmw sk_rmw_chk #(
     .issue_valid     (issue_valid),
     .issue_idx       (issue_idx),
     .last_idx_q      (last_idx_q),
-    .lock_wait       (lock_wait),
-    .in_port_word    (in_port_word),
-    .in_scrub_word   (in_scrub_word),
-    .in_inj_word     (in_inj_word),
-    .rmw_ln_status   (rmw_ln_status)
+    .lock_wait       (lock_wait)
 );
