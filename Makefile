@@ -8,7 +8,7 @@ JOBS   ?= $(shell nproc)
 BUILDS := default w128 t3 b4 b32 p1 pnr4
 MODELS := dv/models/models.f
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants venv clean
+.PHONY: all lint lint-verilator lint-slang test elab formal mutants venv clean
 all: lint test elab
 
 # python environment with galois, made here and nowhere else
@@ -41,9 +41,15 @@ elab:
 # every single test run, for a parallel make of the whole suite: each fragment adds its own
 TEST_TARGETS :=
 LEAF_TESTS =
-include $(wildcard dv/*/area.mk) $(wildcard model/area.mk) $(wildcard syn/area.mk)
+# unit proofs beyond the codec: each formal fragment adds its own
+FORMAL_TARGETS :=
+include $(wildcard dv/*/area.mk) $(wildcard model/area.mk) $(wildcard syn/area.mk) \
+        $(wildcard formal/*/area.mk)
 
 test: $(TEST_TARGETS)
+
+formal:
+	@$(call run_leaves,formal-codec $(FORMAL_TARGETS))
 
 # recipe of an aggregate target: every leaf of the list runs, then the counts decide
 run_leaves = pass=0; fail=0; \
