@@ -1,0 +1,60 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+cover: mode cover
+cover: depth 24
+timeout 1500
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_axi_addr.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_rmw.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
+prep -top sk_ecc_fv
+async2sync
+flatten
+
+[files]
+include/sk_bch.vh @RTL@/include/sk_bch.vh
+include/sk_bch_stages.vh @RTL@/include/sk_bch_stages.vh
+include/sk_bch_tables.vh @RTL@/include/sk_bch_tables.vh
+include/sk_hash.vh @RTL@/include/sk_hash.vh
+include/sk_params.vh @RTL@/include/sk_params.vh
+include/sk_regs_map.vh @RTL@/include/sk_regs_map.vh
+@RTL@/sk_bch_syn.v
+@RTL@/sk_bch_loc.v
+@RTL@/sk_bch_chien.v
+@RTL@/sk_bch_satsum.v
+@RTL@/sk_bch_enc.v
+@RTL@/sk_bch_dec.v
+@RTL@/sk_fifo.v
+@RTL@/sk_sync3.v
+@RTL@/sk_reset_sync.v
+@RTL@/sk_sram_1p.v
+@RTL@/sk_rf_1r1w.v
+@RTL@/sk_axi_addr.v
+@RTL@/sk_axi_rd.v
+@RTL@/sk_axi_wr.v
+@RTL@/sk_axi_port.v
+@RTL@/sk_xbar_win.v
+@RTL@/sk_xbar_wrr.v
+@RTL@/sk_xbar.v
+@RTL@/sk_bank.v
+@RTL@/sk_pwr.v
+@RTL@/sk_scrub.v
+@RTL@/sk_rob_skid.v
+@RTL@/sk_rob.v
+@RTL@/sk_inject.v
+@RTL@/sk_rmw.v
+@RTL@/sk_errlog.v
+@RTL@/sk_regs_shadow.v
+@RTL@/sk_regs.v
+@RTL@/sk_ecc_top.v
+@FV@/fakeram7_2048x39.sv
+@FV@/fakeregfile_64x64.sv
+@FV@/sk_clock_gate.sv
+@FV@/sk_ecc_fv.sv
