@@ -17,12 +17,26 @@ module sk_xbar_chk #(
     xb_gnt,
     xb_acc_valid,
     xb_acc_bank,
+    xb_acc_we,
+    xb_acc_row,
+    xb_acc_code,
+    xb_acc_tag,
     scrub_urgent,
     bk_in_valid,
+    bk_in_we,
+    bk_in_row,
+    bk_in_code,
     bk_in_src,
+    bk_in_tag,
     bk_out_valid,
     bk_out_src,
-    ln_valid
+    bk_out_tag,
+    bk_out_code,
+    bk_out_row,
+    ln_valid,
+    ln_code,
+    ln_fold,
+    ln_tag
 );
 
   `include "sk_params.vh"
@@ -33,16 +47,38 @@ module sk_xbar_chk #(
   input logic [NREQ*BANKS-1:0] xb_gnt;
   input logic [NREQ-1:0] xb_acc_valid;
   input logic [NREQ*BANK_W-1:0] xb_acc_bank;
+  input logic [NREQ-1:0] xb_acc_we;
+  input logic [NREQ*ROW_W-1:0] xb_acc_row;
+  input logic [NREQ*STORED_W-1:0] xb_acc_code;
+  input logic [NREQ*TAG_W-1:0] xb_acc_tag;
   input logic scrub_urgent;
   input logic [BANKS-1:0] bk_in_valid;
+  input logic [BANKS-1:0] bk_in_we;
+  input logic [BANKS*ROW_W-1:0] bk_in_row;
+  input logic [BANKS*STORED_W-1:0] bk_in_code;
   input logic [BANKS*REQ_W-1:0] bk_in_src;
+  input logic [BANKS*TAG_W-1:0] bk_in_tag;
   input logic [BANKS-1:0] bk_out_valid;
   input logic [BANKS*REQ_W-1:0] bk_out_src;
+  input logic [BANKS*TAG_W-1:0] bk_out_tag;
+  input logic [BANKS*STORED_W-1:0] bk_out_code;
+  input logic [BANKS*ROW_W-1:0] bk_out_row;
   input logic [LANES-1:0] ln_valid;
+  input logic [LANES*STORED_W-1:0] ln_code;
+  input logic [LANES*WORD_W-1:0] ln_fold;
+  input logic [LANES*TAG_W-1:0] ln_tag;
 
   logic [ BANKS*NREQ-1:0] chk_gnt_of_bank;
   logic [ NREQ*BANKS-1:0] chk_in_of_req;
   logic [LANES*BANKS-1:0] chk_ret;
+
+  // what each lane should take next cycle: the fields of the one bank returning to it
+  logic [LANES*STORED_W-1:0] chk_ret_code;
+  logic [LANES*WORD_W-1:0] chk_ret_fold;
+  logic [LANES*TAG_W-1:0] chk_ret_tag;
+  logic [LANES*STORED_W-1:0] chk_ret_code_q;
+  logic [LANES*WORD_W-1:0] chk_ret_fold_q;
+  logic [LANES*TAG_W-1:0] chk_ret_tag_q;
 
   function automatic int chk_lane_req(input int lane);
     if (lane == LANE_RMW) return REQ_RMW;
@@ -62,6 +98,27 @@ module sk_xbar_chk #(
     end
   end
 
+  always_comb begin
+    chk_ret_code = '0;
+    chk_ret_fold = '0;
+    chk_ret_tag  = '0;
+    for (int l = 0; l < LANES; l++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (chk_ret[l*BANKS+b]) begin
+          chk_ret_code[l*STORED_W+:STORED_W] = bk_out_code[b*STORED_W+:STORED_W];
+          chk_ret_fold[l*WORD_W+:WORD_W] = {bk_out_row[b*ROW_W+:ROW_W], BANK_W'(b)};
+          chk_ret_tag[l*TAG_W+:TAG_W] = bk_out_tag[b*TAG_W+:TAG_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chk_ret_code_q <= chk_ret_code;
+    chk_ret_fold_q <= chk_ret_fold;
+    chk_ret_tag_q  <= chk_ret_tag;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(xb_gnt));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({bk_in_valid, ln_valid}));
 
@@ -78,6 +135,17 @@ module sk_xbar_chk #(
                            xb_gnt[int'(bk_in_src[gb*REQ_W+:REQ_W])*BANKS+gb] &&
                            xb_acc_valid[bk_in_src[gb*REQ_W+:REQ_W]] &&
                            xb_acc_bank[int'(bk_in_src[gb*REQ_W+:REQ_W])*BANK_W+:BANK_W] == gb);
+
+      // the bank takes the fields of the requester it names
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       bk_in_valid[gb] |->
+                           bk_in_we[gb] == xb_acc_we[bk_in_src[gb*REQ_W+:REQ_W]] &&
+                           bk_in_row[gb*ROW_W+:ROW_W] ==
+                               xb_acc_row[int'(bk_in_src[gb*REQ_W+:REQ_W])*ROW_W+:ROW_W] &&
+                           bk_in_code[gb*STORED_W+:STORED_W] ==
+                               xb_acc_code[int'(bk_in_src[gb*REQ_W+:REQ_W])*STORED_W+:STORED_W] &&
+                           bk_in_tag[gb*TAG_W+:TAG_W] ==
+                               xb_acc_tag[int'(bk_in_src[gb*REQ_W+:REQ_W])*TAG_W+:TAG_W]);
 
       // the scrubber's guaranteed slot
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -110,6 +178,11 @@ module sk_xbar_chk #(
     for (genvar gl = 0; gl < LANES; gl++) begin : g_lane
       // at most one bank returns to a lane, and the lane register follows it
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_ret[gl*BANKS+:BANKS]));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ln_valid[gl] |->
+                           ln_code[gl*STORED_W+:STORED_W] == chk_ret_code_q[gl*STORED_W+:STORED_W] &&
+                           ln_fold[gl*WORD_W+:WORD_W] == chk_ret_fold_q[gl*WORD_W+:WORD_W] &&
+                           ln_tag[gl*TAG_W+:TAG_W] == chk_ret_tag_q[gl*TAG_W+:TAG_W]);
       assert property (@(posedge clk) disable iff (!rst_n) ln_valid[gl] == ($past(
           |chk_ret[gl*BANKS+:BANKS]
       ) && $past(
@@ -139,10 +212,24 @@ bind sk_xbar sk_xbar_chk #(
     .xb_gnt      (xb_gnt),
     .xb_acc_valid(xb_acc_valid),
     .xb_acc_bank (xb_acc_bank),
+    .xb_acc_we   (xb_acc_we),
+    .xb_acc_row  (xb_acc_row),
+    .xb_acc_code (xb_acc_code),
+    .xb_acc_tag  (xb_acc_tag),
     .scrub_urgent(scrub_urgent),
     .bk_in_valid (bk_in_valid),
+    .bk_in_we    (bk_in_we),
+    .bk_in_row   (bk_in_row),
+    .bk_in_code  (bk_in_code),
     .bk_in_src   (bk_in_src),
+    .bk_in_tag   (bk_in_tag),
     .bk_out_valid(bk_out_valid),
     .bk_out_src  (bk_out_src),
-    .ln_valid    (ln_valid)
+    .bk_out_tag  (bk_out_tag),
+    .bk_out_code (bk_out_code),
+    .bk_out_row  (bk_out_row),
+    .ln_valid    (ln_valid),
+    .ln_code     (ln_code),
+    .ln_fold     (ln_fold),
+    .ln_tag      (ln_tag)
 );

@@ -22,6 +22,7 @@ module sk_xbar_win_chk #(
     win_gnt,
     win_acc_valid,
     win_acc_bank,
+    win_acc_row,
     win_rmw_valid,
     win_rmw_ready,
     win_pend,
@@ -55,6 +56,7 @@ module sk_xbar_win_chk #(
   input logic [BANKS-1:0] win_gnt;
   input logic win_acc_valid;
   input logic [BANK_W-1:0] win_acc_bank;
+  input logic [ROW_W-1:0] win_acc_row;
   input logic win_rmw_valid;
   input logic win_rmw_ready;
   input logic [BANKS-1:0] win_pend;
@@ -102,6 +104,12 @@ module sk_xbar_win_chk #(
   logic [BANKS-1:0] chk_acc_boh;
   logic [3:0] chk_count;
 
+  // push serial of every entry, kept apart from the window's age matrix
+  logic [31:0] chk_pushes;
+  logic [31:0] chk_serial[WIN_N];
+  logic [WIN_N-1:0] chk_leave;
+  logic [WIN_N-1:0] chk_jumps;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_lock_v1 <= '0;
@@ -119,6 +127,31 @@ module sk_xbar_win_chk #(
       chk_run2    <= chk_run1;
       chk_req1    <= win_req;
       chk_live    <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pushes <= '0;
+    end else if (push_fire) begin
+      chk_pushes <= chk_pushes + 1;
+      for (int i = 0; i < WIN_N; i++) begin
+        if (push_oh[i]) chk_serial[i] <= chk_pushes;
+      end
+    end
+  end
+
+  // an entry leaving by a bank access or by the hand-off to the rmw intake jumps an entry of
+  // its bank pushed before it
+  always_comb begin
+    for (int i = 0; i < WIN_N; i++) begin
+      chk_leave[i] = acc_oh[i] || (win_off_q[i] && win_rmw_ready);
+      chk_jumps[i] = 1'b0;
+      for (int j = 0; j < WIN_N; j++) begin
+        if (j != i && win_vld_q[j] && chk_serial[j] < chk_serial[i] &&
+            win_bank_q[j*BANK_W+:BANK_W] == win_bank_q[i*BANK_W+:BANK_W])
+          chk_jumps[i] = 1'b1;
+      end
     end
   end
 
@@ -269,6 +302,13 @@ module sk_xbar_win_chk #(
           win_part_q[gi]
       ));
 
+      // per bank, entries leave in push order, and an access carries its own row
+      assert property (@(posedge clk) disable iff (!rst_n) chk_leave[gi] |-> !chk_jumps[gi]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       win_rmw_valid && rmw_oh[gi] && !win_rmw_ready |-> !chk_jumps[gi]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       acc_oh[gi] |-> win_acc_row == win_word_q[gi*WORD_W+BANK_W+:ROW_W]);
+
       // a grant is held by the oldest entry of its bank, a bank access
       assert property (@(posedge clk) disable iff (!rst_n) chk_held[gi] |-> !win_part_q[gi]);
 
@@ -324,6 +364,7 @@ bind sk_xbar_win sk_xbar_win_chk #(
     .win_gnt       (win_gnt),
     .win_acc_valid (win_acc_valid),
     .win_acc_bank  (win_acc_bank),
+    .win_acc_row   (win_acc_row),
     .win_rmw_valid (win_rmw_valid),
     .win_rmw_ready (win_rmw_ready),
     .win_pend      (win_pend),
