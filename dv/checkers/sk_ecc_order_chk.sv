@@ -21,6 +21,7 @@ module sk_ecc_order_chk #(
     input logic [PORTS-1:0] s_axi_wready,
     input logic [PORTS*DATA_W-1:0] s_axi_wdata,
     input logic [PORTS*DATA_W/8-1:0] s_axi_wstrb,
+    input logic [PORTS-1:0] s_axi_wlast,
     input logic [PORTS-1:0] s_axi_bvalid,
     input logic [PORTS-1:0] s_axi_bready,
     input logic [PORTS*ID_W-1:0] s_axi_bid,
@@ -39,7 +40,8 @@ module sk_ecc_order_chk #(
     input logic [PORTS*2-1:0] s_axi_rresp,
     input logic [PORTS-1:0] s_axi_rlast,
     input logic [PORTS-1:0] s_axi_rpoison,
-    input logic [BANKS-1:0] fill_start
+    input logic [BANKS-1:0] fill_start,
+    input logic ij_unlocked
 );
 
   `include "sk_params.vh"
@@ -66,6 +68,8 @@ module sk_ecc_order_chk #(
   // writes to one byte that overlap in time may land in either order, so a byte holds the set
   // of values that the writes of its last busy period can have left
   bit [255:0] period_set[longint unsigned];
+  bit period_bad[longint unsigned];
+  bit inj_seen;
   bit [255:0] visible[longint unsigned];
   int unsigned in_flight[longint unsigned];
 
@@ -111,6 +115,9 @@ module sk_ecc_order_chk #(
       end
       visible.delete();
       in_flight.delete();
+      period_set.delete();
+      period_bad.delete();
+      inj_seen = 1'b0;
       chk_stale_port <= '0;
       chk_lost_port  <= '0;
     end else begin
@@ -181,19 +188,22 @@ module sk_ecc_order_chk #(
         if (s_axi_wvalid[p] && s_axi_wready[p] && wbeat_burst[p] < wq[p].size()) begin
           automatic int unsigned b = wbeat_burst[p];
           automatic int unsigned n = wq[p][b].done;
-          automatic longint unsigned lane_base = wq[p][b].addr[n] & ~longint'(STRB_W - 1);
-          automatic longint unsigned active[$];
-          // strobes outside the beat's active lanes are ignored
-          chk_beat_bytes(wq[p][b].addr[n], wq[p][b].size, active);
-          for (int k = 0; k < active.size(); k++) begin
-            automatic int lane = int'(active[k] - lane_base);
-            if (s_axi_wstrb[p*STRB_W+lane]) begin
-              wq[p][b].wbyte.push_back(active[k]);
-              wq[p][b].wval.push_back(s_axi_wdata[p*DATA_W+lane*8+:8]);
+          // beats past the burst's length are dropped, and WLAST ends the burst
+          if (n < wq[p][b].beats) begin
+            automatic longint unsigned lane_base = wq[p][b].addr[n] & ~longint'(STRB_W - 1);
+            automatic longint unsigned active[$];
+            // strobes outside the beat's active lanes are ignored
+            chk_beat_bytes(wq[p][b].addr[n], wq[p][b].size, active);
+            for (int k = 0; k < active.size(); k++) begin
+              automatic int lane = int'(active[k] - lane_base);
+              if (s_axi_wstrb[p*STRB_W+lane]) begin
+                wq[p][b].wbyte.push_back(active[k]);
+                wq[p][b].wval.push_back(s_axi_wdata[p*DATA_W+lane*8+:8]);
+              end
             end
+            wq[p][b].done++;
           end
-          wq[p][b].done++;
-          if (wq[p][b].done == wq[p][b].beats) wbeat_burst[p]++;
+          if (s_axi_wlast[p]) wbeat_burst[p]++;
         end
 
         // b: the oldest burst of the id becomes visible, unless it was refused
@@ -205,18 +215,25 @@ module sk_ecc_order_chk #(
           if (hit < 0 || hit >= int'(wbeat_burst[p])) begin
             lost[p] = 1'b1;
           end else begin
-            if (s_axi_bresp[p*2+:2] == RESP_OKAY || s_axi_bresp[p*2+:2] == RESP_EXOKAY) begin
-              for (int k = 0; k < wq[p][hit].wbyte.size(); k++) begin
-                automatic longint unsigned x = wq[p][hit].wbyte[k];
+            // a refused write may still have written some of its words
+            for (int k = 0; k < wq[p][hit].wbyte.size(); k++) begin
+              automatic longint unsigned x = wq[p][hit].wbyte[k];
+              if (s_axi_bresp[p*2+:2] == RESP_OKAY || s_axi_bresp[p*2+:2] == RESP_EXOKAY) begin
                 if (!period_set.exists(x)) period_set[x] = '0;
                 period_set[x][wq[p][hit].wval[k]] = 1'b1;
+              end else begin
+                period_bad[x] = 1'b1;
               end
             end
             // the busy period of a byte ends with its last write in flight
             for (int k = 0; k < wq[p][hit].span.size(); k++) begin
               automatic longint unsigned x = wq[p][hit].span[k];
               in_flight[x]--;
-              if (in_flight[x] == 0 && period_set.exists(x)) begin
+              if (in_flight[x] == 0 && period_bad.exists(x)) begin
+                visible.delete(x);
+                period_set.delete(x);
+                period_bad.delete(x);
+              end else if (in_flight[x] == 0 && period_set.exists(x)) begin
                 visible[x] = period_set[x];
                 period_set.delete(x);
               end
@@ -227,10 +244,13 @@ module sk_ecc_order_chk #(
         end
       end
 
-      // a zero fill, at reset or after retention, clears what the cube held
-      if (|fill_start) begin
+      // a zero fill, at reset or after retention, clears what the cube held; once injection is
+      // unlocked, a write may land at a flipped address, so nothing is checked from then on
+      if (ij_unlocked) inj_seen = 1'b1;
+      if (|fill_start || inj_seen) begin
         visible.delete();
         period_set.delete();
+        period_bad.delete();
       end
 
       for (int p = 0; p < PORTS; p++) begin
@@ -246,7 +266,7 @@ module sk_ecc_order_chk #(
             automatic int unsigned n = rq[p][hit].done;
             automatic longint unsigned lane_base = rq[p][hit].addr[n] & ~longint'(STRB_W - 1);
             if (s_axi_rlast[p] != (n + 1 == rq[p][hit].beats)) lost[p] = 1'b1;
-            if (s_axi_rresp[p*2+:2] == RESP_OKAY && !s_axi_rpoison[p]) begin
+            if (s_axi_rresp[p*2+:2] == RESP_OKAY && !s_axi_rpoison[p] && !inj_seen) begin
               for (int m = 0; m < rq[p][hit].wbyte.size(); m++) begin
                 automatic longint unsigned a = rq[p][hit].wbyte[m];
                 if (rq[p][hit].known[m] && rq[p][hit].beat_of[m] == n &&
@@ -299,6 +319,7 @@ bind sk_ecc_top sk_ecc_order_chk #(
     .s_axi_wready (s_axi_wready),
     .s_axi_wdata  (s_axi_wdata),
     .s_axi_wstrb  (s_axi_wstrb),
+    .s_axi_wlast  (s_axi_wlast),
     .s_axi_bvalid (s_axi_bvalid),
     .s_axi_bready (s_axi_bready),
     .s_axi_bid    (s_axi_bid),
@@ -317,5 +338,6 @@ bind sk_ecc_top sk_ecc_order_chk #(
     .s_axi_rresp  (s_axi_rresp),
     .s_axi_rlast  (s_axi_rlast),
     .s_axi_rpoison(s_axi_rpoison),
-    .fill_start   (fill_start)
+    .fill_start   (fill_start),
+    .ij_unlocked  (ij_unlocked)
 );
