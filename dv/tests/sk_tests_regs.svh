@@ -428,6 +428,7 @@ task automatic t_dispatch_regs(input string name, inout bit found);
     "qch_deny": t_qch_deny();
     "model_fix6": t_model_fix6();
     "cfg_mismatch": t_cfg_mismatch();
+    "qch_queued": t_qch_queued();
     default: return;
   endcase
   found = 1;
