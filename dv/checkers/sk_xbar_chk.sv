@@ -205,6 +205,37 @@ module sk_xbar_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) &bk_in_valid);
   cover property (@(posedge clk) disable iff (!rst_n) scrub_urgent && |xb_gnt[REQ_SCRUB*BANKS+:BANKS]);
 
+  // head wait: a port stream's head entry is accepted within the other requesters' weights
+  // (at most 15 each), doubled for the scrubber's urgent slot, and once more for each older
+  // entry of the window accepted first
+  localparam int HEAD_WAIT_MAX = 2 * WIN_N * (15 * NREQ + 2);
+
+  logic [NREQ*BANKS*16-1:0] chk_head_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_head_wait <= '0;
+    else begin
+      for (int r = 0; r < 2 * PORTS; r++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (!xb_head[r*BANKS+b] ||
+              (xb_acc_valid[r] && int'(xb_acc_bank[r*BANK_W+:BANK_W]) == b))
+            chk_head_wait[(r*BANKS+b)*16+:16] <= '0;
+          else if (chk_head_wait[(r*BANKS+b)*16+:16] != 16'hffff)
+            chk_head_wait[(r*BANKS+b)*16+:16] <= chk_head_wait[(r*BANKS+b)*16+:16] + 16'd1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar hr = 0; hr < 2 * PORTS; hr++) begin : g_head
+      for (genvar hb = 0; hb < BANKS; hb++) begin : g_bank
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         chk_head_wait[(hr*BANKS+hb)*16+:16] < 16'(HEAD_WAIT_MAX));
+      end
+    end
+  endgenerate
+
 endmodule
 
 bind sk_xbar sk_xbar_chk #(
