@@ -142,7 +142,8 @@ def bins_of(points):
 
 
 def pct(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    """Percentage cut to one decimal, so that 100.0 means every point."""
+    return int(1000 * hit / total) / 10 if total else 100.0
 
 
 def main():
