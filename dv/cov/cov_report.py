@@ -71,7 +71,7 @@ def rel_rtl(path, root):
 
 
 def read_exclusions(path, problems):
-    """Rows: file, line, kind (line, branch or both), reason."""
+    """Rows: file, line, kind (line, branch, branch:ARM for one arm, or both), reason."""
     rows = []
     if not os.path.isfile(path):
         problems.append(f"missing exclusion file {path}")
@@ -82,7 +82,8 @@ def read_exclusions(path, problems):
             if not text.strip() or text.startswith("#"):
                 continue
             cols = text.split("\t")
-            if len(cols) != 4 or cols[2] not in ("line", "branch", "both") or not cols[3].strip():
+            kind_ok = cols[2] in ("line", "branch", "both") or cols[2].startswith("branch:") if len(cols) == 4 else False
+            if len(cols) != 4 or not kind_ok or not cols[3].strip():
                 problems.append(f"{path}:{number}: expected file, line, kind, reason: {text!r}")
                 continue
             try:
@@ -201,9 +202,11 @@ def main():
         if page.startswith("v_branch/") or p.get("o", "") in ARM_KINDS:
             branches[(rel, int(p["l"]), p.get("n", ""), p.get("o", ""))] += p["count"]
 
-    def excluded(rel, ln, kind):
+    def excluded(rel, ln, kind, arm=None):
         for f, ls, k, _ in excl:
-            if f == rel and ln in ls and (k == kind or k == "both"):
+            if f != rel or ln not in ls:
+                continue
+            if k == kind or k == "both" or (arm is not None and k == f"branch:{arm}"):
                 return True
         return False
 
@@ -243,7 +246,7 @@ def main():
         for (f, ln, col, kind), c in sorted(branches.items()):
             if f != unit:
                 continue
-            if excluded(unit, ln, "branch"):
+            if excluded(unit, ln, "branch", kind):
                 b_ex += 1
                 continue
             b_tot += 1
