@@ -456,18 +456,21 @@ pending work always makes progress. The pipeline model also checks that no reque
 lock owner is granted a locked word from the second cycle after allocation, and that every other
 access accepted to a locked word is accepted before the engine's own read. The message model also
 checks that the table holds only a running or draining bank, that a retained bank has nothing in
-its lanes or write-back queue and has finished its fill or exit pass, that no partial write is
-pending when QACCEPTn falls, and that a request seen withdrawn gets no response. The fixes of the
-design review that the models contain (its cases 1, 4, 5, 6 and 14), the window's hold of a
-handed-off entry, the deny while QACTIVE is high and the withdrawal were each switched off once,
-and each failure was found. The pipeline model leaves out retention, a second bank, dropped grants,
+its lanes or write-back queue and no stored fault waiting, and has finished its fill or exit pass,
+that no partial write is pending when QACCEPTn falls, and that a request seen withdrawn gets no
+response. The fixes of the design review that the models contain (its cases 1, 4, 5, 6 and 14),
+the window's hold of a handed-off entry, the deny while QACTIVE is high, the deny for a waiting
+stored fault and the withdrawal were each switched off once, and each failure was found. The pipeline model leaves out retention, a second bank, dropped grants,
 the second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It
 computes a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do.
 The message model leaves out cycle timing, so a port request counts as waiting for its bank from
-its issue, where the design counts a burst from the third cycle after its handshake. It also
-leaves out more than one outstanding access per stream, the
+its issue, and a stored fault from its firing. The design counts a burst from the third cycle
+after its handshake and takes no burst in the last three drain cycles, and a stored fault waits
+from the second cycle after its matching access, so both are counted when the drain ends, as in
+the model. The message model also leaves out more than one outstanding access per stream, the
 anti-starvation rule, block reset and the loss of data in a fill exit. The counterexamples are top-level tests (``model_starve``,
-``model_fix1``, ``model_fix6``, ``qch_wb_pending``, ``qch_withdraw``, ``qch_toggle``).
+``model_fix1``, ``model_fix6``, ``qch_wb_pending``, ``qch_withdraw``, ``qch_toggle``,
+``qch_stored_fault_waits``).
 
 The port windows compute their eligibility without the word that the read-modify-write intake
 allocates in the same cycle, so a port access requested in the cycle after an allocation can still
@@ -573,18 +576,30 @@ granted before has left the decoder lanes and every patrol write-back that such 
 is queued. In the last drain cycle it then denies when any of these holds: the read-modify-write
 table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
 waits for the bank in that cycle (below), or QACTIVE is high. Otherwise it accepts, QACCEPTn falls
-and the macro clock is gated. No partial write and no patrol correction
-of the bank is pending when QACCEPTn falls. A request in the fill or in an exit pass is denied at
-once, and the pass goes on.
+and the macro clock is gated. No port burst accepted before QACCEPTn falls, no partial write, no
+stored fault and no patrol correction of the bank is then pending. A request in the fill or in an
+exit pass is denied at once, and the pass goes on.
+
+A table entry counts in every state but free, including an entry that keeps its slot only for the
+anti-starvation record of its waiters. A bank whose only recorded waiter is the scrubber is
+therefore denied until the scrubber has read the word, which it does once the bank runs again.
 
 Work waits for bank b in cycle t when any of the following is for b in that cycle:
 
 - a word in a port's read or write window
 - an entry of the read-modify-write table
-- a merged write word between W assembly and the write window
+- a merged write word, full or partial, in a write stream's encoder stage
+- a stored fault that the injection unit offers to the read-modify-write engine, from the cycle
+  after ``INJ_STATUS`` bit 4 rises until the engine takes it
 - an accepted burst whose AR or AW handshake was in cycle t - 3 or earlier and which has not yet
-  been sequenced, meaning that its last read beat enters the read window, or its last W beat is
-  taken, in cycle t or later
+  been sequenced, meaning that its last read beat enters the read window, or the W beat that ends
+  it is taken, in cycle t or later
+
+The W beat that ends a write burst is the beat with WLAST or its last beat by ``AxLEN``, whichever
+comes first. W assembly takes a beat only when the stream's two-entry encoder stage has a free
+entry, and a word that the beat completes enters the encoder stage in that cycle. W assembly
+therefore never holds a finished word, and it holds the bytes of an unfinished word only while
+their burst is not yet sequenced. A stored fault is for the bank of the word it matched.
 
 A burst is for every bank that holds a word of its address range. The range is the words from the
 burst's start address to its last beat by ``AxLEN`` for INCR, the whole wrap container for WRAP, and
@@ -594,12 +609,13 @@ WLAST. A burst that starts outside the cube or is illegal has an empty range. QA
 cycle t + 1 exactly when work waits for the bank in cycle t, in every state.
 
 A burst is therefore counted from the third cycle after its handshake at the latest, and its first
-read beat can be counted earlier through the window. A burst accepted in one of the last three
-drain cycles (cycles d - 2 to d, with d the last) may be left out of the deny test. The request is
-then accepted with the burst in its queue. The burst is not answered with an error, its accesses
-wait until the bank runs again, and QACTIVE rises no later than the fourth cycle after its
-handshake, so the controller learns of it and can raise QREQn. A burst accepted while the bank is
-retained is handled in the same way.
+read beat can be counted earlier through the window. So that every burst accepted before the
+deny test is counted by it, AWREADY and ARREADY of every port are held low in the last three
+cycles of the drain of any bank (cycles d - 2 to d, with d the last drain cycle), whether the
+request is then accepted or denied. A request withdrawn in the drain ends the hold with the drain.
+W beats are not held. A burst accepted while the bank is retained is not answered with an error.
+Its accesses wait until the bank runs again, and QACTIVE rises no later than the fourth cycle
+after its handshake, so the controller learns of it and can raise QREQn.
 
 The exit pass reads every row of the bank in row order through the scrub lane and, with exclusive
 access to the bank, writes a corrected word back as corrected, and an uncorrectable or

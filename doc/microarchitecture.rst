@@ -81,8 +81,12 @@ Write path
 ----------
 
 A write stream joins W beats with their AW burst, merges consecutive beats of the burst that fall
-in one word, and pushes each merged word into its 8-entry write window. A full word is encoded in
-the cycle before the push. A partial word is pushed as data and strobes. Partial entries are not
+in one word in W assembly, and passes each merged word with a strobe set through a two-entry
+encoder stage into its 8-entry write window. Full and partial words alike take the encoder stage.
+WREADY is low while the stage is full, so a beat that completes a word always pushes it into the
+stage in the cycle the beat is taken, and W assembly never holds a finished word. A full word is
+encoded at the head of the stage, in the cycle before its push into the window. A partial word is
+pushed as data and strobes. Partial entries are not
 requested at the crossbar. A partial entry is offered to the RMW intake when no older entry of the
 window targets its bank, from the cycle after its push. It leaves the window at the end of the
 cycle after the intake allocates it, when the registered ready arrives. The B
@@ -365,21 +369,32 @@ drain in the cycle after it sees QREQn low, so QACCEPTn falls ``DRAIN_CYCLES + 3
 after the edge at which the first synchronizer flop samples QREQn low. In the last drain cycle the bank
 denies when ``pwr_haz_busy``, ``pwr_wb_pend``, ``pwr_waiting`` or the QACTIVE flop is high. A QREQn
 seen high in any drain cycle, the last one included, withdraws the request. QACTIVE is
-``pwr_waiting`` one cycle later.
+``pwr_waiting`` one cycle later. ``pwr_haz_busy`` is high for every table entry that is not free,
+including one kept only for its anti-starvation record.
+
+``pwr_acc_hold`` is a flop of the next state and drain count, high in the drain cycles whose count
+is one of the last three. The top ORs it over the banks into ``axi_hold``, which holds AWREADY and
+ARREADY low on every port. A burst accepted in the cycle before the hold counts from the last
+drain cycle, so no accepted burst escapes the deny test. The hold drops with the state when the
+request is withdrawn.
 
 ``pwr_waiting`` of bank b is the OR, at the top, of bit b of every stream's ``win_pend``, of
-``haz_bank_busy`` and of every stream's queued-bank vector (``rd_queued``, ``wr_queued``). The
+``haz_bank_busy``, of every stream's queued-bank vector (``rd_queued``, ``wr_queued``) and of
+``inj_valid`` decoded by ``inj_bank``. The
 queued-bank vector of a stream comes from ``sk_axi_banks``, which keeps one slot for each burst
 accepted and not yet sequenced, ``AQ_DEPTH + 1`` slots in acceptance order (the queue and the
 sequencer together hold at most that many). A slot is taken at the handshake and freed in the
 cycle the stream reports the burst sequenced: the read stream when the last beat fires, the write
-stream when the last W beat is taken. The burst's bank mask is computed in two registered stages
-from the handshake's address, length, size, type and burst check, and written into the slot at the
-end of the second cycle after the handshake unless the slot was freed before. The vector is the OR
-of the slot masks, so a burst counts from the third cycle after its handshake. The write stream
-ORs in the bank of each word in its encoder stage, kept in a two-entry shadow that follows the
-stage's pushes and pops, so a merged word counts from the cycle after it leaves W assembly until
-its push into the window.
+stream when it takes the beat that ends the burst, with WLAST or the last by length, whichever
+comes first. The burst's bank mask is computed in two registered stages from the handshake's
+address, length, size, type and burst check, and written into the slot at the end of the second
+cycle after the handshake unless the slot was freed in or before that cycle. A freed slot's mask
+is cleared, so the vector, the OR of the slot masks, is the OR over the slots in use, and a burst
+counts from the third cycle after its handshake. The write stream ORs in the bank of each word in
+its encoder stage, kept in a two-entry shadow that follows the stage's pushes and pops, so a merged
+word counts from the cycle after its last beat is taken until its push into the window. The beat
+that completes the burst's last strobed word is the beat that frees its slot, so the slot hands
+over to the shadow with no gap.
 
 The mask is computed from the burst's word range. Every burst type covers one run of consecutive
 words: from the start word to the word of the last beat (start address aligned to the size, plus
@@ -421,7 +436,8 @@ bank, so every bank fills in parallel, and ends each pass with ``pwr_fill_done``
    * - ``pwr_waiting``
      - in
      - 1
-     - work waits for the bank: a window or RMW entry, a word in a write encoder stage or a queued burst
+     - work waits for the bank: a window or RMW entry, a word in a write encoder stage, a queued
+       burst or a stored fault offered to the RMW intake
    * - ``pwr_haz_busy``
      - in
      - 1
@@ -438,6 +454,10 @@ bank, so every bank fills in parallel, and ends each pass with ``pwr_fill_done``
      - out
      - 1
      - the bank serves requests (running, or running and denying)
+   * - ``pwr_acc_hold``
+     - out
+     - 1
+     - one of the last three drain cycles, AWREADY and ARREADY held low on every port
    * - ``pwr_clk_en``
      - out
      - 1
@@ -831,7 +851,8 @@ after the firing or a later register write therefore does not change a fault alr
 stored fault also captures its fold address and its word address, ``{row, bank ^ B}`` where B is
 the bank hash of ``{row, 0}``, so that ``sk_bank_of`` and ``sk_row_of`` of the word give back the
 matched bank and row. It raises ``inj_valid`` from the second cycle after its firing and holds it
-until ``inj_ready``. ``inj_valid`` is low while the strap is low, and a lock drops the waiting
+until ``inj_ready``. While ``inj_valid`` is high the fault counts as work waiting for the bank
+``inj_bank``, for QACTIVE and the deny test. ``inj_valid`` is low while the strap is low, and a lock drops the waiting
 fault. A read-return fault that fires in the cycle in which the unit locks is dropped as well, so
 no word is flipped in a locked cycle.
 
@@ -914,6 +935,10 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
      - out
      - ``WORD_W``, ``STORED_W``
      - word address and mask of the stored fault
+   * - ``inj_bank``
+     - out
+     - ``BANK_W``
+     - bank of the stored fault, the bank field of its fold address, from a flop
    * - ``ln_flip_en``
      - out
      - ``LANES``
