@@ -75,7 +75,8 @@ module sk_axi_port #(
     rmw_done_err,
     lock_valid,
     lock_word,
-    bank_run
+    bank_run,
+    axi_hold
 );
 
   `include "sk_params.vh"
@@ -166,6 +167,7 @@ module sk_axi_port #(
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
   input [BANKS-1:0] bank_run;
+  input axi_hold;
 
   // write stream
   sk_axi_wr #(
@@ -219,7 +221,8 @@ module sk_axi_port #(
       .rmw_done_err  (rmw_done_err),
       .lock_valid    (lock_valid),
       .lock_word     (lock_word),
-      .bank_run      (bank_run)
+      .bank_run      (bank_run),
+      .axi_hold      (axi_hold)
   );
 
   // read stream
@@ -263,7 +266,8 @@ module sk_axi_port #(
       .rd_lock_wait   (rd_lock_wait),
       .lock_valid     (lock_valid),
       .lock_word      (lock_word),
-      .bank_run       (bank_run)
+      .bank_run       (bank_run),
+      .axi_hold       (axi_hold)
   );
 
 endmodule

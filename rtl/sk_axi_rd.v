@@ -38,7 +38,8 @@ module sk_axi_rd #(
     rd_lock_wait,
     lock_valid,
     lock_word,
-    bank_run
+    bank_run,
+    axi_hold
 );
 
   `include "sk_params.vh"
@@ -95,6 +96,7 @@ module sk_axi_rd #(
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
   input [BANKS-1:0] bank_run;
+  input axi_hold;
 
   // ready only once out of reset
   reg rd_run_q;
@@ -116,7 +118,7 @@ module sk_axi_rd #(
   wire [$clog2(AQ_DEPTH+1)-1:0] ar_count;
   wire ar_push = s_axi_arvalid && s_axi_arready;
 
-  assign s_axi_arready = rd_run_q && !ar_full;
+  assign s_axi_arready = rd_run_q && !ar_full && !axi_hold;
 
   sk_fifo #(
       .WIDTH(AQ_W),

@@ -49,7 +49,8 @@ module sk_axi_wr #(
     rmw_done_err,
     lock_valid,
     lock_word,
-    bank_run
+    bank_run,
+    axi_hold
 );
 
   `include "sk_params.vh"
@@ -138,6 +139,7 @@ module sk_axi_wr #(
   input [HAZ_N-1:0] lock_valid;
   input [HAZ_N*WORD_W-1:0] lock_word;
   input [BANKS-1:0] bank_run;
+  input axi_hold;
 
   // ready only once out of reset
   reg wr_run_q;
@@ -159,7 +161,7 @@ module sk_axi_wr #(
   wire [$clog2(AQ_DEPTH+1)-1:0] aw_count;
   wire aw_push = s_axi_awvalid && s_axi_awready;
 
-  assign s_axi_awready = wr_run_q && !aw_full;
+  assign s_axi_awready = wr_run_q && !aw_full && !axi_hold;
 
   sk_fifo #(
       .WIDTH(AQ_W),

@@ -174,6 +174,7 @@ module sk_ecc_top #(
   wire                      inj_valid;
   wire                      inj_ready;
   wire [        WORD_W-1:0] inj_word;
+  wire [        BANK_W-1:0] inj_bank;
   wire [      STORED_W-1:0] inj_mask;
   wire [         BANKS-1:0] bk_addr_flip_en;
   wire [         ROW_W-1:0] bk_addr_flip;
@@ -182,6 +183,8 @@ module sk_ecc_top #(
   wire [         BANKS-1:0] bank_run;
   wire [         BANKS-1:0] bank_clk_en;
   wire [         BANKS-1:0] bank_waiting;
+  wire [         BANKS-1:0] bank_acc_hold;
+  wire                      axi_hold;
   wire [         BANKS-1:0] fill_start;
   wire [         BANKS-1:0] fill_valid;
   wire [   BANKS*ROW_W-1:0] fill_row;
@@ -322,7 +325,8 @@ module sk_ecc_top #(
           .rmw_done_err   (rmw_done_err[p]),
           .lock_valid     (lock_valid),
           .lock_word      (lock_word),
-          .bank_run       (bank_run)
+          .bank_run       (bank_run),
+          .axi_hold       (axi_hold)
       );
 
       // port lane outcomes into the reorder buffer
@@ -410,6 +414,7 @@ module sk_ecc_top #(
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_NUM = b;
       wire [NREQ-1:0] pend_of_bank;
       wire [NREQ-1:0] queued_of_bank;
       genvar r;
@@ -417,7 +422,7 @@ module sk_ecc_top #(
         assign pend_of_bank[r]   = req_pend[r*BANKS+b];
         assign queued_of_bank[r] = req_queued[r*BANKS+b];
       end
-      assign bank_waiting[b] = |pend_of_bank || |queued_of_bank;
+      assign bank_waiting[b] = |pend_of_bank || |queued_of_bank || (inj_valid && inj_bank == BANK_NUM);
 
       sk_bank #(
           .DATA_W  (DATA_W),
@@ -472,6 +477,7 @@ module sk_ecc_top #(
           .pwr_wb_pend   (scrub_wb_pend[b]),
           .pwr_exit_mode (cfg_exit_mode[b]),
           .pwr_run       (bank_run[b]),
+          .pwr_acc_hold  (bank_acc_hold[b]),
           .pwr_clk_en    (bank_clk_en[b]),
           .pwr_retained  (bank_retained[b]),
           .pwr_in_pass   (bank_in_pass[b]),
@@ -589,6 +595,9 @@ module sk_ecc_top #(
     end
   endgenerate
 
+  // no address handshake in any bank's last three drain cycles
+  assign axi_hold = |bank_acc_hold;
+
   // error injection
   sk_inject #(
       .DATA_W(DATA_W),
@@ -622,6 +631,7 @@ module sk_ecc_top #(
       .inj_valid      (inj_valid),
       .inj_ready      (inj_ready),
       .inj_word       (inj_word),
+      .inj_bank       (inj_bank),
       .inj_mask       (inj_mask),
       .ln_flip_en     (ln_flip_en),
       .ln_flip_code   (ln_flip_code),

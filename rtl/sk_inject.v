@@ -33,6 +33,7 @@ module sk_inject #(
     inj_valid,
     inj_ready,
     inj_word,
+    inj_bank,
     inj_mask,
     ln_flip_en,
     ln_flip_code,
@@ -82,6 +83,7 @@ module sk_inject #(
   output inj_valid;
   input inj_ready;
   output [WORD_W-1:0] inj_word;
+  output [BANK_W-1:0] inj_bank;
   output [STORED_W-1:0] inj_mask;
 
   // read-return faults, aligned with the lane input register
@@ -835,6 +837,7 @@ module sk_inject #(
   // fault points
   assign inj_valid = ij_pend_q && inj_strap;
   assign inj_word = ij_pend_word_q;
+  assign inj_bank = ij_pend_fold_q[BANK_W-1:0];
   assign inj_mask = ij_fire_mask_q;
   assign ln_flip_en = ij_ln_en_q;
   assign ln_flip_code = ij_fire_mask_q;

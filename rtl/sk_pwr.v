@@ -23,6 +23,7 @@ module sk_pwr #(
     pwr_wb_pend,
     pwr_exit_mode,
     pwr_run,
+    pwr_acc_hold,
     pwr_clk_en,
     pwr_retained,
     pwr_in_pass,
@@ -49,6 +50,7 @@ module sk_pwr #(
   input pwr_wb_pend;
   input pwr_exit_mode;
   output pwr_run;
+  output reg pwr_acc_hold;
   output pwr_clk_en;
   output pwr_retained;
   output pwr_in_pass;
@@ -73,6 +75,8 @@ module sk_pwr #(
   localparam DRAIN_CYCLES = DEC_LAT + 8;
   localparam DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_CYCLES - 1;
+  // count of the drain cycle before the address hold
+  localparam [DRAIN_W-1:0] DRAIN_PRE_HOLD = DRAIN_CYCLES - 4;
 
   // qreqn seen, low from reset so the bank stays stopped
   wire pwr_qreqn_seen;
@@ -178,6 +182,7 @@ module sk_pwr #(
       pwr_drain_cnt_q <= {DRAIN_W{1'b0}};
       pwr_clk_en_q    <= 1'b0;
       pwr_run_q       <= 1'b0;
+      pwr_acc_hold    <= 1'b0;
       q_acceptn       <= 1'b0;
       q_deny          <= 1'b0;
       q_active        <= 1'b0;
@@ -192,6 +197,8 @@ module sk_pwr #(
       end
       pwr_clk_en_q   <= !pwr_next_gated;
       pwr_run_q      <= pwr_state_next == ST_RUN || pwr_state_next == ST_RUN_DENY;
+      pwr_acc_hold   <= pwr_state_q == ST_DRAIN && pwr_state_next == ST_DRAIN &&
+          pwr_drain_cnt_q >= DRAIN_PRE_HOLD;
       q_acceptn      <= !pwr_next_gated;
       q_deny         <= pwr_next_deny;
       q_active       <= pwr_waiting;

@@ -60,7 +60,8 @@ endmodule
 
 // encoder-stage shadow of the write stream against the stage's own count
 module sk_axi_wr_banks_chk #(
-    parameter BANKS = 16
+    parameter BANKS  = 16,
+    parameter STRB_W = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,7 +69,10 @@ module sk_axi_wr_banks_chk #(
     input logic eb_head_valid_q,
     input logic eb_next_valid_q,
     input logic [BANKS-1:0] eb_head_q,
-    input logic [BANKS-1:0] eb_next_q
+    input logic [BANKS-1:0] eb_next_q,
+    input logic wr_beat,
+    input logic wr_busy_q,
+    input logic [STRB_W-1:0] wm_strb_q
 );
 
   a_shadow_count :
@@ -80,6 +84,12 @@ module sk_axi_wr_banks_chk #(
   )) and(eb_next_valid_q |-> $onehot(
       eb_next_q
   )));
+
+  // w assembly never holds a finished word
+  a_beat_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_beat |-> ef_count < 2'd2);
+  a_assembly_mid_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) wm_strb_q != '0 |-> wr_busy_q);
 
 endmodule
 
@@ -105,7 +115,8 @@ bind sk_axi_banks sk_axi_banks_chk #(
 );
 
 bind sk_axi_wr sk_axi_wr_banks_chk #(
-    .BANKS(BANKS)
+    .BANKS (BANKS),
+    .STRB_W(STRB_W)
 ) u_banks_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -113,5 +124,8 @@ bind sk_axi_wr sk_axi_wr_banks_chk #(
     .eb_head_valid_q(eb_head_valid_q),
     .eb_next_valid_q(eb_next_valid_q),
     .eb_head_q      (eb_head_q),
-    .eb_next_q      (eb_next_q)
+    .eb_next_q      (eb_next_q),
+    .wr_beat        (wr_beat),
+    .wr_busy_q      (wr_busy_q),
+    .wm_strb_q      (wm_strb_q)
 );

@@ -22,6 +22,7 @@ module sk_pwr_chk #(
     input            pwr_wb_pend,
     input            pwr_exit_mode,
     input            pwr_run,
+    input            pwr_acc_hold,
     input            pwr_clk_en,
     input            pwr_retained,
     input            pwr_in_pass,
@@ -111,6 +112,10 @@ module sk_pwr_chk #(
   a_run_state :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_run == st_run);
 
+  a_hold_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_acc_hold == (st_drain && drain_len >= DRAIN_CYCLES - 3));
+
   a_retained_state :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_retained == st_retained);
 
@@ -158,6 +163,7 @@ module sk_pwr_chk #(
         q_deny,
         q_active,
         pwr_run,
+        pwr_acc_hold,
         pwr_clk_en,
         pwr_retained,
         pwr_in_pass,
@@ -219,6 +225,7 @@ bind sk_pwr sk_pwr_chk #(
     .pwr_wb_pend   (pwr_wb_pend),
     .pwr_exit_mode (pwr_exit_mode),
     .pwr_run       (pwr_run),
+    .pwr_acc_hold  (pwr_acc_hold),
     .pwr_clk_en    (pwr_clk_en),
     .pwr_retained  (pwr_retained),
     .pwr_in_pass   (pwr_in_pass),
