@@ -366,6 +366,63 @@ task automatic t_inj_on_error();
 endtask
 
 // ---------------------------------------------------------------------------------------------
+// a stored fault for bank b fired by a port read just before b's drain, so that it can wait
+// through the drain for the engine. Retention of b is asked for at several offsets from the
+// read's issue. Whenever it is accepted no stored fault may still wait, and the fault is
+// applied and read back as the model has it. At least one offset must find the fault waiting in
+// the last drain cycle, so that the deny for it is exercised.
+
+task automatic t_qch_stored_fault_waits();
+  int b;
+  int waited;
+  int accepted;
+  start_all();
+  inj_unlock();
+  b = 5 % BANKS;
+  waited = 0;
+  accepted = 0;
+  for (int k = 0; k < 12; k++) begin
+    longint      w;
+    smask_t      m;
+    bit          acc;
+    bit          den;
+    logic [31:0] v;
+    w = u_model.word_at(b, 30 + k);
+    write_word(0, 1, w, rand_data());
+    quiesce();
+    m = '0;
+    m[(37 * k) % DATA_W] = 1'b1;
+    inj_set_masks(m, '0);
+    inj_target(w);
+    inj_arm(inj_ctrl_of(KIND_STORED, 0, 0, 1, 0, port_bit(0)));
+    read_word(0, 2, w);
+    repeat (k) @(posedge clk);
+    q_request_stop(b, acc, den);
+    // coverage only: the fault still offered to the engine as the deny comes out
+    if (den && u_dut.inj_valid === 1'b1) waited++;
+    if (acc) begin
+      accepted++;
+      apb_rd(IR_INJ_STATUS, v);
+      n_checks++;
+      if (v[4] !== 1'b0)
+        `SK_ERR(("qch_stored_fault_waits: bank %0d retained, asked %0d cycles after the read, with a stored fault waiting",
+                 b, k));
+      exit_bank(b, 0);
+    end else q_request_run(b);
+    quiesce();
+    inj_wait_taken();
+    read_one(1 % PORTS, w);
+    check_stored(w, "qch_stored_fault_waits");
+  end
+  n_checks++;
+  if (waited == 0)
+    `SK_ERR(("qch_stored_fault_waits: no offset left the fault waiting in the last drain cycle"));
+  check_log();
+  summary = $sformatf("%0d retention requests around a stored fault, %0d denied with it waiting, %0d accepted",
+                      12, waited, accepted);
+endtask
+
+// ---------------------------------------------------------------------------------------------
 // a stored fault racing a partial write to the same word
 
 task automatic t_inj_race();

@@ -303,6 +303,106 @@ task automatic t_qch_queued();
   summary = "retention denied for bursts queued, mid-sequence and waiting for W beats";
 endtask
 
+// a write word for bank b queued behind bank a's full write window. Bank a is retained, so port 0's
+// write window fills with its words and the encoder stage behind it with one or two more. With one,
+// the word for b enters the encoder stage behind it; with two, its W beat is not taken and its
+// burst stays unsequenced. Either way a retention request for b is denied until the word is
+// written, and the word reads back as the model has it. Full and partial words are both tried.
+task automatic t_qch_word_behind_full_encoder();
+  localparam int WIN_FILL = 8;
+  int a;
+  int b;
+  start_all();
+  a = 9 % BANKS;
+  b = 6 % BANKS;
+  for (int v = 0; v < 4; v++) begin
+    int                ahead;
+    bit                partial;
+    longint            x;
+    logic [STRB_W-1:0] s;
+    ahead   = WIN_FILL + 1 + v % 2;
+    partial = v >= 2;
+    x       = u_model.word_at(b, 20 + v);
+    retain_bank(a);
+    for (int r = 0; r < ahead; r++) write_word(0, 1, u_model.word_at(a, 16 * v + r), rand_data());
+    if (partial) begin
+      s = '0;
+      s[v] = 1'b1;
+      s[STRB_W-1] = 1'b1;
+      write_partial(0, 2, x, rand_data(), s);
+    end else write_word(0, 2, x, rand_data());
+    qq_settle(0);
+    repeat (16) @(posedge clk);
+    qq_expect_deny(b, $sformatf("a %s word behind %0d words of a retained bank",
+                                partial ? "partial" : "full", ahead));
+    exit_bank(a, 0);
+    quiesce();
+    read_one(1 % PORTS, x);
+    retain_bank(b);
+    exit_bank(b, 0);
+    quiesce();
+    read_one(0, x);
+  end
+  check_log();
+  summary = "retention denied while a full or partial write word waits behind a full encoder stage";
+endtask
+
+// no AR or AW handshake on any port in the last three drain cycles of a bank, whether it then
+// accepts or denies: every port streams reads and writes of the other banks while bank b is asked
+// to retain. The first cycle with the response out is d + 1, so d - 2 to d are the three before it.
+task automatic t_qch_address_hold();
+  int b;
+  int near;
+  start_all();
+  b = 6 % BANKS;
+  near = 0;
+  for (int i = 0; i < 4; i++) begin
+    bit     acc;
+    bit     den;
+    bit     done;
+    longint resp;
+    bit     hs      [longint];
+    for (int p = 0; p < PORTS; p++) begin
+      for (int n = 0; n < 120; n++) begin
+        longint w;
+        w = u_model.word_at((b + 1 + (n + p) % (BANKS - 1)) % BANKS, (120 * i + n) % ROWS);
+        if ((n + p) % 2 == 1) read_word(p, 1, w);
+        else write_word(p, 2, w, rand_data());
+      end
+    end
+    repeat (4) @(posedge clk);
+    done = 0;
+    resp = -1;
+    fork
+      begin
+        q_request_stop(b, acc, den);
+        done = 1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        hs[cycle] = |(s_axi_arvalid & s_axi_arready) || |(s_axi_awvalid & s_axi_awready);
+        if (resp < 0 && (q_deny[b] === 1'b1 || q_acceptn[b] === 1'b0)) resp = cycle;
+      end
+    join
+    n_checks++;
+    if (resp < 0) `SK_ERR(("qch_address_hold: no response of bank %0d seen", b));
+    else begin
+      for (longint t = resp - 3; t < resp; t++)
+        if (hs.exists(t) && hs[t])
+          `SK_ERR(("qch_address_hold: address handshake %0d cycles before bank %0d answered", resp - t, b));
+      for (longint t = resp - 7; t < resp - 3; t++) if (hs.exists(t) && hs[t]) near++;
+    end
+    if (acc) exit_bank(b, 0);
+    else q_request_run(b);
+    quiesce();
+  end
+  n_checks++;
+  if (near == 0) `SK_ERR(("qch_address_hold: no handshake in the drain cycles just before the hold"));
+  check_log();
+  summary = $sformatf("address handshakes held in the last three drain cycles, %0d just before them",
+                      near);
+endtask
+
 // ordering-model counterexample of design-review fix 6: qreqn falls during the reset fill; the
 // request is denied, the fill completes and every row reads zero
 task automatic t_model_fix6();
