@@ -19,6 +19,7 @@ MODEL_RUNS := \
   msgs_short_drain:ordering_msgs:DRAIN_WAITS_LANES=false:stuck:stopped_bank_has_no_queued_write-back \
   msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:stopped_bank_has_finished_its_fill \
   msgs_no_qactive_deny:ordering_msgs:DENY_QACTIVE=false:stuck:partial_write_pending_when_qacceptn_falls \
+  msgs_no_fault_deny:ordering_msgs:DENY_STORED_FAULT=false:stuck:stopped_bank_has_no_waiting_stored_fault \
   msgs_no_withdrawal:ordering_msgs:WITHDRAW_IN_DRAIN=false:stuck:response_to_a_withdrawn_request
 
 .PHONY: model

@@ -11,6 +11,7 @@ const
   DRAIN_WAITS_LANES: true;
   DENY_UNFINISHED_PASS: true;
   DENY_QACTIVE: true;
+  DENY_STORED_FAULT: true;
   WITHDRAW_IN_DRAIN: true;
 
 type
@@ -155,7 +156,7 @@ begin
 end;
 
 -- a port request from its issue, queued or in a window, or a table entry is
--- for the bank; the patrol and a waiting stored fault do not count
+-- for the bank; the patrol does not count
 function qactive(): boolean;
 begin
   for p: port_t do
@@ -164,6 +165,12 @@ begin
     end;
   end;
   return rd.st = R_BANKQ | !table_empty();
+end;
+
+-- a stored fault waits for the intake; the design counts it with QACTIVE
+function fault_waits(): boolean;
+begin
+  return DENY_STORED_FAULT & inj.st = I_INTAKE;
 end;
 
 function partial_pending(): boolean;
@@ -333,8 +340,9 @@ end;
 -- stored injection
 
 ruleset w: word_t do
+-- fired by a port access that the bank accepts, so only while it runs
 rule "stored injection request"
-  inj.st = I_IDLE & !quiet
+  inj.st = I_IDLE & !quiet & running()
 ==>
 begin
   inj.st := I_INTAKE;
@@ -465,7 +473,7 @@ rule "drain ends"
 ==>
 begin
   assert !qreqn "response to a withdrawn request";
-  if !table_empty() | wbq.valid | (DENY_QACTIVE & qactive())
+  if !table_empty() | wbq.valid | (DENY_QACTIVE & qactive()) | fault_waits()
      | (DENY_UNFINISHED_PASS & pass_active) then
     ps := pass_active ? PS_PASS : PS_RUN;
     qdeny := true;
@@ -576,6 +584,9 @@ invariant "table holds only a running or draining bank"
 
 invariant "stopped bank has no queued write-back and empty lanes"
   !clocked() -> (!wbq.valid & !lanes_busy());
+
+invariant "stopped bank has no waiting stored fault"
+  !clocked() -> inj.st != I_INTAKE;
 
 invariant "stopped bank has finished its fill or exit pass"
   !clocked() -> !pass_active;
