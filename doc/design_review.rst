@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and had only the
 requirements and the plan. A second review of the plan later added cases 14 to 17. Cases 18 to 20
 come from a review of the change to the allocation pipeline that moved the partial-word hand-off a
-cycle later and let a requester stream on one bank. Each finding
+cycle later and let a requester stream on one bank. Cases 21 to 23 come from a review of the
+change that made QACTIVE and the deny test count accepted bursts. Each finding
 was worked as a concrete case and the plan was changed as stated. The last column names the test
 or run that covers the fixed behaviour, and says so where it does not exist yet.
 
@@ -162,3 +163,37 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
        is performed before the engine's read, and the table covers the word from the next cycle.
        The specification states that only the owner reaches a locked word from the second cycle.
      - ``make synth``; top tests ``rmw_random``, ``rmw_same_id_order``, ``read_after_b``
+   * - 21
+     - A write burst's only W beat is taken into W assembly while the encoder stage is full, and
+       the burst then counts as sequenced. The finished word waits in W assembly, counted by
+       nothing, for as long as the window behind it is stalled, so a retention request for its
+       bank is accepted with the write pending.
+     - serious
+     - W assembly takes a beat only when the encoder stage has a free entry, so the word a beat
+       completes enters the stage in that cycle and the burst's slot hands over to the stage's
+       bank shadow with no gap. The specification states this, and the write stream's checker
+       asserts it.
+     - top test ``qch_word_behind_full_encoder``, which fails when either the burst slots or the
+       encoder-stage shadow are left out of the queued banks in a copy of the design
+   * - 22
+     - A stored fault fired by the last port access before a drain waits through the drain,
+       because the engine takes it only while its bank runs. Neither the table nor QACTIVE counts
+       it, so the bank is retained with the fault pending, ``INJ_STATUS`` bit 4 stays set and the
+       campaign stalls.
+     - minor
+     - The injection unit reports the bank of its waiting fault, which counts as work waiting for
+       that bank for QACTIVE and the deny test. The message model counts it too.
+     - top test ``qch_stored_fault_waits``, which fails with the term left out in a copy of the
+       design; ``make model`` with the deny switched off finds a retained bank with a waiting
+       stored fault
+   * - 23
+     - The AW of a single-beat partial write is accepted in the cycle before the last drain cycle
+       and its W beat in the last one. The burst counts only from the third cycle after its
+       handshake, so the bank accepts with the partial write queued, against the specification's
+       rule and the check of the message model.
+     - minor
+     - AWREADY and ARREADY of every port are held low in the last three drain cycles of any bank,
+       so every burst accepted before the deny test is counted by it. This costs three cycles of
+       address handshakes per retention request.
+     - top test ``qch_address_hold``, which fails with the hold removed in a copy of the design;
+       power control checker
