@@ -581,8 +581,9 @@ stored fault and no patrol correction of the bank is then pending. A request in 
 exit pass is denied at once, and the pass goes on.
 
 A table entry counts from its allocation until its slot is freed, including the time that it keeps
-its slot only for the anti-starvation record of its waiters. A bank whose only recorded waiter is the scrubber is
-therefore denied until the scrubber has read the word, which it does once the bank runs again.
+its slot only for the anti-starvation record of its waiters. A bank whose only recorded waiter is
+the scrubber is therefore denied until the scrubber has read the word, which it does once the bank
+runs again.
 
 Work waits for bank b in cycle t when any of the following is for b in that cycle:
 
