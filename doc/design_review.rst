@@ -197,3 +197,23 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
        address handshakes per retention request.
      - top test ``qch_address_hold``, which fails with the hold removed in a copy of the design;
        power control checker
+   * - 24
+     - While the pointer of a bank runs a weighted turn of one head requester, two other
+       requesters of weight 15 move their head entries to the bank and sit between the pointer and
+       a waiting head requester, which then waits 45 accepted grants, not the sum of the head
+       requesters' weights that the specification stated.
+     - minor
+     - The specification states the bound that holds: the sum of the other requesters' weights in
+       non-urgent grants of the bank, plus the scrubber's urgent grants, started again each time the
+       window accepts an older entry whose grant came just before its word was locked.
+     - crossbar checker bound on every head entry's wait, in every top-level simulation; top test
+       ``wrr_shares``
+   * - 25
+     - The interface named the head requesters by their oldest waiting word and the
+       microarchitecture by their oldest eligible entry. With a port's oldest word locked, a test
+       written from the interface predicts a different grant order from the design.
+     - minor
+     - Both documents name the oldest eligible word, and the interface states that the order
+       among head requesters is free apart from the shares and the wait bound.
+     - none needed beyond case 24's checker, because no test predicts the order among head
+       requesters
