@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # whole-block synthesis and timing at the ASAP7 slow corner
 # usage: tools/synth_top.sh OUT_DIR FILE_LIST [SDC]
+# SYNTH_STAGES=1 also writes OUT_DIR/stages, the inner stages that guide the equivalence check
 set -eu
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$1
@@ -53,6 +54,12 @@ $lib/fakeram7_256x256.lib \
 $lib/fakeram7_256x32.lib \
 $lib/fakeregfile_64x64.lib"
 
+stages=""
+if [ "${SYNTH_STAGES:-0}" = 1 ]; then
+  rm -rf "$out/stages"
+  stages="-stages $out/stages"
+fi
+
 export TMPDIR=/tmp
 cd "$out"
 rc=0
@@ -63,7 +70,7 @@ ${SYNTH:-gatesyn} -e \
   "set_layout_estimate -figures {wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3}" \
   "read_sdc $sdc" \
   "set_thread_count $(nproc)" \
-  "synthesize -effort ${SYNTH_EFFORT:-2}" \
+  "synthesize -effort ${SYNTH_EFFORT:-2} $stages" \
   "puts {== results}" \
   "report_results" \
   "puts {== area}" \

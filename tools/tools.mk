@@ -8,3 +8,4 @@ PNR            ?= laypnr
 ELAB_LINT       = $(SYNTH) lint --rules chip --no-latches
 ASAP7_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib
 ELAB_BLACKBOX  ?= --blackbox sk_clock_gate --empty-blackboxes --ours syn/sk_macros_bb.v
+SIM_NETLIST_FLAGS ?= -nospecify
