@@ -6,8 +6,46 @@ synth:
 	SYNTH="$(SYNTH)" tools/synth_top.sh $(SYNTH_OUT)/default $(RTL)/build/default.f syn/sk_ecc.sdc
 
 synth-pnr4:
-	SYNTH="$(SYNTH)" tools/synth_top.sh $(SYNTH_OUT)/pnr4 $(RTL)/build/pnr4.f syn/sk_ecc.sdc
+	SYNTH="$(SYNTH)" SYNTH_STAGES=1 tools/synth_top.sh $(SYNTH_OUT)/pnr4 $(RTL)/build/pnr4.f syn/sk_ecc.sdc
 
 .PHONY: synth-xbar
 synth-xbar:
 	tools/synth_xbar.sh $(SYNTH_OUT)/xbar
+
+# layout of the reduced build with the open flow, the router in place of its openroad
+PNR_OUT     := $(BUILD)/pnr
+PNR_JOBS    ?= 4
+PNR_NETLIST := $(SYNTH_OUT)/pnr4/sk_ecc_top.v
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_OUT)) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) OPENROAD_EXE=$(shell command -v $(PNR)) \
+  NUM_CORES=$(PNR_JOBS)
+
+.PHONY: pnr pnr-layout pnr-report
+pnr: synth-pnr4
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-report
+
+# layout from the netlist of the last synth-pnr4, without synthesizing again
+pnr-layout:
+	@test -f $(PNR_NETLIST) || { echo "no netlist $(PNR_NETLIST), run make synth-pnr4"; exit 1; }
+	rm -rf $(PNR_OUT)
+	mkdir -p $(PNR_OUT)
+	cd $(PNR_OUT) && /usr/bin/time -f "layout %e s" $(PNR_FLOW) > flow.log 2>&1 || { tail -n 40 flow.log; exit 1; }
+	@tail -n 1 $(PNR_OUT)/flow.log
+
+pnr-report:
+	python3 syn/pnr/pnr_report.py $(PNR_OUT) sk_ecc_pnr4
+
+# equivalence of the reduced build's synthesized and routed netlists against the rtl, guided by
+# the stages of synthesis
+EQ_OUT      := $(BUILD)/eqcheck
+PNR_RESULTS := $(PNR_OUT)/results/asap7/sk_ecc_pnr4/base
+EQ_RUN       = SYNTH="$(SYNTH)" EQCHECK="$(EQCHECK)" tools/eqcheck.sh
+
+.PHONY: eqcheck-synth eqcheck-route
+eqcheck-synth:
+	$(EQ_RUN) $(EQ_OUT)/synth $(RTL)/build/pnr4.f $(PNR_NETLIST) $(SYNTH_OUT)/pnr4/stages
+
+eqcheck-route:
+	$(EQ_RUN) $(EQ_OUT)/route $(RTL)/build/pnr4.f $(PNR_RESULTS)/6_final.v $(SYNTH_OUT)/pnr4/stages
