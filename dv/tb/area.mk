@@ -80,3 +80,37 @@ $(TB_OUT)/vl-%/Vtb: $(TB_SRC) $(TB_CHK) $(wildcard $(RTL)/*.v $(RTL)/include/*.v
 .PHONY: test-cube-long
 test-cube-long:
 	@$(MAKE) --no-print-directory test-top-verilator-throughput_cube TB_LIST=dv/tb/tests_long.list
+
+# top-level tests on the synthesized netlist of the reduced build (make synth-pnr4), outside CI.
+# The flops start unknown, but reset_state, which also runs from a random two-state start.
+NL_NETLIST ?= $(BUILD)/synth/pnr4/sk_ecc_top.v
+NL_CELLS   := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NL_MACROS  := dv/models/fakeram7_256x256.sv dv/models/fakeram7_256x32.sv \
+              dv/models/fakeregfile_64x64.v
+NL_FILES    = $(NL_NETLIST) $(addprefix -v ,$(NL_CELLS)) $(NL_MACROS) -f dv/tb/tb.f $(TB_TABLES) \
+              +define+SK_NETLIST +define+SK_NO_BACKDOOR
+NL_ARGS    := -GBANKS=4 -GROWS=256
+NL_LEAF    := test-netlist-smoke test-netlist-random test-netlist-cfg_flip_netlist \
+              test-netlist-reset_state_x test-netlist-reset_state
+
+# name, seed and plusargs of each run, and the start state of its flops
+NL_RUN_smoke            := smoke 1
+NL_RUN_random           := random 1 +N=150
+NL_RUN_cfg_flip_netlist := cfg_flip_netlist 42
+NL_RUN_reset_state_x    := reset_state 73
+NL_RUN_reset_state      := reset_state 73
+NL_START_reset_state    = $(SIM_RAND)
+
+.PHONY: test-netlist
+test-netlist:
+	@test -f $(NL_NETLIST) || { echo "no netlist $(NL_NETLIST), run make synth-pnr4"; exit 1; }
+	@$(call run_leaves,$(NL_LEAF))
+
+test-netlist-%: SEED = $(word 2,$(NL_RUN_$*))
+test-netlist-%:
+	@test -n "$(NL_RUN_$*)" || { echo "no netlist run $*"; exit 1; }
+	@mkdir -p $(TB_OUT)/netlist
+	@LOG_DIR=$(abspath $(TB_OUT))/netlist dv/run_test.sh netlist-$* -- \
+	  $(SIM) $(NL_FILES) --top tb $(NL_ARGS) $(SIM_NETLIST_FLAGS) $(NL_START_$*) --seed $(SEED) \
+	  +TEST=$(word 1,$(NL_RUN_$*)) +SEED=$(SEED) $(wordlist 3,9,$(NL_RUN_$*))

@@ -465,6 +465,10 @@ task automatic dispatch_files(input string name, inout bit found);
   if (!found) t_dispatch_dev_inject(name, found);
   if (!found) t_dispatch_dev_errlog(name, found);
   if (!found) t_dispatch_alloc(name, found);
+  if (!found) t_dispatch_reset(name, found);
+`ifdef SK_NETLIST
+  if (!found) t_dispatch_netlist(name, found);
+`endif
 endtask
 
 function automatic string sweep_base(input string name);

@@ -132,7 +132,10 @@ module tb #(
   wire                       alarm_cfg;
   wire                       irq;
 
-  sk_ecc_top #(
+  // a synthesized netlist is built for one parameter set and takes none
+  sk_ecc_top
+`ifndef SK_NETLIST
+  #(
       .DATA_W(DATA_W),
       .ECC_T (ECC_T),
       .GF_M  (GF_M),
@@ -141,7 +144,9 @@ module tb #(
       .PORTS (PORTS),
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axi_awvalid(s_axi_awvalid),
@@ -460,6 +465,10 @@ module tb #(
   `include "sk_tests_dev_inject.svh"
   `include "sk_tests_dev_errlog.svh"
   `include "sk_tests_alloc.svh"
+  `include "sk_tests_reset.svh"
+`ifdef SK_NETLIST
+  `include "sk_tests_netlist.svh"
+`endif
 
   initial begin
     n_err = 0;
@@ -496,6 +505,12 @@ module tb #(
     // reaches every flop.
     armed = 1'b0;
     $assertoff;
+`ifdef SK_NETLIST
+    // A netlist started from unknown flops gives the macros unknown enables until its first reset,
+    // so it starts in reset.
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+`endif
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
     @(negedge clk) rst_n = 1'b0;

@@ -6,7 +6,12 @@ localparam int PWR_SYNC = 3;
 localparam int PWR_SLACK = 4;
 
 function automatic int pwr_drain_cycles();
+`ifdef SK_NETLIST
+  `SK_ERR(("tb: the drain length is read from the rtl hierarchy, which a netlist lacks"));
+  return 0;
+`else
   return u_dut.g_bank[0].u_pwr.DEC_LAT + 8;
+`endif
 endfunction
 
 // request retention, return the response and the cycles from QREQn low to it
@@ -147,7 +152,11 @@ task automatic t_qch_deny_rmw();
       write_partial(i % PORTS, 1 + i / PORTS, w, rand_data(), s);
     end
     // the hazard table holds the bank when the request falls
+`ifdef SK_NETLIST
+    `SK_ERR(("qch: the hazard table's bank flags are rtl signals, which a netlist lacks"));
+`else
     wait (u_dut.haz_bank_busy[bank] === 1'b1);
+`endif
     pwr_stop(bank, acc, den, lat);
     n_checks++;
     if (acc || !den)
@@ -248,8 +257,12 @@ task automatic t_pwr_reset_held();
   quiesce();
   pwr_hold(bank, 1'b0, 1'b0, ROWS + 100, "stopped after reset");
   n_checks++;
+`ifdef SK_NETLIST
+  `SK_ERR(("qch: the macro clock enables are rtl signals, which a netlist lacks"));
+`else
   if (u_dut.bank_clk_en[bank] !== 1'b0)
     `SK_ERR(("qch: macro clock of bank %0d enabled while stopped", bank));
+`endif
   // the word of before the reset is gone; the read waits, then the fill makes it zero
   pwr_read_waits(bank, PORTS - 1, 3, w);
   q_request_run(bank);

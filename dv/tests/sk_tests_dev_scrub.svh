@@ -12,8 +12,10 @@ localparam int SC_LANE_RMW = PORTS;
 task automatic sc_pause(input bit on);
   @(negedge clk);
   armed = !on;
+`ifndef SK_NETLIST
   if (on) $assertoff(0, u_dut.u_regs.u_sk_regs_chk.a_refuse);
   else $asserton(0, u_dut.u_regs.u_sk_regs_chk.a_refuse);
+`endif
 endtask
 
 task automatic sc_wr(input logic [11:0] a, input logic [31:0] d);

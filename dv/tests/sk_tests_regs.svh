@@ -248,6 +248,9 @@ task automatic cfg_check_regs(input bit set, input string what);
 endtask
 
 task automatic t_cfg_mismatch();
+`ifdef SK_NETLIST
+  `SK_ERR(("cfg_mismatch: the deposit names the rtl copy, the netlist runs cfg_flip_netlist"));
+`else
   localparam logic [31:0] THRESH = 32'h0000_0123;
   logic [31:0] v;
   logic [31:0] orig;
@@ -291,4 +294,5 @@ task automatic t_cfg_mismatch();
   apb_rd(REG_CE_THRESH, v);
   check_log();
   summary = "a deposit in the second CE_THRESH copy sets CFG_MISMATCH and alarm_cfg until cleared, the register reads the first copy";
+`endif
 endtask
