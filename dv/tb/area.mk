@@ -96,7 +96,7 @@ NL_LEAF    := test-netlist-smoke test-netlist-random test-netlist-cfg_flip_netli
 
 # name, seed and plusargs of each run, and the start state of its flops
 NL_RUN_smoke            := smoke 1
-NL_RUN_random           := random 1 +N=150
+NL_RUN_random           := random 1 +N=300
 NL_RUN_cfg_flip_netlist := cfg_flip_netlist 42
 NL_RUN_reset_state_x    := reset_state 73
 NL_RUN_reset_state      := reset_state 73
