@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Summary of a layout run: slack at each corner, DRC and antenna counts, area, power."""
+import json
 import re
 import sys
 from pathlib import Path
@@ -85,7 +86,11 @@ def main():
         match = re.search(r"Design area (\S+) um\^2 (\S+)% utilization", area)
         if not match:
             raise Missing("no design area line")
-        print(f"area: {float(match.group(1)):.0f} um2 of cells and macros, utilisation {match.group(2)} %")
+        metrics = json.loads(read(logs / "6_report.json"))
+        if "finish__design__die__area" not in metrics:
+            raise Missing("6_report.json has no die area")
+        print(f"area: {float(match.group(1)):.0f} um2 of cells and macros, utilisation {match.group(2)} %,"
+              f" die {metrics['finish__design__die__area']:.0f} um2")
 
         route_log = read(logs / "5_2_route.log")
         read(reports / "5_route_drc.rpt")
