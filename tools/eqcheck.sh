@@ -75,6 +75,14 @@ ${SYNTH:-gatesyn} ref --top "$top" "${lib_args[@]}" --ignore-assertions \
   exit 1
 }
 
+# an x of the reference, such as a read past the end of an array, may take any value in the netlist
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$out/in/findings.txt"; then
+  golden_x=dont_care
+  echo "eqcheck: the reference holds x values (in/findings.txt), so the job takes golden_x: dont_care"
+  grep -E '^(x|undriven|full_case|parallel_case) ' "$out/in/findings.txt" | sed 's/^/  /'
+fi
+
 liberty=""
 for l in $cells $macros; do liberty="$liberty, '$l'"; done
 cat >"$out/job.yaml" <<JOB
@@ -85,7 +93,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${liberty#, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 budget_wall_s: ${EQCHECK_WALL:-3600}
