@@ -96,6 +96,8 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 4
 budget_wall_s: ${EQCHECK_WALL:-3600}
 threads: ${EQCHECK_THREADS:-2}
 report_json: 'report.json'
