@@ -3,7 +3,7 @@ MUT_XBAR_RUNS := random.default.1 dead.default.1 share.default.1 stop.default.1 
   wrr.default.1
 MUT_TOP_RUNS  := random rmw_random flips flip_fold apb_regs illegal bursts
 
-.PHONY: mut-codec mut-xbar mut-rmw mut-top mut-scrub mut-pwr mut-inject mut-errlog
+.PHONY: mut-codec mut-xbar mut-rmw mut-top mut-scrub mut-pwr mut-inject mut-errlog mut-qactive
 MUT_SCRUB_RUNS  := patrol_basic patrol_poison patrol_correct patrol_uncorrectable patrol_stop \
   exit_scrub scrub_wb_race qch_patrol_error
 MUT_PWR_RUNS    := qch_accept_exit qch_deny_rmw qch_withdraw qch_reset_held qch_wb_pending \
@@ -26,3 +26,6 @@ mut-errlog: $(addprefix test-top-sim-,$(MUT_ERRLOG_RUNS))
 .PHONY: mut-formal-rob mut-formal-rmw
 mut-formal-rob: formal-rob
 mut-formal-rmw: formal-rmw
+MUT_QACTIVE_RUNS := qactive_ar_queue qactive_aw_queue qactive_w_wait qch_queued \
+  qch_word_behind_full_encoder
+mut-qactive: $(addprefix test-top-sim-,$(MUT_QACTIVE_RUNS))
