@@ -226,6 +226,7 @@ module sk_ecc_model #(
     logic [DATA_W-1:0] gdata;
     logic [STRB_W-1:0] gmask;
     bit                gopen;
+    longint            acc_cycle;
   } wb_t;
 
   wb_t wb_q[4][$];
@@ -305,6 +306,7 @@ module sk_ecc_model #(
           x.gmask = '0;
           x.gdata = '0;
           x.gword = 0;
+          x.acc_cycle = cycle;
           wb_q[p].push_back(x);
         end
       end
@@ -748,10 +750,11 @@ module sk_ecc_model #(
       uncertain_why = why;
     endfunction
 
-    // record one decode event, due: cycle by which its alarm must be high
-    function automatic void event_in(input ev_t e, input longint due);
+    // record one decode event, due: cycle by which its alarm must be high, lo: cycle of its access
+    // at the port (-1 where the caller gives events and writes in their order at the block)
+    function automatic void event_in(input ev_t e, input longint due, input longint lo = -1);
       events++;
-      el_event(e, due);  // injection hook: repeat-address detection
+      el_event(e, due, lo);  // injection hook: repeat-address detection
       case (e.om)
         5'b00010: begin
           sat_inc(ce_count[e.bank]);
@@ -904,6 +907,7 @@ module sk_ecc_model #(
                  may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
       end
       // read-modify-write decode events of the burst
+      foreach (wids[k]) el_window(fold_of(wrs[wids[k]].word), x.acc_cycle);  // injection hook
       foreach (wids[k]) begin
         wr_t w;
         st_t s;
@@ -912,6 +916,7 @@ module sk_ecc_model #(
         if (!w.partial || !w.ev_set) continue;
         if (w.ev_multi) begin
           make_uncertain("a partial write that may have met different stored errors");
+          el_mark(fold_of(w.word));  // injection hook
           continue;
         end
         s = '0;
@@ -919,9 +924,9 @@ module sk_ecc_model #(
         s.fsrc = w.ev_fsrc;
         s.poison = w.ev_poison;
         om = classify(s, w.word);
-        if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3);
+        if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
       end
-      foreach (wids[k]) el_written(wrs[wids[k]].word);  // injection hook: rewritten flags
+      foreach (wids[k]) el_written(wrs[wids[k]].word, -1, p);  // injection hook: rewritten flags
       bcount[p]++;
     endfunction
 
@@ -1001,7 +1006,11 @@ module sk_ecc_model #(
               ev = e;
               ev_have = (eom != 5'b00001);
             end else if (e != ev) begin
-              if (ev_have || eom != 5'b00001) make_uncertain("a read that matched several states");
+              if (ev_have || eom != 5'b00001) begin
+                make_uncertain("a read that matched several states");
+                el_mark(ev.fold);  // injection hook
+                el_mark(e.fold);
+              end
             end
             matched = 1;
           end
@@ -1020,7 +1029,7 @@ module sk_ecc_model #(
                  p, id, n, w, bank_of(
               w), row_of(w), resp, poison, d, exp));
         end else if (ev_have) begin
-          event_in(ev, r_present[p] + 3);
+          event_in(ev, r_present[p] + 3, x.acc_cycle);
         end
       end
       if (last) begin
@@ -1158,7 +1167,9 @@ module sk_ecc_model #(
       logic        exp_err;
       logic [31:0] exp;
       bit          chk;
+      logic [ 4:0] known;
       a = {paddr[11:2], 2'b00};
+      known = el_alarms_known();  // injection hook
       apb_checks++;
       if (pwrite) inj_apb_write_seen(a);  // injection hook
       if (el_apb_xfer(a)) return;  // injection hook
@@ -1239,9 +1250,13 @@ module sk_ecc_model #(
             exp[5] = prdata[5];
             if (prdata[5] !== 1'b0 && prdata[5] !== 1'b1) exp[5] = 1'b0;
           end
+          // injection hook: hard faults no longer predicted
+          if (!known[2] && (prdata[2] === 1'b0 || prdata[2] === 1'b1)) exp[2] = prdata[2];
         end
         12'h044: begin
           exp = {27'h0, alarm_levels()};
+          for (int i = 0; i < 5; i++)
+          if (!known[i] && (prdata[i] === 1'b0 || prdata[i] === 1'b1)) exp[i] = prdata[i];
           chk = quiet() && !uncertain && !scrub_unsettled && (late_known || !r_irq_enable[5]);
         end
         // hard-fault values are predicted with the injection unit
@@ -1304,9 +1319,11 @@ module sk_ecc_model #(
     // alarm pins against the prediction, when nothing is in flight
     function automatic void check_alarms();
       logic [4:0] lv;
-      lv = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+      logic [4:0] known;
+      lv    = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+      known = el_alarms_known();  // injection hook
       if (uncertain || scrub_unsettled || (!late_known && r_irq_enable[5])) return;
-      if (lv !== alarm_levels())
+      if ((lv & known) !== (alarm_levels() & known))
         `SK_ERR(("model: alarms {irq, cfg, hard, ue, ce} = %b, expected %b", lv, alarm_levels()));
     endfunction
 
@@ -1565,8 +1582,8 @@ module sk_ecc_model #(
     core.make_uncertain(why);
   endfunction
 
-  function automatic void event_in(input ev_t e, input longint due);
-    core.event_in(e, due);
+  function automatic void event_in(input ev_t e, input longint due, input longint lo = -1);
+    core.event_in(e, due, lo);
   endfunction
 
   function automatic ev_t make_event(input st_t s, input longint w, input int source,

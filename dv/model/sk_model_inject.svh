@@ -84,12 +84,27 @@ logic [M_FOLD_W-1:0] rp_fold[INJ_REPEAT_N];
 bit rp_valid[INJ_REPEAT_N];
 bit rp_flag[INJ_REPEAT_N];
 int rp_ptr;
+longint rp_made[INJ_REPEAT_N];
 logic [M_FOLD_W-1:0] hd_fold[INJ_HARD_N];
 int hd_n;
 bit hd_ovf;
 int hard_count;
 bit el_unsure;
 int hard_seen;
+
+// The model takes events at R and B responses and writes at B, not at the decoder and the bank,
+// so an event and a write whose windows overlap may have met the list in either order. Their
+// address is then marked, and an event at a marked address ends the prediction.
+longint rp_last[longint];
+bit rp_marked[longint];
+bit rp_order_lost;
+
+// events and writes at each address, and those of the access that fired the stored fault, whose
+// order against the fault is known
+longint rp_items[longint];
+longint inj_wait_items;
+int inj_wait_own;
+bit inj_trigger_beat;
 
 // interrupt spacing monitor
 bit irq_q;
@@ -126,7 +141,7 @@ always @(posedge clk) begin
 end
 
 always @(posedge clk) begin
-  if (!rst_n || !tb.armed || uncertain) begin
+  if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2])) begin
     irq_q <= irq;
     irq_cond_chg = cycle;
     irq_cond_q = 0;
@@ -198,6 +213,12 @@ class sk_model_inject_core;
       rp_fold[k]  = '0;
     end
     rp_ptr = 0;
+    for (int k = 0; k < INJ_REPEAT_N; k++) rp_made[k] = 0;
+    rp_last.delete();
+    rp_marked.delete();
+    rp_order_lost = 0;
+    rp_items.delete();
+    inj_trigger_beat = 0;
     for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
     hd_n = 0;
     hd_ovf = 0;
@@ -447,6 +468,11 @@ class sk_model_inject_core;
     inj_last = {1'b1, 5'h0, 2'(kind), 24'(fold_of(w))};
   endfunction
 
+  function automatic void inj_wait_fired(input longint w);
+    inj_wait_items = rp_items.exists(longint'(fold_of(w))) ? rp_items[longint'(fold_of(w))] : 0;
+    inj_wait_own = 0;
+  endfunction
+
   // every beat of an accepted read burst, in the port's beat order
   function automatic void inj_port_read(input int p, input rd_t x);
     for (int n = 0; n <= x.len; n++) begin
@@ -465,6 +491,7 @@ class sk_model_inject_core;
           inj_wait_mask = inj_mask;
           inj_wait_port = p;
           inj_wait_read = 1;
+          inj_wait_fired(w);
           inj_wait_serial = s;
           inj_wait_min_pre = 0;
         end
@@ -504,6 +531,7 @@ class sk_model_inject_core;
       inj_wait_mask = inj_mask;
       inj_wait_port = p;
       inj_wait_read = 0;
+      inj_wait_fired(w);
       inj_wait_min_pre = (nwr.exists(key) ? nwr[key] : 0) + 1;
       inj_after_fire();
       return 0;
@@ -528,6 +556,7 @@ class sk_model_inject_core;
                                    input bit poison);
     longint s;
     s = inj_rd_taken[p]++;
+    inj_trigger_beat = inj_wait && inj_wait_read && p == inj_wait_port && s == inj_wait_serial;
     inj_rx_data[p] = d;
     inj_rx_resp[p] = resp;
     inj_rx_poison[p] = poison;
@@ -617,8 +646,15 @@ class sk_model_inject_core;
         logic [M_STORED_W-1:0] fix;
         int oc;
         oc = dec_exact(err_of(pre[0]), pre[0].fsrc ^ fold_of(w), fix);
+        // the engine took the fault at some cycle since the firing, after the access that fired it
+        if (rp_items.exists(longint'(fold_of(w))) &&
+            rp_items[longint'(fold_of(w))] > inj_wait_items + inj_wait_own)
+          el_mark(fold_of(w));
         if (oc != OC_CLEAN) event_in(make_event(pre[0], w, PORTS, 5'(1 << oc)), cycle + 40);
-      end else make_uncertain("a stored fault taken while the word had several possible states");
+      end else begin
+        make_uncertain("a stored fault taken while the word had several possible states");
+        el_mark(fold_of(w));
+      end
       el_written(w);
       inj_note_fired(w, 0);
     end
@@ -637,20 +673,59 @@ class sk_model_inject_core;
 
   // ---------------------------------------------------------------------------------------------
   // repeat-address detection and the hard-fault list
-  function automatic void el_event(input ev_t e, input longint due);
+  function automatic void el_lost(input string why);
+    if (!el_unsure) $display("model: hard-fault list no longer predicted from cycle %0d: %s", cycle, why);
+    el_unsure = 1;
+  endfunction
+
+  function automatic void el_mark(input logic [M_FOLD_W-1:0] f);
+    rp_marked[longint'(f)] = 1;
+  endfunction
+
+  // an event or write at f that reached the block no earlier than cycle lo
+  function automatic void el_window(input logic [M_FOLD_W-1:0] f, input longint lo);
+    if (lo >= 0 && rp_last.exists(longint'(f)) && lo <= rp_last[longint'(f)]) el_mark(f);
+  endfunction
+
+  function automatic void el_stamp(input logic [M_FOLD_W-1:0] f);
+    rp_last[longint'(f)] = cycle;
+    if (!rp_items.exists(longint'(f))) rp_items[longint'(f)] = 0;
+    rp_items[longint'(f)]++;
+  endfunction
+
+  // lo: cycle of the access at the port, or -1 where the caller knows the order
+  function automatic void el_event(input ev_t e, input longint due, input longint lo = -1);
     int hit;
-    if (e.om == 5'b10000) return;
+    if (e.om == 5'b10000 || el_unsure) return;
     if ((e.om & 5'b10001) != 0) begin
-      if (!el_unsure) $display("model: hard-fault list no longer predicted: an event of unknown outcome");
-      el_unsure = 1;
+      el_lost("an event of unknown outcome");
       return;
     end
+    el_window(e.fold, lo);
+    if (rp_marked.exists(longint'(e.fold))) begin
+      el_lost("an event and a write at one address in unknown order");
+      return;
+    end
+    el_stamp(e.fold);
+    if (inj_trigger_beat && (e.source & 7) == inj_wait_port && lo >= 0) inj_wait_own++;
     hit = -1;
     for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == e.fold) hit = k;
     if (hit < 0) begin
+      // entries made inside this event's window may be older or younger, or of its cycle, where
+      // only the lowest source is entered
+      if (lo >= 0)
+        for (int k = 0; k < INJ_REPEAT_N; k++)
+        if (rp_valid[k] && rp_made[k] >= lo) begin
+          el_mark(rp_fold[k]);
+          el_mark(e.fold);
+          rp_order_lost = 1;
+        end
+      if (rp_order_lost)
+        for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k]) el_mark(rp_fold[k]);
       rp_fold[rp_ptr] = e.fold;
       rp_valid[rp_ptr] = 1;
       rp_flag[rp_ptr] = 0;
+      rp_made[rp_ptr] = cycle;
       rp_ptr = (rp_ptr + 1) % INJ_REPEAT_N;
       return;
     end
@@ -669,8 +744,24 @@ class sk_model_inject_core;
   endfunction
 
   // a write accepted at the word's bank and row
-  function automatic void el_written(input longint w);
+  // port: the writing port, whose first write to the word after a stored fault fired on a write
+  // is the access that fired it
+  function automatic void el_written(input longint w, input longint lo = -1, input int port = -1);
+    el_window(fold_of(w), lo);
+    el_stamp(fold_of(w));
+    if (inj_wait && !inj_wait_read && port == inj_wait_port && w == inj_wait_word &&
+        inj_wait_own == 0)
+      inj_wait_own++;
     for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == fold_of(w)) rp_flag[k] = 1;
+  endfunction
+
+  // alarm pins {irq, cfg, hard, ue, ce} that the model predicts
+  function automatic logic [4:0] el_alarms_known();
+    logic [4:0] m;
+    m = '1;
+    if (el_unsure) m[2] = 1'b0;
+    if (el_unsure && r_irq_enable[2]) m[4] = 1'b0;
+    return m;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -922,12 +1013,24 @@ function automatic void inj_open_variants();
   inj_core.inj_open_variants();
 endfunction
 
-function automatic void el_event(input ev_t e, input longint due);
-  inj_core.el_event(e, due);
+function automatic void el_event(input ev_t e, input longint due, input longint lo = -1);
+  inj_core.el_event(e, due, lo);
 endfunction
 
-function automatic void el_written(input longint w);
-  inj_core.el_written(w);
+function automatic void el_written(input longint w, input longint lo = -1, input int port = -1);
+  inj_core.el_written(w, lo, port);
+endfunction
+
+function automatic void el_window(input logic [M_FOLD_W-1:0] f, input longint lo);
+  inj_core.el_window(f, lo);
+endfunction
+
+function automatic void el_mark(input logic [M_FOLD_W-1:0] f);
+  inj_core.el_mark(f);
+endfunction
+
+function automatic logic [4:0] el_alarms_known();
+  return inj_core.el_alarms_known();
 endfunction
 
 function automatic bit el_irq_cond();
