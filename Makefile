@@ -59,9 +59,12 @@ run_leaves = pass=0; fail=0; \
   echo "$@: $$pass passed, $$fail failed"; \
   test $$fail -eq 0
 
-.PHONY: print-leaf-tests
+.PHONY: print-leaf-tests print-formal-targets
 print-leaf-tests:
 	@echo $(LEAF_TESTS)
+
+print-formal-targets:
+	@echo $(FORMAL_TARGETS)
 
 mutants:
 	dv/mutants/mutants.py run --jobs $(JOBS)
