@@ -136,7 +136,8 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
        comparator then folds to zero.
      - serious
      - The second copy lives in its own module kept whole through synthesis.
-     - the netlist test that flips one flop of a copy is part of ``make pnr``, which is not built
+     - netlist test ``cfg_flip_netlist`` (``make test-netlist``), which flips one flop of the second
+       copy in the synthesized netlist and sees the mismatch alarm
    * - 18
      - A window holds grants for banks a and b, accepts a and drops b. If a requester may ask again
        for a bank whose first entry holds a grant, it asks for both banks again, both grant it, and
