@@ -3,7 +3,7 @@ SIM            ?= poppy sim
 SIM_RAND_MODULE ?= sk_ecc_top
 SIM_RAND        = --two-state=random:$(SEED) --two-state-module $(SIM_RAND_MODULE)
 SYNTH          ?= gatesyn
-EQCHECK        ?= eqcheck
+EQUIV        ?= eqcheck
 PNR            ?= laypnr
 ELAB_LINT       = $(SYNTH) lint --rules chip --no-latches
 ASAP7_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # equivalence of a netlist of a whole build against its rtl, macros compared at their pins
-# usage: tools/eqcheck.sh OUT_DIR FILE_LIST NETLIST [HINTS_DIR]
+# usage: tools/equiv.sh OUT_DIR FILE_LIST NETLIST [HINTS_DIR]
 set -eu
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$1
@@ -98,8 +98,8 @@ coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}
 reset_cycles: 4
-budget_wall_s: ${EQCHECK_WALL:-3600}
-threads: ${EQCHECK_THREADS:-2}
+budget_wall_s: ${EQUIV_WALL:-3600}
+threads: ${EQUIV_THREADS:-2}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 $hint_line
@@ -107,7 +107,7 @@ JOB
 
 cd "$out"
 rc=0
-/usr/bin/time -f "eqcheck wall %e s" ${EQCHECK:-eqcheck} --config job.yaml >run.log 2>&1 || rc=$?
+/usr/bin/time -f "eqcheck wall %e s" ${EQUIV:-eqcheck} --config job.yaml >run.log 2>&1 || rc=$?
 tail -n 15 run.log
 echo "eqcheck exit $rc on $netlist"
 exit "$rc"
