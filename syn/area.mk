@@ -39,13 +39,13 @@ pnr-report:
 
 # equivalence of the reduced build's synthesized and routed netlists against the rtl, guided by
 # the stages of synthesis
-EQ_OUT      := $(BUILD)/eqcheck
+EQ_OUT      := $(BUILD)/equiv
 PNR_RESULTS := $(PNR_OUT)/results/asap7/sk_ecc_pnr4/base
-EQ_RUN       = SYNTH="$(SYNTH)" EQCHECK="$(EQCHECK)" tools/eqcheck.sh
+EQ_RUN       = SYNTH="$(SYNTH)" EQUIV="$(EQUIV)" tools/equiv.sh
 
-.PHONY: eqcheck-synth eqcheck-route
-eqcheck-synth:
+.PHONY: equiv-synth equiv-route
+equiv-synth:
 	$(EQ_RUN) $(EQ_OUT)/synth $(RTL)/build/pnr4.f $(PNR_NETLIST) $(SYNTH_OUT)/pnr4/stages
 
-eqcheck-route:
+equiv-route:
 	$(EQ_RUN) $(EQ_OUT)/route $(RTL)/build/pnr4.f $(PNR_RESULTS)/6_final.v $(SYNTH_OUT)/pnr4/stages
