@@ -2,7 +2,7 @@
 
 // port load kept on the banks while flag runs is set: kind 0 the whole cube, kind 1 the first
 // LOAD_BANKS banks
-localparam int LOAD_BANKS = 4;
+localparam int LOAD_BANKS = 1;
 bit     load_on;
 int     load_kind;
 longint load_ops;
