@@ -13,7 +13,7 @@ timeout 1500
 smtbmc yices
 
 [script]
-read_slang -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_axi_addr.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_rmw.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
+read_slang -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_rmw.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
 prep -top sk_ecc_fv
 async2sync
 flatten
@@ -37,6 +37,7 @@ include/sk_regs_map.vh @RTL@/include/sk_regs_map.vh
 @RTL@/sk_sram_1p.v
 @RTL@/sk_rf_1r1w.v
 @RTL@/sk_axi_addr.v
+@RTL@/sk_axi_banks.v
 @RTL@/sk_axi_rd.v
 @RTL@/sk_axi_wr.v
 @RTL@/sk_axi_port.v
