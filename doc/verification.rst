@@ -1,0 +1,102 @@
+Sakaraha-ECC verification
+=========================
+
+The block has one transaction-level reference model (``dv/model``), written from the
+specification, that predicts every R beat, B response, counter, capture, alarm and interrupt. The
+top-level testbench (``dv/tb``) drives the four AXI ports, the APB bus, the Q-channels and the
+strap through module-based bus-functional models with tasks, and checks every response against the
+model. Behavioral SRAM models flip stored bits behind the design's back. Bound checkers
+(``dv/checkers``) hold the concurrent assertions of every unit and the covergroups. The codec,
+the crossbar with its windows and the RMW engine also have benches of their own.
+
+Testbench
+---------
+
+The model, the shared test steps and the tests are classes, so that Verilator compiles their
+methods as functions and does not inline them into one process. A test file
+``dv/tests/sk_tests_NAME.svh`` holds its tests in the class ``sk_tests_NAME`` with a dispatch task
+``t_dispatch_NAME``. Make writes the includes and the dispatch of the files of a build into
+``sk_tb_group.svh`` in the build folder. A simulator-of-record run compiles every file. A Verilator
+build holds one configuration and one test group, as ``dv/tb/groups.list`` names them, and a file
+not named there is in the group ``all``. Tests are listed with their build, seed and plusargs in
+``dv/tb/tests.list``, and the long runs in ``dv/tb/tests_long.list``.
+
+Simulators
+----------
+
+The simulator of record runs every top-level test. Verilator runs the same testbench, because it
+measures line and branch coverage. A Verilator build holds one configuration and one test group,
+as ``dv/tb/area.mk`` describes, and is compiled at ``-O1`` (``TB_VL_OPT``), since the compiler
+takes several times longer at its usual ``-Os``. ``VL_COVERAGE=1`` builds with line and user
+coverage and writes the data of each run to ``build/tb/coverage``.
+
+The figures below were taken on the shared 8-core build machine while other jobs kept its load
+average above 30, so they are upper bounds. A build of the small configuration took 4.5 minutes
+with four compile jobs at ``-O0`` (52 s of it in Verilator itself), and 14 minutes with two jobs at
+``-O1`` beside a second build. A build of the b4 configuration at ``-O1`` with four jobs took 6.8
+minutes (37 s in Verilator) and 400 s of processor time. A single generated file compiles in 1.5 times the ``-O0`` time at
+``-O1`` and in 6 to 14 times at ``-Os``. Tests run about ten times faster at ``-O1`` than at
+``-O0`` (random_bp, 16,201 cycles, 18 s against 181 s of processor time), and the 87 tests of the
+small build took 1,124 s of processor time in all.
+
+The simulators differ as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Difference
+     - Effect and handling
+   * - Verilator is two-state and starts every variable of the design and the testbench from a
+       random value (``+verilator+rand+reset+2``, seeded by the test's seed). The simulator of
+       record starts the design from random two-state values and the testbench from X.
+     - A testbench variable read before it is written holds a number in Verilator and X in the
+       simulator of record, so a loop or branch on it behaves differently. The cycle count is set
+       in its declaration, and the model's injection draw loop skips the edges outside a draw.
+       Before that change the draw loop ran for up to 2^63 iterations at the first clock edge in
+       Verilator whenever the unset count was negative, which stopped simulation time in
+       exclusive, wrap_top, random_bp, random_deep and rmw_random.
+   * - The order in which initial blocks start at time 0 is not the same.
+     - No process reads a testbench variable at time 0 before it is set.
+   * - ``$urandom`` gives different sequences from one seed.
+     - A random test makes different traffic in each simulator. Both runs are checked against the
+       model.
+   * - Verilator refuses a blocking assignment to a flop that the design drives with non-blocking
+       assignments.
+     - cfg_mismatch deposits its mismatch with a non-blocking assignment at a falling clock edge.
+   * - Verilator does not check the sequence operators ``or``, ``within`` and ``[->N]``.
+     - No checker uses them.
+
+The cycle watchdog counts clock edges in its own process and fails a test that runs past
+``+WATCHDOG`` cycles (2,000,000 by default). A loop that never waits for time stops every process,
+the watchdog too, in both simulators, so ``dv/run_test.sh`` also ends every run after
+``TEST_TIME_LIMIT`` seconds of wall-clock time (3600 by default) and fails it.
+
+Coverage
+--------
+
+``make coverage`` builds the codec, crossbar and RMW benches and the top-level testbench in
+Verilator with line coverage and the covergroups (``--coverage-line --coverage-user``), runs them,
+merges the data with verilator_coverage and writes ``build/cov/report.txt`` with a table of the
+files of ``rtl/``. Line coverage counts a source line once when it lies in a block or an arm that
+Verilator instruments, and counts it hit when one of them ran. Branch coverage counts every arm
+that Verilator instruments: both arms of an if, each else-if and case item, and both sides of the
+conditional operator. Continuous assignments carry no points, so the top, the AXI port, the
+encoder, the syndrome and the Chien search have no figures of their own. The check fails when
+``rtl/`` is below 90 % of its lines or branches, a file is below 80 % on either, a file of the RTL
+list has no data, a line of the data cannot be parsed, a corner case is not hit in the run of its
+own test, or a bin that no test hits has no answer.
+
+Exclusions are listed with their reasons in ``dv/cov/exclusions.tsv``, the answers for bins that
+no test hits in ``dv/cov/unhit_bins.tsv``, and the corner cases with the tests that must hit them
+in ``dv/cov/corners.list``. The covergroups sit in the bound checkers: bursts by type, size,
+length class and port and the decodes by outcome, source and bank (``sk_top_cov``), fault kind by
+target and trigger, error weight by region and back-to-back firings (``sk_inject_chk``), Q-channel
+transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and three corner cases
+(``sk_rmw_chk``), and a write and an event in one cycle and a saturated ``HARD_COUNT``
+(``sk_errlog_chk``). Array bins are numbered from the first value of their range, so
+``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
+
+``make coverage-ci`` runs the default unit builds and the top-level tests of ``COV_CI_TOP`` and
+lists unhit bins without checking them. ``make cov-report`` merges and checks whatever runs have
+left in ``build/cov/dat``.
+
