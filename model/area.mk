@@ -8,7 +8,9 @@ MODEL_SRC    := model
 MODEL_BUILD  := build/model
 
 # run name, model file, constant override or -, deadlock mode,
-# expected failure text or - for a clean pass
+# expected failure text or - for a clean pass. The search runs on several threads, so where a
+# switched-off rule breaks two invariants either may be reported first, and the text lists both
+# separated by +
 MODEL_RUNS := \
   pipe:ordering_pipe:-:off:- \
   msgs:ordering_msgs:-:stuck:- \
@@ -17,7 +19,7 @@ MODEL_RUNS := \
   pipe_no_handoff_hold:ordering_pipe:HANDOFF_HOLDS=false:off:younger_write_of_the_stream_lands_first \
   msgs_intake_any_state:ordering_msgs:INTAKE_RUNNING_ONLY=false:stuck:table_holds_only_a_running \
   msgs_short_drain:ordering_msgs:DRAIN_WAITS_LANES=false:stuck:stopped_bank_has_no_queued_write-back \
-  msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:table_holds_only_a_running_or_draining_bank \
+  msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:stopped_bank_has_finished_its_fill+table_holds_only_a_running_or_draining_bank \
   msgs_no_qactive_deny:ordering_msgs:DENY_QACTIVE=false:stuck:partial_write_pending_when_qacceptn_falls \
   msgs_no_fault_deny:ordering_msgs:DENY_STORED_FAULT=false:stuck:stopped_bank_has_no_waiting_stored_fault \
   msgs_no_withdrawal:ordering_msgs:WITHDRAW_IN_DRAIN=false:stuck:response_to_a_withdrawn_request
@@ -31,7 +33,7 @@ model:
 	  src=$$(echo $$run | cut -d: -f2); \
 	  over=$$(echo $$run | cut -d: -f3); \
 	  dead=$$(echo $$run | cut -d: -f4); \
-	  expect=$$(echo $$run | cut -d: -f5 | tr '_' ' '); \
+	  expect=$$(echo $$run | cut -d: -f5 | tr '_+' ' |'); \
 	  base=$(MODEL_BUILD)/$$name; \
 	  if [ "$$over" = "-" ]; then \
 	    cp $(MODEL_SRC)/$$src.m $$base.m; \
@@ -56,7 +58,7 @@ model:
 	      echo "$$name: FAIL, see $$base.log"; grep -m1 -E 'failed|deadlock' $$base.log; status=1; \
 	    fi; \
 	  else \
-	    if [ $$rc -eq 1 ] && grep -q "$$expect" $$base.log; then \
+	    if [ $$rc -eq 1 ] && grep -qE "$$expect" $$base.log; then \
 	      echo "$$name: counterexample as expected ($$expect...), $$secs s"; \
 	    else \
 	      echo "$$name: FAIL, expected counterexample missing, see $$base.log"; status=1; \
