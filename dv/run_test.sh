@@ -12,8 +12,10 @@ log=$logdir/$name.log
 # a run that stops advancing simulation time starves every watchdog inside the simulation, so a
 # wall-clock limit ends it
 limit=${TEST_TIME_LIMIT:-3600}
+start=$(date +%s)
 timeout -k 30 "$limit" "$@" >"$log" 2>&1
 rc=$?
+secs=$(( $(date +%s) - start ))
 if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
   echo "FAIL $name: no end after $limit s of wall-clock time" >>"$log"
 fi
@@ -29,13 +31,13 @@ if [ -f "$root/dv/known_issues.list" ] && grep -Eq "^$name([[:space:]]|$)" "$roo
 fi
 
 if [ $rc -eq 0 ]; then
-  [ $known = yes ] && echo "TEST $name XPASS" || echo "TEST $name PASS"
+  [ $known = yes ] && echo "TEST $name XPASS ${secs} s" || echo "TEST $name PASS ${secs} s"
   exit 0
 fi
 if [ $known = yes ]; then
-  echo "TEST $name XFAIL"
+  echo "TEST $name XFAIL ${secs} s"
   exit 0
 fi
-echo "TEST $name FAIL"
+echo "TEST $name FAIL ${secs} s"
 tail -n 20 "$log" | sed 's/^/  | /'
 exit 1
