@@ -2,6 +2,8 @@
 # whole-block synthesis and timing at the ASAP7 slow corner
 # usage: tools/synth_top.sh OUT_DIR FILE_LIST [SDC]
 # SYNTH_STAGES=1 also writes OUT_DIR/stages, the inner stages that guide the equivalence check
+# SYNTH_KEEP names the unit modules that stay apart, with the ports of the text, so that each can be
+# proved alone; SYNTH_THREADS caps the threads
 set -eu
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$1
@@ -54,6 +56,11 @@ $lib/fakeram7_256x256.lib \
 $lib/fakeram7_256x32.lib \
 $lib/fakeregfile_64x64.lib"
 
+keep=""
+if [ -n "${SYNTH_KEEP:-}" ]; then
+  keep="set_keep_hierarchy -in_place {$SYNTH_KEEP}"
+fi
+
 stages=""
 if [ "${SYNTH_STAGES:-0}" = 1 ]; then
   rm -rf "$out/stages"
@@ -67,9 +74,10 @@ ${SYNTH:-gatesyn} -e \
   "read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} {$libs}" \
   "read_rtl -top $top -ignore_assertions ${incs[*]} ${params[*]} $rtl_srcs" \
   "set_design_rules -same_polarity" \
+  "$keep" \
   "set_layout_estimate -figures {wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3}" \
   "read_sdc $sdc" \
-  "set_thread_count $(nproc)" \
+  "set_thread_count ${SYNTH_THREADS:-$(nproc)}" \
   "synthesize -effort ${SYNTH_EFFORT:-2} $stages" \
   "puts {== results}" \
   "report_results" \
