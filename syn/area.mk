@@ -5,8 +5,15 @@ SYNTH_OUT := $(BUILD)/synth
 synth:
 	SYNTH="$(SYNTH)" tools/synth_top.sh $(SYNTH_OUT)/default $(RTL)/build/default.f syn/sk_ecc.sdc
 
+# the reduced build keeps its units apart, so that the netlist that is laid out can be proved unit
+# by unit against the rtl
+SYNTH_UNITS   := sk_axi_port sk_rob sk_xbar sk_bank sk_pwr sk_scrub sk_bch_dec sk_inject sk_rmw \
+                 sk_errlog sk_regs
+SYNTH_THREADS ?= 3
+
 synth-pnr4:
-	SYNTH="$(SYNTH)" SYNTH_STAGES=1 tools/synth_top.sh $(SYNTH_OUT)/pnr4 $(RTL)/build/pnr4.f syn/sk_ecc.sdc
+	SYNTH="$(SYNTH)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(SYNTH_UNITS)" \
+	  tools/synth_top.sh $(SYNTH_OUT)/pnr4 $(RTL)/build/pnr4.f syn/sk_ecc.sdc
 
 .PHONY: synth-xbar
 synth-xbar:
@@ -14,7 +21,7 @@ synth-xbar:
 
 # layout of the reduced build with the open flow, the router in place of its openroad
 PNR_OUT     := $(BUILD)/pnr
-PNR_JOBS    ?= 4
+PNR_JOBS    ?= 3
 PNR_NETLIST := $(SYNTH_OUT)/pnr4/sk_ecc_top.v
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_OUT)) \
@@ -37,15 +44,16 @@ pnr-layout:
 pnr-report:
 	python3 syn/pnr/pnr_report.py $(PNR_OUT) sk_ecc_pnr4
 
-# equivalence of the reduced build's synthesized and routed netlists against the rtl, guided by
-# the stages of synthesis
+# equivalence of the reduced build: each unit module of the synthesized netlist against its rtl,
+# and the top with its units as black boxes. The routed netlist is flat, so it is compared whole
+# against the synthesized one.
 EQ_OUT      := $(BUILD)/equiv
 PNR_RESULTS := $(PNR_OUT)/results/asap7/sk_ecc_pnr4/base
 EQ_RUN       = SYNTH="$(SYNTH)" EQUIV="$(EQUIV)" tools/equiv.sh
 
 .PHONY: equiv-synth equiv-route
 equiv-synth:
-	$(EQ_RUN) $(EQ_OUT)/synth $(RTL)/build/pnr4.f $(PNR_NETLIST) $(SYNTH_OUT)/pnr4/stages
+	$(EQ_RUN) units $(EQ_OUT)/synth $(RTL)/build/pnr4.f $(PNR_NETLIST) $(SYNTH_UNITS)
 
 equiv-route:
-	$(EQ_RUN) $(EQ_OUT)/route $(RTL)/build/pnr4.f $(PNR_RESULTS)/6_final.v $(SYNTH_OUT)/pnr4/stages
+	$(EQ_RUN) netlists $(EQ_OUT)/route $(PNR_NETLIST) $(PNR_RESULTS)/6_final.v
