@@ -541,18 +541,18 @@ task automatic t_cfg_flip_netlist();
 
   // flip bit 0 of the second copy
   @(negedge clk);
-  stored = u_dut.\u_regs.u_shadow .\sh_thresh_q[0]$_DFF_PN0_ .QN;
+  stored = u_dut.u_regs.u_shadow.\sh_thresh_q[0]$_DFF_PN0_ .QN;
   if ($isunknown(stored)) `SK_ERR(("cfg_flip_netlist: second copy flop unknown before the flip"));
-  if (stored) force u_dut.\u_regs.u_shadow .\sh_thresh_q[0]$_DFF_PN0_ .QN = 1'b0;
-  else force u_dut.\u_regs.u_shadow .\sh_thresh_q[0]$_DFF_PN0_ .QN = 1'b1;
+  if (stored) force u_dut.u_regs.u_shadow.\sh_thresh_q[0]$_DFF_PN0_ .QN = 1'b0;
+  else force u_dut.u_regs.u_shadow.\sh_thresh_q[0]$_DFF_PN0_ .QN = 1'b1;
   u_model.make_uncertain("a configuration flop flipped by the test");
   u_safety.expect_by(3, cycle + CFG_ALARM_MAX, "configuration copies differ");
   @(negedge clk);
-  release u_dut.\u_regs.u_shadow .\sh_thresh_q[0]$_DFF_PN0_ .QN;
+  release u_dut.u_regs.u_shadow.\sh_thresh_q[0]$_DFF_PN0_ .QN;
   cfg_wait_level(1'b1, "the flip");
   cfg_hold_level(1'b1, 100, "the mismatch");
   n_checks++;
-  if (u_dut.\u_regs.u_shadow .\sh_thresh_q[0]$_DFF_PN0_ .QN !== ~stored)
+  if (u_dut.u_regs.u_shadow.\sh_thresh_q[0]$_DFF_PN0_ .QN !== ~stored)
     `SK_ERR(("cfg_flip_netlist: the flop did not keep the flip"));
   apb_rd(REG_CE_THRESH, v);
   n_checks++;
