@@ -57,8 +57,8 @@ reference() {
   ${SYNTH:-gatesyn} ref --top "$module" "${lib_args[@]}" --ignore-assertions \
     --findings "$dir/in/findings.txt" -o "$dir/in/ref.v" "${incs[@]}" "$@" "${rtl_srcs[@]}" \
     >"$dir/ref.log" 2>&1 || {
-    tail -n 30 "$dir/ref.log"
-    echo "eqcheck: the reference of $module was not written"
+    tail -n 30 "$dir/ref.log" >&2
+    echo "eqcheck: the reference of $module was not written" >&2
     return 1
   }
   if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$dir/in/findings.txt"; then
@@ -122,7 +122,7 @@ units)
   reference "$out/glue" "$top" "${boxes[@]}" --boxes-by-parameters "${params[@]}"
   python3 "$root/tools/equiv_units.py" "$netlist" "$top" "$out/glue/in/ref.v" "$out" "${units[@]}"
 
-  # each unit module of the netlist against its rtl, then the glue
+  # the glue, then each unit module of the netlist against its rtl
   coarse=true
   golden_files="['in/ref.v', 'in/ref.v.boxes']"
   candidate_files="['in/net.v', 'in/ref.v.boxes']"
@@ -143,7 +143,7 @@ units)
   export glue_keys
   xargs -P "$parallel" -L 1 bash -c \
     'if [ "$1" = glue ]; then run_job "$0/$1" "$2" "$2" "$glue_keys"; else run_job "$0/$1" "$2" "$2"; fi' \
-    "$out" <"$out/queue"
+    "$out" <"$out/queue" || true
 
   # a job without an exit file did not run, and fails like any exit but 0
   failed=0
