@@ -67,7 +67,10 @@ The simulators differ as follows.
      - No checker uses them.
 
 The cycle watchdog counts clock edges in its own process and fails a test that runs past
-``+WATCHDOG`` cycles (2,000,000 by default). A loop that never waits for time stops every process,
+``+WATCHDOG`` cycles (2,000,000 by default). A second watchdog fails a test that makes no
+progress for ``+STALL`` cycles (200,000 by default), where progress is a handshake on any AXI
+channel or on APB, or a change of a Q-channel request or acceptance. No test of the lists waits
+that long without one, and a hung design is found ten times sooner. A loop that never waits for time stops every process,
 the watchdog too, in both simulators, so ``dv/run_test.sh`` also ends every run after
 ``TEST_TIME_LIMIT`` seconds of wall-clock time (3600 by default) and fails it.
 

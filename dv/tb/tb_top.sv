@@ -451,6 +451,7 @@ module tb #(
   string test_name;
   int    seed;
   longint watchdog = 2000000;
+  longint stall_limit = 200000;
   string summary;
 
   `include "sk_tb_tasks.svh"
@@ -465,6 +466,7 @@ module tb #(
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2000000;
+    if (!$value$plusargs("STALL=%d", stall_limit)) stall_limit = 200000;
     summary = "";
     for (int p = 0; p < PORTS; p++) begin
       k_valid_pct[p]  = 100;
@@ -508,11 +510,32 @@ module tb #(
     finish_test();
   end
 
-  // watchdog
+  // watchdogs
   always @(posedge clk) begin
     if (cycle > watchdog) begin
       `SK_ERR(("tb: watchdog, test %s still running after %0d cycles", test_name, watchdog));
       $display("FAIL %s: watchdog after %0d cycles", test_name, watchdog);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // A test that stops making progress ends here rather than at the cycle limit. Progress is a
+  // handshake on any AXI channel or APB, or a Q-channel change.
+  logic [63:0]      stall_from = '0;
+  logic [BANKS-1:0] stall_qreqn_q;
+  logic [BANKS-1:0] stall_qacceptn_q;
+  wire stall_progress = |(s_axi_awvalid & s_axi_awready) || |(s_axi_wvalid & s_axi_wready) ||
+                        |(s_axi_bvalid & s_axi_bready) || |(s_axi_arvalid & s_axi_arready) ||
+                        |(s_axi_rvalid & s_axi_rready) || (apb_psel && apb_penable && apb_pready) ||
+                        q_reqn !== stall_qreqn_q || q_acceptn !== stall_qacceptn_q;
+  always @(posedge clk) begin
+    stall_qreqn_q    <= q_reqn;
+    stall_qacceptn_q <= q_acceptn;
+    if (!armed || stall_progress === 1'b1) begin
+      stall_from <= cycle;
+    end else if (cycle - stall_from > stall_limit) begin
+      `SK_ERR(("tb: watchdog, test %s made no progress for %0d cycles", test_name, stall_limit));
+      $display("FAIL %s: no progress for %0d cycles", test_name, stall_limit);
       $fatal(1, "watchdog");
     end
   end
