@@ -3,7 +3,8 @@ MUT_XBAR_RUNS := random.default.1 dead.default.1 share.default.1 stop.default.1 
   wrr.default.1
 MUT_TOP_RUNS  := random rmw_random flips flip_fold apb_regs illegal bursts
 
-.PHONY: mut-codec mut-xbar mut-rmw mut-top mut-scrub mut-pwr mut-inject mut-errlog mut-qactive
+.PHONY: mut-codec mut-xbar mut-rmw mut-top mut-scrub mut-pwr mut-inject mut-errlog mut-qactive \
+  mut-regs
 MUT_SCRUB_RUNS  := patrol_basic patrol_poison patrol_correct patrol_uncorrectable patrol_stop \
   exit_scrub scrub_wb_race qch_patrol_error
 MUT_PWR_RUNS    := qch_accept_exit qch_deny_rmw qch_withdraw qch_reset_held qch_wb_pending \
@@ -21,6 +22,8 @@ mut-scrub: $(addprefix test-top-sim-,$(MUT_SCRUB_RUNS))
 mut-pwr: $(addprefix test-top-sim-,$(MUT_PWR_RUNS))
 mut-inject: $(addprefix test-top-sim-,$(MUT_INJECT_RUNS))
 mut-errlog: $(addprefix test-top-sim-,$(MUT_ERRLOG_RUNS))
+MUT_REGS_RUNS   := apb_regs cfg_mismatch qch_regs patrol_regs
+mut-regs: $(addprefix test-top-sim-,$(MUT_REGS_RUNS))
 
 # unit proofs: a row's test may name a proof, which kills its mutant with a counterexample
 .PHONY: mut-formal-rob mut-formal-rmw

@@ -35,6 +35,9 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|module|endmodule|input|output|inout|paramet
                   r"wire|reg|integer|genvar|function|endfunction|task|endtask|begin|end\b|else\b|"
                   r"generate|endgenerate|case|endcase|default|for\b|\))")
 
+# a generate condition is decided from parameters at elaboration, so it is not drawn
+GENERATE_IF = re.compile(r"\bbegin\s*:\s*g_")
+
 
 def load():
     if not os.path.exists(TABLE):
@@ -55,13 +58,20 @@ def save(rows):
 def candidates(path):
     out = []
     with open(os.path.join(ROOT, path)) as f:
-        for n, text in enumerate(f, 1):
-            if SKIP.match(text) or not text.strip():
-                continue
-            code = text.split("//")[0]
-            ops = [op for op in OPERATORS if re.search(op[2], code)]
-            if ops:
-                out.append((n, text.rstrip("\n"), ops))
+        source = f.readlines()
+    # a row follows its line by text, so a line whose text repeats in the file is not drawn
+    seen = {}
+    for text in source:
+        seen[text.strip()] = seen.get(text.strip(), 0) + 1
+    for n, text in enumerate(source, 1):
+        if SKIP.match(text) or not text.strip() or seen[text.strip()] > 1:
+            continue
+        code = text.split("//")[0]
+        if GENERATE_IF.search(code):
+            continue
+        ops = [op for op in OPERATORS if re.search(op[2], code)]
+        if ops:
+            out.append((n, text.rstrip("\n"), ops))
     return out
 
 
