@@ -4,7 +4,7 @@ MUT_XBAR_RUNS := random.default.1 dead.default.1 share.default.1 stop.default.1 
 MUT_TOP_RUNS  := random rmw_random flips flip_fold apb_regs illegal bursts
 
 .PHONY: mut-codec mut-xbar mut-rmw mut-top mut-scrub mut-pwr mut-inject mut-errlog mut-qactive \
-  mut-regs
+  mut-regs mut-codec-t3 mut-skid mut-row-flip
 MUT_SCRUB_RUNS  := patrol_basic patrol_poison patrol_correct patrol_uncorrectable patrol_stop \
   exit_scrub scrub_wb_race qch_patrol_error
 MUT_PWR_RUNS    := qch_accept_exit qch_deny_rmw qch_withdraw qch_reset_held qch_wb_pending \
@@ -14,6 +14,8 @@ MUT_INJECT_RUNS := inj_dev_lock inj_dev_return inj_dev_stored inj_dev_addr inj_d
 MUT_ERRLOG_RUNS := errlog_hard errlog_hard_overflow errlog_irq_spacing errlog_counters \
   hard_fault_repeat irq_spacing partial_bad
 mut-codec: test-codec-sim-default test-codec-fv-gf5
+# the t = 3 locator branch is built only at t = 3
+mut-codec-t3: test-codec-sim-t3 test-codec-fv-gf6
 mut-xbar: $(addprefix test-xbar-sim-,$(MUT_XBAR_RUNS))
 MUT_RMW_RUNS  := random.default.1 full.default.3 bar.default.4 parity.default.5 reset.default.16
 mut-rmw: $(addprefix test-rmw-sim-,$(MUT_RMW_RUNS))
@@ -24,6 +26,9 @@ mut-inject: $(addprefix test-top-sim-,$(MUT_INJECT_RUNS))
 mut-errlog: $(addprefix test-top-sim-,$(MUT_ERRLOG_RUNS))
 MUT_REGS_RUNS   := apb_regs cfg_mismatch qch_regs patrol_regs
 mut-regs: $(addprefix test-top-sim-,$(MUT_REGS_RUNS))
+# a fast beat meets a full-path write only with stored errors in the read stream
+mut-skid: test-top-sim-random_flips
+mut-row-flip: test-top-sim-inj_dev_addr
 
 # unit proofs: a row's test may name a proof, which kills its mutant with a counterexample
 .PHONY: mut-formal-rob mut-formal-rmw
