@@ -37,3 +37,14 @@ mut-formal-rmw: formal-rmw
 MUT_QACTIVE_RUNS := qactive_ar_queue qactive_aw_queue qactive_w_wait qch_queued \
   qch_word_behind_full_encoder
 mut-qactive: $(addprefix test-top-sim-,$(MUT_QACTIVE_RUNS))
+
+# Equivalent mutants. The target proves the mutated copy equal to rtl/ with eqy, at parameters
+# where the line is elaborated, and the runner counts the row as equivalent only when it passes.
+MUT_EQUIV_OUT = $(BUILD)/mut-equiv
+.PHONY: mut-equiv-sram-pad
+mut-equiv-sram-pad:
+	@mkdir -p $(MUT_EQUIV_OUT)
+	@sed -e 's|@MACROS@|$(CURDIR)/syn/sk_macros_bb.v|' -e 's|@GOLD@|$(CURDIR)/rtl/sk_sram_1p.v|' \
+	  -e 's|@GATE@|$(abspath $(RTL))/sk_sram_1p.v|' dv/mutants/sram_pad.eqy >$(MUT_EQUIV_OUT)/sram_pad.eqy
+	@LOG_DIR=$(abspath $(MUT_EQUIV_OUT)) dv/run_test.sh mut-equiv-sram-pad -- \
+	  eqy -f -d $(MUT_EQUIV_OUT)/sram_pad $(MUT_EQUIV_OUT)/sram_pad.eqy

@@ -136,6 +136,10 @@ def run_one(row):
             if name.endswith(".log"):
                 with open(os.path.join(base, name), errors="replace") as f:
                     logs += f.read()
+    # an equivalence target passes only on a proof that the copy equals rtl/; a failed or
+    # undecided proof leaves the row surviving
+    if row["test"].startswith("mut-equiv-"):
+        return row, "EQUIVALENT" if p.returncode == 0 else "SURVIVED"
     if p.returncode == 0:
         return row, "SURVIVED"
     # a kill is a test that ran and failed: a simulator error at a time, a failed assertion,
@@ -170,7 +174,7 @@ def run(args):
         state = result
         if result == "SURVIVED" and row["id"] in waived:
             state = "WAIVED"
-        verdict = "PASS" if state in ("KILLED", "WAIVED") else "FAIL"
+        verdict = "PASS" if state in ("KILLED", "WAIVED", "EQUIVALENT") else "FAIL"
         if verdict == "FAIL" and f"mutant-{row['id']}" in known:
             verdict = "XFAIL"
         print(f"TEST mutant-{row['id']} {verdict} "
