@@ -100,3 +100,31 @@ transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and t
 lists unhit bins without checking them. ``make cov-report`` merges and checks whatever runs have
 left in ``build/cov/dat``.
 
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/table.tsv`` holds one-line faults planted on purpose, to show that
+the tests can fail. A row gives the unit, the file and line, the operator, the old and new text,
+and the make target that must fail on it. ``dv/mutants/mutants.py draw`` picks the lines of the
+given files with ``shuf`` from a fixed seed and takes each fault from a fixed list of operators. A
+line whose text repeats in its file is not drawn, because a row follows its line by text when the
+line moves, and neither is a generate condition, which is decided from parameters.
+
+``make mutants`` applies each row to its own copy of ``rtl/`` under ``build/mutants`` and runs the
+row's target there. A row is killed when a test ran and failed. A row that does not build, or whose
+line is gone, fails the run and leaves the table. The targets are listed in
+``dv/mutants/area.mk``. Most name a few short top-level tests in the simulator of record, and make
+stops at the first that fails. A target may also name a unit proof, which kills the row with a
+counterexample, or an equivalence proof (``mut-equiv-*``), which settles the row as equivalent
+when eqy proves the copy equal to ``rtl/`` at parameters where the line is elaborated. At most two
+surviving rows are waived, with their reasons in ``dv/mutants/waivers.tsv``. Any other survivor is
+a test gap. It stays in the table and is listed in ``dv/known_issues.list`` as ``mutant-ID``.
+
+Every unit has at least four rows and every file of ``rtl/`` with logic at least two, except where
+the operators match fewer lines. ``sk_sync3.v`` and ``sk_bch_syn.v`` have one such line each,
+``sk_axi_port.v`` holds only connections, and ``sk_clock_gate.v``, the behavioural stand-in for
+the kit's clock gate cell, is not drawn.
+
+A whole run with two jobs took 37 minutes on the loaded build machine. The rows whose test hangs
+cost most, since they run until the watchdog ends the test after 2,000,000 cycles.
