@@ -130,4 +130,4 @@ the operators match fewer lines. ``sk_sync3.v`` and ``sk_bch_syn.v`` have one su
 the kit's clock gate cell, is not drawn.
 
 A whole run with two jobs took 37 minutes on the loaded build machine. The rows whose test hangs
-cost most, since they run until the watchdog ends the test after 2,000,000 cycles.
+cost most. The progress watchdog ends such a test after 200,000 cycles without a handshake.

@@ -12,6 +12,7 @@ module sk_bank_chk #(
     input [TAG_W-1:0] bk_in_tag,
     input             fill_valid,
     input             bk_clk_en,
+    input             bk_sram_clk,
     input             bk_out_valid,
     input [REQ_W-1:0] bk_out_src,
     input [TAG_W-1:0] bk_out_tag,
@@ -29,6 +30,11 @@ module sk_bank_chk #(
   // the macro edge after the input register must be enabled
   a_clock_on :
   assert property (@(posedge clk) disable iff (!rst_n) (bk_in_valid || fill_valid) |=> bk_clk_en);
+
+  // the macro sees a clock edge only where the gate was enabled, so a bank in retention, whose
+  // enable is low, leaves its macro unclocked
+  a_clock_gated :
+  assert property (@(posedge bk_sram_clk) disable iff (!rst_n) bk_clk_en);
 
   // fixed read latency, one output per read
   a_read_out :
@@ -70,6 +76,7 @@ bind sk_bank sk_bank_chk #(
     .bk_in_tag   (bk_in_tag),
     .fill_valid  (fill_valid),
     .bk_clk_en   (bk_clk_en),
+    .bk_sram_clk (bk_sram_clk),
     .bk_out_valid(bk_out_valid),
     .bk_out_src  (bk_out_src),
     .bk_out_tag  (bk_out_tag),
