@@ -22,7 +22,8 @@ module sk_ecc_fv #(
     input logic [ADDR_W-1:0] araddr,
     input logic rready,
     input logic pick_write,
-    input logic pick_read
+    input logic pick_read,
+    input logic [ADDR_W-1:0] word_any
 );
 
   `include "sk_params.vh"
@@ -129,8 +130,19 @@ module sk_ecc_fv #(
   logic fv_init = 1'b1;
   always_ff @(posedge clk) fv_init <= 1'b0;
 
-  // the tracked word, any word of the cube
-  (* anyconst *) logic [WORD_W-1:0] fv_word;
+  // the tracked word, any word of the cube. The formal front end ties a variable with the
+  // anyconst attribute to x, which the solver may choose afresh in every cycle, so the word is a
+  // free input held by an assumption instead.
+  logic [WORD_W-1:0] fv_word;
+  logic [WORD_W-1:0] fv_word_q;
+
+  assign fv_word = word_any[WORD_W-1:0];
+
+  always_ff @(posedge clk) fv_word_q <= fv_word;
+
+  always_comb begin
+    if (!fv_init) assume (fv_word == fv_word_q);
+  end
 
   logic aw_fire;
   logic w_fire;
@@ -199,6 +211,7 @@ module sk_ecc_fv #(
   logic fv_wr_data_q;
   logic [DATA_W-1:0] fv_data_q;
   logic [STRB_W-1:0] fv_strb_q;
+  logic [STRB_W-1:0] fv_lanes_q;
   logic fv_b_done_q;
   logic fv_rd_picked_q;
   logic fv_rd_done_q;
@@ -243,6 +256,7 @@ module sk_ecc_fv #(
       fv_wr_data_q <= 1'b0;
       fv_data_q <= '0;
       fv_strb_q <= '0;
+      fv_lanes_q <= '0;
       fv_b_done_q <= 1'b0;
       fv_rd_picked_q <= 1'b0;
       fv_rd_done_q <= 1'b0;
@@ -290,6 +304,9 @@ module sk_ecc_fv #(
       if (pick_wr_now) begin
         fv_wr_picked_q <= 1'b1;
         fv_mine_beat_q <= fv_aw_count_q;
+        // an unaligned start leaves the lanes below the address inactive, and their strobes
+        // are ignored
+        fv_lanes_q <= {STRB_W{1'b1}} << awaddr[BYTE_OFF_W-1:0];
         // another write to the word still in flight, or one already granted its B in this
         // cycle, may land on either side of the tracked one
         if (fv_hit_out != '0) fv_dirty_q <= 1'b1;
@@ -297,7 +314,7 @@ module sk_ecc_fv #(
       if (w_mine) begin
         fv_wr_data_q <= 1'b1;
         fv_data_q <= wdata;
-        fv_strb_q <= wstrb;
+        fv_strb_q <= wstrb & fv_lanes_q;
       end
       if (b_fire && b_head_mine) fv_b_done_q <= 1'b1;
       // a later write to the word makes the tracked value stale
@@ -306,6 +323,36 @@ module sk_ecc_fv #(
       if (r_fire && r_head_mine) fv_rd_done_q <= 1'b1;
     end
   end
+
+`ifdef FV_ONE_EACH
+  // one write and one read at most, for the search of the shortest trace
+  logic fv_ar_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_ar_seen_q <= 1'b0;
+    else if (ar_fire) fv_ar_seen_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (fv_aw_count_q != '0) assume (!awvalid);
+    if (fv_w_count_q != '0) assume (!wvalid);
+    if (fv_ar_seen_q) assume (!arvalid);
+  end
+`endif
+
+`ifdef FV_AFTER_FILL
+  // every bank filled, sticky because no retention is requested
+  logic fv_filled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_filled_q <= 1'b0;
+    else if (&u_top.bank_run) fv_filled_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!fv_filled_q) assume (!awvalid && !wvalid && !arvalid);
+  end
+`endif
 
   // properties at the port
   always_comb begin
