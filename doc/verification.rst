@@ -100,3 +100,48 @@ transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and t
 lists unhit bins without checking them. ``make cov-report`` merges and checks whatever runs have
 left in ``build/cov/dat``.
 
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of the codec, the reorder buffer, the hazard table, the
+crossbar and its windows, and the whole design. A proof passes only on a pass from the tool, and a
+counterexample, a time-out or an undecided run fails it. Bounded proofs state their depth in cycles
+from reset.
+
+The whole-design harness (``formal/top/sk_ecc_fv.sv``) drives one port of the build with 16-bit
+words, t = 2 over GF(2^5), 4 banks of 8 rows and 1-bit IDs, with single-beat full-size bursts, APB
+idle, QREQn high and the injection strap low. Its AXI source keeps a valid and its payload until
+taken. It tracks one word, a free input held from the first cycle, and one write to it and one
+read of it, both chosen by free inputs. It asserts that every B and R answers an outstanding
+request of its ID, that every R is its burst's last, that a write to the cube is answered OKAY,
+that no access reaches a macro with its clock enable low, and that the tracked read, accepted
+after the tracked write's B, returns that write's bytes with OKAY unless another write to the
+word overlapped. The macros, the register file and the bank clock gate are formal stand-ins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Environment
+     - Engine and depth
+   * - ``formal-top`` (in ``make formal``)
+     - free traffic from reset
+     - SMT bounded, 12 cycles
+   * - ``formal-top-cover``
+     - at most one write and one read
+     - SMT cover of every step to a read after B, 34 cycles
+   * - ``formal-top-single``
+     - at most one write and one read
+     - bit-level bounded, 36 cycles
+   * - ``formal-top-deep``
+     - no request until every bank has finished its fill, then free traffic
+     - bit-level bounded, 28 cycles
+
+The interface specification lets a request wait in its queue while its bank fills. The deep
+environment leaves out such requests, whose acceptance ``formal-top`` covers up to its depth and
+whose service ``formal-top-single`` covers for one write and one read. The bit-level engine takes
+no undefined value, so its runs turn every undefined bit of the netlist into a free input, which
+only adds behaviours. The variable with the anyconst attribute is not used for the tracked word,
+because the formal front end ties it to an undefined value that the solver may choose afresh in
+every cycle.
