@@ -86,7 +86,10 @@ encoder stage into its 8-entry write window. Full and partial words alike take t
 WREADY is low while the stage is full, so a beat that completes a word always pushes it into the
 stage in the cycle the beat is taken, and W assembly never holds a finished word. A full word is
 encoded at the head of the stage, in the cycle before its push into the window. A partial word is
-pushed as data and strobes. Partial entries are not
+pushed as data and strobes. The encoder stage and the AW and AR queues are FIFOs that keep their
+oldest entry in a head register. The head register, while it is free, and the free entry at the
+write pointer take the push data in every cycle, so a push decided late in the cycle (the last
+beat of a word) moves only the pointers and flags. Partial entries are not
 requested at the crossbar. A partial entry is offered to the RMW intake when no older entry of the
 window targets its bank, from the cycle after its push. It leaves the window at the end of the
 cycle after the intake allocates it, when the registered ready arrives. The B
@@ -205,6 +208,10 @@ grants only one of them, so the RMW read is accepted in c + 3 or later.
      - out
      - ``WORD_W``, ``DATA_W``, ``STRB_W``, ``TAG_W``
      - the offered partial word
+   * - ``win_rmw_bank``
+     - out
+     - ``BANK_W``
+     - bank of the offered word, registered with it
    * - ``win_pend``
      - out
      - ``BANKS``
@@ -341,8 +348,9 @@ the read data with its source and tag. The bank writes and reads the macro in th
 order of the generated table. A fill port writes the encoded zero word of a row, built by the
 bank's own zero-codeword generator (the encoder with zero data and the row's fold address). The
 fill port has priority, and the crossbar never grants a bank that is not running, so the two never
-meet. The address-fault point XORs ``bk_addr_flip`` into the row of an access when
-``bk_addr_flip_en`` is high. The macro's clock is gated by ``sk_clock_gate`` with the bank's
+meet. The address-fault point XORs ``bk_addr_flip`` into the macro address of the access held in
+the bank input register when ``bk_addr_flip_en`` is high, in the cycle in which the macro samples
+it. The row kept with the access for its read return is not flipped. The macro's clock is gated by ``sk_clock_gate`` with the bank's
 clock enable from power control.
 
 Power control (``sk_pwr``) and fill
@@ -560,8 +568,8 @@ first cycle. ``sc_late`` pulses once for that pass. While the patrol is off, ``s
 
 The lane outcome decides what follows. A patrol word that is corrected, uncorrectable or an
 address error is pushed into the write-back queue, a FIFO of ``SC_WBQ_N`` word addresses offered
-to the RMW intake from its head. Each queue entry holds the one-hot bank of its word, and
-``sc_wb_pend`` is their OR. Reads in flight and queued write-backs are counted together in one
+to the RMW intake from its head. Each queue entry holds the bank of its word, one-hot for
+``sc_wb_pend``, which is their OR, and binary for the intake (``sc_wb_bank``). Reads in flight and queued write-backs are counted together in one
 reservation counter, so the queue cannot overflow. A read leaves the count as soon as the scrub
 lane's fast path shows it clean, one cycle after the lane input, because a zero syndrome always
 ends as a clean outcome. A read that turns out poison leaves it at the full outcome, and a
@@ -569,6 +577,11 @@ corrected, uncorrectable or address-error read stays counted as its queue entry 
 intake takes it. A clean read therefore holds a slot only until its syndrome is known, and the
 patrol can make one read every second cycle, the requester's own limit, while its words are clean
 and its banks are free.
+
+The intake's take of a write-back and the credit's earn and visit are known late in the cycle. The
+reservation count and its room test are therefore formed both with and without a take, and the
+credit count, its zero test and its backlog compare for each step, and the late signals only
+select among them.
 
 An exit pass starts for the lowest bank whose ``exit_start`` is pending and reads its rows in
 order. A corrected word is re-encoded with its corrected data, and an uncorrectable or
@@ -621,10 +634,10 @@ if needed, written.
      - in
      - scrub lane full output
      - outcome, corrected data, raw word, fold address and tag of a read
-   * - ``sc_wb_valid``, ``sc_wb_ready``, ``sc_wb_word``
-     - out, in, out
-     - 1, 1, ``WORD_W``
-     - write-back request at the head of the queue
+   * - ``sc_wb_valid``, ``sc_wb_ready``, ``sc_wb_word``, ``sc_wb_bank``
+     - out, in, out, out
+     - 1, 1, ``WORD_W``, ``BANK_W``
+     - write-back request at the head of the queue, and the bank of its word
    * - ``sc_wb_pend``
      - out
      - ``BANKS``
@@ -698,13 +711,18 @@ Decoder lanes and reorder buffers
 ---------------------------------
 
 Each lane is an ``sk_bch_dec`` fed from the return network register. The read-return fault point
-XORs ``ln_flip`` into the codeword before the decoder. A port lane's fast output carries clean
+XORs ``ln_flip`` into the codeword before the decoder. Each group of ``FLIP_GRP`` = 32 flipped bits
+takes its own copy of the lane enable (``ln_flip_rep``), so no flop drives a whole lane ahead of
+the syndromes. A port lane's fast output carries clean
 words one cycle after the lane input, and its full output carries every word ``DEC_LAT`` cycles
 after it. The reorder buffer takes fast outputs and the full outputs of words that were not clean.
 
 The reorder buffer ``sk_rob`` has 64 slots, allocated in AR order by the sequencer. Each slot keeps
 its ID, last flag, response and ready bit in flops, and its data in ``sk_rf_1r1w`` with 8 bits of
-interleaved parity (data bit i in group i mod 8). A beat that is next in order goes from the lane
+interleaved parity (data bit i in group i mod 8). The ready and zero-data flags of the head slot and
+of the slot behind it are also kept in registers of their own, updated by the same allocations,
+writes and head moves, so the head load, the head move and the buffer read are decided from flops
+and not through the slot mux. A beat that is next in order goes from the lane
 straight to the R output register. Other beats are written to the buffer, one per cycle. When a
 full-path word and a fast word arrive together, the full-path word is written and the fast word
 waits in a skid buffer of ``DEC_LAT`` entries. A parity error on a beat read from the buffer turns
@@ -761,6 +779,8 @@ The hazard table has ``HAZ_N = 16`` entries. The intake allocates at most one en
 the port windows' partial words, the scrubber's write-back requests and the injection unit's stored
 faults, in round-robin order among the sources that can be allocated. A source can be allocated
 when its word is not locked, its bank is running, a free entry exists, and the word is not barred.
+Every source sends the bank of its word with it from its own registers (``in_port_bank``,
+``in_scrub_bank``, ``in_inj_bank``), so the bank hash is not on the pick.
 The table holds the word from the cycle after allocation. The first free entry takes the intake's
 word, bank and fields in every cycle, allocated or not, so the allocation, which is decided late
 in the cycle, only sets the entry's state. The intake checks its own source words
@@ -802,17 +822,17 @@ or a patrol read of the word is served within a bound.
      - in, out
      - ``PORTS``
      - partial words offered by the write windows
-   * - ``in_port_word``, ``in_port_data``, ``in_port_strb``, ``in_port_tag``
+   * - ``in_port_word``, ``in_port_bank``, ``in_port_data``, ``in_port_strb``, ``in_port_tag``
      - in
      - per port
-     - the offered partial words
-   * - ``in_scrub_valid``, ``in_scrub_ready``, ``in_scrub_word``
-     - in, out, in
-     - 1, 1, ``WORD_W``
-     - scrub write-back requests
-   * - ``in_inj_valid``, ``in_inj_ready``, ``in_inj_word``, ``in_inj_mask``
+     - the offered partial words and the banks of their words
+   * - ``in_scrub_valid``, ``in_scrub_ready``, ``in_scrub_word``, ``in_scrub_bank``
      - in, out, in, in
-     - 1, 1, ``WORD_W``, ``STORED_W``
+     - 1, 1, ``WORD_W``, ``BANK_W``
+     - scrub write-back requests
+   * - ``in_inj_valid``, ``in_inj_ready``, ``in_inj_word``, ``in_inj_bank``, ``in_inj_mask``
+     - in, out, in, in, in
+     - 1, 1, ``WORD_W``, ``BANK_W``, ``STORED_W``
      - stored faults
    * - ``lock_valid``, ``lock_word``
      - out
@@ -863,11 +883,10 @@ everything that does not depend on the access is decided a cycle ahead and regis
 requesters selected by ``INJ_CTRL.PORTS`` as a ``2^REQ_W``-bit vector, the bank field of
 ``INJ_MATCH`` under ``INJ_MATCH_MASK`` against each bank's own number, and a gate per kind (armed,
 unlocked, no stored fault waiting, no draw running, the kind selected). The path from ``bk_in_*``
-to ``bk_addr_flip_en`` is then one compare of the row under mask, the lowest-bank pick and an AND
-with the gate and the synchronized strap.
+is then one compare of the row under mask into a registered match bit per bank.
 
-Only the address fault needs that decision in the cycle of the access. Everything else that a
-bank input match triggers is booked in the next cycle from registered copies of the match: the
+Everything that a bank input match triggers is booked in the next cycle from registered copies of
+the match: the
 per-bank match bits and the rows of every bank input, from which the booking cycle picks the
 lowest bank and forms its fold address, and flags for a counted access, a firing, a stored fault that
 was not dropped by a lock in the same cycle, a disarm (one-shot and no write to ``ARM`` in that
@@ -883,6 +902,12 @@ access phase, so each of these bits is registered twice, for ``INJ_NTH`` and the
 and for the values that the write would give, together with the kind of write, which picks among
 them in the booking cycle. ``INJ_FIRED`` likewise takes one of two precomputed saturated sums,
 because the engine's take of a stored fault arrives late from the intake's pick.
+
+The address fault is applied from the same copies. In the booking cycle ``bk_addr_flip_en`` is
+high for the lowest matching bank when the match fired, and ``bk_addr_flip`` holds ``INJ_ROW_FLIP``
+as it stood in the match cycle. The bank XORs it into the macro address of the access in its input
+register, which the macro samples at the end of that cycle, so the faulty row is the same as if
+the flip had been applied at the accept.
 
 The stored fault's word address and fold address are taken from the registered copy, so the hash
 of its row sits in the booking cycle. The stored mask is copied into the fault register in every
@@ -919,7 +944,8 @@ the read-return fault, which is the later one.
      - ``ln_flip_en`` in cycle c + 1, with the lane input register
    * - address
      - ``bk_in_*`` of the access
-     - ``bk_addr_flip_en`` in cycle c, into the bank input register
+     - ``bk_addr_flip_en`` in cycle c + 1, at the macro address of the access in the bank input
+       register
 
 The position draw runs from the cycle after the arming write or the firing, one candidate a cycle.
 The start clears the stored mask and the fold mask. After a bank input firing, that cycle is the
@@ -987,6 +1013,11 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
      - out
      - ``LANES``
      - read-return fault on lane l, in the cycle of the lane input register
+   * - ``ln_flip_rep``
+     - out
+     - ``LANES x FLIP_REP``
+     - copies of ``ln_flip_en``, one for each group of ``FLIP_GRP`` bits of {fold, codeword}, kept
+       apart through synthesis
    * - ``ln_flip_code``, ``ln_flip_fold``
      - out
      - ``STORED_W``, ``FOLD_W``
@@ -994,7 +1025,8 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
    * - ``bk_addr_flip_en``, ``bk_addr_flip``
      - out
      - ``BANKS``, ``ROW_W``
-     - address fault on the access accepted at bank b this cycle, and the row bits flipped
+     - address fault on the access in bank b's input register this cycle (accepted in the cycle
+       before), and the row bits flipped, from flops
 
 Error log (``sk_errlog``) and registers (``sk_regs``)
 -----------------------------------------------------

@@ -69,6 +69,7 @@ module sk_axi_port #(
     rmw_valid,
     rmw_ready,
     rmw_word,
+    rmw_bank,
     rmw_data,
     rmw_strb,
     rmw_tag,
@@ -160,6 +161,7 @@ module sk_axi_port #(
   output rmw_valid;
   input rmw_ready;
   output [WORD_W-1:0] rmw_word;
+  output [BANK_W-1:0] rmw_bank;
   output [DATA_W-1:0] rmw_data;
   output [STRB_W-1:0] rmw_strb;
   output [TAG_W-1:0] rmw_tag;
@@ -218,6 +220,7 @@ module sk_axi_port #(
       .rmw_valid     (rmw_valid),
       .rmw_ready     (rmw_ready),
       .rmw_word      (rmw_word),
+      .rmw_bank      (rmw_bank),
       .rmw_data      (rmw_data),
       .rmw_strb      (rmw_strb),
       .rmw_tag       (rmw_tag),

@@ -255,6 +255,7 @@ module sk_axi_rd #(
   // the read window never holds partial entries
   wire rd_rmw_valid;
   wire [WORD_W-1:0] rd_rmw_word;
+  wire [BANK_W-1:0] rd_rmw_bank;
   wire [DATA_W-1:0] rd_rmw_data;
   wire [STRB_W-1:0] rd_rmw_strb;
   wire [TAG_W-1:0] rd_rmw_tag;
@@ -296,6 +297,7 @@ module sk_axi_rd #(
       .win_rmw_valid   (rd_rmw_valid),
       .win_rmw_ready   (1'b0),
       .win_rmw_word    (rd_rmw_word),
+      .win_rmw_bank    (rd_rmw_bank),
       .win_rmw_data    (rd_rmw_data),
       .win_rmw_strb    (rd_rmw_strb),
       .win_rmw_tag     (rd_rmw_tag),

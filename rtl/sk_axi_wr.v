@@ -42,6 +42,7 @@ module sk_axi_wr #(
     rmw_valid,
     rmw_ready,
     rmw_word,
+    rmw_bank,
     rmw_data,
     rmw_strb,
     rmw_tag,
@@ -130,6 +131,7 @@ module sk_axi_wr #(
   output rmw_valid;
   input rmw_ready;
   output [WORD_W-1:0] rmw_word;
+  output [BANK_W-1:0] rmw_bank;
   output [DATA_W-1:0] rmw_data;
   output [STRB_W-1:0] rmw_strb;
   output [TAG_W-1:0] rmw_tag;
@@ -485,6 +487,7 @@ module sk_axi_wr #(
       .win_rmw_valid   (rmw_valid),
       .win_rmw_ready   (rmw_ready),
       .win_rmw_word    (rmw_word),
+      .win_rmw_bank    (rmw_bank),
       .win_rmw_data    (rmw_data),
       .win_rmw_strb    (rmw_strb),
       .win_rmw_tag     (rmw_tag),

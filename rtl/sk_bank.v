@@ -89,13 +89,11 @@ module sk_bank #(
   reg                 bk_acc_valid_s4;
   reg                 bk_acc_we_s4;
   reg                 bk_acc_rd_s4;
-  reg  [   ROW_W-1:0] bk_acc_addr_s4;
   reg  [   ROW_W-1:0] bk_acc_row_s4;
   reg  [STORED_W-1:0] bk_acc_code_s4;
   reg  [   REQ_W-1:0] bk_acc_src_s4;
   reg  [   TAG_W-1:0] bk_acc_tag_s4;
 
-  wire [   ROW_W-1:0] bk_in_flip = bk_addr_flip_en ? bk_addr_flip : {ROW_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,11 +109,9 @@ module sk_bank #(
 
   always @(posedge clk) begin
     if (fill_valid) begin
-      bk_acc_addr_s4 <= fill_row;
       bk_acc_row_s4  <= fill_row;
       bk_acc_code_s4 <= bk_fill_code;
     end else if (bk_in_valid) begin
-      bk_acc_addr_s4 <= bk_in_row ^ bk_in_flip;
       bk_acc_row_s4  <= bk_in_row;
       bk_acc_code_s4 <= bk_in_code;
       bk_acc_src_s4  <= bk_in_src;
@@ -136,6 +132,10 @@ module sk_bank #(
       assign bk_rd_code[bit_index] = bk_sram_rdata[COL];
     end
   endgenerate
+
+  // The address fault is decided from the registered match of the accept cycle and applied
+  // at the macro address in the next cycle, so its compares stay off the accept path.
+  wire [   ROW_W-1:0] bk_acc_addr_s4 = bk_acc_row_s4 ^ (bk_addr_flip & {ROW_W{bk_addr_flip_en}});
 
   // macro
   wire bk_sram_clk;

@@ -145,6 +145,7 @@ module sk_ecc_top #(
 
   // lane inputs after the read-return fault point
   wire [         LANES-1:0] ln_flip_en;
+  wire [LANES*FLIP_REP-1:0] ln_flip_rep;
   wire [      STORED_W-1:0] ln_flip_code;
   wire [        FOLD_W-1:0] ln_flip_fold;
 
@@ -159,6 +160,7 @@ module sk_ecc_top #(
   wire [         PORTS-1:0] rmw_in_valid;
   wire [         PORTS-1:0] rmw_in_ready;
   wire [  PORTS*WORD_W-1:0] rmw_in_word;
+  wire [  PORTS*BANK_W-1:0] rmw_in_bank;
   wire [  PORTS*DATA_W-1:0] rmw_in_data;
   wire [  PORTS*STRB_W-1:0] rmw_in_strb;
   wire [   PORTS*TAG_W-1:0] rmw_in_tag;
@@ -170,6 +172,7 @@ module sk_ecc_top #(
   wire                      scrub_wb_valid;
   wire                      scrub_wb_ready;
   wire [        WORD_W-1:0] scrub_wb_word;
+  wire [        BANK_W-1:0] scrub_wb_bank;
   wire [         BANKS-1:0] scrub_wb_pend;
   wire                      scrub_urgent;
   wire                      inj_valid;
@@ -320,6 +323,7 @@ module sk_ecc_top #(
           .rmw_valid      (rmw_in_valid[p]),
           .rmw_ready      (rmw_in_ready[p]),
           .rmw_word       (rmw_in_word[p*WORD_W+:WORD_W]),
+          .rmw_bank       (rmw_in_bank[p*BANK_W+:BANK_W]),
           .rmw_data       (rmw_in_data[p*DATA_W+:DATA_W]),
           .rmw_strb       (rmw_in_strb[p*STRB_W+:STRB_W]),
           .rmw_tag        (rmw_in_tag[p*TAG_W+:TAG_W]),
@@ -540,6 +544,7 @@ module sk_ecc_top #(
       .sc_wb_valid      (scrub_wb_valid),
       .sc_wb_ready      (scrub_wb_ready),
       .sc_wb_word       (scrub_wb_word),
+      .sc_wb_bank       (scrub_wb_bank),
       .sc_wb_pend       (scrub_wb_pend),
       .scrub_urgent     (scrub_urgent),
       .cfg_scrub_enable (cfg_scrub_enable),
@@ -560,16 +565,24 @@ module sk_ecc_top #(
 
   // decoder lanes
   genvar l;
+  genvar g;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
       // read-return fault point; the tag's top bit marks the word for the error log
       wire [STORED_W-1:0] ln_in_code;
       wire [  FOLD_W-1:0] ln_in_fold;
       wire [   TAG_W-1:0] ln_in_tag;
+      wire [  FLIP_W-1:0] ln_flip_mask;
+
+      // each group of flipped bits takes its own copy of the lane enable
+      for (g = 0; g < FLIP_W; g = g + 1) begin : g_flip
+        assign ln_flip_mask[g] = ln_flip_rep[l*FLIP_REP+g/FLIP_GRP];
+      end
 
       assign ln_in_code = ln_code[l*STORED_W+:STORED_W] ^
-          (ln_flip_code & {STORED_W{ln_flip_en[l]}});
-      assign ln_in_fold = ln_fold[l*FOLD_W+:FOLD_W] ^ (ln_flip_fold & {FOLD_W{ln_flip_en[l]}});
+          (ln_flip_code & ln_flip_mask[STORED_W-1:0]);
+      assign ln_in_fold = ln_fold[l*FOLD_W+:FOLD_W] ^
+          (ln_flip_fold & ln_flip_mask[FLIP_W-1:STORED_W]);
       assign ln_in_tag = ln_tag[l*TAG_W+:TAG_W] | ({{(TAG_W - 1) {1'b0}}, ln_flip_en[l]} << TAG_INJ);
 
       sk_bch_dec #(
@@ -641,6 +654,7 @@ module sk_ecc_top #(
       .inj_bank       (inj_bank),
       .inj_mask       (inj_mask),
       .ln_flip_en     (ln_flip_en),
+      .ln_flip_rep    (ln_flip_rep),
       .ln_flip_code   (ln_flip_code),
       .ln_flip_fold   (ln_flip_fold),
       .bk_addr_flip_en(bk_addr_flip_en),
@@ -663,15 +677,18 @@ module sk_ecc_top #(
       .in_port_valid (rmw_in_valid),
       .in_port_ready (rmw_in_ready),
       .in_port_word  (rmw_in_word),
+      .in_port_bank  (rmw_in_bank),
       .in_port_data  (rmw_in_data),
       .in_port_strb  (rmw_in_strb),
       .in_port_tag   (rmw_in_tag),
       .in_scrub_valid(scrub_wb_valid),
       .in_scrub_ready(scrub_wb_ready),
       .in_scrub_word (scrub_wb_word),
+      .in_scrub_bank (scrub_wb_bank),
       .in_inj_valid  (inj_valid),
       .in_inj_ready  (inj_ready),
       .in_inj_word   (inj_word),
+      .in_inj_bank   (inj_bank),
       .in_inj_mask   (inj_mask),
       .bank_run      (bank_run),
       .lock_valid    (lock_valid),

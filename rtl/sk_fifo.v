@@ -39,11 +39,18 @@ module sk_fifo #(
   wire fifo_pop_ok = fifo_pop && !fifo_empty_q;
   wire fifo_buf_has = !fifo_buf_empty_q;
   wire fifo_head_take_push = fifo_push_ok && (fifo_empty_q || (fifo_pop_ok && !fifo_buf_has));
-  wire fifo_head_load = fifo_head_take_push || (fifo_pop_ok && fifo_buf_has);
   wire fifo_buf_push = fifo_push_ok && !fifo_head_take_push;
   wire fifo_buf_pop = fifo_pop_ok && fifo_buf_has;
 
+  // The head register, while it is free, and the free buffer entry at the write pointer take the
+  // push data in every cycle, so a late push moves only pointers and flags.
+  wire fifo_head_load = fifo_empty_q || fifo_pop_ok;
+  wire fifo_buf_load = !fifo_full_q;
+
   reg [CNT_W-1:0] fifo_count_d;
+  reg [WIDTH-1:0] fifo_buf_head;
+  integer fifo_rd_idx;
+  integer fifo_wr_idx;
 
   always @(*) begin
     fifo_count_d = fifo_count_q;
@@ -54,13 +61,25 @@ module sk_fifo #(
     end
   end
 
+  // buffer read by entry compare, so the index never passes the last entry
+  always @(*) begin
+    fifo_buf_head = {WIDTH{1'b0}};
+    for (fifo_rd_idx = 0; fifo_rd_idx < BUF_N; fifo_rd_idx = fifo_rd_idx + 1) begin
+      if (fifo_rd_ptr_q == fifo_rd_idx[PTR_W-1:0]) begin
+        fifo_buf_head = fifo_buf_head | fifo_mem_q[fifo_rd_idx];
+      end
+    end
+  end
+
   // storage
   always @(posedge clk) begin
     if (fifo_head_load) begin
-      fifo_head_q <= fifo_buf_has ? fifo_mem_q[fifo_rd_ptr_q] : fifo_push_data;
+      fifo_head_q <= fifo_buf_has ? fifo_buf_head : fifo_push_data;
     end
-    if (fifo_buf_push) begin
-      fifo_mem_q[fifo_wr_ptr_q] <= fifo_push_data;
+    for (fifo_wr_idx = 0; fifo_wr_idx < BUF_N; fifo_wr_idx = fifo_wr_idx + 1) begin
+      if (fifo_buf_load && fifo_wr_ptr_q == fifo_wr_idx[PTR_W-1:0]) begin
+        fifo_mem_q[fifo_wr_idx] <= fifo_push_data;
+      end
     end
   end
 

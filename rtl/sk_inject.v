@@ -36,6 +36,7 @@ module sk_inject #(
     inj_bank,
     inj_mask,
     ln_flip_en,
+    ln_flip_rep,
     ln_flip_code,
     ln_flip_fold,
     bk_addr_flip_en,
@@ -88,6 +89,7 @@ module sk_inject #(
 
   // read-return faults, aligned with the lane input register
   output [LANES-1:0] ln_flip_en;
+  output [LANES*FLIP_REP-1:0] ln_flip_rep;
   output [STORED_W-1:0] ln_flip_code;
   output [FOLD_W-1:0] ln_flip_fold;
 
@@ -194,6 +196,10 @@ module sk_inject #(
   reg [DRAW_W-1:0] ij_left_q;
   reg ij_pend_q;
   reg [LANES-1:0] ij_ln_en_q;
+  // The lane enable would drive every flipped bit of its lane. It is kept in one copy for each
+  // group of bits, apart through synthesis, so that no flop loads a whole lane.
+  (* keep = "true" *)
+  reg [PORTS*FLIP_REP-1:0] ij_ln_rep_q;
   reg [RG_DATA_W-1:0] ij_fired_q;
   reg ij_last_valid_q;
   reg [KIND_W-1:0] ij_last_kind_q;
@@ -232,6 +238,7 @@ module sk_inject #(
   // the matching access's bank and row are registered unpicked, since the crossbar grant that
   // selects them arrives late; the pick and the fold follow in the next cycle
   reg [BANKS-1:0] ij_lt_hit_q;
+  reg [ROW_W-1:0] ij_ad_flip_q;
   reg [BANKS*ROW_W-1:0] ij_lt_row_q;
   reg [BANKS-1:0] ij_lt_lower;
   reg [FOLD_W-1:0] ij_lt_fold;
@@ -300,8 +307,6 @@ module sk_inject #(
 
   // matching at the bank inputs and outputs
   reg [BANKS-1:0] ij_in_hit;
-  reg [BANKS-1:0] ij_in_pick;
-  reg [BANKS-1:0] ij_in_lower;
   reg [BANKS-1:0] ij_out_hit;
   reg [PORTS-1:0] ij_rr_hit;
   reg [PORTS-1:0] ij_rr_pick;
@@ -405,18 +410,13 @@ module sk_inject #(
   );
   assign ij_arm_wr = ij_wr_ctrl && ij_wstrb[CT_ARM/8] && ij_wdata[CT_ARM];
 
-  // bank inputs: one compare under mask, then the lowest bank
+  // bank inputs: one compare under mask; the lowest bank is picked from the registered hits
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
       ij_in_hit[b] = bk_in_valid[b] && ij_req_sel_q[bk_in_src[b*REQ_W+:REQ_W]] &&
           ij_bank_ok_q[b] && ~|((bk_in_row[b*ROW_W+:ROW_W] ^ ij_match_q[FOLD_W-1:ROW_LO]) &
           ij_mmask_q[FOLD_W-1:ROW_LO]);
     end
-    ij_in_lower[0] = 1'b0;
-    for (b = 1; b < BANKS; b = b + 1) begin
-      ij_in_lower[b] = ij_in_lower[b-1] | ij_in_hit[b-1];
-    end
-    ij_in_pick = ij_in_hit & ~ij_in_lower;
   end
 
   // bank outputs: reads of a port's read stream, then the lowest lane
@@ -698,6 +698,7 @@ module sk_inject #(
       ij_left_q       <= {DRAW_W{1'b0}};
       ij_pend_q       <= 1'b0;
       ij_ln_en_q      <= {LANES{1'b0}};
+      ij_ln_rep_q     <= {PORTS * FLIP_REP{1'b0}};
       ij_fired_q      <= {RG_DATA_W{1'b0}};
       ij_last_valid_q <= 1'b0;
       ij_last_kind_q  <= {KIND_W{1'b0}};
@@ -745,6 +746,9 @@ module sk_inject #(
       ij_left_q       <= ij_left_d;
       ij_pend_q       <= ij_pend_d;
       ij_ln_en_q      <= {{(LANES - PORTS) {1'b0}}, ij_rr_pick & {PORTS{ij_rr_apply}}};
+      for (p = 0; p < PORTS; p = p + 1) begin
+        ij_ln_rep_q[p*FLIP_REP+:FLIP_REP] <= {FLIP_REP{ij_rr_pick[p] & ij_rr_apply}};
+      end
       ij_fired_q      <= ij_fired_d;
       ij_last_valid_q <= ij_last_valid_d;
       ij_last_kind_q  <= ij_last_kind_d;
@@ -778,6 +782,7 @@ module sk_inject #(
   always @(posedge clk) begin
     ij_lt_hit_q <= ij_in_hit;
     ij_lt_row_q <= bk_in_row;
+    ij_ad_flip_q <= ij_row_flip_q;
     if ((ij_go_st && ij_fire_next) || ij_rr_fire) ij_fire_mask_q <= ij_mask_q;
     if (ij_rr_fire) ij_fire_fold_q <= ij_fold_flip_q;
     if (ij_lt_st_q) begin
@@ -840,9 +845,11 @@ module sk_inject #(
   assign inj_bank = ij_pend_fold_q[BANK_W-1:0];
   assign inj_mask = ij_fire_mask_q;
   assign ln_flip_en = ij_ln_en_q;
+  assign ln_flip_rep = {{((LANES - PORTS) * FLIP_REP) {1'b0}}, ij_ln_rep_q};
   assign ln_flip_code = ij_fire_mask_q;
   assign ln_flip_fold = ij_fire_fold_q;
-  assign bk_addr_flip_en = ij_in_pick & {BANKS{ij_go_ad && ij_fire_next && inj_strap}};
-  assign bk_addr_flip = ij_row_flip_q;
+  // an address fault reaches its bank's macro in the cycle after the match, from the copies
+  assign bk_addr_flip_en = ij_lt_hit_q & ~ij_lt_lower & {BANKS{ij_lt_ad_q}};
+  assign bk_addr_flip = ij_ad_flip_q;
 
 endmodule

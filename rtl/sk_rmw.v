@@ -16,15 +16,18 @@ module sk_rmw #(
     in_port_valid,
     in_port_ready,
     in_port_word,
+    in_port_bank,
     in_port_data,
     in_port_strb,
     in_port_tag,
     in_scrub_valid,
     in_scrub_ready,
     in_scrub_word,
+    in_scrub_bank,
     in_inj_valid,
     in_inj_ready,
     in_inj_word,
+    in_inj_bank,
     in_inj_mask,
     bank_run,
     lock_valid,
@@ -98,6 +101,7 @@ module sk_rmw #(
   input [PORTS-1:0] in_port_valid;
   output [PORTS-1:0] in_port_ready;
   input [PORTS*WORD_W-1:0] in_port_word;
+  input [PORTS*BANK_W-1:0] in_port_bank;
   input [PORTS*DATA_W-1:0] in_port_data;
   input [PORTS*STRB_W-1:0] in_port_strb;
   input [PORTS*TAG_W-1:0] in_port_tag;
@@ -106,9 +110,11 @@ module sk_rmw #(
   input in_scrub_valid;
   output in_scrub_ready;
   input [WORD_W-1:0] in_scrub_word;
+  input [BANK_W-1:0] in_scrub_bank;
   input in_inj_valid;
   output in_inj_ready;
   input [WORD_W-1:0] in_inj_word;
+  input [BANK_W-1:0] in_inj_bank;
   input [STORED_W-1:0] in_inj_mask;
   input [BANKS-1:0] bank_run;
 
@@ -183,7 +189,7 @@ module sk_rmw #(
   // intake
   wire    [        NSRC-1:0] src_valid;
   wire    [ NSRC*WORD_W-1:0] src_word;
-  reg     [ NSRC*BANK_W-1:0] src_bank;
+  wire    [ NSRC*BANK_W-1:0] src_bank;
   reg     [  NSRC*BANKS-1:0] src_boh;
   reg     [        NSRC-1:0] src_ok;
   reg     [        NSRC-1:0] src_pick;
@@ -390,9 +396,11 @@ module sk_rmw #(
   assign src_valid = {in_inj_valid, in_scrub_valid, in_port_valid & ~port_ack_q};
   assign src_word  = {in_inj_word, in_scrub_word, in_port_word};
 
+  // every source sends the bank of its word with it, so the hash is off the pick
+  assign src_bank  = {in_inj_bank, in_scrub_bank, in_port_bank};
+
   always @* begin
     for (s = 0; s < NSRC; s = s + 1) begin
-      src_bank[s*BANK_W+:BANK_W] = sk_bank_of(src_word[s*WORD_W+:WORD_W]);
       for (k = 0; k < BANKS; k = k + 1) begin
         src_boh[s*BANKS+k] = src_bank[s*BANK_W+:BANK_W] == k[BANK_W-1:0];
       end

@@ -138,13 +138,20 @@ module sk_rob #(
   wire [ENTRY_W-1:0] rob_full_entry = {rob_parity(rob_full_data), rob_full_data};
   wire [ENTRY_W-1:0] rob_fast_entry = {rob_parity(rob_fast_data), rob_fast_data};
 
-  // head state
+  // head state. The ready and zero flags of the head slot and the slot behind it are kept in
+  // their own registers, so the head load does not wait on a slot mux.
+  reg rob_head_rdy_q;
+  reg rob_head_zero_q;
+  reg rob_next_rdy_q;
+  reg rob_next_zero_q;
+
   wire rob_head_avail = |rob_count_q;
   wire [ROB_W-1:0] rob_head_next = rob_head_q + 1'b1;
-  wire rob_head_rdy = rob_rdy_q[rob_head_q];
-  wire rob_head_zero = rob_zero_q[rob_head_q];
+  wire [ROB_W-1:0] rob_head_after = rob_head_q + {{(ROB_W - 2) {1'b0}}, 2'd2};
+  wire rob_head_rdy = rob_head_rdy_q;
+  wire rob_head_zero = rob_head_zero_q;
   wire rob_head_fetch = rob_head_rdy && !rob_head_zero;
-  wire rob_next_fetch = rob_rdy_q[rob_head_next] && !rob_zero_q[rob_head_next];
+  wire rob_next_fetch = rob_next_rdy_q && !rob_next_zero_q;
   wire [1:0] rob_head_resp = rob_resp_q[rob_head_q];
 
   // head load, one source at most. The slice takes a beat whenever its second entry is free, so
@@ -256,6 +263,42 @@ module sk_rob #(
         rob_rdy_q[rob_tail_q]  <= rob_alloc_done;
         rob_zero_q[rob_tail_q] <= rob_alloc_done;
       end
+    end
+  end
+
+  // head flags after this cycle's updates: an allocation overrides a write, which overrides the
+  // clear of the slot that leaves
+  wire rob_alloc_at_head = rob_alloc_fire && rob_tail_q == rob_head_q;
+  wire rob_alloc_at_next = rob_alloc_fire && rob_tail_q == rob_head_next;
+  wire rob_alloc_at_after = rob_alloc_fire && rob_tail_q == rob_head_after;
+  wire rob_wr_at_head = rob_wr_en && rob_wr_slot == rob_head_q;
+  wire rob_wr_at_next = rob_wr_en && rob_wr_slot == rob_head_next;
+  wire rob_wr_at_after = rob_wr_en && rob_wr_slot == rob_head_after;
+
+  wire rob_stay_rdy = rob_alloc_at_head ? rob_alloc_done : rob_wr_at_head || rob_head_rdy_q;
+  wire rob_stay_zero = rob_alloc_at_head ? rob_alloc_done : rob_head_zero_q;
+  wire rob_next_rdy = rob_alloc_at_next ? rob_alloc_done : rob_wr_at_next || rob_next_rdy_q;
+  wire rob_next_zero = rob_alloc_at_next ? rob_alloc_done : rob_next_zero_q;
+  wire rob_after_rdy = rob_alloc_at_after ? rob_alloc_done :
+      rob_wr_at_after || rob_rdy_q[rob_head_after];
+  wire rob_after_zero = rob_alloc_at_after ? rob_alloc_done : rob_zero_q[rob_head_after];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_head_rdy_q  <= 1'b0;
+      rob_head_zero_q <= 1'b0;
+      rob_next_rdy_q  <= 1'b0;
+      rob_next_zero_q <= 1'b0;
+    end else if (rob_advance) begin
+      rob_head_rdy_q  <= rob_next_rdy;
+      rob_head_zero_q <= rob_next_zero;
+      rob_next_rdy_q  <= rob_after_rdy;
+      rob_next_zero_q <= rob_after_zero;
+    end else begin
+      rob_head_rdy_q  <= rob_stay_rdy;
+      rob_head_zero_q <= rob_stay_zero;
+      rob_next_rdy_q  <= rob_next_rdy;
+      rob_next_zero_q <= rob_next_zero;
     end
   end
 

@@ -39,6 +39,7 @@ module sk_scrub #(
     sc_wb_valid,
     sc_wb_ready,
     sc_wb_word,
+    sc_wb_bank,
     sc_wb_pend,
     scrub_urgent,
     cfg_scrub_enable,
@@ -103,6 +104,7 @@ module sk_scrub #(
   output sc_wb_valid;
   input sc_wb_ready;
   output [WORD_W-1:0] sc_wb_word;
+  output [BANK_W-1:0] sc_wb_bank;
   output [BANKS-1:0] sc_wb_pend;
 
   // guaranteed slot
@@ -202,6 +204,10 @@ module sk_scrub #(
   wire                          pt_pass_end;
   wire                          pt_start;
   reg     [    SC_CREDIT_W-1:0] pt_credit_d;
+  wire    [    SC_CREDIT_W-1:0] pt_credit_up;
+  wire    [    SC_CREDIT_W-1:0] pt_credit_down;
+  reg                           pt_credit_nz;
+  reg                           pt_credit_ge;
   wire                          pt_urgent_d;
   wire    [         WORD_W-1:0] pt_next_inc;
   wire    [         WORD_W-1:0] hd_word;
@@ -209,8 +215,11 @@ module sk_scrub #(
   reg     [          HAZ_N-1:0] hd_lmatch;
   wire                          hd_locked;
   wire                          pt_want;
+  wire    [          CNT_W-1:0] pt_res_base;
+  wire    [          CNT_W-1:0] pt_res_pop;
   wire    [          CNT_W-1:0] pt_res_d;
   wire                          pt_room;
+  wire                          pt_gate;
   wire                          pt_ok;
   wire    [          HAZ_N-1:0] pt_wait_d;
 
@@ -220,6 +229,7 @@ module sk_scrub #(
   reg     [           QP_W-1:0] wbq_rd_q;
   reg     [SC_WBQ_N*WORD_W-1:0] wbq_word_q;
   reg     [ SC_WBQ_N*BANKS-1:0] wbq_boh_q;
+  reg     [SC_WBQ_N*BANK_W-1:0] wbq_bank_q;
   wire                          wbq_push;
   wire                          wbq_pop;
   reg     [          BANKS-1:0] wbq_pend;
@@ -334,16 +344,33 @@ module sk_scrub #(
   assign pt_pass_end = pt_visit && pt_pos_q == LAST_WORD;
   assign pt_start = pt_turn_on | (pt_on_q & pt_on_d & pt_pass_end);
 
+  // The earn and the visit arrive late, so the count, its zero test and its backlog compare are
+  // made for each step and the two only select.
+  assign pt_credit_up = pt_credit_q + 1'b1;
+  assign pt_credit_down = pt_credit_q - 1'b1;
+
   always @* begin
-    if (!pt_on_q || !pt_on_d) pt_credit_d = {SC_CREDIT_W{1'b0}};
-    else if (pt_earn && !pt_visit && pt_credit_q != CREDIT_MAX) pt_credit_d = pt_credit_q + 1'b1;
-    else if (!pt_earn && pt_visit) pt_credit_d = pt_credit_q - 1'b1;
-    else pt_credit_d = pt_credit_q;
+    if (!pt_on_q || !pt_on_d) begin
+      pt_credit_d  = {SC_CREDIT_W{1'b0}};
+      pt_credit_nz = 1'b0;
+      pt_credit_ge = cfg_scrub_backlog == 16'd0;
+    end else if (pt_earn && !pt_visit && pt_credit_q != CREDIT_MAX) begin
+      pt_credit_d  = pt_credit_up;
+      pt_credit_nz = 1'b1;
+      pt_credit_ge = pt_credit_up >= cfg_scrub_backlog;
+    end else if (!pt_earn && pt_visit) begin
+      pt_credit_d  = pt_credit_down;
+      pt_credit_nz = pt_credit_q != {{(SC_CREDIT_W - 1) {1'b0}}, 1'b1};
+      pt_credit_ge = pt_credit_down >= cfg_scrub_backlog;
+    end else begin
+      pt_credit_d  = pt_credit_q;
+      pt_credit_nz = pt_credit_q != {SC_CREDIT_W{1'b0}};
+      pt_credit_ge = pt_credit_q >= cfg_scrub_backlog;
+    end
   end
 
   // urgent from the backlog until the credits are spent
-  assign pt_urgent_d = (cfg_scrub_backlog != 16'd0 && pt_credit_d >= cfg_scrub_backlog) ||
-      (pt_urgent_q && pt_credit_d != {SC_CREDIT_W{1'b0}});
+  assign pt_urgent_d = (cfg_scrub_backlog != 16'd0 && pt_credit_ge) || (pt_urgent_q && pt_credit_nz);
 
   // next visit's word and bank, the following one kept ahead
   assign pt_next_inc = pt_next_q + 1'b1;
@@ -361,17 +388,21 @@ module sk_scrub #(
   // read slots: reads in flight and queued write-backs. a clean word frees its slot on the
   // decoder's fast path, ten cycles before its full outcome, so only reads that may still need a
   // write-back hold one
-  assign pt_res_d = pt_res_q + {{(CNT_W - 1) {1'b0}}, acc_patrol} -
+  assign pt_res_base = pt_res_q + {{(CNT_W - 1) {1'b0}}, acc_patrol} -
       {{(CNT_W - 1) {1'b0}}, ln_fast_patrol} -
-      {{(CNT_W - 1) {1'b0}}, sc_ln_valid & ~ln_exit & ln_poison} -
-      {{(CNT_W - 1) {1'b0}}, wbq_pop};
-  assign pt_room = pt_res_d < WBQ_SLOTS;
+      {{(CNT_W - 1) {1'b0}}, sc_ln_valid & ~ln_exit & ln_poison};
+  assign pt_res_pop = pt_res_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
+
+  // the intake's take of a write-back arrives late, so it only picks between two counts
+  assign pt_res_d = wbq_pop ? pt_res_pop : pt_res_base;
+  assign pt_room = wbq_pop ? pt_res_pop < WBQ_SLOTS : pt_res_base < WBQ_SLOTS;
 
   // a word whose lock the patrol waited on is read even if the patrol stops, to end the bar
-  assign pt_want = (pt_on_q && pt_on_d && !pt_turn_on) ? pt_credit_d != {SC_CREDIT_W{1'b0}} :
+  assign pt_want = (pt_on_q && pt_on_d && !pt_turn_on) ? pt_credit_nz :
       pt_commit_q & ~pt_on_d;
-  assign pt_ok = pt_want && pt_room && bank_run[hd_bank] && !hd_locked;
-  assign pt_wait_d = hd_lmatch & {HAZ_N{pt_want & pt_room & bank_run[hd_bank]}};
+  assign pt_gate = pt_want && bank_run[hd_bank];
+  assign pt_ok = pt_room && pt_gate && !hd_locked;
+  assign pt_wait_d = hd_lmatch & {HAZ_N{pt_room & pt_gate}};
 
   // exit passes run one at a time, lowest bank first
   always @* begin
@@ -485,7 +516,7 @@ module sk_scrub #(
       pt_res_q    <= pt_res_d;
       pt_wait_q   <= pt_wait_d;
       pt_late_q   <= pt_earn && pt_earned_q[WORD_W] && !pt_late_sent_q;
-      pt_commit_q <= ~pt_turn_on & ((pt_commit_q & ~acc_patrol) | |pt_wait_d);
+      pt_commit_q <= ~pt_turn_on & ((pt_commit_q & ~acc_patrol) | (pt_room & pt_gate & hd_locked));
 
       // word order, the bank of the following word computed a visit ahead
       if (pt_turn_on) begin
@@ -559,6 +590,7 @@ module sk_scrub #(
       wbq_rd_q   <= {QP_W{1'b0}};
       wbq_word_q <= {SC_WBQ_N * WORD_W{1'b0}};
       wbq_boh_q  <= {SC_WBQ_N * BANKS{1'b0}};
+      wbq_bank_q <= {SC_WBQ_N * BANK_W{1'b0}};
     end else begin
       if (wbq_pop) begin
         wbq_vld_q[wbq_rd_q] <= 1'b0;
@@ -569,6 +601,7 @@ module sk_scrub #(
         wbq_wr_q <= wbq_wr_q + 1'b1;
         wbq_word_q[wbq_wr_q*WORD_W+:WORD_W] <= ln_word;
         wbq_boh_q[wbq_wr_q*BANKS+:BANKS] <= {{(BANKS - 1) {1'b0}}, 1'b1} << sc_ln_fold[BANK_W-1:0];
+        wbq_bank_q[wbq_wr_q*BANK_W+:BANK_W] <= sc_ln_fold[BANK_W-1:0];
       end
     end
   end
@@ -582,6 +615,7 @@ module sk_scrub #(
 
   assign sc_wb_valid = wbq_vld_q[wbq_rd_q];
   assign sc_wb_word  = wbq_word_q[wbq_rd_q*WORD_W+:WORD_W];
+  assign sc_wb_bank  = wbq_bank_q[wbq_rd_q*BANK_W+:BANK_W];
   assign sc_wb_pend  = wbq_pend;
 
   // exit pass registers

@@ -36,6 +36,7 @@ module sk_xbar_win #(
     win_rmw_valid,
     win_rmw_ready,
     win_rmw_word,
+    win_rmw_bank,
     win_rmw_data,
     win_rmw_strb,
     win_rmw_tag,
@@ -83,6 +84,7 @@ module sk_xbar_win #(
   output win_rmw_valid;
   input win_rmw_ready;
   output [WORD_W-1:0] win_rmw_word;
+  output [BANK_W-1:0] win_rmw_bank;
   output [DATA_W-1:0] win_rmw_data;
   output [STRB_W-1:0] win_rmw_strb;
   output [TAG_W-1:0] win_rmw_tag;
@@ -122,6 +124,7 @@ module sk_xbar_win #(
   // registered rmw offer, and the entry offered last cycle
   reg     [       WIN_N-1:0] win_roh_q;
   reg     [      WORD_W-1:0] win_rword_q;
+  reg     [      BANK_W-1:0] win_rbank_q;
   reg     [       WIN_N-1:0] win_off_q;
 
   // push slot
@@ -148,6 +151,7 @@ module sk_xbar_win #(
   reg     [       WIN_N-1:0] cur_block2;
   reg     [       WIN_N-1:0] roh_d;
   reg     [      WORD_W-1:0] rword_d;
+  reg     [      BANK_W-1:0] rbank_d;
   reg     [       WIN_N-1:0] cur_run;
   reg     [       WIN_N-1:0] cur_free;
   reg     [       WIN_N-1:0] elig_d;
@@ -308,8 +312,12 @@ module sk_xbar_win #(
     pelig_d = keep & win_part_q & ~cur_block;
     roh_d   = sk_win_oldest(pelig_d, win_older_q);
     rword_d = {WORD_W{1'b0}};
+    rbank_d = {BANK_W{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
-      if (roh_d[i]) rword_d = rword_d | win_word_q[i*WORD_W+:WORD_W];
+      if (roh_d[i]) begin
+        rword_d = rword_d | win_word_q[i*WORD_W+:WORD_W];
+        rbank_d = rbank_d | win_bank_q[i*BANK_W+:BANK_W];
+      end
     end
   end
 
@@ -367,6 +375,7 @@ module sk_xbar_win #(
       win_wait_q  <= {HAZ_N{1'b0}};
       win_roh_q   <= {WIN_N{1'b0}};
       win_rword_q <= {WORD_W{1'b0}};
+      win_rbank_q <= {BANK_W{1'b0}};
       win_off_q   <= {WIN_N{1'b0}};
     end else begin
       win_vld_q   <= nxt_vld;
@@ -382,6 +391,7 @@ module sk_xbar_win #(
       win_wait_q  <= wait_d;
       win_roh_q   <= roh_d;
       win_rword_q <= rword_d;
+      win_rbank_q <= rbank_d;
       win_off_q   <= win_roh_q;
       for (i = 0; i < WIN_N; i = i + 1) begin
         if (push_fire && push_oh[i]) begin
@@ -440,6 +450,7 @@ module sk_xbar_win #(
   end
 
   assign win_rmw_word = win_rword_q;
+  assign win_rmw_bank = win_rbank_q;
   assign win_rmw_data = rmw_pay[DATA_W-1:0];
   assign win_rmw_strb = rmw_pay[DATA_W+:STRB_W];
   assign win_rmw_tag  = rmw_tag;

@@ -27,6 +27,7 @@ module sk_inject_chk #(
     inj_word,
     inj_mask,
     ln_flip_en,
+    ln_flip_rep,
     bk_addr_flip_en,
     drawing,
     draw_start,
@@ -59,6 +60,7 @@ module sk_inject_chk #(
   input logic [WORD_W-1:0] inj_word;
   input logic [STORED_W-1:0] inj_mask;
   input logic [LANES-1:0] ln_flip_en;
+  input logic [LANES*FLIP_REP-1:0] ln_flip_rep;
   input logic [BANKS-1:0] bk_addr_flip_en;
   input logic drawing;
   input logic draw_start;
@@ -161,7 +163,9 @@ module sk_inject_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_stored || fire_return || fire_addr |-> unlocked && inj_strap);
   a_flip_unlocked :
-  assert property (@(posedge clk) disable iff (!rst_n) |bk_addr_flip_en |-> unlocked && inj_strap);
+  assert property (@(posedge clk) disable iff (!rst_n) |bk_addr_flip_en |-> $past(
+      unlocked && inj_strap
+  ));
   a_stored_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) inj_valid |-> unlocked && inj_strap);
   a_lane_unlocked :
@@ -175,9 +179,9 @@ module sk_inject_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_stored || fire_return || fire_addr |-> armed && !waiting && !drawing);
 
-  // an address fault is applied in the cycle it fires, at its bank
+  // an address fault is applied at its bank's macro in the cycle after it fires
   a_flip_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) |bk_addr_flip_en == fire_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 |bk_addr_flip_en == $past(fire_addr));
 
   // a stored fault waits from the second cycle after its firing, unless the unit locks
   a_stored_late :
@@ -213,6 +217,11 @@ module sk_inject_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ln_flip_en));
   a_port_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) ln_flip_en[LANES-1:PORTS] == '0);
+  for (genvar gl = 0; gl < LANES; gl++) begin : g_lane_copy
+    a_lane_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ln_flip_rep[gl*FLIP_REP+:FLIP_REP] == {FLIP_REP{ln_flip_en[gl]}});
+  end
 
   // the drawn masks: the drawn count of bits inside the region, none outside
   int unsigned chk_size;
@@ -323,6 +332,7 @@ bind sk_inject sk_inject_chk #(
     .inj_word       (inj_word),
     .inj_mask       (inj_mask),
     .ln_flip_en     (ln_flip_en),
+    .ln_flip_rep    (ln_flip_rep),
     .bk_addr_flip_en(bk_addr_flip_en),
     .drawing        (ij_drawing_eff),
     .draw_start     (ij_draw_start || ij_lt_draw_d),

@@ -16,13 +16,16 @@ module sk_rmw_chk #(
     in_port_valid,
     in_port_ready,
     in_port_word,
+    in_port_bank,
     in_port_tag,
     in_scrub_valid,
     in_scrub_ready,
     in_scrub_word,
+    in_scrub_bank,
     in_inj_valid,
     in_inj_ready,
     in_inj_word,
+    in_inj_bank,
     bank_run,
     lock_valid,
     lock_word,
@@ -80,14 +83,17 @@ module sk_rmw_chk #(
   input logic [PORTS-1:0] in_port_valid;
   input logic [PORTS-1:0] in_port_ready;
   input logic [PORTS*WORD_W-1:0] in_port_word;
+  input logic [PORTS*BANK_W-1:0] in_port_bank;
   input logic [PORTS*TAG_W-1:0] in_port_tag;
   input logic [PORTS+1:0] src_pick;
   input logic in_scrub_valid;
   input logic in_scrub_ready;
   input logic [WORD_W-1:0] in_scrub_word;
+  input logic [BANK_W-1:0] in_scrub_bank;
   input logic in_inj_valid;
   input logic in_inj_ready;
   input logic [WORD_W-1:0] in_inj_word;
+  input logic [BANK_W-1:0] in_inj_bank;
   input logic [BANKS-1:0] bank_run;
   input logic [HAZ_N-1:0] lock_valid;
   input logic [HAZ_N*WORD_W-1:0] lock_word;
@@ -300,6 +306,20 @@ module sk_rmw_chk #(
   // the same properties as the hazard table proof, at the ports: a locked word gets no intake
   // grant, an access comes from a locked entry, B follows exactly the accepted write of a partial
   // word and carries its tag
+  // a source's bank is the hash of its word
+  a_scrub_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_scrub_valid |-> in_scrub_bank == sk_bank_of(in_scrub_word));
+  a_inj_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_inj_valid |-> in_inj_bank == sk_bank_of(in_inj_word));
+  for (genvar gp = 0; gp < PORTS; gp++) begin : g_port_bank
+    a_port_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     in_port_valid[gp] |-> in_port_bank[gp*BANK_W+:BANK_W] ==
+                     sk_bank_of(in_port_word[gp*WORD_W+:WORD_W]));
+  end
+
   a_scrub_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) in_scrub_ready |-> chk_scrub_hit == '0);
   a_inj_unlocked :
@@ -536,13 +556,16 @@ bind sk_rmw sk_rmw_chk #(
     .in_port_valid   (in_port_valid),
     .in_port_ready   (in_port_ready),
     .in_port_word    (in_port_word),
+    .in_port_bank    (in_port_bank),
     .in_port_tag     (in_port_tag),
     .in_scrub_valid  (in_scrub_valid),
     .in_scrub_ready  (in_scrub_ready),
     .in_scrub_word   (in_scrub_word),
+    .in_scrub_bank   (in_scrub_bank),
     .in_inj_valid    (in_inj_valid),
     .in_inj_ready    (in_inj_ready),
     .in_inj_word     (in_inj_word),
+    .in_inj_bank     (in_inj_bank),
     .bank_run        (bank_run),
     .lock_valid      (lock_valid),
     .lock_word       (lock_word),

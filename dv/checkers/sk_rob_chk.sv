@@ -37,6 +37,11 @@ module sk_rob_chk #(
     rob_count_q,
     rob_head_q,
     rob_rdy_q,
+    rob_zero_q,
+    rob_head_rdy_q,
+    rob_head_zero_q,
+    rob_next_rdy_q,
+    rob_next_zero_q,
     rob_rd_pend_q,
     rob_held_q,
     rob_rd_issue,
@@ -85,6 +90,11 @@ module sk_rob_chk #(
   input logic [ROB_W:0] rob_count_q;
   input logic [ROB_W-1:0] rob_head_q;
   input logic [ROB_N-1:0] rob_rdy_q;
+  input logic [ROB_N-1:0] rob_zero_q;
+  input logic rob_head_rdy_q;
+  input logic rob_head_zero_q;
+  input logic rob_next_rdy_q;
+  input logic rob_next_zero_q;
   input logic rob_rd_pend_q;
   input logic rob_held_q;
   input logic rob_rd_issue;
@@ -265,6 +275,14 @@ module sk_rob_chk #(
   a_rf_read_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rob_rd_issue |-> rob_rdy_q[rob_rd_slot]);
 
+  // registered flags of the head and the slot behind it
+  a_head_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_head_rdy_q == rob_rdy_q[rob_head_q] && rob_head_zero_q == rob_zero_q[rob_head_q]);
+  a_next_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_next_rdy_q == rob_rdy_q[chk_head_next] && rob_next_zero_q == rob_zero_q[chk_head_next]);
+
   // progress: a ready head reaches r within two cycles, and a streaming buffer has no bubble.
   // A beat that meets a stalled r register leaves the head at once into the slice's second
   // entry, so the head waits only while that entry is full, and r has a beat all that time.
@@ -345,6 +363,11 @@ bind sk_rob sk_rob_chk #(
     .rob_count_q    (rob_count_q),
     .rob_head_q     (rob_head_q),
     .rob_rdy_q      (rob_rdy_q),
+    .rob_zero_q     (rob_zero_q),
+    .rob_head_rdy_q (rob_head_rdy_q),
+    .rob_head_zero_q(rob_head_zero_q),
+    .rob_next_rdy_q (rob_next_rdy_q),
+    .rob_next_zero_q(rob_next_zero_q),
     .rob_rd_pend_q  (rob_rd_pend_q),
     .rob_held_q     (rob_held_q),
     .rob_rd_issue   (rob_rd_issue),

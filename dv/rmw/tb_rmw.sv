@@ -58,15 +58,18 @@ module tb_rmw #(
   logic [PORTS-1:0] in_port_valid;
   wire [PORTS-1:0] in_port_ready;
   logic [PORTS*WORD_W-1:0] in_port_word;
+  logic [PORTS*BANK_W-1:0] in_port_bank;
   logic [PORTS*DATA_W-1:0] in_port_data;
   logic [PORTS*STRB_W-1:0] in_port_strb;
   logic [PORTS*TAG_W-1:0] in_port_tag;
   logic in_scrub_valid;
   wire in_scrub_ready;
   logic [WORD_W-1:0] in_scrub_word;
+  logic [BANK_W-1:0] in_scrub_bank;
   logic in_inj_valid;
   wire in_inj_ready;
   logic [WORD_W-1:0] in_inj_word;
+  logic [BANK_W-1:0] in_inj_bank;
   logic [STORED_W-1:0] in_inj_mask;
   logic [BANKS-1:0] bank_run;
   wire [HAZ_N-1:0] lock_valid;
@@ -114,15 +117,18 @@ module tb_rmw #(
       .in_port_valid (in_port_valid),
       .in_port_ready (in_port_ready),
       .in_port_word  (in_port_word),
+      .in_port_bank  (in_port_bank),
       .in_port_data  (in_port_data),
       .in_port_strb  (in_port_strb),
       .in_port_tag   (in_port_tag),
       .in_scrub_valid(in_scrub_valid),
       .in_scrub_ready(in_scrub_ready),
       .in_scrub_word (in_scrub_word),
+      .in_scrub_bank (in_scrub_bank),
       .in_inj_valid  (in_inj_valid),
       .in_inj_ready  (in_inj_ready),
       .in_inj_word   (in_inj_word),
+      .in_inj_bank   (in_inj_bank),
       .in_inj_mask   (in_inj_mask),
       .bank_run      (bank_run),
       .lock_valid    (lock_valid),
@@ -206,6 +212,14 @@ module tb_rmw #(
 
   `include "tb_rmw_model.svh"
   `include "tb_rmw_stim.svh"
+
+  // every source sends the bank of its word with it
+  always_comb begin
+    for (int p = 0; p < PORTS; p++)
+      in_port_bank[p*BANK_W+:BANK_W] = m_bank_of(in_port_word[p*WORD_W+:WORD_W]);
+    in_scrub_bank = m_bank_of(in_scrub_word);
+    in_inj_bank   = m_bank_of(in_inj_word);
+  end
 
   task automatic configure();
     p_gnt = 60;

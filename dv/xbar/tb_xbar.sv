@@ -132,6 +132,7 @@ module tb_xbar #(
           .win_rmw_valid   (rmw_valid[gw]),
           .win_rmw_ready   (rmw_ready[gw]),
           .win_rmw_word    (rmw_word[gw*WORD_W+:WORD_W]),
+          .win_rmw_bank    (),
           .win_rmw_data    (rmw_data[gw*DATA_W+:DATA_W]),
           .win_rmw_strb    (rmw_strb[gw*STRB_W+:STRB_W]),
           .win_rmw_tag     (rmw_tag[gw*TAG_W+:TAG_W]),

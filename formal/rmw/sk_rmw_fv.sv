@@ -58,6 +58,16 @@ module sk_rmw_fv #(
   input logic [STORED_W-1:0] rmw_ln_raw;
   input logic [HAZ_W-1:0] rmw_ln_entry;
 
+  // every source sends the bank of its word with it
+  logic [PORTS*BANK_W-1:0] in_port_bank;
+  wire [BANK_W-1:0] in_scrub_bank = sk_bank_of(in_scrub_word);
+  wire [BANK_W-1:0] in_inj_bank = sk_bank_of(in_inj_word);
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++)
+      in_port_bank[p*BANK_W+:BANK_W] = sk_bank_of(in_port_word[p*WORD_W+:WORD_W]);
+  end
+
   logic [PORTS-1:0] in_port_ready;
   logic in_scrub_ready;
   logic in_inj_ready;
@@ -90,15 +100,18 @@ module sk_rmw_fv #(
       .in_port_valid (in_port_valid),
       .in_port_ready (in_port_ready),
       .in_port_word  (in_port_word),
+      .in_port_bank  (in_port_bank),
       .in_port_data  (in_port_data),
       .in_port_strb  (in_port_strb),
       .in_port_tag   (in_port_tag),
       .in_scrub_valid(in_scrub_valid),
       .in_scrub_ready(in_scrub_ready),
       .in_scrub_word (in_scrub_word),
+      .in_scrub_bank (in_scrub_bank),
       .in_inj_valid  (in_inj_valid),
       .in_inj_ready  (in_inj_ready),
       .in_inj_word   (in_inj_word),
+      .in_inj_bank   (in_inj_bank),
       .in_inj_mask   (in_inj_mask),
       .bank_run      (bank_run),
       .lock_valid    (lock_valid),

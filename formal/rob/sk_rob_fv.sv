@@ -302,6 +302,10 @@ module sk_rob_fv #(
       assert (!h_held || h_rvalid);
       assert (u_dut.rob_alloc_ready_q == (h_count != ROB_N));
       assert (!u_dut.rob_rd_pend_q || (h_count != 0 && h_rdy[h_head] && !h_zero[h_head]));
+      // registered flags of the head and the slot behind it
+      assert (u_dut.rob_head_rdy_q == h_rdy[h_head] && u_dut.rob_head_zero_q == h_zero[h_head]);
+      assert (u_dut.rob_next_rdy_q == h_rdy[ROB_W'(h_head + 1)] &&
+              u_dut.rob_next_zero_q == h_zero[ROB_W'(h_head + 1)]);
 
       // skid pointers
       assert (u_dut.u_skid.skid_rd_q == SKID_N'(1) << h_rd_idx && u_dut.u_skid.skid_wr_q == SKID_N'(1) << h_wr_idx);

@@ -80,6 +80,7 @@ module sk_xbar_win_fv #(
       .win_rmw_valid   (rmw_valid),
       .win_rmw_ready   (rmw_ready),
       .win_rmw_word    (rmw_word),
+      .win_rmw_bank    (),
       .win_rmw_data    (rmw_data),
       .win_rmw_strb    (rmw_strb),
       .win_rmw_tag     (rmw_tag),

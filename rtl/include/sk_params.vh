@@ -24,6 +24,11 @@ localparam LANES      = PORTS + 2;
 localparam LANE_RMW   = PORTS;
 localparam LANE_SCRUB = PORTS + 1;
 
+// copies of the read-return fault enable, one for each group of flipped lane bits
+localparam FLIP_W     = STORED_W + FOLD_W;
+localparam FLIP_GRP   = 32;
+localparam FLIP_REP   = (FLIP_W + FLIP_GRP - 1) / FLIP_GRP;
+
 // queue and table depths
 localparam AQ_DEPTH   = 16;
 localparam WIN_N      = 8;
