@@ -370,7 +370,8 @@ module sk_scrub #(
   end
 
   // urgent from the backlog until the credits are spent
-  assign pt_urgent_d = (cfg_scrub_backlog != 16'd0 && pt_credit_ge) || (pt_urgent_q && pt_credit_nz);
+  assign pt_urgent_d = (cfg_scrub_backlog != 16'd0 && pt_credit_ge) ||
+      (pt_urgent_q && pt_credit_nz);
 
   // next visit's word and bank, the following one kept ahead
   assign pt_next_inc = pt_next_q + 1'b1;
