@@ -18,11 +18,13 @@ COV_RMW_RUNS     ?= $(RMW_RUNS)
 COV_TOP_LONG  ?= hard_count_saturate
 COV_TOP_TESTS ?= $(TB_VL_TESTS)
 
-COV_LEAF = $(addprefix cov-codec-,$(COV_CODEC_BUILDS)) $(addprefix cov-xbar-,$(COV_XB_RUNS)) \
-           $(addprefix cov-rmw-,$(COV_RMW_RUNS)) $(addprefix cov-top-,$(COV_TOP_TESTS))
+# the long runs come first, so that each starts as soon as its build exists
+COV_LEAF = $(addprefix cov-long-,$(COV_TOP_LONG)) $(addprefix cov-codec-,$(COV_CODEC_BUILDS)) \
+           $(addprefix cov-xbar-,$(COV_XB_RUNS)) $(addprefix cov-rmw-,$(COV_RMW_RUNS)) \
+           $(addprefix cov-top-,$(COV_TOP_TESTS))
 
 .SECONDEXPANSION:
-.PHONY: coverage coverage-ci cov-runs cov-long cov-report
+.PHONY: coverage coverage-ci cov-runs cov-report
 
 # every run goes ahead when one fails, then the merge and the check decide
 coverage:
@@ -30,7 +32,6 @@ coverage:
 	@mkdir -p $(COV_DAT)
 	@fail=0; \
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) VL_COVERAGE=1 cov-runs || fail=1; \
-	$(MAKE) --no-print-directory VL_COVERAGE=1 cov-long || fail=1; \
 	$(MAKE) --no-print-directory cov-report || fail=1; \
 	test $$fail -eq 0
 
@@ -106,12 +107,17 @@ cov-top-%: $$(TB_VL_DIR)-$$(call tb_build,$$*)-$$(call tb_group,$$*)/Vtb
 	else echo "cov-top-$*: no coverage file"; rc=1; fi; \
 	exit $$rc
 
-# long runs from their own list, one after another once the builds exist
-cov-long:
+# long runs from their own list, each a leaf of the parallel runs; the build is a prerequisite
+# here too, so that a long run never starts a second compile of a build
+COV_LONG_LIST  := dv/tb/tests_long.list
+COV_LONG_LIMIT ?= 7200
+cov_long_build  = $(word 2,$(shell awk '$$1 == "$(1)" {print; exit}' $(COV_LONG_LIST)))
+
+cov-long-%: $$(TB_VL_DIR)-$$(call cov_long_build,$$*)-$$(call tb_group,$$*)/Vtb
 	@mkdir -p $(COV_DAT)
-	@fail=0; for t in $(COV_TOP_LONG); do \
-	  rm -f $(TB_OUT)/coverage/top-$$t.dat; \
-	  $(MAKE) --no-print-directory test-top-verilator-$$t TB_LIST=dv/tb/tests_long.list || fail=1; \
-	  if [ -f $(TB_OUT)/coverage/top-$$t.dat ]; then cp $(TB_OUT)/coverage/top-$$t.dat $(COV_DAT)/$$t.dat; \
-	  else echo "cov-long: no coverage file of $$t"; fail=1; fi; \
-	done; test $$fail -eq 0
+	@rm -f $(TB_OUT)/coverage/top-$*.dat
+	@TEST_TIME_LIMIT=$(COV_LONG_LIMIT) $(MAKE) --no-print-directory test-top-verilator-$* \
+	  TB_LIST=$(COV_LONG_LIST); rc=$$?; \
+	if [ -f $(TB_OUT)/coverage/top-$*.dat ]; then cp $(TB_OUT)/coverage/top-$*.dat $(COV_DAT)/$*.dat; \
+	else echo "cov-long-$*: no coverage file"; rc=1; fi; \
+	exit $$rc
