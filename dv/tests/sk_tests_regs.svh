@@ -576,7 +576,7 @@ endtask
 
 task automatic t_dispatch_regs(input string name, inout bit found);
   case (name)
-    "apb_regs": t_apb_regs();
+    "apb_regs", "apb_regs_small": t_apb_regs();
     "qch_reset_stopped": t_qch_hold();
     "qch_deny": t_qch_deny();
     "model_fix6": t_model_fix6();
