@@ -39,17 +39,24 @@ coverage:
 
 cov-runs: $$(COV_LEAF)
 
-# the CI subset: default unit builds, and the top-level tests of COV_CI_TOP
+# the CI subset: the crossbar and RMW benches at the default build, and top-level tests of the
+# small build only, so that one testbench build serves them all and none needs the galois vectors
 COV_CI_TOP ?= scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
-              write_event_same_cycle random random_full apb_regs cfg_mismatch reset_traffic \
-              exit_scrub qch_withdraw qch_fill_request inj_stored_sweep inj_return_sweep \
-              inj_dev_lock inj_dev_draw errlog_hard errlog_counters patrol_late illegal
+              write_event_same_cycle random random_bp illegal reset_traffic exclusive decerr narrow \
+              zero_strobe apb_regs_small cfg_mismatch inj_dev_lock inj_dev_return inj_dev_stored \
+              inj_dev_addr inj_dev_draw inj_locked inj_nth inj_every inj_race errlog_hard \
+              errlog_hard_overflow errlog_irq_spacing errlog_counters hard_fault_repeat irq_spacing \
+              patrol_basic patrol_poison exit_scrub patrol_late patrol_stop qch_accept_exit \
+              qch_deny_rmw qch_withdraw qch_reset_held qch_fill_request qch_deny rmw_random rob_parity \
+              poison_partial
 cov_default = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
+COV_CORNER_TESTS := $(shell sed -e 's/\#.*//' $(COV_DIR)/corners.list | awk 'NF == 2 {print $$2}')
 
 coverage-ci:
-	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS=default \
+	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS= \
 	  COV_XB_RUNS="$(call cov_default,$(XB_RUNS))" COV_RMW_RUNS="$(call cov_default,$(RMW_RUNS))" \
-	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= COV_REPORT_ARGS="--not-run '$(COV_TOP_LONG)' --bins-listed-only"
+	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= \
+	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP),$(COV_CORNER_TESTS))' --bins-listed-only"
 
 cov-report:
 	@ls $(COV_DAT)/*.dat > /dev/null 2>&1 || { echo "cov-report: no coverage files in $(COV_DAT)"; exit 1; }
