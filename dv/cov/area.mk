@@ -18,10 +18,26 @@ COV_RMW_RUNS     ?= $(RMW_RUNS)
 COV_TOP_LONG  ?= hard_count_saturate
 COV_TOP_TESTS ?= $(TB_VL_TESTS)
 
-# the long runs come first, so that each starts as soon as its build exists
-COV_LEAF = $(addprefix cov-long-,$(COV_TOP_LONG)) $(addprefix cov-codec-,$(COV_CODEC_BUILDS)) \
-           $(addprefix cov-xbar-,$(COV_XB_RUNS)) $(addprefix cov-rmw-,$(COV_RMW_RUNS)) \
-           $(addprefix cov-top-,$(COV_TOP_TESTS))
+# Order of the parallel runs: the long runs, the unit runs of the default builds, one test of the
+# full build so that its compile overlaps the small build's tests, then the top-level tests build
+# by build (small, full, the sweep builds), then the other unit runs
+COV_BUILD_ORDER := small full w128 t3 b4 b32 p1
+cov_is_default   = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
+cov_by_build     = $(filter $(1),$(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2, $$1}' | \
+                     awk 'BEGIN {n = split("$(COV_BUILD_ORDER)", o); for (i = 1; i <= n; i++) r[o[i]] = i} \
+                     {print (($$1 in r) ? r[$$1] : 99), NR, $$2}' | sort -n -k1,1 -k2,2 | awk '{print $$3}'))
+cov_full_first   = $(firstword $(foreach t,$(1),$(if $(filter full,$(call tb_build,$(t))),$(t))))
+COV_TOP_ORDER    = $(call cov_full_first,$(COV_TOP_TESTS)) \
+                   $(filter-out $(call cov_full_first,$(COV_TOP_TESTS)),$(call cov_by_build,$(COV_TOP_TESTS))) \
+                   $(filter-out $(call cov_by_build,$(COV_TOP_TESTS)),$(COV_TOP_TESTS))
+COV_LEAF = $(addprefix cov-long-,$(COV_TOP_LONG)) \
+           $(addprefix cov-codec-,$(filter default,$(COV_CODEC_BUILDS))) \
+           $(addprefix cov-xbar-,$(call cov_is_default,$(COV_XB_RUNS))) \
+           $(addprefix cov-rmw-,$(call cov_is_default,$(COV_RMW_RUNS))) \
+           $(addprefix cov-top-,$(COV_TOP_ORDER)) \
+           $(addprefix cov-codec-,$(filter-out default,$(COV_CODEC_BUILDS))) \
+           $(addprefix cov-xbar-,$(filter-out $(call cov_is_default,$(COV_XB_RUNS)),$(COV_XB_RUNS))) \
+           $(addprefix cov-rmw-,$(filter-out $(call cov_is_default,$(COV_RMW_RUNS)),$(COV_RMW_RUNS)))
 
 .SECONDEXPANSION:
 .PHONY: coverage coverage-ci cov-runs cov-report
@@ -49,12 +65,11 @@ COV_CI_TOP ?= scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top i
               patrol_basic patrol_poison exit_scrub patrol_late patrol_stop qch_accept_exit \
               qch_deny_rmw qch_withdraw qch_reset_held qch_fill_request qch_deny rmw_random rob_parity \
               poison_partial
-cov_default = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
 COV_CORNER_TESTS := $(shell sed -e 's/\#.*//' $(COV_DIR)/corners.list | awk 'NF == 2 {print $$2}')
 
 coverage-ci:
 	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS= \
-	  COV_XB_RUNS="$(call cov_default,$(XB_RUNS))" COV_RMW_RUNS="$(call cov_default,$(RMW_RUNS))" \
+	  COV_XB_RUNS="$(call cov_is_default,$(XB_RUNS))" COV_RMW_RUNS="$(call cov_is_default,$(RMW_RUNS))" \
 	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= \
 	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP),$(COV_CORNER_TESTS))' --bins-listed-only"
 
