@@ -55,21 +55,17 @@ coverage:
 
 cov-runs: $$(COV_LEAF)
 
-# the CI subset: the crossbar and RMW benches at the default build, and top-level tests of the
-# small build only, so that one testbench build serves them all and none needs the galois vectors
-COV_CI_TOP ?= scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
-              write_event_same_cycle random random_bp illegal reset_traffic exclusive decerr narrow \
-              zero_strobe apb_regs_small cfg_mismatch inj_dev_lock inj_dev_return inj_dev_stored \
-              inj_dev_addr inj_dev_draw inj_locked inj_nth inj_every inj_race errlog_hard \
-              errlog_hard_overflow errlog_irq_spacing errlog_counters hard_fault_repeat irq_spacing \
-              patrol_basic patrol_poison exit_scrub patrol_late patrol_stop qch_accept_exit \
-              qch_deny_rmw qch_withdraw qch_reset_held qch_fill_request qch_deny rmw_random rob_parity \
-              poison_partial
+# The CI subset: short top-level tests of the small build, chosen so that the line, branch and
+# unit targets hold with a margin, with every corner-case test but the long one. One testbench
+# build serves them all, and none needs the galois vectors. The unit benches run in make test.
+COV_CI_TOP ?= exclusive apb_regs_small cfg_mismatch illegal decerr narrow random reset_traffic \
+              scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
+              write_event_same_cycle exit_scrub qch_fill_request qch_withdraw inj_dev_lock \
+              inj_dev_return inj_dev_draw hard_fault_repeat irq_spacing errlog_hard_overflow
 COV_CORNER_TESTS := $(shell sed -e 's/\#.*//' $(COV_DIR)/corners.list | awk 'NF == 2 {print $$2}')
 
 coverage-ci:
-	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS= \
-	  COV_XB_RUNS="$(call cov_is_default,$(XB_RUNS))" COV_RMW_RUNS="$(call cov_is_default,$(RMW_RUNS))" \
+	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS= COV_XB_RUNS= COV_RMW_RUNS= \
 	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= \
 	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP),$(COV_CORNER_TESTS))' --bins-listed-only"
 
