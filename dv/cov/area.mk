@@ -62,12 +62,16 @@ COV_CI_TOP ?= exclusive apb_regs_small cfg_mismatch illegal decerr narrow random
               scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
               write_event_same_cycle exit_scrub qch_fill_request qch_withdraw inj_dev_lock \
               inj_dev_return inj_dev_draw hard_fault_repeat irq_spacing errlog_hard_overflow
+# the small build's 256-row banks take the wide macro branch of the SRAM wrapper, which holds no
+# procedural block
+COV_CI_NOT_BUILT := $(RTL)/sk_sram_1p.v
 COV_CORNER_TESTS := $(shell sed -e 's/\#.*//' $(COV_DIR)/corners.list | awk 'NF == 2 {print $$2}')
 
 coverage-ci:
 	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS= COV_XB_RUNS= COV_RMW_RUNS= \
 	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= \
-	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP),$(COV_CORNER_TESTS))' --bins-listed-only"
+	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP),$(COV_CORNER_TESTS))' --bins-listed-only \
+	    --not-built '$(COV_CI_NOT_BUILT)'"
 
 cov-report:
 	@ls $(COV_DAT)/*.dat > /dev/null 2>&1 || { echo "cov-report: no coverage files in $(COV_DAT)"; exit 1; }

@@ -159,6 +159,8 @@ def main():
     ap.add_argument("--report", required=True)
     ap.add_argument("--no-bins", action="store_true", help="line and branch figures only")
     ap.add_argument("--not-run", default="", help="tests that this subset leaves out, by name")
+    ap.add_argument("--not-built", default="",
+                    help="rtl files whose procedural blocks this subset's builds do not elaborate")
     ap.add_argument("--bins-listed-only", action="store_true",
                     help="a subset run: list unhit bins, do not fail on unanswered ones")
     args = ap.parse_args()
@@ -202,11 +204,15 @@ def main():
         if page.startswith("v_branch/") or p.get("o", "") in ARM_KINDS:
             branches[(rel, int(p["l"]), p.get("n", ""), p.get("o", ""))] += p["count"]
 
+    # a row that matches no point names a line that has moved, and fails the check
+    excl_used = [False] * len(excl)
+
     def excluded(rel, ln, kind, arm=None):
-        for f, ls, k, _ in excl:
+        for i, (f, ls, k, _) in enumerate(excl):
             if f != rel or ln not in ls:
                 continue
             if k == kind or k == "both" or (arm is not None and k == f"branch:{arm}"):
+                excl_used[i] = True
                 return True
         return False
 
@@ -214,6 +220,8 @@ def main():
         if f not in lines:
             problems.append(f"exclusion names {f}, which has no coverage points")
 
+    not_built = {os.path.normpath(f) for f in args.not_built.split()}
+    unbuilt = []
     table = []
     tot = [0, 0, 0, 0, 0, 0]
     missed = []
@@ -227,7 +235,9 @@ def main():
             except OSError:
                 problems.append(f"{unit}: cannot be read")
                 continue
-            if re.search(r"^\s*(always|initial|function|task)\b", text, re.M):
+            if unit in not_built:
+                unbuilt.append(unit)
+            elif re.search(r"^\s*(always|initial|function|task)\b", text, re.M):
                 problems.append(f"{unit}: no coverage points in the merged data")
             else:
                 structural.append(unit)
@@ -258,6 +268,10 @@ def main():
         for i, v in enumerate((l_hit, l_tot, l_ex, b_hit, b_tot, b_ex)):
             tot[i] += v
 
+    for used, (f, ls, k, _) in zip(excl_used, excl):
+        if not used and f in lines:
+            problems.append(f"exclusion {f} lines {min(ls)}-{max(ls)} ({k}) matches no coverage point")
+
     out = []
     fails = []
     out.append("rtl line and branch coverage")
@@ -278,6 +292,8 @@ def main():
         fails.append(f"rtl/ branches {bp:.1f} % below {BRANCH_MIN} %")
     for unit in structural:
         out.append(f"{unit:32} continuous assignments and instances only, no line or branch points")
+    for unit in unbuilt:
+        out.append(f"{unit:32} procedural blocks not elaborated in this subset's builds, not counted")
     out.append("")
     out.append(f"lines and branches no test reached, not excluded: {len(missed)}")
     out.extend("  " + m for m in missed)
