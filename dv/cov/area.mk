@@ -79,6 +79,7 @@ cov-report:
 	python3 $(COV_DIR)/cov_report.py --merged $(COV_OUT)/merged.dat --root . \
 	  --filelist $(RTL)/sk_ecc.f --exclusions $(COV_DIR)/exclusions.tsv \
 	  --answers $(COV_DIR)/unhit_bins.tsv --corners $(COV_DIR)/corners.list \
+	  --unreached $(COV_DIR)/unreached.tsv \
 	  --test-dir $(COV_DAT) --report $(COV_REPORT) $(COV_REPORT_ARGS)
 
 # codec bench

@@ -155,6 +155,8 @@ def main():
     ap.add_argument("--exclusions", required=True)
     ap.add_argument("--answers", required=True, help="answers for bins that no test hits")
     ap.add_argument("--corners", help="corner-case bins and their tests")
+    ap.add_argument("--unreached", help="answers for lines and branches that no test reaches, "
+                    "in the columns of the exclusions")
     ap.add_argument("--test-dir", help="folder of per-test coverage files, NAME.dat")
     ap.add_argument("--report", required=True)
     ap.add_argument("--no-bins", action="store_true", help="line and branch figures only")
@@ -162,7 +164,8 @@ def main():
     ap.add_argument("--not-built", default="",
                     help="rtl files whose procedural blocks this subset's builds do not elaborate")
     ap.add_argument("--bins-listed-only", action="store_true",
-                    help="a subset run: list unhit bins, do not fail on unanswered ones")
+                    help="a subset run: list unhit bins and unreached points, do not fail "
+                    "on unanswered ones")
     args = ap.parse_args()
 
     root = os.path.abspath(args.root)
@@ -251,7 +254,7 @@ def main():
             if c:
                 l_hit += 1
             else:
-                missed.append(f"{unit}:{ln}: line")
+                missed.append((unit, ln, "line", None, f"{unit}:{ln}: line"))
         b_tot = b_hit = b_ex = 0
         for (f, ln, col, kind), c in sorted(branches.items()):
             if f != unit:
@@ -263,7 +266,7 @@ def main():
             if c:
                 b_hit += 1
             else:
-                missed.append(f"{unit}:{ln}: branch {kind} (column {col})")
+                missed.append((unit, ln, "branch", kind, f"{unit}:{ln}: branch {kind} (column {col})"))
         table.append((unit, l_hit, l_tot, l_ex, b_hit, b_tot, b_ex))
         for i, v in enumerate((l_hit, l_tot, l_ex, b_hit, b_tot, b_ex)):
             tot[i] += v
@@ -296,7 +299,19 @@ def main():
         out.append(f"{unit:32} procedural blocks not elaborated in this subset's builds, not counted")
     out.append("")
     out.append(f"lines and branches no test reached, not excluded: {len(missed)}")
-    out.extend("  " + m for m in missed)
+    reasons = read_exclusions(args.unreached, problems) if args.unreached else []
+    no_reason = 0
+    for unit, ln, kind, arm, text in missed:
+        reason = next((r for f, ls, k, r in reasons if f == unit and ln in ls and
+                       (k == kind or k == "both" or (arm is not None and k == f"branch:{arm}"))), None)
+        if reason is None:
+            no_reason += 1
+            reason = "NO ANSWER"
+        out.append(f"  {text}: {reason}")
+    if no_reason and args.bins_listed_only:
+        out.append(f"{no_reason} unreached points have no answer; this subset lists them and does not check them")
+    elif no_reason and args.unreached:
+        fails.append(f"{no_reason} unreached points have no answer in {args.unreached}")
 
     if not args.no_bins:
         answers = read_answers(args.answers, problems)
