@@ -81,7 +81,9 @@ files of ``rtl/``. The top-level runs are every test of the full and small build
 ``dv/tb/tests.list``, the random test of each sweep build and ``hard_count_saturate`` from
 ``dv/tb/tests_long.list``. Up to ``COV_JOBS`` runs go side by side, ordered so that each build
 serves a stretch of runs while the next one compiles: the long run, the unit runs of the default
-builds, one test of the full build, then the top-level tests build by build.
+builds, one test of the full build, then the top-level tests build by build. Make takes up a
+run whose build was still compiling when it came to it only after the rest of the list, so those
+runs come last.
 
 Line coverage counts a source line once when it lies in a block or an arm that Verilator
 instruments, and counts it hit when one of them ran. Branch coverage counts every arm that

@@ -20,7 +20,8 @@ COV_TOP_TESTS ?= $(TB_VL_TESTS)
 
 # Order of the parallel runs: the long runs, the unit runs of the default builds, one test of the
 # full build so that its compile overlaps the small build's tests, then the top-level tests build
-# by build (small, full, the sweep builds), then the other unit runs
+# by build (small, full, the sweep builds), then the other unit runs. Make takes up a run whose
+# build was still compiling when it came to it only after the rest of the list.
 COV_BUILD_ORDER := small full w128 t3 b4 b32 p1
 cov_is_default   = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
 cov_by_build     = $(filter $(1),$(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2, $$1}' | \
