@@ -18,11 +18,30 @@ COV_RMW_RUNS     ?= $(RMW_RUNS)
 COV_TOP_LONG  ?= hard_count_saturate
 COV_TOP_TESTS ?= $(TB_VL_TESTS)
 
-COV_LEAF = $(addprefix cov-codec-,$(COV_CODEC_BUILDS)) $(addprefix cov-xbar-,$(COV_XB_RUNS)) \
-           $(addprefix cov-rmw-,$(COV_RMW_RUNS)) $(addprefix cov-top-,$(COV_TOP_TESTS))
+# Order of the parallel runs: the long runs, the unit runs of the default builds, one test of the
+# full build so that its compile overlaps the small build's tests, then the top-level tests build
+# by build (small, full, the sweep builds), then the other unit runs. Make takes up a run whose
+# build was still compiling when it came to it only after the rest of the list.
+COV_BUILD_ORDER := small full w128 t3 b4 b32 p1
+cov_is_default   = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
+cov_by_build     = $(filter $(1),$(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2, $$1}' | \
+                     awk 'BEGIN {n = split("$(COV_BUILD_ORDER)", o); for (i = 1; i <= n; i++) r[o[i]] = i} \
+                     {print (($$1 in r) ? r[$$1] : 99), NR, $$2}' | sort -n -k1,1 -k2,2 | awk '{print $$3}'))
+cov_full_first   = $(firstword $(foreach t,$(1),$(if $(filter full,$(call tb_build,$(t))),$(t))))
+COV_TOP_ORDER    = $(call cov_full_first,$(COV_TOP_TESTS)) \
+                   $(filter-out $(call cov_full_first,$(COV_TOP_TESTS)),$(call cov_by_build,$(COV_TOP_TESTS))) \
+                   $(filter-out $(call cov_by_build,$(COV_TOP_TESTS)),$(COV_TOP_TESTS))
+COV_LEAF = $(addprefix cov-long-,$(COV_TOP_LONG)) \
+           $(addprefix cov-codec-,$(filter default,$(COV_CODEC_BUILDS))) \
+           $(addprefix cov-xbar-,$(call cov_is_default,$(COV_XB_RUNS))) \
+           $(addprefix cov-rmw-,$(call cov_is_default,$(COV_RMW_RUNS))) \
+           $(addprefix cov-top-,$(COV_TOP_ORDER)) \
+           $(addprefix cov-codec-,$(filter-out default,$(COV_CODEC_BUILDS))) \
+           $(addprefix cov-xbar-,$(filter-out $(call cov_is_default,$(COV_XB_RUNS)),$(COV_XB_RUNS))) \
+           $(addprefix cov-rmw-,$(filter-out $(call cov_is_default,$(COV_RMW_RUNS)),$(COV_RMW_RUNS)))
 
 .SECONDEXPANSION:
-.PHONY: coverage coverage-ci cov-runs cov-long cov-report
+.PHONY: coverage coverage-ci cov-runs cov-report
 
 # every run goes ahead when one fails, then the merge and the check decide
 coverage:
@@ -30,7 +49,6 @@ coverage:
 	@mkdir -p $(COV_DAT)
 	@fail=0; \
 	$(MAKE) --no-print-directory -k -j$(COV_JOBS) VL_COVERAGE=1 cov-runs || fail=1; \
-	$(MAKE) --no-print-directory VL_COVERAGE=1 cov-long || fail=1; \
 	$(MAKE) --no-print-directory cov-report || fail=1; \
 	test $$fail -eq 0
 
@@ -38,17 +56,23 @@ coverage:
 
 cov-runs: $$(COV_LEAF)
 
-# the CI subset: default unit builds, and the top-level tests of COV_CI_TOP
-COV_CI_TOP ?= scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
-              write_event_same_cycle random random_full apb_regs cfg_mismatch reset_traffic \
-              exit_scrub qch_withdraw qch_fill_request inj_stored_sweep inj_return_sweep \
-              inj_dev_lock inj_dev_draw errlog_hard errlog_counters patrol_late illegal
-cov_default = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
+# The CI subset: short top-level tests of the small build, chosen so that the line, branch and
+# unit targets hold with a margin, with every corner-case test but the long one. One testbench
+# build serves them all, and none needs the galois vectors. The unit benches run in make test.
+COV_CI_TOP ?= exclusive apb_regs_small cfg_mismatch illegal decerr narrow random reset_traffic \
+              scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
+              write_event_same_cycle exit_scrub qch_fill_request qch_withdraw inj_dev_lock \
+              inj_dev_return inj_dev_draw hard_fault_repeat irq_spacing errlog_hard_overflow
+# the small build's 256-row banks take the wide macro branch of the SRAM wrapper, which holds no
+# procedural block
+COV_CI_NOT_BUILT := $(RTL)/sk_sram_1p.v
+COV_CORNER_TESTS := $(shell sed -e 's/\#.*//' $(COV_DIR)/corners.list | awk 'NF == 2 {print $$2}')
 
 coverage-ci:
-	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS=default \
-	  COV_XB_RUNS="$(call cov_default,$(XB_RUNS))" COV_RMW_RUNS="$(call cov_default,$(RMW_RUNS))" \
-	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= COV_REPORT_ARGS="--not-run '$(COV_TOP_LONG)' --bins-listed-only"
+	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS= COV_XB_RUNS= COV_RMW_RUNS= \
+	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= \
+	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP),$(COV_CORNER_TESTS))' --bins-listed-only \
+	    --not-built '$(COV_CI_NOT_BUILT)'"
 
 cov-report:
 	@ls $(COV_DAT)/*.dat > /dev/null 2>&1 || { echo "cov-report: no coverage files in $(COV_DAT)"; exit 1; }
@@ -56,6 +80,7 @@ cov-report:
 	python3 $(COV_DIR)/cov_report.py --merged $(COV_OUT)/merged.dat --root . \
 	  --filelist $(RTL)/sk_ecc.f --exclusions $(COV_DIR)/exclusions.tsv \
 	  --answers $(COV_DIR)/unhit_bins.tsv --corners $(COV_DIR)/corners.list \
+	  --unreached $(COV_DIR)/unreached.tsv \
 	  --test-dir $(COV_DAT) --report $(COV_REPORT) $(COV_REPORT_ARGS)
 
 # codec bench
@@ -106,12 +131,17 @@ cov-top-%: $$(TB_VL_DIR)-$$(call tb_build,$$*)-$$(call tb_group,$$*)/Vtb
 	else echo "cov-top-$*: no coverage file"; rc=1; fi; \
 	exit $$rc
 
-# long runs from their own list, one after another once the builds exist
-cov-long:
+# long runs from their own list, each a leaf of the parallel runs; the build is a prerequisite
+# here too, so that a long run never starts a second compile of a build
+COV_LONG_LIST  := dv/tb/tests_long.list
+COV_LONG_LIMIT ?= 7200
+cov_long_build  = $(word 2,$(shell awk '$$1 == "$(1)" {print; exit}' $(COV_LONG_LIST)))
+
+cov-long-%: $$(TB_VL_DIR)-$$(call cov_long_build,$$*)-$$(call tb_group,$$*)/Vtb
 	@mkdir -p $(COV_DAT)
-	@fail=0; for t in $(COV_TOP_LONG); do \
-	  rm -f $(TB_OUT)/coverage/top-$$t.dat; \
-	  $(MAKE) --no-print-directory test-top-verilator-$$t TB_LIST=dv/tb/tests_long.list || fail=1; \
-	  if [ -f $(TB_OUT)/coverage/top-$$t.dat ]; then cp $(TB_OUT)/coverage/top-$$t.dat $(COV_DAT)/$$t.dat; \
-	  else echo "cov-long: no coverage file of $$t"; fail=1; fi; \
-	done; test $$fail -eq 0
+	@rm -f $(TB_OUT)/coverage/top-$*.dat
+	@TEST_TIME_LIMIT=$(COV_LONG_LIMIT) $(MAKE) --no-print-directory test-top-verilator-$* \
+	  TB_LIST=$(COV_LONG_LIST); rc=$$?; \
+	if [ -f $(TB_OUT)/coverage/top-$*.dat ]; then cp $(TB_OUT)/coverage/top-$*.dat $(COV_DAT)/$*.dat; \
+	else echo "cov-long-$*: no coverage file"; rc=1; fi; \
+	exit $$rc
