@@ -129,6 +129,7 @@ module sk_ecc_model #(
     logic                  ev_set;
     logic                  ev_multi;
     logic                  ev_poison;
+    logic                  voided;
     logic [M_STORED_W-1:0] ev_flips;
     logic [M_FOLD_W-1:0]   ev_fsrc;
   } wr_t;
@@ -264,6 +265,7 @@ module sk_ecc_model #(
         if (rvalid[p] && (!rv_q[p] || rh_q[p])) r_present[p] = cycle;
         if (bvalid[p] && (!bv_q[p] || bh_q[p])) b_present[p] = cycle;
       end
+      inj_bank_cycle();  // injection hook: this cycle's bank accesses
       rv_q <= rvalid;
       rh_q <= rvalid & rready;
       bv_q <= bvalid;
@@ -498,6 +500,8 @@ module sk_ecc_model #(
       logic [4:0] om;
       ns = s;
       x  = wrs[id];
+      // a full write that an address fault sent to another row leaves this word as it was
+      if (x.voided) return s;
       if (!x.partial) begin
         ns.val = x.data;
         ns.poison = 1'b0;
@@ -798,10 +802,12 @@ module sk_ecc_model #(
     endfunction
 
     function automatic void close_group(input int p, input int i);
-      if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr &&
-          !inj_port_write(p, wb_q[p][i].gword, wb_q[p][i].gdata, wb_q[p][i].gmask))  // injection hook
-        bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(
-            add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask));
+      if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr) begin
+        int id;
+        id = add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask);
+        bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(id);
+        if (wb_q[p][i].gmask == '1) inj_port_write(p, wb_q[p][i].gword, id);  // injection hook
+      end
       wb_q[p][i].gopen = 0;
       wb_q[p][i].gmask = '0;
       wb_q[p][i].gdata = '0;
@@ -906,8 +912,10 @@ module sk_ecc_model #(
               ("model: port %0d bresp %0d for id %0h at 0x%0h, expected %s", p, resp, x.id, x.addr,
                  may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
       end
-      // read-modify-write decode events of the burst
-      foreach (wids[k]) el_window(fold_of(wrs[wids[k]].word), x.acc_cycle);  // injection hook
+      // read-modify-write decode events of the burst; full writes were taken at their banks
+      foreach (wids[k])
+      if (wrs[wids[k]].partial || !inj_mon)
+        el_window(fold_of(wrs[wids[k]].word), 2 * x.acc_cycle);  // injection hook
       foreach (wids[k]) begin
         wr_t w;
         st_t s;
@@ -926,7 +934,8 @@ module sk_ecc_model #(
         om = classify(s, w.word);
         if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
       end
-      foreach (wids[k]) el_written(wrs[wids[k]].word, -1, p);  // injection hook: rewritten flags
+      foreach (wids[k])
+      if (wrs[wids[k]].partial || !inj_mon) el_written(wrs[wids[k]].word, -1, p);  // injection hook
       bcount[p]++;
     endfunction
 
@@ -1029,7 +1038,10 @@ module sk_ecc_model #(
                  p, id, n, w, bank_of(
               w), row_of(w), resp, poison, d, exp));
         end else if (ev_have) begin
+          // injection hook: the decode cycle, from the beat's bank accept
+          el_exact = (inj_rx_acc[p] >= 0) ? inj_rx_acc[p] + 11 : -1;
           event_in(ev, r_present[p] + 3, x.acc_cycle);
+          el_exact = -1;
         end
       end
       if (last) begin

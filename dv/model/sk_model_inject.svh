@@ -46,17 +46,74 @@ bit inj_draw_fired;
 longint inj_draw_end;
 bit inj_masks_unknown;
 
-// the stored fault between its firing and the engine taking it
-bit inj_wait;
+// Stored faults fired and not yet resolved in the word states, oldest first. The last one waits
+// for the engine while inj_wait is set. A taken fault stays open to reads accepted at the bank
+// before the engine's lock covered the word, and is resolved once those have returned.
+typedef struct {
+  longint                sid;
+  longint                word;
+  logic [M_STORED_W-1:0] mask;
+  int                    port;
+  bit                    read;
+  longint                serial;
+  longint                min_pre;
+  bit                    open;
+  bit                    taken;
+  longint                take;
+  longint                items;
+  int                    own;
+} inj_sf_t;
 
-bit inj_open;
-bit inj_dropped_maybe;
-longint inj_wait_word;
-logic [M_STORED_W-1:0] inj_wait_mask;
-int inj_wait_port;
-longint inj_wait_min_pre;
-longint inj_wait_serial;
-bit inj_wait_read;
+inj_sf_t inj_sfs[$];
+bit inj_wait;
+longint inj_sid;
+longint inj_trigger_sid;
+
+// port accesses waiting for their bank, matched to the monitor's accesses: read beats by serial,
+// full writes by write id
+typedef struct {
+  longint serial;
+  longint word;
+  longint acc;
+  bit     out;
+} inj_ra_t;
+
+typedef struct {
+  int     id;
+  longint word;
+} inj_wa_t;
+
+inj_ra_t inj_ra[4][$];
+inj_wa_t inj_wa[4][$];
+longint inj_rx_acc[4];
+
+// the bank-access monitor and its sample of one cycle
+bit inj_mon = 1'b0;
+
+bit inj_nomon_told;
+longint mon_cyc = -1;
+int mon_in_n;
+int mon_in_bank[32];
+int mon_in_src[32];
+int mon_in_row[32];
+int mon_out_n;
+int mon_out_bank[32];
+int mon_out_src[32];
+int mon_out_row[32];
+bit mon_take_v;
+longint mon_take_word;
+logic [M_STORED_W-1:0] mon_take_mask;
+
+// register fields that a firing or a take changed lately, checked once settled
+longint inj_stat_chg;
+longint inj_fired_chg;
+
+// the last read-return firing, dropped when the unit locks in its cycle
+longint inj_rr_cycle;
+int inj_rr_port;
+longint inj_rr_serial;
+longint inj_rr_fired;
+logic [31:0] inj_rr_last;
 
 // faulted read beats by port and serial: kind, masks, victim word
 typedef struct {
@@ -91,20 +148,27 @@ bit hd_ovf;
 int hard_count;
 bit el_unsure;
 int hard_seen;
+int el_checked;
+int el_given_up;
+string el_why;
 
-// The model takes events at R and B responses and writes at B, not at the decoder and the bank,
-// so an event and a write whose windows overlap may have met the list in either order. Their
-// address is then marked, and an event at a marked address ends the prediction.
+// Events and writes reach the list in the order of their cycles at the decoder and the bank, a
+// write first in a tie. Each is keyed 2 x cycle for a write and 2 x cycle + 1 for an event. A port
+// read's event (bank accept + 11) and a port's full write (bank accept) have exact keys from the
+// monitor. The others are known only between their port handshake and their B, or up to the
+// cycle the model takes them. An item whose earliest key is not above the latest key of an item
+// already taken at its address may have met the list in the other order. The address is then
+// marked, and an event at a marked address ends the prediction.
 longint rp_last[longint];
 bit rp_marked[longint];
 bit rp_order_lost;
+longint el_exact;
+longint el_wq_word[$];
+longint el_wq_cycle[$];
 
-// events and writes at each address, and those of the access that fired the stored fault, whose
+// events and writes at each address, and those of the access that fired a stored fault, whose
 // order against the fault is known
 longint rp_items[longint];
-longint inj_wait_items;
-int inj_wait_own;
-bit inj_trigger_beat;
 
 // interrupt spacing monitor
 bit irq_q;
@@ -132,11 +196,7 @@ always @(posedge clk) begin
       inj_seq = 0;
     end
     inj_draw_to(cycle - 2);
-    if (tb.armed) begin
-      if (inj_wait && !inj_open && inj_wait_read && inj_rd_taken[inj_wait_port] > inj_wait_serial)
-        inj_open = 1;
-      if (inj_wait && inj_open) inj_open_variants();
-    end
+    if (tb.armed) inj_sf_step();
   end
 end
 
@@ -200,12 +260,18 @@ class sk_model_inject_core;
     inj_draw_end = -1000;
     inj_masks_unknown = 0;
     inj_wait = 0;
-    inj_open = 0;
-    inj_dropped_maybe = 0;
+    inj_sfs.delete();
+    inj_trigger_sid = -1;
+    inj_stat_chg = cycle;
+    inj_fired_chg = cycle;
+    inj_rr_cycle = -1;
     for (int p = 0; p < 4; p++) begin
       inj_beats[p].delete();
       inj_rd_serial[p] = 0;
       inj_rd_taken[p] = 0;
+      inj_ra[p].delete();
+      inj_wa[p].delete();
+      inj_rx_acc[p] = -1;
     end
     for (int k = 0; k < INJ_REPEAT_N; k++) begin
       rp_valid[k] = 0;
@@ -218,7 +284,7 @@ class sk_model_inject_core;
     rp_marked.delete();
     rp_order_lost = 0;
     rp_items.delete();
-    inj_trigger_beat = 0;
+    el_exact = -1;
     for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
     hd_n = 0;
     hd_ovf = 0;
@@ -339,11 +405,18 @@ class sk_model_inject_core;
     return cycle - inj_strap_stable > 6 && cycle - inj_rst_cycle > 8;
   endfunction
 
+  // a waiting stored fault is dropped, and so is a read-return fault that fired in this cycle
   function automatic void inj_lock();
     if (inj_unlocked && inj_wait) begin
-      inj_dropped_maybe = 1;
+      inj_resolve(inj_sfs.size() - 1, 0);
       inj_wait = 0;
     end
+    if (inj_unlocked && inj_rr_cycle == cycle && inj_beats[inj_rr_port].exists(inj_rr_serial)) begin
+      inj_beats[inj_rr_port].delete(inj_rr_serial);
+      inj_fired = inj_rr_fired;
+      inj_last = inj_rr_last;
+    end
+    if (inj_unlocked) inj_stat_chg = cycle;
     inj_unlocked = 0;
     inj_armed = 0;
     inj_ctrl[31] = 1'b0;
@@ -439,16 +512,13 @@ class sk_model_inject_core;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // matching accesses
-  // a matching access counts; 1 when it fires
-  function automatic bit inj_count_access(input int p, input longint w, input bit is_read);
-    int kind;
-    kind = inj_ctrl[1:0];
-    inj_draw_to(cycle - 1);
-    if (!inj_armed || inj_wait || !inj_unlocked || inj_drawing) return 0;
-    if (kind == 3 || (kind == 1 && !is_read)) return 0;
-    if (!inj_ctrl[16+p]) return 0;
-    if (((fold_of(w) ^ inj_match) & inj_mmask) != '0) return 0;
+  // matching accesses, taken per bank access from the monitor
+  function automatic bit inj_matches(input int p, input longint w);
+    return inj_ctrl[16+p] && ((fold_of(w) ^ inj_match) & inj_mmask) == '0;
+  endfunction
+
+  // the counted access of a cycle; 1 when it fires
+  function automatic bit inj_count_one();
     inj_count++;
     if (inj_count < ((inj_nth == 0) ? 1 : inj_nth)) return 0;
     inj_count = 0;
@@ -456,99 +526,280 @@ class sk_model_inject_core;
       inj_armed = 0;
       inj_ctrl[31] = 1'b0;
     end
+    inj_stat_chg = cycle;
     return 1;
   endfunction
 
-  function automatic void inj_after_fire();
-    if (inj_ctrl[3]) inj_draw_start(cycle, 1);
+  function automatic void inj_after_fire(input longint c);
+    if (inj_ctrl[3]) inj_draw_start(c, 1);
   endfunction
 
   function automatic void inj_note_fired(input longint w, input int kind);
     if (inj_fired < 64'hffffffff) inj_fired++;
     inj_last = {1'b1, 5'h0, 2'(kind), 24'(fold_of(w))};
+    inj_fired_chg = cycle;
   endfunction
 
-  function automatic void inj_wait_fired(input longint w);
-    inj_wait_items = rp_items.exists(longint'(fold_of(w))) ? rp_items[longint'(fold_of(w))] : 0;
-    inj_wait_own = 0;
+  // without the monitor no firing can be placed, so an armed unit that a port access may match
+  // fails the test
+  function automatic void inj_nomon(input int p);
+    if (inj_mon || !inj_armed || !inj_unlocked || inj_ctrl[1:0] == 3 || !inj_ctrl[16+p]) return;
+    if (!inj_nomon_told)
+      `SK_ERR(("model: injection armed in a build without the bank-access monitor, firings not predicted"));
+    inj_nomon_told = 1;
   endfunction
 
-  // every beat of an accepted read burst, in the port's beat order
+  // every beat of an accepted read burst waits for its bank access, in the port's beat order
   function automatic void inj_port_read(input int p, input rd_t x);
     for (int n = 0; n <= x.len; n++) begin
-      longint    s;
-      longint    w;
-      inj_beat_t f;
+      longint  s;
+      inj_ra_t a;
       s = inj_rd_serial[p]++;
       if (x.decerr || x.illegal) continue;
-      w = axb_addr(x.addr, x.len, x.size, x.burst, n) >> OFF_W;
-      if (!inj_count_access(p, w, 1)) continue;
-      case (inj_ctrl[1:0])
-        0: begin
-          inj_wait = 1;
-          inj_open = 0;
-          inj_wait_word = w;
-          inj_wait_mask = inj_mask;
-          inj_wait_port = p;
-          inj_wait_read = 1;
-          inj_wait_fired(w);
-          inj_wait_serial = s;
-          inj_wait_min_pre = 0;
-        end
-        1: begin
-          f.kind = 1;
-          f.mask = inj_mask;
-          f.fmask = inj_fold_flip;
-          f.victim = w;
-          inj_beats[p][s] = f;
-          inj_note_fired(w, 1);
-        end
-        default: begin
-          f.kind = 2;
-          f.mask = '0;
-          f.fmask = '0;
-          f.victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
-          inj_beats[p][s] = f;
-          inj_note_fired(w, 2);
-        end
-      endcase
-      inj_after_fire();
+      inj_nomon(p);
+      if (!inj_mon) continue;
+      a.serial = s;
+      a.word = axb_addr(x.addr, x.len, x.size, x.burst, n) >> OFF_W;
+      a.acc = -1;
+      a.out = 0;
+      inj_ra[p].push_back(a);
     end
   endfunction
 
-  // a merged write word; 1 when an address fault sends it to another row
-  function automatic bit inj_port_write(input int p, input longint w, input logic [DATA_W-1:0] d,
-                                        input logic [STRB_W-1:0] m);
+  // a full write word waits for its bank access
+  function automatic void inj_port_write(input int p, input longint w, input int id);
+    inj_wa_t a;
+    inj_nomon(p);
+    if (!inj_mon) return;
+    a.id = id;
+    a.word = w;
+    inj_wa[p].push_back(a);
+  endfunction
+
+  // an address fault on a full write: the intended word keeps its states, the victim row takes
+  // the word with the intended fold address
+  function automatic void inj_redirect(input int p, input longint w, input int id);
     longint key;
+    longint ai;
     longint victim;
-    if (m != '1) return 0;
-    if (!inj_count_access(p, w, 0)) return 0;
-    if (inj_ctrl[1:0] == 0) begin
-      key = key_of(w, p);
-      inj_wait = 1;
-      inj_open = 1;
-      inj_wait_word = w;
-      inj_wait_mask = inj_mask;
-      inj_wait_port = p;
-      inj_wait_read = 0;
-      inj_wait_fired(w);
-      inj_wait_min_pre = (nwr.exists(key) ? nwr[key] : 0) + 1;
-      inj_after_fire();
-      return 0;
+    st_t    keep[$];
+    wr_t    x;
+    key = key_of(w, p);
+    ai = -1;
+    for (int i = 0; i < pw[key].size(); i++) if (pw[key][i] == id) ai = pbase[key] + i;
+    x = wrs[id];
+    x.voided = 1'b1;
+    wrs[id] = x;
+    if (ai >= 0) begin
+      for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[p] <= ai) keep.push_back(sts[w][i]);
+      if (keep.size() == 0)
+        `SK_ERR(("model: address fault on a write to 0x%0h, no state of the word without it", w));
+      else sts[w] = keep;
+      dirty[w] = 1;
+      expand(w);
     end
-    // address fault: the victim row takes the word with the intended fold address
     victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
     touch(victim);
     if (!word_quiet(victim))
       `SK_ERR(("model: address fault on a write to 0x%0h, victim 0x%0h has writes in flight", w,
                victim));
-    sts[victim][0].val = d;
+    sts[victim][0].val = x.data;
     sts[victim][0].flips = '0;
     sts[victim][0].poison = 1'b0;
     sts[victim][0].fsrc = fold_of(w);
-    inj_note_fired(w, 2);
-    inj_after_fire();
-    return 1;
+  endfunction
+
+  // a stored fault fires at port p's access of word w
+  function automatic void inj_sf_fire(input int p, input longint w, input bit read,
+                                      input longint serial, input longint min_pre);
+    inj_sf_t f;
+    for (int k = inj_sfs.size() - 1; k >= 0; k--) begin
+      if (inj_sfs[k].word != w) continue;
+      if (inj_sf_ready(k)) inj_resolve(k, 1);
+      else begin
+        make_uncertain("a stored fault on a word whose last stored fault may still be unseen by a read");
+        el_mark(fold_of(w));
+      end
+    end
+    f.sid = inj_sid++;
+    f.word = w;
+    f.mask = inj_mask;
+    f.port = p;
+    f.read = read;
+    f.serial = serial;
+    f.min_pre = min_pre;
+    f.open = !read;
+    f.taken = 0;
+    f.take = -1;
+    f.items = rp_items.exists(longint'(fold_of(w))) ? rp_items[longint'(fold_of(w))] : 0;
+    f.own = 0;
+    inj_sfs.push_back(f);
+    inj_wait = 1;
+  endfunction
+
+  // The accesses of this cycle at the banks: beats and full writes found, the trigger evaluated
+  // while the unit is open, the full writes recorded for the repeat list, then the engine's take
+  // of the waiting stored fault. The cycle's accesses see the unit before this cycle's register
+  // write, which the model takes later in the same edge.
+  function automatic void inj_bank_cycle();
+    longint c;
+    int     in_p     [32];
+    longint in_w     [32];
+    longint in_s     [32];
+    bit     in_void  [32];
+    int     out_p    [32];
+    longint out_w    [32];
+    longint out_s    [32];
+    int     best;
+    int     kind;
+    el_flush();
+    if (!inj_mon || mon_cyc != cycle) return;
+    c = cycle;
+    for (int i = 0; i < mon_in_n; i++) begin
+      int     r;
+      int     k;
+      longint w;
+      r = mon_in_src[i];
+      w = word_at(mon_in_bank[i], mon_in_row[i]);
+      in_w[i] = w;
+      in_p[i] = -1;
+      in_void[i] = 0;
+      if (r >= 2 * PORTS) continue;
+      k = -1;
+      if (r < PORTS) begin
+        for (int j = 0; j < inj_ra[r].size() && k < 0; j++)
+        if (inj_ra[r][j].acc < 0 && inj_ra[r][j].word == w) k = j;
+        if (k < 0) begin
+          `SK_ERR(("model: bank %0d accepted a read of port %0d at word 0x%0h that no beat of the port waits for",
+                   mon_in_bank[i], r, w));
+          continue;
+        end
+        inj_ra[r][k].acc = c;
+        in_s[i] = inj_ra[r][k].serial;
+      end else begin
+        for (int j = 0; j < inj_wa[r-PORTS].size() && k < 0; j++) if (inj_wa[r-PORTS][j].word == w) k = j;
+        if (k < 0) begin
+          `SK_ERR(("model: bank %0d accepted a write of port %0d at word 0x%0h that no full write of the port waits for",
+                   mon_in_bank[i], r - PORTS, w));
+          continue;
+        end
+        in_s[i] = inj_wa[r-PORTS][k].id;
+        inj_wa[r-PORTS].delete(k);
+      end
+      in_p[i] = r;
+    end
+    for (int i = 0; i < mon_out_n; i++) begin
+      int r;
+      int k;
+      r = mon_out_src[i];
+      out_p[i] = -1;
+      if (r >= PORTS) continue;
+      // the window accepts out of beat order, and every bank has the same latency
+      k = -1;
+      for (int j = 0; j < inj_ra[r].size(); j++)
+      if (inj_ra[r][j].acc >= 0 && !inj_ra[r][j].out && (k < 0 || inj_ra[r][j].acc < inj_ra[r][k].acc))
+        k = j;
+      if (k < 0 || bank_of(inj_ra[r][k].word) != mon_out_bank[i]) begin
+        `SK_ERR(("model: bank %0d output of a read of port %0d that the model has not seen accepted there",
+                 mon_out_bank[i], r));
+        for (int j = 0; j < inj_ra[r].size(); j++)
+        $display("model:   beat %0d word 0x%0h bank %0d accepted %0d out %0d", inj_ra[r][j].serial,
+                 inj_ra[r][j].word, bank_of(inj_ra[r][j].word), inj_ra[r][j].acc, inj_ra[r][j].out);
+        continue;
+      end
+      inj_ra[r][k].out = 1;
+      out_p[i] = r;
+      out_w[i] = inj_ra[r][k].word;
+      out_s[i] = inj_ra[r][k].serial;
+    end
+
+    // trigger: one counted access a cycle, the lowest bank, or the lowest lane for read returns
+    // the draw is brought up to this cycle only where an access may count, since a register read
+    // at this edge shows the cycle before
+    kind = inj_ctrl[1:0];
+    if (inj_armed && inj_unlocked && !inj_wait && kind != 3 && (mon_in_n != 0 || mon_out_n != 0))
+      inj_draw_to(c - 1);
+    if (inj_armed && inj_unlocked && !inj_wait && !inj_drawing && kind != 3) begin
+      best = -1;
+      if (kind == 1) begin
+        for (int i = 0; i < mon_out_n; i++)
+        if (out_p[i] >= 0 && inj_matches(out_p[i], out_w[i]) && (best < 0 || out_p[i] < out_p[best]))
+          best = i;
+        if (best >= 0 && inj_count_one()) begin
+          inj_beat_t f;
+          inj_rr_cycle = c;
+          inj_rr_port = out_p[best];
+          inj_rr_serial = out_s[best];
+          inj_rr_fired = inj_fired;
+          inj_rr_last = inj_last;
+          f.kind = 1;
+          f.mask = inj_mask;
+          f.fmask = inj_fold_flip;
+          f.victim = out_w[best];
+          inj_beats[out_p[best]][out_s[best]] = f;
+          inj_note_fired(out_w[best], 1);
+          inj_after_fire(c);
+        end
+      end else begin
+        for (int i = 0; i < mon_in_n; i++)
+        if (in_p[i] >= 0 && inj_matches(in_p[i] % PORTS, in_w[i]) &&
+            (best < 0 || mon_in_bank[i] < mon_in_bank[best]))
+          best = i;
+        if (best >= 0 && inj_count_one()) begin
+          int     p;
+          longint w;
+          p = in_p[best] % PORTS;
+          w = in_w[best];
+          if (kind == 0 && in_p[best] < PORTS) inj_sf_fire(p, w, 1, in_s[best], 0);
+          else if (kind == 0) begin
+            longint key;
+            longint ai;
+            key = key_of(w, p);
+            ai = 0;
+            for (int j = 0; j < pw[key].size(); j++) if (pw[key][j] == int'(in_s[best])) ai = pbase[key] + j;
+            inj_sf_fire(p, w, 0, -1, ai + 1);
+          end else if (in_p[best] < PORTS) begin
+            inj_beat_t f;
+            f.kind = 2;
+            f.mask = '0;
+            f.fmask = '0;
+            f.victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
+            inj_beats[p][in_s[best]] = f;
+            inj_note_fired(w, 2);
+          end else begin
+            inj_redirect(p, w, int'(in_s[best]));
+            in_void[best] = 1;
+            inj_note_fired(w, 2);
+          end
+          inj_after_fire(c);
+        end
+      end
+    end
+
+    // A write sent to another row by an address fault sets no rewritten flag, at either row.
+    for (int i = 0; i < mon_in_n; i++)
+    if (in_p[i] >= PORTS && !in_void[i]) el_defer(in_w[i], c);
+
+    if (mon_take_v) inj_take(c);
+  endfunction
+
+  // the engine takes the waiting stored fault
+  function automatic void inj_take(input longint c);
+    int k;
+    k = inj_sfs.size() - 1;
+    if (!inj_wait || k < 0) begin
+      `SK_ERR(("model: the engine took a stored fault at word 0x%0h that the model has not fired",
+               mon_take_word));
+      return;
+    end
+    if (mon_take_word != inj_sfs[k].word || mon_take_mask != inj_sfs[k].mask)
+      `SK_ERR(("model: stored fault taken at word 0x%0h mask %h, expected word 0x%0h mask %h",
+               mon_take_word, mon_take_mask, inj_sfs[k].word, inj_sfs[k].mask));
+    inj_sfs[k].taken = 1;
+    inj_sfs[k].take = c;
+    inj_wait = 0;
+    inj_stat_chg = c;
+    inj_note_fired(inj_sfs[k].word, 0);
   endfunction
 
   // r beat hook: the fault record of this beat, -1 for none
@@ -556,7 +807,15 @@ class sk_model_inject_core;
                                    input bit poison);
     longint s;
     s = inj_rd_taken[p]++;
-    inj_trigger_beat = inj_wait && inj_wait_read && p == inj_wait_port && s == inj_wait_serial;
+    inj_trigger_sid = -1;
+    foreach (inj_sfs[k])
+    if (inj_sfs[k].read && inj_sfs[k].port == p && inj_sfs[k].serial == s) inj_trigger_sid = inj_sfs[k].sid;
+    inj_rx_acc[p] = -1;
+    if (inj_ra[p].size() != 0 && inj_ra[p][0].serial == s) begin
+      if (inj_ra[p][0].acc < 0) `SK_ERR(("model: port %0d returned a beat before its bank access", p));
+      inj_rx_acc[p] = inj_ra[p][0].acc;
+      void'(inj_ra[p].pop_front());
+    end
     inj_rx_data[p] = d;
     inj_rx_resp[p] = resp;
     inj_rx_poison[p] = poison;
@@ -597,23 +856,50 @@ class sk_model_inject_core;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // the stored fault: states with it applied, resolved when the block shows it taken or dropped
-  function automatic void inj_open_variants();
+  // stored faults: states with the fault applied, resolved once no read can see the word without it
+  // A port access accepted at the bank up to two cycles after the take still precedes the engine's
+  // read, and every later one waits for its write.
+  function automatic bit inj_sf_ready(input int k);
     longint w;
-    longint key;
+    if (!inj_sfs[k].taken || !inj_sfs[k].open || cycle < inj_sfs[k].take + 3) return 0;
+    w = inj_sfs[k].word;
+    for (int p = 0; p < PORTS; p++)
+    for (int j = 0; j < inj_ra[p].size(); j++)
+    if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc <= inj_sfs[k].take + 2)
+      return 0;
+    return 1;
+  endfunction
+
+  // every edge: a read-triggered fault opens once its beat has returned, open faults add their
+  // states, and all but the last resolve as soon as they can
+  function automatic void inj_sf_step();
+    for (int k = 0; k < inj_sfs.size(); k++) begin
+      if (!inj_sfs[k].open && inj_sfs[k].read && inj_rd_taken[inj_sfs[k].port] > inj_sfs[k].serial)
+        inj_sfs[k].open = 1;
+      if (inj_sfs[k].open) inj_open_variants(k);
+    end
+    for (int k = inj_sfs.size() - 2; k >= 0; k--) if (inj_sf_ready(k)) inj_resolve(k, 1);
+  endfunction
+
+  // before a register read of the unit, every fault that can is resolved
+  function automatic void inj_settle();
+    for (int k = inj_sfs.size() - 1; k >= 0; k--) if (inj_sf_ready(k)) inj_resolve(k, 1);
+  endfunction
+
+  function automatic void inj_open_variants(input int k);
+    longint w;
     int     n;
     st_t    ns;
     bit     have[string];
-    w = inj_wait_word;
+    w = inj_sfs[k].word;
     touch(w);
-    key = key_of(w, inj_wait_port);
     for (int i = 0; i < sts[w].size(); i++) have[$sformatf("%h", sts[w][i])] = 1;
     n = sts[w].size();
     for (int i = 0; i < n; i++) begin
       if (sts[w][i].inj) continue;
-      if (!inj_wait_read && sts[w][i].pre[inj_wait_port] < inj_wait_min_pre) continue;
+      if (!inj_sfs[k].read && sts[w][i].pre[inj_sfs[k].port] < inj_sfs[k].min_pre) continue;
       ns = sts[w][i];
-      ns.flips = ns.flips ^ inj_wait_mask;
+      ns.flips = ns.flips ^ inj_sfs[k].mask;
       ns.inj = 1'b1;
       if (!have.exists($sformatf("%h", ns))) begin
         sts[w].push_back(ns);
@@ -624,17 +910,20 @@ class sk_model_inject_core;
     expand(w);
   endfunction
 
-  // keep only the states with (taken) or without (dropped) the fault
-  function automatic void inj_resolve(input bit taken);
-    longint w;
-    st_t    keep[$];
-    st_t    pre[$];
-    w = inj_wait_word;
-    if (taken) inj_open_variants();
+  // keep only the states with (taken) or without (dropped) fault k, and forget it
+  function automatic void inj_resolve(input int k, input bit taken);
+    longint  w;
+    st_t     keep[$];
+    st_t     pre [$];
+    inj_sf_t f;
+    f = inj_sfs[k];
+    w = f.word;
+    if (taken) inj_open_variants(k);
     for (int i = 0; i < sts[w].size(); i++) begin
       if (sts[w][i].inj == taken) keep.push_back(sts[w][i]);
       else pre.push_back(sts[w][i]);
     end
+    inj_sfs.delete(k);
     if (keep.size() == 0) begin
       `SK_ERR(("model: stored fault on word 0x%0h %s, but no state of the word allows it", w,
                taken ? "taken" : "dropped"));
@@ -647,8 +936,7 @@ class sk_model_inject_core;
         int oc;
         oc = dec_exact(err_of(pre[0]), pre[0].fsrc ^ fold_of(w), fix);
         // the engine took the fault at some cycle since the firing, after the access that fired it
-        if (rp_items.exists(longint'(fold_of(w))) &&
-            rp_items[longint'(fold_of(w))] > inj_wait_items + inj_wait_own)
+        if (rp_items.exists(longint'(fold_of(w))) && rp_items[longint'(fold_of(w))] > f.items + f.own)
           el_mark(fold_of(w));
         if (oc != OC_CLEAN) event_in(make_event(pre[0], w, PORTS, 5'(1 << oc)), cycle + 40);
       end else begin
@@ -656,13 +944,9 @@ class sk_model_inject_core;
         el_mark(fold_of(w));
       end
       el_written(w);
-      inj_note_fired(w, 0);
     end
     for (int i = 0; i < keep.size(); i++) keep[i].inj = 1'b0;
     sts[w] = keep;
-    inj_wait = 0;
-    inj_open = 0;
-    inj_dropped_maybe = 0;
     gc(w);
   endfunction
 
@@ -675,6 +959,7 @@ class sk_model_inject_core;
   // repeat-address detection and the hard-fault list
   function automatic void el_lost(input string why);
     if (!el_unsure) $display("model: hard-fault list no longer predicted from cycle %0d: %s", cycle, why);
+    if (!el_unsure) el_why = why;
     el_unsure = 1;
   endfunction
 
@@ -682,40 +967,114 @@ class sk_model_inject_core;
     rp_marked[longint'(f)] = 1;
   endfunction
 
-  // an event or write at f that reached the block no earlier than cycle lo
+  // an event or write at f whose key is at least lo
   function automatic void el_window(input logic [M_FOLD_W-1:0] f, input longint lo);
+    el_flush_at(f, lo);
     if (lo >= 0 && rp_last.exists(longint'(f)) && lo <= rp_last[longint'(f)]) el_mark(f);
   endfunction
 
-  function automatic void el_stamp(input logic [M_FOLD_W-1:0] f);
-    rp_last[longint'(f)] = cycle;
+  function automatic void el_stamp(input logic [M_FOLD_W-1:0] f, input longint hi);
+    if (!rp_last.exists(longint'(f)) || rp_last[longint'(f)] < hi) rp_last[longint'(f)] = hi;
     if (!rp_items.exists(longint'(f))) rp_items[longint'(f)] = 0;
     rp_items[longint'(f)]++;
   endfunction
 
-  // lo: cycle of the access at the port, or -1 where the caller knows the order
+  // A port's full write is taken at its bank accept, but only once every port read of the word
+  // that was accepted early enough to decode before it has returned, so that the two are taken in
+  // the order of their cycles. Until then the write waits here.
+  function automatic void el_defer(input longint w, input longint c);
+    el_wq_word.push_back(w);
+    el_wq_cycle.push_back(c);
+    el_flush();
+  endfunction
+
+  function automatic bit el_blocked(input longint w, input longint c);
+    for (int p = 0; p < PORTS; p++)
+    for (int j = 0; j < inj_ra[p].size(); j++)
+    if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc + 11 < c) return 1;
+    return 0;
+  endfunction
+
+  // writes that are free to go, those with a key below the given one when it is set
+  function automatic void el_flush(input longint below = -1);
+    bit held[longint];
+    int i;
+    i = 0;
+    while (i < el_wq_word.size()) begin
+      longint w;
+      longint c;
+      w = el_wq_word[i];
+      c = el_wq_cycle[i];
+      if (held.exists(w) || (below >= 0 && 2 * c >= below) || el_blocked(w, c)) begin
+        held[w] = 1;
+        i++;
+        continue;
+      end
+      el_wq_word.delete(i);
+      el_wq_cycle.delete(i);
+      el_exact = c;
+      el_written(w);
+      el_exact = -1;
+    end
+  endfunction
+
+  // writes waiting at f that precede an item with key lo go first where they can; one still held
+  // leaves the order unknown
+  function automatic void el_flush_at(input logic [M_FOLD_W-1:0] f, input longint lo);
+    bit     near;
+    longint keep;
+    near = 0;
+    foreach (el_wq_word[i]) if (fold_of(el_wq_word[i]) == f) near = 1;
+    if (!near) return;
+    keep = el_exact;
+    el_flush(lo);
+    el_exact = keep;
+    foreach (el_wq_word[i])
+    if (fold_of(el_wq_word[i]) == f && (lo < 0 || 2 * el_wq_cycle[i] < lo)) el_mark(f);
+  endfunction
+
+  // lo: cycle of the access at the port, or -1 where the caller knows the order; el_exact, when
+  // set, is the cycle of the decode
   function automatic void el_event(input ev_t e, input longint due, input longint lo = -1);
-    int hit;
-    if (e.om == 5'b10000 || el_unsure) return;
+    int     hit;
+    longint lo_key;
+    longint hi_key;
+    if (e.om == 5'b10000) return;
+    if (el_unsure) begin
+      el_given_up++;
+      return;
+    end
     if ((e.om & 5'b10001) != 0) begin
       el_lost("an event of unknown outcome");
+      el_given_up++;
       return;
     end
-    el_window(e.fold, lo);
+    if (el_exact >= 0) begin
+      lo_key = 2 * el_exact + 1;
+      hi_key = lo_key;
+    end else begin
+      lo_key = (lo >= 0) ? 2 * lo + 1 : -1;
+      hi_key = 2 * longint'(cycle) + 1;
+    end
+    el_window(e.fold, lo_key);
     if (rp_marked.exists(longint'(e.fold))) begin
       el_lost("an event and a write at one address in unknown order");
+      el_given_up++;
       return;
     end
-    el_stamp(e.fold);
-    if (inj_trigger_beat && (e.source & 7) == inj_wait_port && lo >= 0) inj_wait_own++;
+    el_checked++;
+    el_stamp(e.fold, hi_key);
+    if (inj_trigger_sid >= 0 && lo >= 0)
+      foreach (inj_sfs[k])
+      if (inj_sfs[k].sid == inj_trigger_sid && (e.source & 7) == inj_sfs[k].port) inj_sfs[k].own++;
     hit = -1;
     for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == e.fold) hit = k;
     if (hit < 0) begin
       // entries made inside this event's window may be older or younger, or of its cycle, where
       // only the lowest source is entered
-      if (lo >= 0)
+      if (lo_key >= 0)
         for (int k = 0; k < INJ_REPEAT_N; k++)
-        if (rp_valid[k] && rp_made[k] >= lo) begin
+        if (rp_valid[k] && rp_made[k] >= lo_key) begin
           el_mark(rp_fold[k]);
           el_mark(e.fold);
           rp_order_lost = 1;
@@ -725,7 +1084,7 @@ class sk_model_inject_core;
       rp_fold[rp_ptr] = e.fold;
       rp_valid[rp_ptr] = 1;
       rp_flag[rp_ptr] = 0;
-      rp_made[rp_ptr] = cycle;
+      rp_made[rp_ptr] = hi_key;
       rp_ptr = (rp_ptr + 1) % INJ_REPEAT_N;
       return;
     end
@@ -743,16 +1102,31 @@ class sk_model_inject_core;
     end
   endfunction
 
-  // a write accepted at the word's bank and row
-  // port: the writing port, whose first write to the word after a stored fault fired on a write
-  // is the access that fired it
+  // a write accepted at the word's bank and row; lo: cycle of its port handshake, or -1 where the
+  // caller knows the order; el_exact, when set, is the cycle of the bank accept
   function automatic void el_written(input longint w, input longint lo = -1, input int port = -1);
-    el_window(fold_of(w), lo);
-    el_stamp(fold_of(w));
-    if (inj_wait && !inj_wait_read && port == inj_wait_port && w == inj_wait_word &&
-        inj_wait_own == 0)
-      inj_wait_own++;
+    longint lo_key;
+    longint hi_key;
+    if (el_exact >= 0) begin
+      lo_key = 2 * el_exact;
+      hi_key = lo_key;
+    end else begin
+      lo_key = (lo >= 0) ? 2 * lo : -1;
+      hi_key = 2 * longint'(cycle);
+    end
+    if (el_exact < 0) el_window(fold_of(w), lo_key);
+    else if (lo_key >= 0 && rp_last.exists(longint'(fold_of(w))) && lo_key <= rp_last[longint'(fold_of(w))])
+      el_mark(fold_of(w));
+    el_stamp(fold_of(w), hi_key);
     for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == fold_of(w)) rp_flag[k] = 1;
+  endfunction
+
+  // counts of the hard-fault prediction, printed at the end of a test
+  function automatic void el_report();
+    $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up%s",
+             el_checked, hard_seen, el_given_up, el_unsure ? {" after: ", el_why} : "");
+    if (el_given_up != 0 && el_checked == 0)
+      $display("model: no hard-fault prediction was checked in this test; the error log's bound checker alone covered them");
   endfunction
 
   // alarm pins {irq, cfg, hard, ue, ce} that the model predicts
@@ -800,6 +1174,7 @@ class sk_model_inject_core;
       12'h084: begin
         v = inj_ctrl & inj_ctrl_mask();
         v[31] = inj_armed;
+        chk = cycle - inj_stat_chg > 3;
       end
       12'h088: v = 32'(inj_match);
       12'h08c: v = 32'(inj_mmask);
@@ -812,15 +1187,18 @@ class sk_model_inject_core;
       end
       12'h0c4: begin
         v = {27'h0, inj_wait, inj_drawing, inj_strap_now(), inj_unlocked, inj_armed};
-        // the model fires a stored fault when the port accepts the access, the block when the
-        // bank does, which a locked word can hold back
-        chk = inj_strap_settled() && !inj_wait && !inj_dropped_maybe && inj_draw_settled();
+        // a firing or a take is booked a cycle after the model places it, and the read shows
+        // its setup cycle
+        chk = inj_strap_settled() && inj_draw_settled() && cycle - inj_stat_chg > 3;
       end
       12'h0c8: begin
         v = 32'(inj_fired);
-        chk = !inj_open && !inj_dropped_maybe;
+        chk = cycle - inj_fired_chg > 3;
       end
-      12'h0cc: v = inj_last;
+      12'h0cc: begin
+        v = inj_last;
+        chk = cycle - inj_fired_chg > 3;
+      end
       default: begin
         int k;
         k = (a - 12'h0a0) >> 2;
@@ -904,18 +1282,8 @@ class sk_model_inject_core;
       return;
     end
     if (exp_err) return;
+    if (a >= 12'h0c4) inj_settle();
     exp = inj_reg_value(a, chk);
-    // the stored fault is resolved by what the block shows of it
-    if (a == 12'h0c4 && inj_open && inj_wait && inj_strap_settled()) begin
-      if (!prdata[4]) inj_resolve(1);
-      chk = !inj_open;
-      exp = inj_reg_value(a, chk);
-    end else if (a == 12'h0c8 && (inj_open || inj_dropped_maybe)) begin
-      if (prdata == 32'(inj_fired + 1)) inj_resolve(1);
-      else if (prdata == 32'(inj_fired) && inj_dropped_maybe) inj_resolve(0);
-      exp = inj_reg_value(a, chk);
-      chk = 1;
-    end
     if (chk && prdata !== exp)
       `SK_ERR(("model: apb read 0x%03h returned 0x%08h, expected 0x%08h", a, prdata, exp));
   endfunction
@@ -987,9 +1355,48 @@ function automatic void inj_port_read(input int p, input rd_t x);
   inj_core.inj_port_read(p, x);
 endfunction
 
-function automatic bit inj_port_write(input int p, input longint w, input logic [DATA_W-1:0] d,
-                                      input logic [STRB_W-1:0] m);
-  return inj_core.inj_port_write(p, w, d, m);
+function automatic void inj_port_write(input int p, input longint w, input int id);
+  inj_core.inj_port_write(p, w, id);
+endfunction
+
+function automatic void inj_bank_cycle();
+  inj_core.inj_bank_cycle();
+endfunction
+
+function automatic void inj_sf_step();
+  inj_core.inj_sf_step();
+endfunction
+
+function automatic void el_report();
+  inj_core.el_report();
+endfunction
+
+// the monitor's entry points, one cycle's sample
+function automatic void mon_begin(input longint c);
+  mon_cyc = c;
+  mon_in_n = 0;
+  mon_out_n = 0;
+  mon_take_v = 0;
+endfunction
+
+function automatic void mon_access(input int b, input int src, input int row);
+  mon_in_bank[mon_in_n] = b;
+  mon_in_src[mon_in_n] = src;
+  mon_in_row[mon_in_n] = row;
+  mon_in_n++;
+endfunction
+
+function automatic void mon_output(input int b, input int src, input int row);
+  mon_out_bank[mon_out_n] = b;
+  mon_out_src[mon_out_n] = src;
+  mon_out_row[mon_out_n] = row;
+  mon_out_n++;
+endfunction
+
+function automatic void mon_take(input longint w, input logic [M_STORED_W-1:0] m);
+  mon_take_v = 1;
+  mon_take_word = w;
+  mon_take_mask = m;
 endfunction
 
 function automatic int inj_rbeat(input int p, input logic [DATA_W-1:0] d, input logic [1:0] resp,
@@ -1007,10 +1414,6 @@ endfunction
 
 function automatic ev_t inj_ev(input int p, input ev_t e);
   return inj_core.inj_ev(p, e);
-endfunction
-
-function automatic void inj_open_variants();
-  inj_core.inj_open_variants();
 endfunction
 
 function automatic void el_event(input ev_t e, input longint due, input longint lo = -1);

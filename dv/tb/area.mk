@@ -6,7 +6,9 @@ TB_OUT     := $(BUILD)/tb
 TB_SRC     := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/bfm/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.svh)
 TB_TABLES  := $(if $(wildcard $(RTL)/include/sk_bch_tables.vh),+define+SK_HAVE_TABLES)
 TB_CHK     := $(wildcard dv/checkers/*.sv)
-TB_RTL     ?= -F $(RTL)/build/default.f -F $(MODELS) $(TB_CHK)
+# the model's bank-access monitor is bound into the RTL, so netlist runs leave it out
+TB_MON     := dv/model/sk_model_mon.sv
+TB_RTL     ?= -F $(RTL)/build/default.f -F $(MODELS) $(TB_CHK) $(TB_MON)
 TB_DEFS    ?=
 TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_DEFS)
 TB_TESTS   := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$1}')

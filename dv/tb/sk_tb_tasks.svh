@@ -204,6 +204,7 @@ endtask
 
 task automatic finish_test();
   quiesce();
+  u_model.el_report();
   if (u_model.beats_checked == 0 && u_model.apb_checks == 0 && n_checks == 0)
     `SK_ERR(("tb: the test checked nothing"));
   if (n_err == 0)

@@ -1,0 +1,86 @@
+// The model evaluates injection triggers per bank access, where the specification places them,
+// so it samples the injection unit's inputs: the accesses accepted at the banks, the bank output
+// registers and the engine's take of a stored fault. The order and cycle of those accesses are
+// free in the specification. What fires, and every value that follows, is the model's own.
+module sk_model_mon #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+) (
+    clk,
+    rst_n,
+    bk_in_valid,
+    bk_in_src,
+    bk_in_row,
+    bk_out_valid,
+    bk_out_src,
+    bk_out_row,
+    inj_valid,
+    inj_ready,
+    inj_word,
+    inj_mask
+);
+
+  `include "sk_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [BANKS-1:0] bk_in_valid;
+  input logic [BANKS*REQ_W-1:0] bk_in_src;
+  input logic [BANKS*ROW_W-1:0] bk_in_row;
+  input logic [BANKS-1:0] bk_out_valid;
+  input logic [BANKS*REQ_W-1:0] bk_out_src;
+  input logic [BANKS*ROW_W-1:0] bk_out_row;
+  input logic inj_valid;
+  input logic inj_ready;
+  input logic [WORD_W-1:0] inj_word;
+  input logic [STORED_W-1:0] inj_mask;
+
+  initial tb.u_model.inj_mon = 1'b1;
+
+  // sampled mid-cycle, so the model takes a cycle's accesses at its closing edge before the
+  // port and register events of that edge
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      tb.u_model.mon_begin(tb.cycle);
+      for (int b = 0; b < BANKS; b++) begin
+        if (bk_in_valid[b] === 1'b1)
+          tb.u_model.mon_access(b, int'(bk_in_src[b*REQ_W+:REQ_W]), int'(bk_in_row[b*ROW_W+:ROW_W]));
+        if (bk_out_valid[b] === 1'b1)
+          tb.u_model.mon_output(b, int'(bk_out_src[b*REQ_W+:REQ_W]),
+                                int'(bk_out_row[b*ROW_W+:ROW_W]));
+      end
+      if (inj_valid === 1'b1 && inj_ready === 1'b1) tb.u_model.mon_take(longint'(inj_word), inj_mask);
+    end
+  end
+
+endmodule
+
+bind sk_inject sk_model_mon #(
+    .DATA_W(DATA_W),
+    .ECC_T (ECC_T),
+    .GF_M  (GF_M),
+    .BANKS (BANKS),
+    .ROWS  (ROWS),
+    .PORTS (PORTS),
+    .ID_W  (ID_W),
+    .ADDR_W(ADDR_W)
+) u_model_mon (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .bk_in_valid (bk_in_valid),
+    .bk_in_src   (bk_in_src),
+    .bk_in_row   (bk_in_row),
+    .bk_out_valid(bk_out_valid),
+    .bk_out_src  (bk_out_src),
+    .bk_out_row  (bk_out_row),
+    .inj_valid   (inj_valid),
+    .inj_ready   (inj_ready),
+    .inj_word    (inj_word),
+    .inj_mask    (inj_mask)
+);
