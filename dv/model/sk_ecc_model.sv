@@ -622,6 +622,7 @@ module sk_ecc_model #(
       if (!pw.exists(key) || pw[key].size() == 0) pbase[key] = nwr[key];
       pw[key].push_back(id);
       nwr[key]++;
+      if (x.partial) inj_rmw_partial(w, port, 1);  // injection hook
       dirty[w] = 1;
       expand(w);
       if (w == trace_word) begin
@@ -913,29 +914,46 @@ module sk_ecc_model #(
                  may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
       end
       // read-modify-write decode events of the burst; full writes were taken at their banks
-      foreach (wids[k])
-      if (wrs[wids[k]].partial || !inj_mon)
-        el_window(fold_of(wrs[wids[k]].word), 2 * x.acc_cycle);  // injection hook
-      foreach (wids[k]) begin
-        wr_t w;
-        st_t s;
-        logic [4:0] om;
-        w = wrs[wids[k]];
-        if (!w.partial || !w.ev_set) continue;
-        if (w.ev_multi) begin
-          make_uncertain("a partial write that may have met different stored errors");
-          el_mark(fold_of(w.word));  // injection hook
-          continue;
+      begin
+        longint rd_at[$];
+        longint wr_at[$];
+        foreach (wids[k]) begin
+          longint rc;
+          longint wc;
+          rc = -1;
+          wc = -1;
+          if (wrs[wids[k]].partial) void'(inj_rmw_pair(wrs[wids[k]].word, rc, wc));  // injection hook
+          rd_at.push_back(rc);
+          wr_at.push_back(wc);
         end
-        s = '0;
-        s.flips = w.ev_flips;
-        s.fsrc = w.ev_fsrc;
-        s.poison = w.ev_poison;
-        om = classify(s, w.word);
-        if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
+        foreach (wids[k]) begin
+          wr_t w;
+          st_t s;
+          logic [4:0] om;
+          w = wrs[wids[k]];
+          if (!w.partial || !w.ev_set) continue;
+          if (w.ev_multi) begin
+            make_uncertain("a partial write that may have met different stored errors");
+            el_mark(fold_of(w.word), "a partial write that may have met different errors");  // injection hook
+            continue;
+          end
+          s = '0;
+          s.flips = w.ev_flips;
+          s.fsrc = w.ev_fsrc;
+          s.poison = w.ev_poison;
+          om = classify(s, w.word);
+          el_exact = (rd_at[k] >= 0) ? rd_at[k] + EL_EVENT_LAG : -1;  // injection hook: the engine's decode
+          if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
+          el_exact = -1;
+        end
+        foreach (wids[k])
+        if (wrs[wids[k]].partial || !inj_mon) begin
+          el_exact = wr_at[k];  // injection hook: rewritten flags
+          el_written(wrs[wids[k]].word, x.acc_cycle, p);
+          el_exact = -1;
+        end
       end
-      foreach (wids[k])
-      if (wrs[wids[k]].partial || !inj_mon) el_written(wrs[wids[k]].word, -1, p);  // injection hook
+      foreach (wids[k]) if (wrs[wids[k]].partial) inj_rmw_partial(wrs[wids[k]].word, p, -1);  // injection hook
       bcount[p]++;
     endfunction
 
@@ -1017,8 +1035,8 @@ module sk_ecc_model #(
             end else if (e != ev) begin
               if (ev_have || eom != 5'b00001) begin
                 make_uncertain("a read that matched several states");
-                el_mark(ev.fold);  // injection hook
-                el_mark(e.fold);
+                el_mark(ev.fold, "a read that matched several states");  // injection hook
+                el_mark(e.fold, "a read that matched several states");
               end
             end
             matched = 1;
@@ -1039,7 +1057,7 @@ module sk_ecc_model #(
               w), row_of(w), resp, poison, d, exp));
         end else if (ev_have) begin
           // injection hook: the decode cycle, from the beat's bank accept
-          el_exact = (inj_rx_acc[p] >= 0) ? inj_rx_acc[p] + 11 : -1;
+          el_exact = (inj_rx_acc[p] >= 0) ? inj_rx_acc[p] + EL_EVENT_LAG : -1;
           event_in(ev, r_present[p] + 3, x.acc_cycle);
           el_exact = -1;
         end
@@ -1211,7 +1229,10 @@ module sk_ecc_model #(
           12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
           12'h02c: r_irq_enable = 6'(strobed({26'h0, r_irq_enable}, pwdata, pstrb));
           12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
-          12'h040: if (pstrb[0]) status = status & ~pwdata[5:0];
+          12'h040: begin
+            if (pstrb[0] && pwdata[2]) el_before_write("a STATUS write");  // injection hook
+            if (pstrb[0]) status = status & ~pwdata[5:0];
+          end
           12'h048: if (pstrb != 0) ue_count = 0;
           12'h04c: if (pstrb != 0) addr_count = 0;
           12'h050: if (pstrb != 0) poison_count = 0;

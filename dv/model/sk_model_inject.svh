@@ -62,7 +62,22 @@ typedef struct {
   longint                take;
   longint                items;
   int                    own;
+  longint                rd;
+  longint                wr;
+  bit                    rmw_bad;
 } inj_sf_t;
+
+// the engine's read event and write of a stored fault resolved in the word states, waiting for
+// the monitor to show the engine's accesses
+typedef struct {
+  longint word;
+  bit     has_ev;
+  ev_t    ev;
+  longint rd;
+  longint wr;
+} inj_sf_el_t;
+
+inj_sf_el_t inj_sf_el[$];
 
 inj_sf_t inj_sfs[$];
 bit inj_wait;
@@ -154,17 +169,50 @@ string el_why;
 
 // Events and writes reach the list in the order of their cycles at the decoder and the bank, a
 // write first in a tie. Each is keyed 2 x cycle for a write and 2 x cycle + 1 for an event. A port
-// read's event (bank accept + 11) and a port's full write (bank accept) have exact keys from the
-// monitor. The others are known only between their port handshake and their B, or up to the
-// cycle the model takes them. An item whose earliest key is not above the latest key of an item
-// already taken at its address may have met the list in the other order. The address is then
-// marked, and an event at a marked address ends the prediction.
+// read's event and a port's full write (bank accept) have exact keys from the monitor. The others get the key of the cycle the model learns of them, and are known only to
+// lie after their port handshake. Items wait in key order until no item with a lower key can
+// still come, and are then taken. An item whose earliest key is not above the latest key of an
+// item already taken at its address may have met the list in the other order. The address is
+// then marked, and an event at a marked address ends the prediction.
+// An event's cycle is the one in which the lane's full output holds the decode, EL_EVENT_LAG
+// cycles after the read's bank accept (lane input loaded 3 cycles after the accept, decision
+// register DEC_LAT = 8 cycles later). A write accepted in that cycle is taken first.
+localparam int EL_EVENT_LAG = 12;
+
+typedef struct {
+  longint key;
+  longint lo;
+  bit     is_event;
+  ev_t    e;
+  longint due;
+  longint word;
+  longint trigger;
+} el_item_t;
+
+el_item_t el_buf[$];
 longint rp_last[longint];
-bit rp_marked[longint];
+string rp_marked[longint];
 bit rp_order_lost;
 longint el_exact;
-longint el_wq_word[$];
-longint el_wq_cycle[$];
+longint el_enter_key;
+
+// The engine's accesses of a word whose partial writes in flight all come from one port, with
+// nothing else that the engine may take for the word, are those writes' reads and writes in AW
+// order, so their events and rewrites get exact keys.
+typedef struct {
+  longint c;
+  bit     we;
+} rmw_obs_t;
+
+int rmw_inflight[longint];
+int rmw_port[longint];
+rmw_obs_t rmw_obs[longint][$];
+bit rmw_bad[longint];
+longint mon_rmw_cyc = -1;
+int mon_rmw_n;
+int mon_rmw_bank[32];
+int mon_rmw_row[32];
+bit mon_rmw_we[32];
 
 // events and writes at each address, and those of the access that fired a stored fault, whose
 // order against the fault is known
@@ -261,6 +309,7 @@ class sk_model_inject_core;
     inj_masks_unknown = 0;
     inj_wait = 0;
     inj_sfs.delete();
+    inj_sf_el.delete();
     inj_trigger_sid = -1;
     inj_stat_chg = cycle;
     inj_fired_chg = cycle;
@@ -285,6 +334,11 @@ class sk_model_inject_core;
     rp_order_lost = 0;
     rp_items.delete();
     el_exact = -1;
+    el_buf.delete();
+    el_enter_key = -1;
+    rmw_inflight.delete();
+    rmw_obs.delete();
+    rmw_bad.delete();
     for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
     hd_n = 0;
     hd_ovf = 0;
@@ -618,7 +672,7 @@ class sk_model_inject_core;
       if (inj_sf_ready(k)) inj_resolve(k, 1);
       else begin
         make_uncertain("a stored fault on a word whose last stored fault may still be unseen by a read");
-        el_mark(fold_of(w));
+        el_mark(fold_of(w), "a stored fault on a word whose last one may be unseen");
       end
     end
     f.sid = inj_sid++;
@@ -633,6 +687,9 @@ class sk_model_inject_core;
     f.take = -1;
     f.items = rp_items.exists(longint'(fold_of(w))) ? rp_items[longint'(fold_of(w))] : 0;
     f.own = 0;
+    f.rd = -1;
+    f.wr = -1;
+    f.rmw_bad = 0;
     inj_sfs.push_back(f);
     inj_wait = 1;
   endfunction
@@ -652,7 +709,7 @@ class sk_model_inject_core;
     longint out_s    [32];
     int     best;
     int     kind;
-    el_flush();
+    el_release();
     if (!inj_mon || mon_cyc != cycle) return;
     c = cycle;
     for (int i = 0; i < mon_in_n; i++) begin
@@ -778,9 +835,89 @@ class sk_model_inject_core;
 
     // A write sent to another row by an address fault sets no rewritten flag, at either row.
     for (int i = 0; i < mon_in_n; i++)
-    if (in_p[i] >= PORTS && !in_void[i]) el_defer(in_w[i], c);
+    if (in_p[i] >= PORTS && !in_void[i]) begin
+      el_exact = c;
+      el_written(in_w[i]);
+      el_exact = -1;
+    end
+
+    if (mon_rmw_cyc == c)
+      for (int i = 0; i < mon_rmw_n; i++) inj_rmw_seen(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]);
 
     if (mon_take_v) inj_take(c);
+  endfunction
+
+  function automatic bit inj_sf_at(input longint w);
+    foreach (inj_sfs[k]) if (inj_sfs[k].word == w) return 1;
+    foreach (inj_sf_el[k]) if (inj_sf_el[k].word == w) return 1;
+    return 0;
+  endfunction
+
+  // The engine's accesses of a word with a taken stored fault and no partial write in flight are
+  // the fault's read and write, in that order.
+  function automatic void inj_rmw_seen(input longint w, input longint c, input bit we);
+    rmw_obs_t o;
+    for (int k = 0; k < inj_sf_el.size(); k++) begin
+      if (inj_sf_el[k].word != w) continue;
+      if (rmw_inflight.exists(w) || scrub_live) inj_sf_el_lose(k);
+      else if (!we && inj_sf_el[k].rd < 0) inj_sf_el[k].rd = c;
+      else if (we && inj_sf_el[k].rd >= 0 && inj_sf_el[k].wr < 0) begin
+        inj_sf_el[k].wr = c;
+        inj_sf_el_push(k);
+      end else inj_sf_el_lose(k);
+      return;
+    end
+    for (int k = 0; k < inj_sfs.size(); k++) begin
+      if (inj_sfs[k].word != w || !inj_sfs[k].taken) continue;
+      if (rmw_inflight.exists(w) || scrub_live) inj_sfs[k].rmw_bad = 1;
+      else if (!we && inj_sfs[k].rd < 0) inj_sfs[k].rd = c;
+      else if (we && inj_sfs[k].rd >= 0 && inj_sfs[k].wr < 0) inj_sfs[k].wr = c;
+      else inj_sfs[k].rmw_bad = 1;
+    end
+    if (!rmw_inflight.exists(w)) return;
+    if (scrub_live || inj_sf_at(w) || rmw_bad.exists(w)) begin
+      rmw_bad[w] = 1;
+      rmw_obs.delete(w);
+      return;
+    end
+    o.c = c;
+    o.we = we;
+    rmw_obs[w].push_back(o);
+  endfunction
+
+  function automatic void inj_rmw_partial(input longint w, input int p, input int d);
+    if (!rmw_inflight.exists(w)) begin
+      rmw_inflight[w] = 0;
+      rmw_port[w] = p;
+    end
+    rmw_inflight[w] += d;
+    if (rmw_port[w] != p) begin
+      rmw_bad[w] = 1;
+      rmw_obs.delete(w);
+    end
+    if (rmw_inflight[w] <= 0) begin
+      rmw_inflight.delete(w);
+      rmw_port.delete(w);
+      rmw_obs.delete(w);
+      rmw_bad.delete(w);
+    end
+  endfunction
+
+  // the read and write cycles of the partial write at w whose B has come, 0 where unknown
+  function automatic bit inj_rmw_pair(input longint w, output longint rc, output longint wc);
+    rc = -1;
+    wc = -1;
+    if (!inj_mon || rmw_bad.exists(w) || !rmw_obs.exists(w) || rmw_obs[w].size() < 2 ||
+        rmw_obs[w][0].we || !rmw_obs[w][1].we) begin
+      if (rmw_inflight.exists(w)) rmw_bad[w] = 1;
+      rmw_obs.delete(w);
+      return 0;
+    end
+    rc = rmw_obs[w][0].c;
+    wc = rmw_obs[w][1].c;
+    void'(rmw_obs[w].pop_front());
+    void'(rmw_obs[w].pop_front());
+    return 1;
   endfunction
 
   // the engine takes the waiting stored fault
@@ -931,23 +1068,60 @@ class sk_model_inject_core;
     end
     if (taken) begin
       // the engine's read of the word before the fault is an event
-      if (pre.size() == 1 && !dirty_writes(w)) begin
+      if (pre.size() == 1 && !dirty_writes(w) && inj_mon && !f.rmw_bad) begin
+        logic [M_STORED_W-1:0] fix;
+        inj_sf_el_t x;
+        int oc;
+        oc = dec_exact(err_of(pre[0]), pre[0].fsrc ^ fold_of(w), fix);
+        x.word = w;
+        x.has_ev = (oc != OC_CLEAN);
+        x.ev = make_event(pre[0], w, PORTS, 5'(1 << oc));
+        x.rd = f.rd;
+        x.wr = f.wr;
+        inj_sf_el.push_back(x);
+        if (x.wr >= 0) inj_sf_el_push(inj_sf_el.size() - 1);
+      end else if (pre.size() == 1 && !dirty_writes(w)) begin
         logic [M_STORED_W-1:0] fix;
         int oc;
         oc = dec_exact(err_of(pre[0]), pre[0].fsrc ^ fold_of(w), fix);
         // the engine took the fault at some cycle since the firing, after the access that fired it
         if (rp_items.exists(longint'(fold_of(w))) && rp_items[longint'(fold_of(w))] > f.items + f.own)
-          el_mark(fold_of(w));
+          el_mark(fold_of(w), "a stored fault taken among other events and writes");
         if (oc != OC_CLEAN) event_in(make_event(pre[0], w, PORTS, 5'(1 << oc)), cycle + 40);
+        el_written(w);
       end else begin
         make_uncertain("a stored fault taken while the word had several possible states");
-        el_mark(fold_of(w));
+        el_mark(fold_of(w), "a stored fault taken on a word of several states");
+        el_written(w);
       end
-      el_written(w);
     end
     for (int i = 0; i < keep.size(); i++) keep[i].inj = 1'b0;
     sts[w] = keep;
     gc(w);
+  endfunction
+
+  // the engine's read event and write of a resolved stored fault at their cycles
+  function automatic void inj_sf_el_push(input int k);
+    inj_sf_el_t x;
+    x = inj_sf_el[k];
+    inj_sf_el.delete(k);
+    if (x.has_ev) begin
+      el_exact = x.rd + EL_EVENT_LAG;
+      event_in(x.ev, cycle + 4);
+    end
+    el_exact = x.wr;
+    el_written(x.word);
+    el_exact = -1;
+  endfunction
+
+  // accesses that cannot be told apart: the items are taken now and the address marked
+  function automatic void inj_sf_el_lose(input int k);
+    inj_sf_el_t x;
+    x = inj_sf_el[k];
+    inj_sf_el.delete(k);
+    el_mark(fold_of(x.word), "a stored fault's write among other accesses of the engine");
+    if (x.has_ev) event_in(x.ev, cycle + 4);
+    el_written(x.word);
   endfunction
 
   function automatic bit dirty_writes(input longint w);
@@ -963,14 +1137,14 @@ class sk_model_inject_core;
     el_unsure = 1;
   endfunction
 
-  function automatic void el_mark(input logic [M_FOLD_W-1:0] f);
-    rp_marked[longint'(f)] = 1;
+  function automatic void el_mark(input logic [M_FOLD_W-1:0] f, input string why = "");
+    if (!rp_marked.exists(longint'(f))) rp_marked[longint'(f)] = (why == "") ? "unknown order" : why;
   endfunction
 
   // an event or write at f whose key is at least lo
   function automatic void el_window(input logic [M_FOLD_W-1:0] f, input longint lo);
-    el_flush_at(f, lo);
-    if (lo >= 0 && rp_last.exists(longint'(f)) && lo <= rp_last[longint'(f)]) el_mark(f);
+    if (lo >= 0 && rp_last.exists(longint'(f)) && lo <= rp_last[longint'(f)])
+      el_mark(f, "an event and a write in overlapping windows");
   endfunction
 
   function automatic void el_stamp(input logic [M_FOLD_W-1:0] f, input longint hi);
@@ -979,67 +1153,110 @@ class sk_model_inject_core;
     rp_items[longint'(f)]++;
   endfunction
 
-  // A port's full write is taken at its bank accept, but only once every port read of the word
-  // that was accepted early enough to decode before it has returned, so that the two are taken in
-  // the order of their cycles. Until then the write waits here.
-  function automatic void el_defer(input longint w, input longint c);
-    el_wq_word.push_back(w);
-    el_wq_cycle.push_back(c);
-    el_flush();
+  // queue an item in key order, events of one cycle by lane
+  function automatic void el_push(input el_item_t it);
+    int i;
+    i = el_buf.size();
+    while (i > 0 && (el_buf[i-1].key > it.key ||
+                     (el_buf[i-1].key == it.key && it.is_event && el_buf[i-1].is_event &&
+                      (el_buf[i-1].e.source & 7) > (it.e.source & 7))))
+      i--;
+    el_buf.insert(i, it);
+    el_release();
   endfunction
 
-  function automatic bit el_blocked(input longint w, input longint c);
+  // No read accepted from now on has its event before cycle + 1 + EL_EVENT_LAG, and no write is
+  // accepted before cycle + 1, so only accesses already seen at the banks hold the items back.
+  function automatic longint el_horizon();
+    longint h;
+    h = 2 * (longint'(cycle) + 1);
     for (int p = 0; p < PORTS; p++)
     for (int j = 0; j < inj_ra[p].size(); j++)
-    if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc + 11 < c) return 1;
-    return 0;
+    if (inj_ra[p][j].acc >= 0 && 2 * (inj_ra[p][j].acc + EL_EVENT_LAG) + 1 < h) h = 2 * (inj_ra[p][j].acc + EL_EVENT_LAG) + 1;
+    foreach (rmw_obs[w])
+    foreach (rmw_obs[w][j]) begin
+      longint k;
+      k = rmw_obs[w][j].we ? 2 * rmw_obs[w][j].c : 2 * (rmw_obs[w][j].c + EL_EVENT_LAG) + 1;
+      if (k < h) h = k;
+    end
+    foreach (inj_sfs[k]) if (inj_sfs[k].rd >= 0 && 2 * (inj_sfs[k].rd + EL_EVENT_LAG) + 1 < h) h = 2 * (inj_sfs[k].rd + EL_EVENT_LAG) + 1;
+    foreach (inj_sf_el[k]) if (inj_sf_el[k].rd >= 0 && 2 * (inj_sf_el[k].rd + EL_EVENT_LAG) + 1 < h) h = 2 * (inj_sf_el[k].rd + EL_EVENT_LAG) + 1;
+    return h;
   endfunction
 
-  // writes that are free to go, those with a key below the given one when it is set
-  function automatic void el_flush(input longint below = -1);
-    bit held[longint];
-    int i;
-    i = 0;
-    while (i < el_wq_word.size()) begin
-      longint w;
-      longint c;
-      w = el_wq_word[i];
-      c = el_wq_cycle[i];
-      if (held.exists(w) || (below >= 0 && 2 * c >= below) || el_blocked(w, c)) begin
-        held[w] = 1;
-        i++;
-        continue;
-      end
-      el_wq_word.delete(i);
-      el_wq_cycle.delete(i);
-      el_exact = c;
-      el_written(w);
-      el_exact = -1;
+  function automatic void el_release();
+    longint h;
+    if (el_buf.size() == 0) return;
+    h = el_horizon();
+    while (el_buf.size() != 0 && el_buf[0].key < h) begin
+      el_item_t it;
+      it = el_buf.pop_front();
+      if (it.is_event) el_event_take(it);
+      else el_written_take(it);
     end
   endfunction
 
-  // writes waiting at f that precede an item with key lo go first where they can; one still held
-  // leaves the order unknown
-  function automatic void el_flush_at(input logic [M_FOLD_W-1:0] f, input longint lo);
-    bit     near;
-    longint keep;
-    near = 0;
-    foreach (el_wq_word[i]) if (fold_of(el_wq_word[i]) == f) near = 1;
-    if (!near) return;
-    keep = el_exact;
-    el_flush(lo);
-    el_exact = keep;
-    foreach (el_wq_word[i])
-    if (fold_of(el_wq_word[i]) == f && (lo < 0 || 2 * el_wq_cycle[i] < lo)) el_mark(f);
+  // items of earlier cycles still held back, by a stored fault not yet resolved
+  function automatic bit el_behind();
+    foreach (el_buf[i]) if (el_buf[i].key < 2 * longint'(cycle)) return 1;
+    return 0;
+  endfunction
+
+  // a register write that changes the list or its results acts after every earlier item
+  function automatic void el_before_write(input string what);
+    el_release();
+    foreach (el_buf[i])
+    if (el_buf[i].key < 2 * longint'(cycle)) begin
+      el_lost({what, " while earlier events were still in flight"});
+      return;
+    end
   endfunction
 
   // lo: cycle of the access at the port, or -1 where the caller knows the order; el_exact, when
   // set, is the cycle of the decode
   function automatic void el_event(input ev_t e, input longint due, input longint lo = -1);
-    int     hit;
-    longint lo_key;
-    longint hi_key;
+    el_item_t it;
     if (e.om == 5'b10000) return;
+    it.is_event = 1;
+    it.e = e;
+    it.due = due;
+    it.word = -1;
+    it.trigger = (lo >= 0) ? inj_trigger_sid : -1;
+    if (el_exact >= 0) begin
+      it.key = 2 * el_exact + 1;
+      it.lo = it.key;
+    end else begin
+      it.key = 2 * longint'(cycle) + 1;
+      it.lo = (lo >= 0) ? 2 * lo + 1 : -1;
+    end
+    el_push(it);
+  endfunction
+
+  // a write accepted at the word's bank and row; lo: cycle of its port handshake, or -1 where the
+  // caller knows the order; el_exact, when set, is the cycle of the bank accept
+  function automatic void el_written(input longint w, input longint lo = -1, input int port = -1);
+    el_item_t it;
+    it.is_event = 0;
+    it.e = '0;
+    it.due = 0;
+    it.word = w;
+    it.trigger = -1;
+    if (el_exact >= 0) begin
+      it.key = 2 * el_exact;
+      it.lo = it.key;
+    end else begin
+      it.key = 2 * longint'(cycle);
+      it.lo = (lo >= 0) ? 2 * lo : -1;
+    end
+    el_push(it);
+  endfunction
+
+  function automatic void el_event_take(input el_item_t it);
+    int  hit;
+    ev_t e;
+    bit  exact;
+    e = it.e;
+    exact = (it.lo == it.key);
     if (el_unsure) begin
       el_given_up++;
       return;
@@ -1049,50 +1266,45 @@ class sk_model_inject_core;
       el_given_up++;
       return;
     end
-    if (el_exact >= 0) begin
-      lo_key = 2 * el_exact + 1;
-      hi_key = lo_key;
-    end else begin
-      lo_key = (lo >= 0) ? 2 * lo + 1 : -1;
-      hi_key = 2 * longint'(cycle) + 1;
-    end
-    el_window(e.fold, lo_key);
+    el_window(e.fold, it.lo);
     if (rp_marked.exists(longint'(e.fold))) begin
-      el_lost("an event and a write at one address in unknown order");
+      el_lost($sformatf("an event at 0x%0h after %s there", e.fold, rp_marked[longint'(e.fold)]));
       el_given_up++;
       return;
     end
     el_checked++;
-    el_stamp(e.fold, hi_key);
-    if (inj_trigger_sid >= 0 && lo >= 0)
+    el_stamp(e.fold, it.key);
+    if (it.trigger >= 0)
       foreach (inj_sfs[k])
-      if (inj_sfs[k].sid == inj_trigger_sid && (e.source & 7) == inj_sfs[k].port) inj_sfs[k].own++;
+      if (inj_sfs[k].sid == it.trigger && (e.source & 7) == inj_sfs[k].port) inj_sfs[k].own++;
     hit = -1;
     for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == e.fold) hit = k;
     if (hit < 0) begin
-      // entries made inside this event's window may be older or younger, or of its cycle, where
-      // only the lowest source is entered
-      if (lo_key >= 0)
+      // only the lowest lane's new address of a cycle is entered
+      if (exact && it.key == el_enter_key) return;
+      // entries made inside this event's window may be older or younger
+      if (!exact && it.lo >= 0)
         for (int k = 0; k < INJ_REPEAT_N; k++)
-        if (rp_valid[k] && rp_made[k] >= lo_key) begin
-          el_mark(rp_fold[k]);
-          el_mark(e.fold);
+        if (rp_valid[k] && rp_made[k] >= it.lo) begin
+          el_mark(rp_fold[k], "repeat-list entries in unknown order");
+          el_mark(e.fold, "repeat-list entries in unknown order");
           rp_order_lost = 1;
         end
       if (rp_order_lost)
-        for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k]) el_mark(rp_fold[k]);
+        for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k]) el_mark(rp_fold[k], "repeat-list entries in unknown order");
       rp_fold[rp_ptr] = e.fold;
       rp_valid[rp_ptr] = 1;
       rp_flag[rp_ptr] = 0;
-      rp_made[rp_ptr] = hi_key;
+      rp_made[rp_ptr] = it.key;
       rp_ptr = (rp_ptr + 1) % INJ_REPEAT_N;
+      el_enter_key = it.key;
       return;
     end
     if (!rp_flag[hit]) return;
     rp_flag[hit] = 0;
     hard_seen++;
     if (hard_count < 16'hffff) hard_count++;
-    if (!status[2]) tb.u_safety.expect_by(2, due, "hard fault");
+    if (!status[2]) tb.u_safety.expect_by(2, (it.due > cycle) ? it.due : cycle + 1, "hard fault");
     status[2] = 1'b1;
     hit = -1;
     for (int k = 0; k < hd_n; k++) if (hd_fold[k] == e.fold) hit = k;
@@ -1102,27 +1314,16 @@ class sk_model_inject_core;
     end
   endfunction
 
-  // a write accepted at the word's bank and row; lo: cycle of its port handshake, or -1 where the
-  // caller knows the order; el_exact, when set, is the cycle of the bank accept
-  function automatic void el_written(input longint w, input longint lo = -1, input int port = -1);
-    longint lo_key;
-    longint hi_key;
-    if (el_exact >= 0) begin
-      lo_key = 2 * el_exact;
-      hi_key = lo_key;
-    end else begin
-      lo_key = (lo >= 0) ? 2 * lo : -1;
-      hi_key = 2 * longint'(cycle);
-    end
-    if (el_exact < 0) el_window(fold_of(w), lo_key);
-    else if (lo_key >= 0 && rp_last.exists(longint'(fold_of(w))) && lo_key <= rp_last[longint'(fold_of(w))])
-      el_mark(fold_of(w));
-    el_stamp(fold_of(w), hi_key);
-    for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == fold_of(w)) rp_flag[k] = 1;
+  function automatic void el_written_take(input el_item_t it);
+    el_window(fold_of(it.word), it.lo);
+    el_stamp(fold_of(it.word), it.key);
+    for (int k = 0; k < INJ_REPEAT_N; k++) if (rp_valid[k] && rp_fold[k] == fold_of(it.word)) rp_flag[k] = 1;
   endfunction
 
   // counts of the hard-fault prediction, printed at the end of a test
   function automatic void el_report();
+    inj_settle();
+    el_release();
     $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up%s",
              el_checked, hard_seen, el_given_up, el_unsure ? {" after: ", el_why} : "");
     if (el_given_up != 0 && el_checked == 0)
@@ -1133,8 +1334,10 @@ class sk_model_inject_core;
   function automatic logic [4:0] el_alarms_known();
     logic [4:0] m;
     m = '1;
-    if (el_unsure) m[2] = 1'b0;
-    if (el_unsure && r_irq_enable[2]) m[4] = 1'b0;
+    inj_settle();
+    el_release();
+    if (el_unsure || el_behind()) m[2] = 1'b0;
+    if ((el_unsure || el_behind()) && r_irq_enable[2]) m[4] = 1'b0;
     return m;
   endfunction
 
@@ -1299,7 +1502,11 @@ class sk_model_inject_core;
       `SK_ERR(("model: apb %s 0x%03h prot %b pslverr %0d, expected %0d", pwrite ? "write" : "read",
                a, pprot, pslverr, exp_err));
     if (exp_err) return 1;
+    inj_settle();
+    el_release();
     if (pwrite) begin
+      if ((a == 12'h054 && pstrb != 0) || (a == 12'h05c && pstrb[0] && pwdata[0]))
+        el_before_write("a hard-fault register write");
       if (a == 12'h054 && pstrb != 0) hard_count = 0;
       if (a == 12'h05c && pstrb[0] && pwdata[0]) begin
         hd_n = 0;
@@ -1308,7 +1515,7 @@ class sk_model_inject_core;
       end
       return 1;
     end
-    chk = quiet() && !uncertain && !el_unsure;
+    chk = quiet() && !uncertain && !el_unsure && !el_behind();
     case (a)
       12'h054: exp = {16'h0, 16'(hard_count)};
       12'h058: exp = {23'h0, hd_ovf, 4'h0, 4'(hd_n)};
@@ -1361,6 +1568,26 @@ endfunction
 
 function automatic void inj_bank_cycle();
   inj_core.inj_bank_cycle();
+endfunction
+
+function automatic void inj_rmw_partial(input longint w, input int p, input int d);
+  inj_core.inj_rmw_partial(w, p, d);
+endfunction
+
+function automatic bit inj_rmw_pair(input longint w, output longint rc, output longint wc);
+  return inj_core.inj_rmw_pair(w, rc, wc);
+endfunction
+
+// the engine's accesses, from the crossbar monitor, stamped since they come from another process
+function automatic void mon_rmw(input longint c, input int b, input int row, input bit we);
+  if (c != mon_rmw_cyc) begin
+    mon_rmw_cyc = c;
+    mon_rmw_n = 0;
+  end
+  mon_rmw_bank[mon_rmw_n] = b;
+  mon_rmw_row[mon_rmw_n] = row;
+  mon_rmw_we[mon_rmw_n] = we;
+  mon_rmw_n++;
 endfunction
 
 function automatic void inj_sf_step();
@@ -1428,8 +1655,12 @@ function automatic void el_window(input logic [M_FOLD_W-1:0] f, input longint lo
   inj_core.el_window(f, lo);
 endfunction
 
-function automatic void el_mark(input logic [M_FOLD_W-1:0] f);
-  inj_core.el_mark(f);
+function automatic void el_mark(input logic [M_FOLD_W-1:0] f, input string why = "");
+  inj_core.el_mark(f, why);
+endfunction
+
+function automatic void el_before_write(input string what);
+  inj_core.el_before_write(what);
 endfunction
 
 function automatic logic [4:0] el_alarms_known();

@@ -84,3 +84,59 @@ bind sk_inject sk_model_mon #(
     .inj_word    (inj_word),
     .inj_mask    (inj_mask)
 );
+
+// the read-modify-write engine's accesses, with their direction, which the injection unit's
+// inputs do not carry
+module sk_model_mon_xbar #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+) (
+    clk,
+    rst_n,
+    bk_in_valid,
+    bk_in_we,
+    bk_in_src,
+    bk_in_row
+);
+
+  `include "sk_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [BANKS-1:0] bk_in_valid;
+  input logic [BANKS-1:0] bk_in_we;
+  input logic [BANKS*REQ_W-1:0] bk_in_src;
+  input logic [BANKS*ROW_W-1:0] bk_in_row;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1)
+      for (int b = 0; b < BANKS; b++)
+      if (bk_in_valid[b] === 1'b1 && int'(bk_in_src[b*REQ_W+:REQ_W]) == 2 * PORTS)
+        tb.u_model.mon_rmw(tb.cycle, b, int'(bk_in_row[b*ROW_W+:ROW_W]), bk_in_we[b] === 1'b1);
+  end
+
+endmodule
+
+bind sk_xbar sk_model_mon_xbar #(
+    .DATA_W(DATA_W),
+    .ECC_T (ECC_T),
+    .GF_M  (GF_M),
+    .BANKS (BANKS),
+    .ROWS  (ROWS),
+    .PORTS (PORTS),
+    .ID_W  (ID_W),
+    .ADDR_W(ADDR_W)
+) u_model_mon (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .bk_in_valid(bk_in_valid),
+    .bk_in_we   (bk_in_we),
+    .bk_in_src  (bk_in_src),
+    .bk_in_row  (bk_in_row)
+);

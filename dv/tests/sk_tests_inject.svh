@@ -1271,12 +1271,7 @@ task automatic t_write_event_same_cycle();
   hard_fault_at(w0, 0, 0);
   check_log();
 
-  // The model orders a write and an event by their B and R responses, not by their cycles at the
-  // bank and decoder, so from here the hard-fault registers are checked by the error log's bound
-  // reference, which takes each cycle's writes before its events.
-  u_model.el_unsure = 1;
-  $display("tb: hard-fault registers checked by the bound reference of the error log from here");
-
+  // the model orders the write and the event by their cycles at the bank and the decoder
   for (int d = 0; d < 24; d++) begin
     longint w;
     w = (w0 + 1 + d * 37) % NWORDS;
