@@ -9,6 +9,45 @@ model. Behavioral SRAM models flip stored bits behind the design's back. Bound c
 (``dv/checkers``) hold the concurrent assertions of every unit and the covergroups. The codec,
 the crossbar with its windows and the RMW engine also have benches of their own.
 
+Reference model
+---------------
+
+The model watches the AXI ports and the APB bus. A monitor bound into the injection unit and the
+crossbar (``dv/model/sk_model_mon.sv``) also gives it, cycle by cycle, the accesses accepted at
+the banks (bank, requester, row, and for the RMW engine whether it writes), the port reads in the
+bank output registers and the RMW engine's take of a stored fault. The specification leaves the
+order and cycle of these accesses free, so the model uses them only to place its own predictions.
+Every observed port access must match a beat or a full write word that the model holds for that
+port, and the taken stored fault must carry the model's word and mask. The netlist runs leave the
+monitor out, and a test there that arms the injection unit for a port access fails.
+
+The injection trigger is evaluated once a cycle on that cycle's accesses, where the interface
+specification places the match (Error injection, Targets and triggers): stored and address faults
+on the port accesses accepted at the banks, read-return faults on the port reads in the bank output
+registers, with only the lowest bank or lane counted. A firing with ``LFSR`` set starts a draw in
+the next cycle, which hides the matches until it ends, so a burst matching on every beat with one
+drawn position fires on every second beat. A stored fault hides the matches from its firing until
+the cycle after the engine takes it. A taken fault stays open to the reads accepted at the bank
+up to two cycles after the take, since those come before the engine's read, and is then resolved
+into the word's states.
+
+Repeat-address detection needs the order in which events and writes reach the list. The model
+takes both in the order of their cycles, a write first in a tie. A write's cycle is its bank
+accept. An event's cycle is the one in which the lane's full output holds the decode, 12 cycles
+after the read's bank accept (the lane input register is loaded 3 cycles after the accept and the
+decision register ``DEC_LAT`` = 8 cycles later). The microarchitecture gives the decode as no
+earlier than the accept plus 11, counting the cycle in which the decision register is loaded, so
+12 is the model's reading, and ``write_event_same_cycle`` sweeps a write over that cycle. Items wait
+until no read already accepted at a bank can still bring an earlier one. The reads and writes of a
+partial write, and of a stored fault, are timed by the RMW engine's accesses of the word while
+nothing else may use the engine on it. Other items (patrol and exit-pass write-backs, partial writes
+of several ports in flight on one word, a stored fault meeting a partial write) are known only to
+lie between their port handshake and the cycle the model learns of them. An event at an address
+where such an item may have met another in either order ends the model's hard-fault prediction for
+the rest of the test, and the error log's bound checker then checks the hard-fault registers alone.
+Every test ends with a line that gives the events checked against the list, the hard faults among
+them and the events given up, and says so when none was checked.
+
 Testbench
 ---------
 

@@ -778,13 +778,7 @@ module sk_ecc_model #(
         if (!status[1]) tb.u_safety.expect_by(1, due, "uncorrectable or address error");
         status[1] = 1'b1;
       end
-      if (first_valid) status[4] = 1'b1;
-      else begin
-        first_valid = 1;
-        first_ev = e;
-      end
-      last_valid = 1;
-      last_ev = e;
+      // the captures are taken with the repeat list, in the order of the decode cycles
     endfunction
 
     function automatic ev_t make_event(input st_t s, input longint w, input int source,
@@ -1237,6 +1231,8 @@ module sk_ecc_model #(
           12'h04c: if (pstrb != 0) addr_count = 0;
           12'h050: if (pstrb != 0) poison_count = 0;
           12'h06c: begin
+            if (pstrb[0] && pwdata[1:0] != 0 && el_held())
+              make_uncertain("a capture clear while earlier events were still in flight");
             if (pstrb[0] && pwdata[0]) first_valid = 0;
             if (pstrb[0] && pwdata[1]) last_valid = 0;
           end

@@ -558,7 +558,7 @@ class sk_model_inject_core;
     if (inj_draw_last < e) inj_draw_last = e;
   endfunction
 
-  // a draw started by a firing runs from the block's firing, which the model places only roughly
+  // masks drawn after a firing are compared once the draw has long ended
   function automatic bit inj_draw_settled();
     if (inj_masks_unknown) return 0;
     if (!inj_draw_fired) return 1;
@@ -1153,13 +1153,13 @@ class sk_model_inject_core;
     rp_items[longint'(f)]++;
   endfunction
 
-  // queue an item in key order, events of one cycle by lane
+  // queue an item in key order, events of one cycle by source
   function automatic void el_push(input el_item_t it);
     int i;
     i = el_buf.size();
     while (i > 0 && (el_buf[i-1].key > it.key ||
                      (el_buf[i-1].key == it.key && it.is_event && el_buf[i-1].is_event &&
-                      (el_buf[i-1].e.source & 7) > (it.e.source & 7))))
+                      el_buf[i-1].e.source > it.e.source)))
       i--;
     el_buf.insert(i, it);
     el_release();
@@ -1196,6 +1196,13 @@ class sk_model_inject_core;
     end
   endfunction
 
+  // a register write that acts on the captures or the list: earlier items held back
+  function automatic bit el_held();
+    inj_settle();
+    el_release();
+    return el_behind();
+  endfunction
+
   // items of earlier cycles still held back, by a stored fault not yet resolved
   function automatic bit el_behind();
     foreach (el_buf[i]) if (el_buf[i].key < 2 * longint'(cycle)) return 1;
@@ -1216,7 +1223,6 @@ class sk_model_inject_core;
   // set, is the cycle of the decode
   function automatic void el_event(input ev_t e, input longint due, input longint lo = -1);
     el_item_t it;
-    if (e.om == 5'b10000) return;
     it.is_event = 1;
     it.e = e;
     it.due = due;
@@ -1257,6 +1263,14 @@ class sk_model_inject_core;
     bit  exact;
     e = it.e;
     exact = (it.lo == it.key);
+    if (first_valid) status[4] = 1'b1;
+    else begin
+      first_valid = 1;
+      first_ev = e;
+    end
+    last_valid = 1;
+    last_ev = e;
+    if (e.om == 5'b10000) return;
     if (el_unsure) begin
       el_given_up++;
       return;
@@ -1661,6 +1675,10 @@ endfunction
 
 function automatic void el_before_write(input string what);
   inj_core.el_before_write(what);
+endfunction
+
+function automatic bit el_held();
+  return inj_core.el_held();
 endfunction
 
 function automatic logic [4:0] el_alarms_known();

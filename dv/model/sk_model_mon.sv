@@ -1,7 +1,6 @@
-// The model evaluates injection triggers per bank access, where the specification places them,
-// so it samples the injection unit's inputs: the accesses accepted at the banks, the bank output
-// registers and the engine's take of a stored fault. The order and cycle of those accesses are
-// free in the specification. What fires, and every value that follows, is the model's own.
+// The specification leaves the cycle and order of bank accesses free, and the model needs them to
+// place injection triggers and the error log's order, so it takes them from the injection unit's
+// inputs. What fires, and every value that follows, is the model's own.
 module sk_model_mon #(
     parameter DATA_W = 256,
     parameter ECC_T  = 2,

@@ -107,6 +107,62 @@ task automatic t_random();
   );
 endtask
 
+// Rounds of random single-word traffic from every port on ten words, a fresh correctable error
+// put into every clean word before each round. A word read with an error, rewritten and read with
+// its next error is a hard fault, so they come while the events and writes of several ports
+// interleave. Each word is written by one port only, since the model keeps no order between a
+// partial write and a write of another port, and would stop predicting hard faults there.
+task automatic t_random_hard();
+  longint words [10];
+  int     rounds;
+  int     hard0;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
+  start_all();
+  foreach (words[i]) begin
+    bit dup;
+    do begin
+      words[i] = u_model.word_at(i % BANKS, $urandom_range(ROWS - 1));
+      dup = 0;
+      for (int j = 0; j < i; j++) if (words[j] == words[i]) dup = 1;
+    end while (dup);
+    write_word(i % PORTS, 1, words[i], rand_data());
+  end
+  quiesce();
+  hard0 = u_model.hard_seen;
+  set_backpressure(85, 70, 70);
+  for (int r = 0; r < rounds; r++) begin
+    foreach (words[i]) if (u_model.word_clean(words[i])) flip_word_bit(words[i], $urandom_range(DATA_W - 1));
+    for (int p = 0; p < PORTS; p++) begin
+      fork
+        automatic int pp = p;
+        begin
+          for (int k = 0; k < 24; k++) begin
+            int kind;
+            int i;
+            while (pending(pp) > 6) @(posedge clk);
+            i = $urandom_range(9);
+            kind = $urandom_range(9);
+            if (kind == 9 && i % PORTS == pp) begin
+              logic [STRB_W-1:0] s;
+              s = '0;
+              while (s == '0 || s == '1) for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
+              write_partial(pp, $urandom_range(3), words[i], rand_data(), s);
+            end else if (kind >= 7 && i % PORTS == pp) write_word(pp, $urandom_range(3), words[i], rand_data());
+            else read_word(pp, $urandom_range(3), words[i]);
+            if ($urandom_range(7) == 0) repeat ($urandom_range(20)) @(posedge clk);
+          end
+        end
+      join_none
+    end
+    wait fork;
+    quiesce();
+    if (r % 4 == 3) check_log();
+  end
+  check_log();
+  summary = $sformatf("%0d rounds of reads from every port and full and partial writes of one port a word, on ten words with errors, %0d hard faults predicted",
+                      rounds, u_model.hard_seen - hard0);
+endtask
+
 // one burst written then read back with the same shape
 task automatic burst_pair(input int p, input int id, input longint addr, input int len,
                           input int size, input int burst);
@@ -380,6 +436,7 @@ task automatic t_dispatch_axi(input string name, inout bit found);
   case (name)
     "smoke": t_smoke();
     "random": t_random();
+    "random_hard": t_random_hard();
     "bursts": t_bursts();
     "narrow": t_narrow();
     "wrap_top": t_wrap_top();

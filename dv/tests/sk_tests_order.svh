@@ -1,4 +1,5 @@
-// ordering tests: shared words, read after b, hazard table, same-id order
+// ordering tests: shared words, read after b, hazard table, same-id order, reads held across a
+// partial write
 
 class sk_tests_order extends sk_tb_steps;
 
@@ -316,6 +317,134 @@ task automatic t_model_fix1();
   summary = "32 same-id full and partial write pairs to one word under bank contention";
 endtask
 
+// every read beat of the port accepted at its bank
+function automatic bit reads_at_banks(input int p);
+  for (int j = 0; j < u_model.inj_ra[p].size(); j++) if (u_model.inj_ra[p][j].acc < 0) return 0;
+  return 1;
+endfunction
+
+// A read decoded before a partial write's read-modify-write of its word, its R held until the
+// write's B: the old data, the B meanwhile, then the merged word. The write comes from the same
+// port (variant 0) or another (1), or the read is a burst over the word (2).
+task automatic t_rmw_held_read(input int variant);
+  int rounds;
+  int held_cycles;
+  rounds = 8;
+  held_cycles = 0;
+  start_all();
+  for (int i = 0; i < rounds; i++) begin
+    int                p;
+    int                q;
+    int                len;
+    int                n;
+    int                b0;
+    int                r0;
+    longint            w;
+    longint            first;
+    logic [DATA_W-1:0] old     [4];
+    logic [DATA_W-1:0] nd;
+    logic [DATA_W-1:0] merged;
+    logic [STRB_W-1:0] s;
+    logic [DATA_W-1:0] seen    [$];
+    logic [       1:0] seen_rsp[$];
+    p = i % PORTS;
+    q = (variant == 1) ? (p + 1) % PORTS : p;
+    len = (variant == 2) ? 3 : 0;
+
+    // the burst runs from the word before to two words after, inside one 4 KiB page
+    w = longint'($urandom_range(NWORDS / (4096 / STRB_W) - 1)) * (4096 / STRB_W) + 1 +
+        $urandom_range(4096 / STRB_W - 4);
+    first = (variant == 2) ? w - 1 : w;
+    for (int k = 0; k <= len; k++) begin
+      old[k] = rand_data();
+      write_word(p, 1, first + k, old[k]);
+    end
+    quiesce();
+    s = '0;
+    while (s == '0 || s == '1) for (int b = 0; b < STRB_W; b++) s[b] = $urandom_range(1);
+    nd = rand_data();
+    merged = old[w-first];
+    for (int b = 0; b < STRB_W; b++) if (s[b]) merged[b*8+:8] = nd[b*8+:8];
+
+    // every beat read at its bank and decoded, the first one waiting in R
+    k_rready_pct[p] = 0;
+    r0 = c_r_done[p];
+    axi_read(p, 2, byte_of(first), len, MAX_SIZE, B_INCR);
+    n = 0;
+    while ((c_ar_done[p] != c_ar_pushed[p] || !reads_at_banks(p)) && n < 1000) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (30) @(posedge clk);
+    n_checks++;
+    if (!reads_at_banks(p) || s_axi_rvalid[p] !== 1'b1 || c_r_done[p] != r0) begin
+      `SK_ERR(("rmw_held_read: port %0d read of word 0x%0h not performed and held in R after %0d cycles",
+               p, w, n + 30));
+      k_rready_pct[p] = 100;
+      quiesce();
+      continue;
+    end
+
+    // the partial write and its B while R is held
+    b0 = c_b_done[q];
+    write_partial(q, 3, w, nd, s);
+    n = 0;
+    while (c_b_done[q] == b0 && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    held_cycles += n;
+    n_checks++;
+    if (c_b_done[q] == b0)
+      `SK_ERR(("rmw_held_read: port %0d partial write of word 0x%0h had no B after %0d cycles while port %0d held R",
+               q, w, n, p));
+    n_checks++;
+    if (c_r_done[p] != r0 || s_axi_rvalid[p] !== 1'b1)
+      `SK_ERR(("rmw_held_read: port %0d R beat left or dropped while RREADY was low", p));
+
+    // R released: the held beats carry the words as they were before the write
+    repeat (5) @(posedge clk);
+    k_rready_pct[p] = 100;
+    n = 0;
+    while (seen.size() <= len && n < 2000) begin
+      @(negedge clk);
+      if (s_axi_rvalid[p] === 1'b1 && s_axi_rready[p] === 1'b1) begin
+        seen.push_back(s_axi_rdata[p*DATA_W+:DATA_W]);
+        seen_rsp.push_back(s_axi_rresp[p*2+:2]);
+      end
+      n++;
+    end
+    quiesce();
+    n_checks++;
+    if (seen.size() != len + 1)
+      `SK_ERR(("rmw_held_read: port %0d returned %0d beats of the held read, expected %0d", p,
+               seen.size(), len + 1));
+    foreach (seen[k])
+    if (seen[k] !== old[k] || seen_rsp[k] !== 2'b00)
+      `SK_ERR(("rmw_held_read: port %0d held beat %0d (word 0x%0h) resp %0d data %h, expected OKAY with the data before the partial write %h",
+               p, k, first + k, seen_rsp[k], seen[k], old[k]));
+
+    // reads after the B
+    read_one(p, w);
+    n_checks++;
+    if (u_model.inj_rx_data[p] !== merged || u_model.inj_rx_resp[p] !== 2'b00)
+      `SK_ERR(("rmw_held_read: port %0d read of word 0x%0h after the B returned %h, expected the merged word %h",
+               p, w, u_model.inj_rx_data[p], merged));
+    if (q != p) begin
+      read_one(q, w);
+      n_checks++;
+      if (u_model.inj_rx_data[q] !== merged || u_model.inj_rx_resp[q] !== 2'b00)
+        `SK_ERR(("rmw_held_read: port %0d read of word 0x%0h after the B returned %h, expected the merged word %h",
+                 q, w, u_model.inj_rx_data[q], merged));
+    end
+  end
+  check_log();
+  summary = $sformatf("%0d reads held in R across a partial write of %s, %s; B after %0d cycles on average",
+                      rounds, (variant == 1) ? "another port" : "the same port",
+                      (variant == 2) ? "4-beat bursts over the word" : "single beats",
+                      held_cycles / rounds);
+endtask
+
 task automatic t_dispatch_order(input string name, inout bit found);
   case (name)
     "rmw_random": t_shared_partial();
@@ -325,6 +454,9 @@ task automatic t_dispatch_order(input string name, inout bit found);
     "rmw_starve": t_partial_stream();
     "model_starve": t_model_starve();
     "model_fix1": t_model_fix1();
+    "rmw_held_read": t_rmw_held_read(0);
+    "rmw_held_read_port": t_rmw_held_read(1);
+    "rmw_held_read_burst": t_rmw_held_read(2);
     default: return;
   endcase
   found = 1;
