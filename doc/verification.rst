@@ -31,8 +31,9 @@ the cycle after the engine takes it. A taken fault stays open to the reads accep
 up to two cycles after the take, since those come before the engine's read, and is then resolved
 into the word's states.
 
-Repeat-address detection needs the order in which events and writes reach the list. The model
-takes both in the order of their cycles, a write first in a tie. A write's cycle is its bank
+Repeat-address detection and the first and last captures need the order in which events and
+writes reach the error log. The model takes them in the order of their cycles, a write first in
+a tie and the events of one cycle by source number. A write's cycle is its bank
 accept. An event's cycle is the one in which the lane's full output holds the decode, 12 cycles
 after the read's bank accept (the lane input register is loaded 3 cycles after the accept and the
 decision register ``DEC_LAT`` = 8 cycles later). The microarchitecture gives the decode as no
