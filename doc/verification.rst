@@ -31,23 +31,23 @@ the cycle after the engine takes it. A taken fault stays open to the reads accep
 up to two cycles after the take, since those come before the engine's read, and is then resolved
 into the word's states.
 
-Repeat-address detection and the first and last captures need the order in which events and
-writes reach the error log. The model takes them in the order of their cycles, a write first in
-a tie and the events of one cycle by source number. A write's cycle is its bank
-accept. An event's cycle is the one in which the lane's full output holds the decode, 12 cycles
-after the read's bank accept (the lane input register is loaded 3 cycles after the accept and the
-decision register ``DEC_LAT`` = 8 cycles later). The microarchitecture gives the decode as no
-earlier than the accept plus 11, counting the cycle in which the decision register is loaded, so
-12 is the model's reading, and ``write_event_same_cycle`` sweeps a write over that cycle. Items wait
-until no read already accepted at a bank can still bring an earlier one. The reads and writes of a
-partial write, and of a stored fault, are timed by the RMW engine's accesses of the word while
-nothing else may use the engine on it. Other items (patrol and exit-pass write-backs, partial writes
-of several ports in flight on one word, a stored fault meeting a partial write) are known only to
-lie between their port handshake and the cycle the model learns of them. An event at an address
-where such an item may have met another in either order ends the model's hard-fault prediction for
-the rest of the test, and the error log's bound checker then checks the hard-fault registers alone.
-Every test ends with a line that gives the events checked against the list, the hard faults among
-them and the events given up, and says so when none was checked.
+Repeat-address detection and the first and last captures need the order in which events and writes
+reach the error log. The model takes them in the order of their cycles, a write first in a tie and
+the events of one cycle by source number. A write's cycle is its bank accept. An event's cycle is
+the one in which the lane's full output holds the decode, 12 cycles after the read's bank accept
+(the lane input register is loaded 3 cycles after the accept and the decision register ``DEC_LAT``
+= 8 cycles later). The microarchitecture gives the decode as no earlier than the accept plus 11,
+counting the cycle in which the decision register is loaded, so 12 is the model's reading, and
+``write_event_same_cycle`` sweeps a write over that cycle. Items wait until no read already
+accepted at a bank can still bring an earlier one. The reads and writes of a partial write, and of
+a stored fault, are timed by the RMW engine's accesses of the word while nothing else may use the
+engine on it. Other items (patrol and exit-pass write-backs, partial writes of several ports in
+flight on one word, a stored fault meeting a partial write) are known only to lie between their
+port handshake and the cycle the model learns of them. An event at an address where such an item
+may have met another in either order ends the model's hard-fault prediction for the rest of the
+test, and the error log's bound checker then checks the hard-fault registers alone. Every test ends
+with a line that gives the events checked against the list, the hard faults among them and the
+events given up, and says so when none was checked.
 
 Testbench
 ---------
