@@ -129,6 +129,7 @@ module sk_ecc_model #(
     logic                  ev_set;
     logic                  ev_multi;
     logic                  ev_poison;
+    logic                  voided;
     logic [M_STORED_W-1:0] ev_flips;
     logic [M_FOLD_W-1:0]   ev_fsrc;
   } wr_t;
@@ -264,6 +265,7 @@ module sk_ecc_model #(
         if (rvalid[p] && (!rv_q[p] || rh_q[p])) r_present[p] = cycle;
         if (bvalid[p] && (!bv_q[p] || bh_q[p])) b_present[p] = cycle;
       end
+      inj_bank_cycle();  // injection hook: this cycle's bank accesses
       rv_q <= rvalid;
       rh_q <= rvalid & rready;
       bv_q <= bvalid;
@@ -498,6 +500,8 @@ module sk_ecc_model #(
       logic [4:0] om;
       ns = s;
       x  = wrs[id];
+      // a full write that an address fault sent to another row leaves this word as it was
+      if (x.voided) return s;
       if (!x.partial) begin
         ns.val = x.data;
         ns.poison = 1'b0;
@@ -618,6 +622,7 @@ module sk_ecc_model #(
       if (!pw.exists(key) || pw[key].size() == 0) pbase[key] = nwr[key];
       pw[key].push_back(id);
       nwr[key]++;
+      if (x.partial) inj_rmw_partial(w, port, 1);  // injection hook
       dirty[w] = 1;
       expand(w);
       if (w == trace_word) begin
@@ -773,13 +778,7 @@ module sk_ecc_model #(
         if (!status[1]) tb.u_safety.expect_by(1, due, "uncorrectable or address error");
         status[1] = 1'b1;
       end
-      if (first_valid) status[4] = 1'b1;
-      else begin
-        first_valid = 1;
-        first_ev = e;
-      end
-      last_valid = 1;
-      last_ev = e;
+      // the captures are taken with the repeat list, in the order of the decode cycles
     endfunction
 
     function automatic ev_t make_event(input st_t s, input longint w, input int source,
@@ -798,10 +797,12 @@ module sk_ecc_model #(
     endfunction
 
     function automatic void close_group(input int p, input int i);
-      if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr &&
-          !inj_port_write(p, wb_q[p][i].gword, wb_q[p][i].gdata, wb_q[p][i].gmask))  // injection hook
-        bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(
-            add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask));
+      if (wb_q[p][i].gopen && wb_q[p][i].gmask != '0 && !wb_q[p][i].illegal && !wb_q[p][i].decerr) begin
+        int id;
+        id = add_write(wb_q[p][i].gword, p, wb_q[p][i].bseq, wb_q[p][i].gdata, wb_q[p][i].gmask);
+        bwids[longint'(p)*64'h1_0000_0000+wb_q[p][i].bseq].push_back(id);
+        if (wb_q[p][i].gmask == '1) inj_port_write(p, wb_q[p][i].gword, id);  // injection hook
+      end
       wb_q[p][i].gopen = 0;
       wb_q[p][i].gmask = '0;
       wb_q[p][i].gdata = '0;
@@ -906,27 +907,47 @@ module sk_ecc_model #(
               ("model: port %0d bresp %0d for id %0h at 0x%0h, expected %s", p, resp, x.id, x.addr,
                  may_ok ? (may_slv ? "OKAY or SLVERR" : "OKAY") : "SLVERR"));
       end
-      // read-modify-write decode events of the burst
-      foreach (wids[k]) el_window(fold_of(wrs[wids[k]].word), x.acc_cycle);  // injection hook
-      foreach (wids[k]) begin
-        wr_t w;
-        st_t s;
-        logic [4:0] om;
-        w = wrs[wids[k]];
-        if (!w.partial || !w.ev_set) continue;
-        if (w.ev_multi) begin
-          make_uncertain("a partial write that may have met different stored errors");
-          el_mark(fold_of(w.word));  // injection hook
-          continue;
+      // read-modify-write decode events of the burst; full writes were taken at their banks
+      begin
+        longint rd_at[$];
+        longint wr_at[$];
+        foreach (wids[k]) begin
+          longint rc;
+          longint wc;
+          rc = -1;
+          wc = -1;
+          if (wrs[wids[k]].partial) void'(inj_rmw_pair(wrs[wids[k]].word, rc, wc));  // injection hook
+          rd_at.push_back(rc);
+          wr_at.push_back(wc);
         end
-        s = '0;
-        s.flips = w.ev_flips;
-        s.fsrc = w.ev_fsrc;
-        s.poison = w.ev_poison;
-        om = classify(s, w.word);
-        if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
+        foreach (wids[k]) begin
+          wr_t w;
+          st_t s;
+          logic [4:0] om;
+          w = wrs[wids[k]];
+          if (!w.partial || !w.ev_set) continue;
+          if (w.ev_multi) begin
+            make_uncertain("a partial write that may have met different stored errors");
+            el_mark(fold_of(w.word), "a partial write that may have met different errors");  // injection hook
+            continue;
+          end
+          s = '0;
+          s.flips = w.ev_flips;
+          s.fsrc = w.ev_fsrc;
+          s.poison = w.ev_poison;
+          om = classify(s, w.word);
+          el_exact = (rd_at[k] >= 0) ? rd_at[k] + EL_EVENT_LAG : -1;  // injection hook: the engine's decode
+          if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
+          el_exact = -1;
+        end
+        foreach (wids[k])
+        if (wrs[wids[k]].partial || !inj_mon) begin
+          el_exact = wr_at[k];  // injection hook: rewritten flags
+          el_written(wrs[wids[k]].word, x.acc_cycle, p);
+          el_exact = -1;
+        end
       end
-      foreach (wids[k]) el_written(wrs[wids[k]].word, -1, p);  // injection hook: rewritten flags
+      foreach (wids[k]) if (wrs[wids[k]].partial) inj_rmw_partial(wrs[wids[k]].word, p, -1);  // injection hook
       bcount[p]++;
     endfunction
 
@@ -1008,8 +1029,8 @@ module sk_ecc_model #(
             end else if (e != ev) begin
               if (ev_have || eom != 5'b00001) begin
                 make_uncertain("a read that matched several states");
-                el_mark(ev.fold);  // injection hook
-                el_mark(e.fold);
+                el_mark(ev.fold, "a read that matched several states");  // injection hook
+                el_mark(e.fold, "a read that matched several states");
               end
             end
             matched = 1;
@@ -1029,7 +1050,10 @@ module sk_ecc_model #(
                  p, id, n, w, bank_of(
               w), row_of(w), resp, poison, d, exp));
         end else if (ev_have) begin
+          // injection hook: the decode cycle, from the beat's bank accept
+          el_exact = (inj_rx_acc[p] >= 0) ? inj_rx_acc[p] + EL_EVENT_LAG : -1;
           event_in(ev, r_present[p] + 3, x.acc_cycle);
+          el_exact = -1;
         end
       end
       if (last) begin
@@ -1199,11 +1223,16 @@ module sk_ecc_model #(
           12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
           12'h02c: r_irq_enable = 6'(strobed({26'h0, r_irq_enable}, pwdata, pstrb));
           12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
-          12'h040: if (pstrb[0]) status = status & ~pwdata[5:0];
+          12'h040: begin
+            if (pstrb[0] && pwdata[2]) el_before_write("a STATUS write");  // injection hook
+            if (pstrb[0]) status = status & ~pwdata[5:0];
+          end
           12'h048: if (pstrb != 0) ue_count = 0;
           12'h04c: if (pstrb != 0) addr_count = 0;
           12'h050: if (pstrb != 0) poison_count = 0;
           12'h06c: begin
+            if (pstrb[0] && pwdata[1:0] != 0 && el_held())
+              make_uncertain("a capture clear while earlier events were still in flight");
             if (pstrb[0] && pwdata[0]) first_valid = 0;
             if (pstrb[0] && pwdata[1]) last_valid = 0;
           end
