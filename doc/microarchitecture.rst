@@ -1048,9 +1048,11 @@ bank's macro write-enable flops, which compute the same value, so that synthesis
 them and load the macro enable net with the compares. A write accepted in cycle W and an event decoded
 in cycle D therefore meet in the same stage when W = D, and the specified order (a write first
 when both fall in one cycle) holds for every write accepted up to and including the decode cycle.
-A port or RMW read accepted at its bank in cycle A decodes no earlier than A + 11 (lane input in
-A + 3, then ``DEC_LAT`` = 8), so the writes that can meet its event are those accepted in that
-window. In D + 1 every event fold is compared with every entry, and each entry compares its row
+A port or RMW read accepted at its bank in cycle A reaches its lane's input register in A + 3, and
+its outcome is registered at the end of A + 11 (``DEC_LAT`` = 8), so its event is in the error
+log's entry stage, cycle D above, in A + 12 at the earliest. A write to the same word accepted in
+A + 12 or before therefore counts first, and one accepted in A + 13 or later counts after the
+event. In D + 1 every event fold is compared with every entry, and each entry compares its row
 with the registered write of its own bank (an entry of bank b can only be hit by bank b's write),
 so the compares are ``LANES x REPEAT_N`` and ``REPEAT_N`` row compares, registered. In D + 2 the
 entries are updated: a write hit sets the flag, an event hit on a set flag (including a flag set by
