@@ -61,11 +61,8 @@ reference() {
     echo "eqcheck: the reference of $module was not written" >&2
     return 1
   }
-  if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$dir/in/findings.txt"; then
-    echo "golden_x: dont_care" >"$dir/golden_x"
-  else
-    echo "golden_x: free" >"$dir/golden_x"
-  fi
+  # the netlist must agree whatever value an x of the reference takes
+  echo "golden_x: free" >"$dir/golden_x"
 }
 
 # job file and run; the checker refuses inputs in its working folder and paths through links
