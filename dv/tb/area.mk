@@ -132,7 +132,12 @@ $(TB_VL_DIR)-%/Vtb: $(TB_SRC) $(TB_CHK) $(TB_GROUP_LIST) $(wildcard $(RTL)/*.v $
 # the cube throughput run over a whole patrol pass at full size (about 1.05 M cycles) is too
 # slow for the simulator of record, so it runs in Verilator, outside per-landing CI, from its
 # own list
-.PHONY: test-cube-long
+# the same load at the small build in the simulator of record takes about half an hour, longer
+# than the rest of the suite, so it runs from the long list too
+.PHONY: test-cube-small test-cube-long
+test-cube-small:
+	@$(MAKE) --no-print-directory test-top-sim-throughput_cube_small TB_LIST=dv/tb/tests_long.list
+
 test-cube-long:
 	@TEST_TIME_LIMIT=36000 $(MAKE) --no-print-directory test-top-verilator-throughput_cube \
 	  TB_LIST=dv/tb/tests_long.list
