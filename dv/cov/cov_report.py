@@ -210,11 +210,16 @@ def main():
     # a row that matches no point names a line that has moved, and fails the check
     excl_used = [False] * len(excl)
 
+    # a row of the exclusions or of the unreached answers: file, lines, and line, branch, both or
+    # one branch arm
+    def row_matches(row, rel, ln, kind, arm):
+        f, ls, k, _ = row
+        return f == rel and ln in ls and (k == kind or k == "both" or
+                                           (arm is not None and k == f"branch:{arm}"))
+
     def excluded(rel, ln, kind, arm=None):
-        for i, (f, ls, k, _) in enumerate(excl):
-            if f != rel or ln not in ls:
-                continue
-            if k == kind or k == "both" or (arm is not None and k == f"branch:{arm}"):
+        for i, row in enumerate(excl):
+            if row_matches(row, rel, ln, kind, arm):
                 excl_used[i] = True
                 return True
         return False
@@ -302,8 +307,7 @@ def main():
     reasons = read_exclusions(args.unreached, problems) if args.unreached else []
     no_reason = 0
     for unit, ln, kind, arm, text in missed:
-        reason = next((r for f, ls, k, r in reasons if f == unit and ln in ls and
-                       (k == kind or k == "both" or (arm is not None and k == f"branch:{arm}"))), None)
+        reason = next((row[3] for row in reasons if row_matches(row, unit, ln, kind, arm)), None)
         if reason is None:
             no_reason += 1
             reason = "NO ANSWER"
