@@ -42,6 +42,9 @@ Parameters and builds
    * - ``ADDR_W``
      - 32
      - AXI address width
+   * - ``SPARE_ROWS``
+     - 4
+     - spare rows per bank for spare-row repair, 1 to 8
 
 Derived values are ``STRB_W = DATA_W/8``, ``BANK_W = log2(BANKS)``, ``ROW_W = log2(ROWS)``,
 ``WORD_W = ROW_W + BANK_W``, ``CHECK_W = GF_M x ECC_T`` and ``STORED_W = DATA_W + CHECK_W + 1``.
@@ -435,6 +438,8 @@ Ordering
    * - a patrol read and a write
      - free order; a patrol read never changes the word, and its write-back re-reads the word
        under the lock
+   * - a repair and any other request
+     - see Spare-row repair
 
 No request waits without bound. In particular a stream of partial writes from one port to a word
 cannot hold off a read of that word from another port or the patrol: once such a read waits only
@@ -573,9 +578,10 @@ A bank that does not serve requests is not granted to any port stream, the read-
 engine takes no entry for it, and the patrol skips it. Requests for it wait in the windows and are
 never dropped or answered with an error.
 
-In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 8`` cycles, so that every access it was
-granted before has left the decoder lanes and every patrol write-back that such an access caused
-is queued. In the last drain cycle it then denies when any of these holds: the read-modify-write
+In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 12`` cycles, so that every access it was
+granted before has left the decoder lanes, every patrol write-back that such an access caused is
+queued, and every repair request that such an access caused has been checked and, if accepted, is
+pending (see Spare-row repair). In the last drain cycle it then denies when any of these holds: the read-modify-write
 table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
 waits for the bank in that cycle (below), or QACTIVE is high. Otherwise it accepts, QACCEPTn falls
 and the macro clock is gated. No port burst accepted before QACCEPTn falls, no partial write, no
@@ -594,6 +600,8 @@ Work waits for bank b in cycle t when any of the following is for b in that cycl
 - a merged write word, full or partial, in a write stream's encoder stage
 - a stored fault that the injection unit offers to the read-modify-write engine, from the cycle
   after ``INJ_STATUS`` bit 4 rises until the engine takes it
+- a repair of a word of the bank, from the cycle in which its request is pending until the cycle
+  in which the repair retires
 - an accepted burst whose AR or AW handshake was in cycle t - 3 or earlier and which has not yet
   been sequenced, meaning that its last read beat enters the read window, or the W beat that ends
   it is taken, in cycle t or later
@@ -726,8 +734,9 @@ first event found while it is empty. The last capture takes every event. Events 
 ordered by source number, so the first capture takes the lowest and the last capture the highest.
 The overflow bit is set by every event that finds the first capture full.
 
-The alarms are levels. Each is set by its event, or by a configuration mismatch for ``alarm_cfg``,
-and stays set until its ``STATUS`` bit is cleared. An alarm rises no later than 4 cycles after the
+The alarms are levels. Each is set by its event, and ``alarm_cfg`` by a configuration mismatch or
+a remap entry's parity error (see Spare-row repair). An alarm stays set until its ``STATUS`` bit
+is cleared, and ``alarm_cfg`` until both of its bits are. An alarm rises no later than 4 cycles after the
 decode that caused it. For a port read with RREADY high and no older beat pending, that is no later
 than 3 cycles after RVALID rises on the beat.
 
@@ -867,6 +876,210 @@ codeword. The intended row then reads back clean with its old data, which the co
 the victim row reads as an address error. The B response of that write is OKAY. An address fault on
 a read-modify-write's own accesses is not possible, because only port accesses match.
 
+Spare-row repair
+----------------
+
+Each bank has ``SPARE_ROWS`` spare rows and one remap entry per spare. Remap entry s of a bank
+holds a valid bit, the logical row that spare s replaces and a parity bit equal to the XOR of the
+valid bit and the row bits. A spare holds the codeword that its row would hold in the macro,
+encoded with the row's own fold address {row, bank}, so decoding, the patrol and the error log
+treat a word in a spare exactly as a word in the macro. Repair moves a word whose error keeps
+coming back (a hard fault) into a spare, so that its stuck bits no longer use up the code's
+correction and no longer count as events.
+
+Lookup
+~~~~~~
+
+Every access of a bank is looked up in the bank's remap entries: port reads and writes, the
+read-modify-write engine's reads and writes, patrol reads, fill rows and exit-pass reads and
+writes. A read whose row matches a valid entry returns the spare's word instead of the macro
+row's. A write whose row matches a valid entry writes the spare and the macro row. If two valid
+entries hold one row, which only an upset of an entry can cause, the lowest-numbered entry serves
+reads and writes alike. The read latency does not change.
+
+An address fault (see Error injection) flips the row of the macro access only. A read of a row
+with a valid entry returns the spare's word, whatever the flip, and a write of such a row writes
+the spare and lands its macro copy in the flipped row, the victim, which then reads as an address
+error. A row without a valid entry behaves as described under Error injection.
+
+Requests and checks
+~~~~~~~~~~~~~~~~~~~
+
+A repair request names a fold address. Requests have two triggers:
+
+- automatic: every hard fault (see Repeat-address detection) while ``REPAIR_CTRL.AUTO`` is 1 and
+  the injection unit is locked, from every source, including a hard fault whose address is already
+  in the hard-fault list or that finds the list full. A hard fault of an event that carried a
+  read-return fault (source bit 3), or whose read had its row flipped by an address fault, makes
+  no request.
+- command: a write to ``REPAIR_CMD``, whatever ``REPAIR_CTRL.AUTO`` and the injection lock.
+
+The block keeps a record of every spare of every bank: unused, reserved by an accepted request
+that has not retired, or installed by a repair that has retired since reset. Requests of one
+cycle are checked in source order, the command after the lanes, each as if the earlier ones had
+been applied. A request is checked against the following conditions in this order, and the first
+that holds decides:
+
+.. list-table:: Repair request checks
+   :header-rows: 1
+
+   * - Condition
+     - Automatic request
+     - Command
+   * - a bit of the value at or above ``FOLD_W`` is set (row outside the build)
+     - cannot occur
+     - refused, code 4
+   * - the address is installed in its bank
+     - refused, code 5
+     - refused, code 5
+   * - the address is pending or in flight, or was accepted earlier in the cycle
+     - merged with it, nothing recorded
+     - refused, code 6
+   * - every spare of the bank is reserved or installed
+     - refused, code 7
+     - refused, code 7
+   * - the pending set holds ``REPAIR_PEND_N = 8`` requests
+     - dropped, ``REPAIR_DROPPED`` counts it, nothing recorded
+     - refused, code 8
+   * - otherwise
+     - accepted
+     - accepted
+
+An accepted request reserves the lowest-numbered unused spare of its bank and joins the pending
+set. A request is checked no later than 5 cycles after the error log's entry cycle of the event
+that made it (the decode, see Error log), and a command no later than 3 cycles after the access
+cycle of its APB write. A dropped request is not retried by the block. The stuck word makes a new
+hard fault at its next rewrite and error, so its request comes again.
+
+Repair
+~~~~~~
+
+Repairs run one at a time. When no repair is in flight, the oldest pending request whose bank
+serves requests is handed to the read-modify-write engine. A request for a bank that does not
+serve requests waits without holding back the others. The engine takes a repair as one of its
+intake sources, in turn with partial writes, patrol write-backs and stored faults, so a repair
+waits a bounded time under any load. The repair locks the word like a partial write, reads it,
+and writes it once: the spare gets the word, the remap entry becomes valid with the row in the
+same cycle, and the macro row is written with the same word. An access accepted at the bank before
+the lock was taken therefore uses the macro row, and every access accepted after the lock is
+released uses the spare. What is written depends on the outcome of the copy read:
+
+.. list-table:: Repair outcomes
+   :header-rows: 1
+
+   * - Outcome of the copy read
+     - Word written
+     - Result code
+   * - clean
+     - the word as read
+     - 1
+   * - corrected
+     - the corrected word
+     - 2
+   * - uncorrectable, address error or poison
+     - poison over the raw data
+     - 3
+
+The copy read is an error-log event like every read-modify-write read, counted and captured with
+the engine as source, but it takes no part in repeat-address detection. The install write sets
+the rewritten flag of its address like any write. A repair retires in the cycle after its write
+is accepted. Its spare is then installed and its result is recorded.
+
+Results
+~~~~~~~
+
+.. list-table:: Repair result codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0
+     - no result since reset
+   * - 1, 2, 3
+     - repaired, by the copy read's outcome (table above)
+   * - 4
+     - refused, row outside the build
+   * - 5
+     - refused, address already installed
+   * - 6
+     - refused, address already pending or in flight
+   * - 7
+     - refused, no spare left in the bank
+   * - 8
+     - refused, pending set full
+
+``REPAIR_RESULT`` and ``REPAIR_ADDR`` hold the last result with its trigger and fold address. A
+refusal is recorded when its request is checked. Results of one cycle are recorded in the order
+retirement, then refusals in check order, and the registers keep the last. Every refusal sets
+``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
+with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
+and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. An
+entry made after the result is not marked. A write of ``HARD_CLEAR`` empties the list with its
+marks and leaves pending and in-flight repairs alone.
+
+``REPAIR_STATUS.BUSY`` is 1 while a request is being checked, pending or in flight, and reads 1 in
+every read whose setup cycle comes after the access cycle of a command write until that command's
+result is recorded and no repair is pending or in flight. ``SPARES_USED`` counts each bank's
+reserved and installed spares. ``REMAP`` shows each remap entry as it stands in the bank.
+
+Power, reset and parity
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A repair is work for its bank from the cycle its request is pending until it retires (see
+Q-channels): QACTIVE is high and a retention request on the bank is denied. A repair pending for
+a retained bank therefore wakes it, and is handed off after the exit pass. The drain waits long
+enough for the requests caused by the bank's last accesses to be checked.
+
+A reset empties every remap entry and the record of spares, the pending set and the results.
+The first fill after reset writes into every spare the poison word encoded with the fold address
+{0, bank}, the row of an empty entry. Software installs known repairs again with ``REPAIR_CMD``
+once the bank has filled. A zero-fill exit writes the encoded zero word into the spare of every
+remapped row through the lookup, and leaves the spares of empty entries as they are. An exit scrub
+pass reads remapped rows from their spares and writes its corrections there and into the macro.
+
+The parity of every remap entry is checked every cycle. A mismatch sets ``STATUS.REMAP_PARITY``
+and ``alarm_cfg`` no later than 3 cycles after the entry changed. An entry that loses its valid
+bit lets its row read the macro row, which every write to the row has kept current. An entry that
+gains a valid bit or changes its row makes its row read a spare that holds poison or another
+row's codeword, which decodes as poison, uncorrectable or an address error, so no read returns
+wrong data without an error response.
+
+Races
+~~~~~
+
+.. list-table:: Repairs meeting other requests on one word
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a repair and a port read
+     - free order; a read accepted at the bank before the lock returns the macro row's word, one
+       accepted after the release the spare's; the data is the same, the outcome can differ (a
+       corrected read before the repair, a clean one after)
+   * - a repair and a full write
+     - serialized by the lock; the repair copies the write's word, or the write lands in the spare
+       and the macro row
+   * - a repair and a partial write
+     - serialized by the lock, in either order; the partial bytes are never lost
+   * - a repair and a patrol write-back
+     - serialized by the lock, in either order; ``HARD_COUNT`` is the same in both orders, because
+       the copy read takes no part in repeat-address detection
+   * - a repair and a stored fault
+     - serialized by the lock, in either order; a fault taken first is in the word that the repair
+       copies, and its outcome decides the word written; a fault taken after is applied to the
+       spare's word (and the macro row's)
+   * - a command and an automatic request for one address within 8 cycles of each other
+     - free order; the address is repaired once, and the command's result is the repair's or
+       code 6
+   * - two requests for one bank with one spare left
+     - the first in check order is accepted, the second refused with code 7
+   * - a repair and ``HARD_CLEAR``
+     - independent; the repair's result marks the list only if the address was entered again
+   * - a repair and a retention request on its bank
+     - the retention request is denied while the repair is pending or in flight
+   * - a repair and a reset
+     - the reset drops the repair and empties every remap entry
+
 Registers
 ---------
 
@@ -880,7 +1093,7 @@ PADDR[1:0] is ignored. PRDATA returns the register's value in the setup cycle of
 counter is cleared by any write with a PSTRB bit set. A write to ``STATUS`` or ``CAPTURE_CLEAR``
 acts only when PSTRB[0] is set, and a capture clear zeroes every field of that capture. The
 unprivileged-write rule covers every writable register: the configuration registers, ``CTRL``,
-``STATUS``, the counters and ``CAPTURE_CLEAR``. Weight fields of requesters at or above
+``STATUS``, the counters, ``CAPTURE_CLEAR`` and ``REPAIR_CMD``. Weight fields of requesters at or above
 ``NREQ`` and ``EXIT_MODE`` bits at or above ``BANKS`` are reserved and read zero, so at
 ``PORTS = 1`` the reset value of ``WRR_WEIGHT0`` is 0x00001111.
 
@@ -973,7 +1186,7 @@ Every configuration register is held in two copies that are compared every cycle
      - IRQ_ENABLE
      - RW, config
      - 0
-     - [5:0] enable of the ``STATUS`` bits [5:0]
+     - [7:0] enable of the ``STATUS`` bits [7:0]
    * - 0x030
      - SCRUB_CTRL
      - RW, config
@@ -999,7 +1212,7 @@ Every configuration register is held in two copies that are compared every cycle
      - W1C
      - 0
      - [0] ``CE_THRESH``, [1] ``UE``, [2] ``HARD_FAULT``, [3] ``CFG_MISMATCH``, [4] ``OVERFLOW``,
-       [5] ``SCRUB_LATE``
+       [5] ``SCRUB_LATE``, [6] ``REPAIR_REFUSED``, [7] ``REMAP_PARITY``
    * - 0x044
      - ALARM
      - RO
@@ -1140,7 +1353,45 @@ Every configuration register is held in two copies that are compared every cycle
      - HARD_ADDR[k], k = 0 to 7
      - RO
      - 0
-     - [``FOLD_W``-1:0] fold address of hard-fault entry k, [31] valid
+     - [``FOLD_W``-1:0] fold address of hard-fault entry k, [29] ``REFUSED``, [30] ``REPAIRED``,
+       [31] valid
+   * - 0x200
+     - REPAIR_CTRL
+     - RW, config
+     - 0
+     - [0] ``AUTO``, automatic repair of hard faults
+   * - 0x204
+     - REPAIR_CMD
+     - WO, control
+     -
+     - [23:0] fold address {row, bank} to repair; every write with a PSTRB bit set issues one
+       command, with unselected bytes taken as zero
+   * - 0x208
+     - REPAIR_STATUS
+     - RO
+     - 0
+     - [0] ``BUSY``, [7:4] requests pending, [8] repair in flight
+   * - 0x20C
+     - REPAIR_RESULT
+     - RO
+     - 0
+     - [3:0] result code of the last result, [4] its trigger (0 automatic, 1 command), [31] valid
+   * - 0x210
+     - REPAIR_ADDR
+     - RO
+     - 0
+     - [23:0] fold address of the last result
+   * - 0x214
+     - REPAIR_DROPPED
+     - RW
+     - 0
+     - [15:0] automatic requests dropped with the pending set full, saturating, a write clears
+   * - 0x220 + 4k
+     - SPARES_USED[k], k = 0 to 3
+     - RO
+     - 0
+     - spares installed or reserved in bank 8k + i in bits [4i+3:4i]; banks at or above ``BANKS``
+       read zero
    * - 0x300
      - BANK_RUN
      - RO
@@ -1156,6 +1407,12 @@ Every configuration register is held in two copies that are compared every cycle
      - RO
      - 0
      - bit b set while bank b runs a fill or an exit pass
+   * - 0x400 + 4(b x ``SPARE_ROWS`` + s)
+     - REMAP[b][s]
+     - RO
+     - 0
+     - remap entry s of bank b: [``ROW_W``-1:0] row, [30] parity, [31] valid; a copy at most
+       3 cycles behind the entry; banks at or above ``BANKS`` are unmapped
 
 Outcome codes in the captures are 0 clean, 1 corrected, 2 uncorrectable, 3 address error and
 4 poison. The C header ``sw/sk_ecc_regs.h`` gives the same offsets and fields.

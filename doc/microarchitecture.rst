@@ -416,7 +416,7 @@ same edge as the state.
      - 1
      - 1
 
-The drain counts ``DRAIN_CYCLES = DEC_LAT + 8`` cycles from ``sk_params.vh``. The bank enters the
+The drain counts ``DRAIN_CYCLES = DEC_LAT + 12`` cycles from ``sk_params.vh``. The bank enters the
 drain in the cycle after it sees QREQn low, so QACCEPTn falls ``DRAIN_CYCLES + 3`` clock edges
 after the edge at which the first synchronizer flop samples QREQn low. In the last drain cycle the bank
 denies when ``pwr_haz_busy``, ``pwr_wb_pend``, ``pwr_waiting`` or the QACTIVE flop is high. A QREQn
@@ -1077,6 +1077,227 @@ A change of ``IRQ_ENABLE`` reaches ``irq`` one cycle after the register.
 The register block holds two copies of every configuration register. The second copy is the module
 ``sk_regs_shadow``, kept apart from the first through synthesis by a keep attribute and its own
 hierarchy, so that the two copies cannot be merged and the comparison stays in the netlist.
+
+Spare-row repair (``sk_bank``, ``sk_repair``, ``sk_rmw``)
+---------------------------------------------------------
+
+``SPARE_ROWS`` is a top parameter of ``sk_ecc_top`` passed to ``sk_bank``, ``sk_repair`` and
+``sk_regs``, which derive ``SPARE_W = max(1, log2(SPARE_ROWS))`` in ``sk_spare.vh``. The other units
+see a spare number only as the fixed 3-bit tag field below. ``sk_params.vh`` holds the repair
+constants that every unit shares: ``REPAIR_PEND_N = 8``, the result codes (``RP_NONE`` 0,
+``RP_COPIED`` 1, ``RP_CORRECTED`` 2, ``RP_POISONED`` 3, ``RP_OUTSIDE`` 4, ``RP_INSTALLED`` 5,
+``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, in ``RP_CODE_W = 4`` bits) and the tag fields.
+
+.. list-table:: Access tag fields (``TAG_W = 12``)
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - [5:0]
+     -
+     - reorder slot of a port read, B-tracker entry of a port write, entry number of the RMW engine
+   * - [6]
+     - ``TAG_FLIP``
+     - set by the bank on a read whose macro row the address fault flipped
+   * - [7]
+     - ``TAG_REPAIR``
+     - set by the RMW engine on both accesses of a repair entry: the copy read and the install write
+   * - [10:8]
+     - ``TAG_SPARE``
+     - spare number of a repair's install write
+   * - [11]
+     - ``TAG_INJ``
+     - set at the lane input on a word with a read-return fault
+
+Only the RMW engine sets ``TAG_REPAIR`` and ``TAG_SPARE``, every other requester drives them to
+zero, and the bank acts on them only for an access whose source is the RMW engine.
+
+Bank lookup and install
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The remap entries are flops in ``sk_bank`` (``bk_map_valid_q``, ``bk_map_row_q`` with entry s in
+bits ``[s*ROW_W +: ROW_W]``, ``bk_map_par_q``), reset to zero. The spare words sit in an
+``sk_sram_1p`` of ``SPARE_ROWS`` words (``u_spare``), which the wrapper builds from flops because it
+holds fewer than 4,096 bits. The bank keeps a second copy of the input register's row
+(``bk_acc_lrow_s4``), loaded with the same value, so that the lookup compares do not load the
+macro address pins. In the cycle in which the macro samples the access (the input register
+stage), the copy is compared with every valid entry, and the lowest hit selects the spare. A read
+that hits reads the spare in that cycle, and the output register takes the spare's word instead of
+the macro's, with the hit registered beside the read's source and tag, so the read path keeps its
+stages. A write that hits writes the spare in the same cycle as the macro. An RMW write with
+``TAG_REPAIR`` set is an install: it writes the spare named by ``TAG_SPARE`` and sets that entry's
+valid bit, row and parity in the same cycle, and writes the macro row as well. The spare array has
+one port, so the reset fill's poison write and a lookup hit can never meet: entries are empty
+until the first repair, which comes after the fill. The bank sets ``bk_spare_init_q`` at reset and
+clears it once the fill has written row ``SPARE_ROWS - 1``; while it is set, fill row s below
+``SPARE_ROWS`` also writes the constant poison word of fold {0, bank} into spare s. The entry
+parity is compared every cycle and the mismatch is registered as ``bk_map_perr``. The address
+fault is applied to the macro address only, and the flip enable of a read is registered into the
+read's output tag as ``TAG_FLIP``.
+
+.. list-table:: ``sk_bank`` ports added for repair
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``bk_map_valid``, ``bk_map_row``, ``bk_map_par``
+     - out
+     - ``SPARE_ROWS``, ``SPARE_ROWS x ROW_W``, ``SPARE_ROWS``
+     - the remap entries, straight from their flops
+   * - ``bk_map_perr``
+     - out
+     - 1
+     - registered parity mismatch of any entry
+
+Repair unit (``sk_repair``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error log presents its hard faults in the cycle it counts them (D + 3 for an event entered in
+D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`` or ``TAG_FLIP``.
+``sk_repair`` registers them with the command and the configuration in stage R1 (D + 4) and
+applies the automatic enable and the injection lock there. Stage R1 also compares every request
+with the record of its bank (the rows of that bank's reserved and installed spares), with the
+pending set, with the repair in flight and with the earlier requests of the cycle, and registers
+the compares. Stage R2 (D + 5) resolves the requests in source order, counting the spares and the
+pending slots that earlier requests of the cycle take, reserves the spares, writes the pending set,
+records the results and sends the list marks, so a request is pending from D + 6. The record holds
+per bank and spare a used bit, an installed bit and the row. The pending set holds
+``REPAIR_PEND_N`` entries (bank, spare, row and trigger) with an age matrix. A registered pick
+offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW intake
+source ``in_rep``. The offer can change from one cycle to the next, so a stopped bank never holds
+back the others. The word address sent with it is rebuilt from the fold address by the inverse
+hash: the row is the word's upper field, and the low field is the bank XOR the other fields.
+``rp_bank_pend`` is registered from the pending set and the repair in flight and is ORed into the
+bank's waiting vector for QACTIVE and the deny test. A registered copy of every remap entry feeds
+the registers, so the 64-entry read mux starts from flops.
+
+.. list-table:: ``sk_repair`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rq_valid``, ``rq_fold``
+     - in
+     - ``LANES``, ``LANES x FOLD_W``
+     - hard faults of the cycle without an injection mark, from the error log
+   * - ``cmd_valid``, ``cmd_fold``
+     - in
+     - 1, 24
+     - ``REPAIR_CMD`` write and its value
+   * - ``cfg_repair_auto``, ``ij_unlocked``, ``bank_run``
+     - in
+     - 1, 1, ``BANKS``
+     - automatic enable, injection lock state, banks that serve requests
+   * - ``rp_valid``, ``rp_ready``, ``rp_word``, ``rp_bank``, ``rp_spare``
+     - out, in, out, out, out
+     - 1, 1, ``WORD_W``, ``BANK_W``, 3
+     - repair offered to the RMW intake
+   * - ``rp_done_valid``, ``rp_done_outcome``
+     - in
+     - 1, 2
+     - the repair retired, with its copy read's outcome (0 clean, 1 corrected, 2 poison)
+   * - ``rp_bank_pend``
+     - out
+     - ``BANKS``
+     - a repair of the bank is pending or in flight
+   * - ``mk_valid``, ``mk_fold``, ``mk_repaired``
+     - out
+     - ``LANES + 2``, ``(LANES + 2) x FOLD_W``, ``LANES + 2``
+     - list marks of the cycle's results (retirement, lanes, command): repaired or refused
+   * - ``rs_refused``
+     - out
+     - 1
+     - a refusal was recorded, sets ``STATUS.REPAIR_REFUSED``
+   * - ``rs_valid``, ``rs_code``, ``rs_trigger``, ``rs_fold``
+     - out
+     - 1, 4, 1, ``FOLD_W``
+     - ``REPAIR_RESULT`` and ``REPAIR_ADDR``
+   * - ``rs_busy``, ``rs_pend_n``, ``rs_inflight``
+     - out
+     - 1, 4, 1
+     - ``REPAIR_STATUS``
+   * - ``rs_dropped``, ``rs_dropped_clr``
+     - out, in
+     - 16, 1
+     - ``REPAIR_DROPPED`` and its clear
+   * - ``rs_spares_used``
+     - out
+     - ``BANKS x 4``
+     - ``SPARES_USED`` fields
+   * - ``bk_map_valid``, ``bk_map_row``, ``bk_map_par``
+     - in
+     - ``BANKS x SPARE_ROWS`` (row ``x ROW_W``)
+     - every bank's remap entries
+   * - ``rs_map_valid``, ``rs_map_row``, ``rs_map_par``
+     - out
+     - as the inputs
+     - their registered copy for ``REMAP``
+
+RMW repair entry
+~~~~~~~~~~~~~~~~
+
+The repair is the intake's fourth source kind (``KIND_REP``), after the ports, the scrubber and
+the injection unit, in the same round-robin order, so it waits at most one turn of each other
+source. It takes no entry data, and the spare number is kept in the entry. Its read and write
+carry ``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word
+is re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the
+raw data. The engine reports the retirement in the cycle after the write is accepted with
+``rep_done_valid`` and the outcome, in the same way as a partial word's completion.
+
+.. list-table:: ``sk_rmw`` ports added for repair
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``in_rep_valid``, ``in_rep_ready``, ``in_rep_word``, ``in_rep_bank``, ``in_rep_spare``
+     - in, out, in, in, in
+     - 1, 1, ``WORD_W``, ``BANK_W``, 3
+     - repair offered by ``sk_repair``, taken in the cycle ``in_rep_ready`` is high
+   * - ``rep_done_valid``, ``rep_done_outcome``
+     - out
+     - 1, 2
+     - the repair retired, with the copy read's outcome
+
+Error log and registers for repair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error log takes two more marks per lane with the events, ``ev_flip`` (the lane tag's
+``TAG_FLIP``) and ``ev_norep`` (``TAG_REPAIR`` on the RMW lane), and carries ``TAG_INJ`` and
+``TAG_FLIP`` to stage 3. An event with ``ev_norep`` is counted and captured but is no repeat-list
+candidate. The hard faults of stage 3 go out as ``rq_valid`` and ``rq_fold`` without the marked
+ones. The list keeps ``REPAIRED`` and ``REFUSED`` bits per entry, set and cleared by the marks of
+``sk_repair`` against every entry in the cycle they arrive, and cleared with the entry. The status
+register grows to 8 bits: ``rs_refused`` sets bit 6 and the OR of every bank's ``bk_map_perr``
+sets bit 7, which also drives ``alarm_cfg``. ``sk_regs`` keeps ``REPAIR_CTRL`` in both copies of
+the configuration, decodes ``REPAIR_CMD`` into ``cmd_valid`` in the write's access cycle, and
+reads the repair registers from ``sk_repair``'s outputs.
+
+.. list-table:: Latency of a repair, from the error log's entry cycle D of the hard-fault event
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - D + 3
+     - hard fault counted, ``rq_valid``
+   * - D + 4
+     - R1, request registered and compared
+   * - D + 5
+     - R2, checked, spare reserved, result of a refusal recorded
+   * - D + 6
+     - pending, ``rp_bank_pend`` high, QACTIVE high from D + 7
+   * - D + 7
+     - earliest hand-off to the RMW intake
+
+A read accepted at the bank in A has D = A + 12, so its request is pending from A + 18. The drain
+of ``DRAIN_CYCLES = DEC_LAT + 12 = 20`` cycles covers it with a margin of one cycle for a read
+accepted in the cycle the drain starts.
 
 Wrappers
 --------

@@ -40,8 +40,12 @@ localparam HAZ_W      = 4;
 localparam BTRK_N     = 16;
 localparam BTRK_W     = 4;
 
-// access tag carried from requester through bank to lane; the top bit marks a read-return fault
-localparam TAG_W      = 8;
+// access tag carried from requester through bank to lane
+localparam TAG_W      = 12;
+localparam TAG_FLIP   = 6;
+localparam TAG_REPAIR = 7;
+localparam TAG_SPARE  = 8;
+localparam TAG_SPARE_W = 3;
 localparam TAG_INJ    = TAG_W - 1;
 
 // patrol, retention and fault lists
@@ -53,6 +57,25 @@ localparam HARD_W     = 3;
 localparam REPEAT_N   = 8;
 localparam INJ_REGS   = 20;
 localparam INJ_MASK_N = 9;
+
+// spare-row repair: pending set, result codes, copy outcomes
+localparam REPAIR_PEND_N = 8;
+localparam REPAIR_PEND_W = 3;
+localparam RP_CODE_W     = 4;
+localparam [RP_CODE_W-1:0] RP_NONE      = 4'd0;
+localparam [RP_CODE_W-1:0] RP_COPIED    = 4'd1;
+localparam [RP_CODE_W-1:0] RP_CORRECTED = 4'd2;
+localparam [RP_CODE_W-1:0] RP_POISONED  = 4'd3;
+localparam [RP_CODE_W-1:0] RP_OUTSIDE   = 4'd4;
+localparam [RP_CODE_W-1:0] RP_INSTALLED = 4'd5;
+localparam [RP_CODE_W-1:0] RP_QUEUED    = 4'd6;
+localparam [RP_CODE_W-1:0] RP_NO_SPARE  = 4'd7;
+localparam [RP_CODE_W-1:0] RP_FULL      = 4'd8;
+localparam RP_OUT_W      = 2;
+localparam [RP_OUT_W-1:0] RP_OUT_CLEAN  = 2'd0;
+localparam [RP_OUT_W-1:0] RP_OUT_CORR   = 2'd1;
+localparam [RP_OUT_W-1:0] RP_OUT_POISON = 2'd2;
+localparam RP_FOLD_W     = 24;
 
 // decoder outcome codes
 localparam DEC_CLEAN   = 3'd0;

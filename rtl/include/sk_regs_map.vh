@@ -36,9 +36,17 @@ localparam RG_LAST_INFO = 10'h01E;
 localparam RG_INJ_BASE = 10'h020;
 localparam RG_CE_COUNT = 10'h040;
 localparam RG_HARD_ADDR = 10'h060;
+localparam RG_REPAIR_CTRL = 10'h080;
+localparam RG_REPAIR_CMD = 10'h081;
+localparam RG_REPAIR_STATUS = 10'h082;
+localparam RG_REPAIR_RESULT = 10'h083;
+localparam RG_REPAIR_ADDR = 10'h084;
+localparam RG_REPAIR_DROPPED = 10'h085;
+localparam RG_SPARES_USED = 10'h088;
 localparam RG_BANK_RUN = 10'h0C0;
 localparam RG_BANK_RETAINED = 10'h0C1;
 localparam RG_BANK_PASS = 10'h0C2;
+localparam RG_REMAP = 10'h100;
 
 // injection window, word index within it
 localparam IJ_IDX_W = 5;
@@ -58,7 +66,7 @@ localparam [31:0] IJ_KEY1 = 32'h494E4A31;
 localparam [31:0] IJ_KEY2 = 32'h494E4A32;
 
 // configuration write enables, one per register
-localparam CFG_N = 10;
+localparam CFG_N = 11;
 localparam CFG_CTRL = 0;
 localparam CFG_WEIGHT0 = 1;
 localparam CFG_WEIGHT1 = 2;
@@ -69,6 +77,7 @@ localparam CFG_EXIT = 6;
 localparam CFG_SPACING = 7;
 localparam CFG_IRQ_EN = 8;
 localparam CFG_SCRUB = 9;
+localparam CFG_REPAIR = 10;
 
 // field widths
 localparam RG_DATA_W = 32;
@@ -92,13 +101,15 @@ localparam [15:0] RG_BACKLOG_RST = 16'h0004;
 localparam [15:0] RG_SPACING_RST = 16'h0000;
 
 // status and alarm bits
-localparam ST_W = 6;
+localparam ST_W = 8;
 localparam ST_CE = 0;
 localparam ST_UE = 1;
 localparam ST_HARD = 2;
 localparam ST_CFG = 3;
 localparam ST_OVF = 4;
 localparam ST_LATE = 5;
+localparam ST_REFUSED = 6;
+localparam ST_REMAP = 7;
 localparam ALARM_W = 5;
 /* verilator lint_on UNUSEDPARAM */
 
