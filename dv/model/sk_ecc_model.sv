@@ -7,7 +7,8 @@ module sk_ecc_model #(
     parameter int ROWS   = 8192,
     parameter int PORTS  = 4,
     parameter int ID_W   = 6,
-    parameter int ADDR_W = 32
+    parameter int ADDR_W = 32,
+    parameter int SPARE_ROWS = 4
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -115,6 +116,13 @@ module sk_ecc_model #(
     logic [M_FOLD_W-1:0]   fsrc;
     logic [DATA_W-1:0]     val;
     logic                  inj;  // injection hook: stored fault applied
+    // repair hook: the fields above are the word as reads see it, through a spare when its row
+    // is remapped, and the m fields then hold the macro row
+    logic                  xdec;  // another row's spare content, decoded exactly
+    logic                  mpoison;
+    logic [M_STORED_W-1:0] mflips;
+    logic [M_FOLD_W-1:0]   mfsrc;
+    logic [DATA_W-1:0]     mval;
   } st_t;
 
   typedef struct packed {
@@ -130,6 +138,8 @@ module sk_ecc_model #(
     logic                  ev_multi;
     logic                  ev_poison;
     logic                  voided;
+    logic                  mvoided;  // an address fault sent the macro copy of a remapped row away
+    logic                  ev_xdec;
     logic [M_STORED_W-1:0] ev_flips;
     logic [M_FOLD_W-1:0]   ev_fsrc;
   } wr_t;
@@ -181,7 +191,7 @@ module sk_ecc_model #(
   ev_t          first_ev;
   bit           last_valid;
   ev_t          last_ev;
-  logic  [ 5:0] status;
+  logic  [ 7:0] status;
   bit           uncertain;
   string        uncertain_why;
   int           events;
@@ -196,8 +206,9 @@ module sk_ecc_model #(
   logic  [15:0] r_scrub_backlog;
   logic  [31:0] r_exit_mode;
   logic  [15:0] r_irq_spacing;
-  logic  [ 5:0] r_irq_enable;
+  logic  [ 7:0] r_irq_enable;
   logic         r_scrub_enable;
+  logic         r_repair_auto;
   logic  [31:0] bank_run_expect;
   bit           bank_run_known;
   logic  [31:0] bank_ret_expect;
@@ -334,6 +345,9 @@ module sk_ecc_model #(
   // injection unit and its registers
   `include "sk_model_inject.svh"
 
+  // spare-row repair
+  `include "sk_model_repair.svh"
+
   class sk_model_core;
 
     // ---------------------------------------------------------------------------------------------
@@ -396,7 +410,7 @@ module sk_ecc_model #(
       st_t s;
       s = '0;
       s.fsrc = fold_of(w);
-      return s;
+      return sr_sync(s, w);  // repair hook: spare and stuck macro bits
     endfunction
 
     function automatic void touch(input longint w);
@@ -471,6 +485,11 @@ module sk_ecc_model #(
       fd = s.fsrc ^ fold;
       weight = popc_stored(e) + popc_fold(fd);
       if (weight == 0) return 5'b00001;
+      // repair hook: a spare read for a row it does not hold is decoded as the design does
+      if (s.xdec && weight > ECC_T + 1) begin
+        logic [M_STORED_W-1:0] fix;
+        return 5'(1 << dec_exact(e, fd, fix));
+      end
       if (gf_syndrome(e, fd) == gf_syndrome(poison_pat(), '0)) return 5'b10000;
       if (s.poison && fd == '0 && single_or_adjacent(s.flips)) return 5'b00100;
       if (weight <= ECC_T) return (fd != '0) ? 5'b01000 : 5'b00010;
@@ -502,6 +521,15 @@ module sk_ecc_model #(
       x  = wrs[id];
       // a full write that an address fault sent to another row leaves this word as it was
       if (x.voided) return s;
+      // repair hook: a remapped row's write lands in its spare, and its macro copy in the victim
+      if (x.mvoided) begin
+        ns.val    = x.data;
+        ns.poison = 1'b0;
+        ns.flips  = '0;
+        ns.fsrc   = fold_of(w);
+        ns.xdec   = 1'b0;
+        return ns;
+      end
       if (!x.partial) begin
         ns.val = x.data;
         ns.poison = 1'b0;
@@ -519,6 +547,7 @@ module sk_ecc_model #(
         end
         if (!x.ev_set) begin
           x.ev_set    = 1'b1;
+          x.ev_xdec   = s.xdec;
           x.ev_flips  = s.flips;
           x.ev_fsrc   = s.fsrc;
           x.ev_poison = s.poison;
@@ -529,7 +558,7 @@ module sk_ecc_model #(
       end
       ns.flips = '0;
       ns.fsrc  = fold_of(w);
-      return ns;
+      return sr_sync(ns, w);  // repair hook
     endfunction
 
     // a patrol or exit-pass write-back of a state: corrected rewritten, bad words poisoned over the
@@ -543,13 +572,13 @@ module sk_ecc_model #(
       if (om == 5'b00010) begin
         ns.flips = '0;
         ns.fsrc  = fold_of(w);
-        return ns;
+        return sr_sync(ns, w);  // repair hook
       end
       ns.val    = s.val ^ s.flips[DATA_W-1:0];
       ns.poison = 1'b1;
       ns.flips  = '0;
       ns.fsrc   = fold_of(w);
-      return ns;
+      return sr_sync(ns, w);
     endfunction
 
     // close the state set of word w under every pending write
@@ -722,6 +751,7 @@ module sk_ecc_model #(
       r_irq_spacing   = '0;
       r_irq_enable    = '0;
       r_scrub_enable  = 0;
+      r_repair_auto   = 0;
       status          = '0;
       scrub_ever      = 0;
       scrub_live      = 0;
@@ -935,6 +965,7 @@ module sk_ecc_model #(
           s.flips = w.ev_flips;
           s.fsrc = w.ev_fsrc;
           s.poison = w.ev_poison;
+          s.xdec = w.ev_xdec;
           om = classify(s, w.word);
           el_exact = (rd_at[k] >= 0) ? rd_at[k] + EL_EVENT_LAG : -1;  // injection hook: the engine's decode
           if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
@@ -963,6 +994,8 @@ module sk_ecc_model #(
       bit     ev_have;
       ev_t    ev;
       int     inj_rb;
+      bit     xdec_okay;
+      xdec_okay = 0;
       inj_rb = inj_rbeat(p, d, resp, poison);  // injection hook
       if (rd_q[p].size() == 0) begin
         `SK_ERR(("model: port %0d r beat with no read outstanding", p));
@@ -986,11 +1019,16 @@ module sk_ecc_model #(
         a = axb_addr(x.addr, x.len, x.size, x.burst, n);
         w = a >> OFF_W;
         touch(w);
-        for (int i = 0; i < sts[w].size(); i++) begin
-          bit ok;
-          ok = 1;
-          for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
-          if (ok) cand.push_back(sts[w][i]);
+        begin
+          st_t seen[$];
+          // repair hook: a read accepted at the bank before an install saw the macro row
+          sr_read_states(w, inj_rx_acc[p], seen);
+          for (int i = 0; i < seen.size(); i++) begin
+            bit ok;
+            ok = 1;
+            for (int q = 0; q < PORTS; q++) if (seen[i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
+            if (ok) cand.push_back(seen[i]);
+          end
         end
         if (inj_rb >= 0) inj_cand(p, inj_rb, w, cand);  // injection hook
         matched = 0;
@@ -1015,6 +1053,11 @@ module sk_ecc_model #(
           if (resp == R_OKAY && !poison) begin
             if (om == OM_ANY) hit = 1;
             else if ((om & 5'b00011) != 0 && d == cand[i].val) hit = 1;
+            // repair hook: a spare that holds another row's word never reads OKAY
+            if (cand[i].xdec && cand[i].fsrc != fold_of(w)) begin
+              hit = 0;
+              xdec_okay = 1;
+            end
             eom = om & 5'b00011;
           end else if (resp == R_SLVERR && poison) begin
             hit = (om & OM_BAD) != 0;
@@ -1036,6 +1079,9 @@ module sk_ecc_model #(
             matched = 1;
           end
         end
+        if (!matched && xdec_okay)
+          `SK_ERR(("model: port %0d read of word 0x%0h returned OKAY from a spare that holds another row's word",
+                   p, w));
         if (!matched) begin
           string exp;
           exp = "";
@@ -1052,10 +1098,13 @@ module sk_ecc_model #(
         end else if (ev_have) begin
           // injection hook: the decode cycle, from the beat's bank accept
           el_exact = (inj_rx_acc[p] >= 0) ? inj_rx_acc[p] + EL_EVENT_LAG : -1;
+          el_noreq = inj_rx_flip[p];  // repair hook: a flipped row makes no repair request
           event_in(ev, r_present[p] + 3, x.acc_cycle);
           el_exact = -1;
+          el_noreq = 0;
         end
       end
+      if (!x.decerr && !x.illegal) sr_read_done(axb_addr(x.addr, x.len, x.size, x.burst, n) >> OFF_W);
       if (last) begin
         void'(rd_q[p].pop_front());
       end
@@ -1105,7 +1154,8 @@ module sk_ecc_model #(
 
     function automatic bit is_config(input logic [11:0] a);
       case (a)
-        12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c, 12'h030:
+        12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c, 12'h030,
+            12'h200:
         return 1;
         default: return 0;
       endcase
@@ -1115,7 +1165,7 @@ module sk_ecc_model #(
     function automatic bit is_writable(input logic [11:0] a);
       if (is_config(a)) return 1;
       case (a)
-        12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c: return 1;
+        12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c, 12'h204, 12'h214: return 1;
         default: ;
       endcase
       return a >= 12'h100 && a < 12'h100 + 4 * BANKS;
@@ -1126,12 +1176,14 @@ module sk_ecc_model #(
       case (a)
         12'h000, 12'h004, 12'h034, 12'h038, 12'h03c, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050,
         12'h054, 12'h058, 12'h05c, 12'h060, 12'h064, 12'h068, 12'h06c, 12'h070, 12'h074, 12'h078,
-        12'h300, 12'h304, 12'h308:
+        12'h204, 12'h208, 12'h20c, 12'h210, 12'h214, 12'h220, 12'h224, 12'h228, 12'h22c, 12'h300,
+        12'h304, 12'h308:
         return 1;
         default: ;
       endcase
       if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && a[1:0] == 2'b00) return 1;
       if (a >= 12'h180 && a < 12'h1a0) return 1;
+      if (a >= 12'h400 && a < 12'h400 + 4 * BANKS * SPARE_ROWS) return 1;
       return 0;
     endfunction
 
@@ -1149,7 +1201,8 @@ module sk_ecc_model #(
 
     function automatic logic [4:0] alarm_levels();
       logic [4:0] a;
-      a[3:0] = status[3:0];
+      a[2:0] = status[2:0];
+      a[3]   = status[3] | status[7];
       a[4]   = el_irq_level(|(status & r_irq_enable));  // injection hook: spacing
       return a;
     endfunction
@@ -1221,12 +1274,19 @@ module sk_ecc_model #(
           r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) &
               ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
           12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
-          12'h02c: r_irq_enable = 6'(strobed({26'h0, r_irq_enable}, pwdata, pstrb));
+          12'h02c: r_irq_enable = 8'(strobed({24'h0, r_irq_enable}, pwdata, pstrb));
           12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
           12'h040: begin
             if (pstrb[0] && pwdata[2]) el_before_write("a STATUS write");  // injection hook
-            if (pstrb[0]) status = status & ~pwdata[5:0];
+            if (pstrb[0]) status[5:0] = status[5:0] & ~pwdata[5:0];
+            if (pstrb[0]) sr_status_clear(pwdata[7:6]);  // repair hook
           end
+          12'h200: begin
+            if (pstrb[0]) r_repair_auto = pwdata[0];
+            sr_auto_written();
+          end
+          12'h204: if (pstrb != 0) sr_command(strobed(32'h0, pwdata, pstrb));
+          12'h214: if (pstrb != 0) sr_dropped_clear();
           12'h048: if (pstrb != 0) ue_count = 0;
           12'h04c: if (pstrb != 0) addr_count = 0;
           12'h050: if (pstrb != 0) poison_count = 0;
@@ -1256,7 +1316,7 @@ module sk_ecc_model #(
         12'h020: exp = {16'h0, r_scrub_backlog};
         12'h024: exp = r_exit_mode;
         12'h028: exp = {16'h0, r_irq_spacing};
-        12'h02c: exp = {26'h0, r_irq_enable};
+        12'h02c: exp = {24'h0, r_irq_enable};
         12'h030: exp = {31'h0, r_scrub_enable};
         12'h034: begin
           chk = 0;
@@ -1273,7 +1333,10 @@ module sk_ecc_model #(
                      prdata, scrub_on()));
         end
         12'h040: begin
-          exp = {26'h0, status};
+          exp = {24'h0, status};
+          // repair hook: REPAIR_REFUSED and REMAP_PARITY are checked in the order of the repair unit
+          sr_read(a, prdata);
+          exp[7:6] = prdata[7:6];
           chk = quiet() && !uncertain && !scrub_unsettled;
           if (!late_known) begin
             exp[5] = prdata[5];
@@ -1290,6 +1353,12 @@ module sk_ecc_model #(
         end
         // hard-fault values are predicted with the injection unit
         12'h054, 12'h058, 12'h05c: chk = 0;
+        12'h200: exp = {31'h0, r_repair_auto};
+        12'h204: chk = 0;
+        12'h208, 12'h20c, 12'h210, 12'h214, 12'h220, 12'h224, 12'h228, 12'h22c: begin
+          chk = 0;
+          sr_read(a, prdata);
+        end
         12'h048, 12'h04c: begin
           chk = 0;
           if (quiet() && !uncertain && !scrub_unsettled) begin
@@ -1326,6 +1395,9 @@ module sk_ecc_model #(
         default: begin
           if (a >= 12'h180 && a < 12'h1a0) begin
             chk = 0;
+          end else if (a >= 12'h400) begin
+            chk = 0;
+            sr_read(a, prdata);
           end else begin
           exp = {16'h0, 16'(ce_count[(a-12'h100)>>2])};
           chk = quiet() && !uncertain && !scrub_unsettled;
@@ -1366,7 +1438,9 @@ module sk_ecc_model #(
     function automatic void flip_stored(input longint w, input int i);
       touch(w);
       if (!word_quiet(w)) `SK_ERR(("model: backdoor flip on word 0x%0h with writes in flight", w));
-      sts[w][0].flips[i] = ~sts[w][0].flips[i];
+      // repair hook: the backdoor reaches the macro row, which a remapped row does not read
+      if (sr_spare_of(w) >= 0) sts[w][0].mflips[i] = ~sts[w][0].mflips[i];
+      else sts[w][0].flips[i] = ~sts[w][0].flips[i];
       if (scrub_live) expand(w);
       if (w == trace_word) $display("trace %0d: word 0x%0h flip stored bit %0d", cycle, w, i);
     endfunction
@@ -1394,11 +1468,11 @@ module sk_ecc_model #(
       if (scrub_live) expand(dst);
     endfunction
 
-    // expected stored word of a quiet word in logical bit order
+    // expected stored word of a quiet word's macro row in logical bit order
     function automatic logic [M_STORED_W-1:0] stored_of(input longint w);
       st_t s;
       touch(w);
-      s = sts[w][0];
+      s = sr_macro_view(sts[w][0], w);  // repair hook
       return gf_encode(s.val, s.fsrc) ^ err_of(s);
     endfunction
 
@@ -1418,6 +1492,7 @@ module sk_ecc_model #(
       late_known      = 0;
       foreach (sts[w]) ws.push_back(w);
       foreach (ws[i]) expand(ws[i]);
+      sr_gate_note();  // repair hook: patrol events are not placed, so neither are their requests
     endfunction
 
     function automatic void check_passes(input logic [31:0] v);

@@ -149,6 +149,7 @@ logic [1:0] inj_rx_resp[4];
 bit inj_rx_poison[4];
 int inj_rx_src[4];
 logic [M_FOLD_W-1:0] inj_rx_fmask[4];
+bit inj_rx_flip[4];
 
 // repeat-address list and hard-fault list
 logic [M_FOLD_W-1:0] rp_fold[INJ_REPEAT_N];
@@ -158,6 +159,11 @@ bit rp_flag[INJ_REPEAT_N];
 int rp_ptr;
 longint rp_made[INJ_REPEAT_N];
 logic [M_FOLD_W-1:0] hd_fold[INJ_HARD_N];
+// repair hook: cycle each entry was made, its REPAIRED and REFUSED marks, marks of either value
+longint hd_made[INJ_HARD_N];
+bit hd_rep[INJ_HARD_N];
+bit hd_ref[INJ_HARD_N];
+bit hd_amb[INJ_HARD_N];
 int hd_n;
 bit hd_ovf;
 int hard_count;
@@ -183,6 +189,8 @@ typedef struct {
   longint key;
   longint lo;
   bit     is_event;
+  bit     norep;  // a repair's copy read, no part in repeat-address detection
+  bit     noreq;  // an event whose read had its row flipped, no repair request
   ev_t    e;
   longint due;
   longint word;
@@ -194,6 +202,8 @@ longint rp_last[longint];
 string rp_marked[longint];
 bit rp_order_lost;
 longint el_exact;
+bit el_norep;
+bit el_noreq;
 longint el_enter_key;
 
 // The engine's accesses of a word whose partial writes in flight all come from one port, with
@@ -213,6 +223,11 @@ int mon_rmw_n;
 int mon_rmw_bank[32];
 int mon_rmw_row[32];
 bit mon_rmw_we[32];
+bit mon_rmw_rep[32];
+int mon_rmw_spare[32];
+
+// repair hook: copy reads of repairs seen at the banks whose install is still to come
+longint so_rd[longint];
 
 // events and writes at each address, and those of the access that fired a stored fault, whose
 // order against the fault is known
@@ -249,7 +264,8 @@ always @(posedge clk) begin
 end
 
 always @(posedge clk) begin
-  if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2])) begin
+  if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2]) ||
+      (r_irq_enable[7:6] != 0 && sr_irq_unsure())) begin
     irq_q <= irq;
     irq_cond_chg = cycle;
     irq_cond_q = 0;
@@ -334,12 +350,20 @@ class sk_model_inject_core;
     rp_order_lost = 0;
     rp_items.delete();
     el_exact = -1;
+    el_norep = 0;
+    el_noreq = 0;
     el_buf.delete();
     el_enter_key = -1;
     rmw_inflight.delete();
     rmw_obs.delete();
     rmw_bad.delete();
-    for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
+    for (int k = 0; k < INJ_HARD_N; k++) begin
+      hd_fold[k] = '0;
+      hd_rep[k]  = 0;
+      hd_ref[k]  = 0;
+      hd_amb[k]  = 0;
+      hd_made[k] = 0;
+    end
     hd_n = 0;
     hd_ovf = 0;
     hard_count = 0;
@@ -348,6 +372,7 @@ class sk_model_inject_core;
     irq_fall_spacing = 0;
     irq_cond_chg = cycle;
     inj_rst_cycle = cycle;
+    sr_reset();  // repair hook
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -474,6 +499,7 @@ class sk_model_inject_core;
     inj_unlocked = 0;
     inj_armed = 0;
     inj_ctrl[31] = 1'b0;
+    sr_lock_note();  // repair hook: automatic requests only while locked
   endfunction
 
   // a draw starts at edge e and takes its first candidate at edge e + 1
@@ -642,9 +668,17 @@ class sk_model_inject_core;
     ai = -1;
     for (int i = 0; i < pw[key].size(); i++) if (pw[key][i] == id) ai = pbase[key] + i;
     x = wrs[id];
-    x.voided = 1'b1;
-    wrs[id] = x;
-    if (ai >= 0) begin
+    // repair hook: a remapped row's spare still takes the write, only the macro copy goes astray
+    if (sr_spare_of(w) >= 0) begin
+      x.mvoided = 1'b1;
+      wrs[id] = x;
+      sr_macro_lost(w, ai, p);
+      el_mark(fold_of(w), "an address fault on a write of a remapped row");
+    end else begin
+      x.voided = 1'b1;
+      wrs[id] = x;
+    end
+    if (ai >= 0 && !x.mvoided) begin
       for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[p] <= ai) keep.push_back(sts[w][i]);
       if (keep.size() == 0)
         `SK_ERR(("model: address fault on a write to 0x%0h, no state of the word without it", w));
@@ -657,10 +691,7 @@ class sk_model_inject_core;
     if (!word_quiet(victim))
       `SK_ERR(("model: address fault on a write to 0x%0h, victim 0x%0h has writes in flight", w,
                victim));
-    sts[victim][0].val = x.data;
-    sts[victim][0].flips = '0;
-    sts[victim][0].poison = 1'b0;
-    sts[victim][0].fsrc = fold_of(w);
+    sr_macro_store(victim, x.data, fold_of(w));  // repair hook: the victim's macro row
   endfunction
 
   // a stored fault fires at port p's access of word w
@@ -710,6 +741,7 @@ class sk_model_inject_core;
     int     best;
     int     kind;
     el_release();
+    sr_step();  // repair hook: the repair unit's steps that no event can still precede
     if (!inj_mon || mon_cyc != cycle) return;
     c = cycle;
     for (int i = 0; i < mon_in_n; i++) begin
@@ -841,8 +873,11 @@ class sk_model_inject_core;
       el_exact = -1;
     end
 
+    // repair hook: a repair's copy read and install write are the repair unit's own
     if (mon_rmw_cyc == c)
-      for (int i = 0; i < mon_rmw_n; i++) inj_rmw_seen(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]);
+      for (int i = 0; i < mon_rmw_n; i++)
+      if (mon_rmw_rep[i]) sr_access(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i], mon_rmw_spare[i]);
+      else inj_rmw_seen(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]);
 
     if (mon_take_v) inj_take(c);
   endfunction
@@ -958,7 +993,9 @@ class sk_model_inject_core;
     inj_rx_poison[p] = poison;
     inj_rx_src[p] = p;
     inj_rx_fmask[p] = '0;
+    inj_rx_flip[p] = 0;
     if (!inj_beats[p].exists(s)) return -1;
+    inj_rx_flip[p] = (inj_beats[p][s].kind == 2);
     if (inj_beats[p][s].kind == 1) inj_rx_src[p] = 8 + p;
     return int'(s);
   endfunction
@@ -974,10 +1011,12 @@ class sk_model_inject_core;
         cand[i].flips = cand[i].flips ^ f.mask;
         cand[i].fsrc  = cand[i].fsrc ^ f.fmask;
       end
-    end else begin
+    end else if (!sr_read_spare(w, inj_rx_acc[p])) begin
+      // repair hook: a remapped row is read from its spare whatever the flip, otherwise the
+      // victim's macro row
       touch(f.victim);
       cand.delete();
-      for (int i = 0; i < sts[f.victim].size(); i++) cand.push_back(sts[f.victim][i]);
+      for (int i = 0; i < sts[f.victim].size(); i++) cand.push_back(sr_macro_view(sts[f.victim][i], f.victim));
     end
   endfunction
 
@@ -1038,6 +1077,7 @@ class sk_model_inject_core;
       ns = sts[w][i];
       ns.flips = ns.flips ^ inj_sfs[k].mask;
       ns.inj = 1'b1;
+      ns = sr_sync(ns, w, 1);  // repair hook: the spare's word with the mask is written to both
       if (!have.exists($sformatf("%h", ns))) begin
         sts[w].push_back(ns);
         have[$sformatf("%h", ns)] = 1;
@@ -1181,6 +1221,8 @@ class sk_model_inject_core;
     end
     foreach (inj_sfs[k]) if (inj_sfs[k].rd >= 0 && 2 * (inj_sfs[k].rd + EL_EVENT_LAG) + 1 < h) h = 2 * (inj_sfs[k].rd + EL_EVENT_LAG) + 1;
     foreach (inj_sf_el[k]) if (inj_sf_el[k].rd >= 0 && 2 * (inj_sf_el[k].rd + EL_EVENT_LAG) + 1 < h) h = 2 * (inj_sf_el[k].rd + EL_EVENT_LAG) + 1;
+    // repair hook: copy reads whose install is still to come
+    foreach (so_rd[w]) if (2 * (so_rd[w] + EL_EVENT_LAG) + 1 < h) h = 2 * (so_rd[w] + EL_EVENT_LAG) + 1;
     return h;
   endfunction
 
@@ -1224,6 +1266,8 @@ class sk_model_inject_core;
   function automatic void el_event(input ev_t e, input longint due, input longint lo = -1);
     el_item_t it;
     it.is_event = 1;
+    it.norep = el_norep;
+    it.noreq = el_noreq || e.source >= 8;
     it.e = e;
     it.due = due;
     it.word = -1;
@@ -1243,6 +1287,8 @@ class sk_model_inject_core;
   function automatic void el_written(input longint w, input longint lo = -1, input int port = -1);
     el_item_t it;
     it.is_event = 0;
+    it.norep = 0;
+    it.noreq = 0;
     it.e = '0;
     it.due = 0;
     it.word = w;
@@ -1270,20 +1316,23 @@ class sk_model_inject_core;
     end
     last_valid = 1;
     last_ev = e;
-    if (e.om == 5'b10000) return;
+    if (e.om == 5'b10000 || it.norep) return;
     if (el_unsure) begin
       el_given_up++;
+      sr_event_given_up(it);  // repair hook
       return;
     end
     if ((e.om & 5'b10001) != 0) begin
       el_lost("an event of unknown outcome");
       el_given_up++;
+      sr_event_given_up(it);
       return;
     end
     el_window(e.fold, it.lo);
     if (rp_marked.exists(longint'(e.fold))) begin
       el_lost($sformatf("an event at 0x%0h after %s there", e.fold, rp_marked[longint'(e.fold)]));
       el_given_up++;
+      sr_event_given_up(it);
       return;
     end
     el_checked++;
@@ -1323,9 +1372,16 @@ class sk_model_inject_core;
     hit = -1;
     for (int k = 0; k < hd_n; k++) if (hd_fold[k] == e.fold) hit = k;
     if (hit < 0) begin
-      if (hd_n < INJ_HARD_N) hd_fold[hd_n++] = e.fold;
-      else hd_ovf = 1;
+      if (hd_n < INJ_HARD_N) begin
+        // entered in the cycle after the count, D + 4 from the event's entry cycle D
+        hd_made[hd_n] = (it.key - 1) / 2 + 4;
+        hd_rep[hd_n] = 0;
+        hd_ref[hd_n] = 0;
+        hd_amb[hd_n] = !exact;
+        hd_fold[hd_n++] = e.fold;
+      end else hd_ovf = 1;
     end
+    sr_hard(it);  // repair hook: an automatic request
   endfunction
 
   function automatic void el_written_take(input el_item_t it);
@@ -1338,6 +1394,7 @@ class sk_model_inject_core;
   function automatic void el_report();
     inj_settle();
     el_release();
+    sr_report();  // repair hook
     $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up%s",
              el_checked, hard_seen, el_given_up, el_unsure ? {" after: ", el_why} : "");
     if (el_given_up != 0 && el_checked == 0)
@@ -1352,6 +1409,9 @@ class sk_model_inject_core;
     el_release();
     if (el_unsure || el_behind()) m[2] = 1'b0;
     if ((el_unsure || el_behind()) && r_irq_enable[2]) m[4] = 1'b0;
+    // repair hook: REPAIR_REFUSED is booked in the repair unit's order, REMAP_PARITY after a flip
+    if (sr_cfg_unsure()) m[3] = 1'b0;
+    if ((r_irq_enable[6] && sr_irq_unsure()) || (r_irq_enable[7] && sr_cfg_unsure())) m[4] = 1'b0;
     return m;
   endfunction
 
@@ -1460,6 +1520,7 @@ class sk_model_inject_core;
         if (inj_unlocked) inj_lock();
         inj_seq = k1;
         if (k2 && was_seq) inj_unlocked = 1;
+        sr_lock_note();
         return;
       end
       nv = strobed(inj_reg_value(a, chk), pwdata, pstrb);
@@ -1525,7 +1586,12 @@ class sk_model_inject_core;
       if (a == 12'h05c && pstrb[0] && pwdata[0]) begin
         hd_n = 0;
         hd_ovf = 0;
-        for (int k = 0; k < INJ_HARD_N; k++) hd_fold[k] = '0;
+        for (int k = 0; k < INJ_HARD_N; k++) begin
+          hd_fold[k] = '0;
+          hd_rep[k]  = 0;
+          hd_ref[k]  = 0;
+          hd_amb[k]  = 0;
+        end
       end
       return 1;
     end
@@ -1538,6 +1604,16 @@ class sk_model_inject_core;
         int k;
         k = (a - 12'h180) >> 2;
         exp = (k < hd_n) ? {1'b1, 31'(hd_fold[k])} : 32'h0;
+        // repair hook: the marks, where the repair unit's results are all booked
+        if (k < hd_n) begin
+          if (sr_marks_known(k)) begin
+            exp[30] = hd_rep[k];
+            exp[29] = hd_ref[k];
+          end else if (chk) begin
+            sr_note_unchecked(a);
+            exp[30:29] = prdata[30:29];
+          end
+        end
       end
     endcase
     if (chk && prdata !== exp)
@@ -1593,7 +1669,8 @@ function automatic bit inj_rmw_pair(input longint w, output longint rc, output l
 endfunction
 
 // the engine's accesses, from the crossbar monitor, stamped since they come from another process
-function automatic void mon_rmw(input longint c, input int b, input int row, input bit we);
+function automatic void mon_rmw(input longint c, input int b, input int row, input bit we,
+                                input bit rep = 0, input int spare = 0);
   if (c != mon_rmw_cyc) begin
     mon_rmw_cyc = c;
     mon_rmw_n = 0;
@@ -1601,6 +1678,8 @@ function automatic void mon_rmw(input longint c, input int b, input int row, inp
   mon_rmw_bank[mon_rmw_n] = b;
   mon_rmw_row[mon_rmw_n] = row;
   mon_rmw_we[mon_rmw_n] = we;
+  mon_rmw_rep[mon_rmw_n] = rep;
+  mon_rmw_spare[mon_rmw_n] = spare;
   mon_rmw_n++;
 endfunction
 
@@ -1610,6 +1689,10 @@ endfunction
 
 function automatic void el_report();
   inj_core.el_report();
+endfunction
+
+function automatic longint el_horizon();
+  return inj_core.el_horizon();
 endfunction
 
 // the monitor's entry points, one cycle's sample

@@ -84,8 +84,8 @@ bind sk_inject sk_model_mon #(
     .inj_mask    (inj_mask)
 );
 
-// the read-modify-write engine's accesses, with their direction, which the injection unit's
-// inputs do not carry
+// the read-modify-write engine's accesses, with their direction and the repair marks of their
+// tags, which the injection unit's inputs do not carry
 module sk_model_mon_xbar #(
     parameter DATA_W = 256,
     parameter ECC_T  = 2,
@@ -101,7 +101,8 @@ module sk_model_mon_xbar #(
     bk_in_valid,
     bk_in_we,
     bk_in_src,
-    bk_in_row
+    bk_in_row,
+    bk_in_tag
 );
 
   `include "sk_params.vh"
@@ -112,12 +113,15 @@ module sk_model_mon_xbar #(
   input logic [BANKS-1:0] bk_in_we;
   input logic [BANKS*REQ_W-1:0] bk_in_src;
   input logic [BANKS*ROW_W-1:0] bk_in_row;
+  input logic [BANKS*TAG_W-1:0] bk_in_tag;
 
   always @(negedge clk) begin
     if (rst_n === 1'b1)
       for (int b = 0; b < BANKS; b++)
       if (bk_in_valid[b] === 1'b1 && int'(bk_in_src[b*REQ_W+:REQ_W]) == 2 * PORTS)
-        tb.u_model.mon_rmw(tb.cycle, b, int'(bk_in_row[b*ROW_W+:ROW_W]), bk_in_we[b] === 1'b1);
+        tb.u_model.mon_rmw(tb.cycle, b, int'(bk_in_row[b*ROW_W+:ROW_W]), bk_in_we[b] === 1'b1,
+                           bk_in_tag[b*TAG_W+TAG_REPAIR] === 1'b1,
+                           int'(bk_in_tag[b*TAG_W+TAG_SPARE+:TAG_SPARE_W]));
   end
 
 endmodule
@@ -137,5 +141,64 @@ bind sk_xbar sk_model_mon_xbar #(
     .bk_in_valid(bk_in_valid),
     .bk_in_we   (bk_in_we),
     .bk_in_src  (bk_in_src),
-    .bk_in_row  (bk_in_row)
+    .bk_in_row  (bk_in_row),
+    .bk_in_tag  (bk_in_tag)
 );
+
+`ifdef SK_HAVE_REPAIR
+// repairs handed from the repair unit to the read-modify-write engine
+module sk_model_mon_rmw #(
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+) (
+    clk,
+    rst_n,
+    in_rep_valid,
+    in_rep_ready,
+    in_rep_word,
+    in_rep_bank,
+    in_rep_spare
+);
+
+  `include "sk_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_rep_valid;
+  input logic in_rep_ready;
+  input logic [WORD_W-1:0] in_rep_word;
+  input logic [BANK_W-1:0] in_rep_bank;
+  input logic [TAG_SPARE_W-1:0] in_rep_spare;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && in_rep_valid === 1'b1 && in_rep_ready === 1'b1)
+      tb.u_model.mon_handoff(tb.cycle, longint'(in_rep_word), int'(in_rep_bank), int'(in_rep_spare));
+  end
+
+endmodule
+
+bind sk_rmw sk_model_mon_rmw #(
+    .DATA_W(DATA_W),
+    .ECC_T (ECC_T),
+    .GF_M  (GF_M),
+    .BANKS (BANKS),
+    .ROWS  (ROWS),
+    .PORTS (PORTS),
+    .ID_W  (ID_W),
+    .ADDR_W(ADDR_W)
+) u_model_mon_rmw (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_rep_valid(in_rep_valid),
+    .in_rep_ready(in_rep_ready),
+    .in_rep_word (in_rep_word),
+    .in_rep_bank (in_rep_bank),
+    .in_rep_spare(in_rep_spare)
+);
+`endif

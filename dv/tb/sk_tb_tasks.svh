@@ -30,6 +30,29 @@ localparam logic [1:0] B_INCR = 2'b01;
 localparam logic [1:0] B_WRAP = 2'b10;
 localparam int MAX_SIZE = $clog2(STRB_W);
 
+// spare-row repair
+localparam logic [11:0] REG_HARD_ENTRY0 = 12'h180;
+localparam logic [11:0] REG_REPAIR_CTRL = 12'h200;
+localparam logic [11:0] REG_REPAIR_CMD = 12'h204;
+localparam logic [11:0] REG_REPAIR_STATUS = 12'h208;
+localparam logic [11:0] REG_REPAIR_RESULT = 12'h20c;
+localparam logic [11:0] REG_REPAIR_ADDR = 12'h210;
+localparam logic [11:0] REG_REPAIR_DROPPED = 12'h214;
+localparam logic [11:0] REG_SPARES_USED0 = 12'h220;
+localparam logic [11:0] REG_REMAP0 = 12'h400;
+localparam int RP_COPIED = 1;
+localparam int RP_CORRECTED = 2;
+localparam int RP_POISONED = 3;
+localparam int RP_OUTSIDE = 4;
+localparam int RP_INSTALLED = 5;
+localparam int RP_QUEUED = 6;
+localparam int RP_NO_SPARE = 7;
+localparam int RP_FULL = 8;
+localparam int RP_AUTO = 0;
+localparam int RP_CMD = 1;
+// the field of remap_flip that flips an entry's valid bit; fields 0 and up flip row bits
+localparam int REMAP_VALID = -1;
+
 // targets of the measured tests
 localparam int LAT_CLEAN_MAX = 12;
 localparam int LAT_CORR_MAX = 22;
@@ -630,6 +653,144 @@ task automatic exit_bank(input int b, input bit fill);
   wait_running(all_banks(), fill ? ROWS + 200 : 5 * ROWS + 200);
   reg_expect(REG_RETAINED, 32'h1 << b, 32'h0, "bank after exit");
   reg_expect(REG_IN_PASS, 32'h1 << b, 32'h0, "bank after exit");
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// spare-row repair
+
+function automatic logic [31:0] fold_of_word(input longint w);
+  return 32'(u_model.fold_of(w));
+endfunction
+
+task automatic repair_auto(input bit on);
+  apb_wr(REG_REPAIR_CTRL, {31'h0, on});
+endtask
+
+// one REPAIR_CMD write of a fold address {row, bank}
+task automatic repair_cmd(input logic [31:0] fold, input logic [3:0] strb = 4'hf,
+                          input logic [2:0] prot = 3'b001);
+  apb_wr(REG_REPAIR_CMD, fold, strb, prot);
+endtask
+
+task automatic repair_cmd_word(input longint w);
+  repair_cmd(fold_of_word(w));
+endtask
+
+// poll REPAIR_STATUS until BUSY reads 0; the model checks every read
+task automatic repair_wait_idle(input int limit = 4000);
+  logic [31:0] v;
+  longint      t0;
+  t0 = cycle;
+  do begin
+    apb_rd(REG_REPAIR_STATUS, v);
+  end while (v[0] !== 1'b0 && cycle - t0 < limit);
+  n_checks++;
+  if (v[0] !== 1'b0)
+    `SK_ERR(("repair: REPAIR_STATUS 0x%0h still busy after %0d cycles", v, cycle - t0));
+endtask
+
+// the last result against what the test expects of it
+task automatic repair_expect(input int code, input int trig, input logic [31:0] fold,
+                             input string what);
+  reg_expect(REG_REPAIR_RESULT, 32'h8000_001f, {1'b1, 26'h0, 1'(trig), 4'(code)}, what);
+  reg_expect(REG_REPAIR_ADDR, 32'h00ff_ffff, fold, what);
+endtask
+
+function automatic logic [11:0] remap_reg(input int b, input int s);
+  return REG_REMAP0 + 12'(4 * (b * SPARE_ROWS + s));
+endfunction
+
+task automatic remap_expect(input int b, input int s, input bit valid, input int row,
+                            input string what);
+  logic [31:0] e;
+  e = {valid, valid ^ (^ROW_W'(row)), 30'(row)};
+  reg_expect(remap_reg(b, s), 32'hffff_ffff, e, what);
+endtask
+
+task automatic spares_expect(input int b, input int n, input string what);
+  logic [11:0] a;
+  a = REG_SPARES_USED0 + 12'(4 * (b / 8));
+  reg_expect(a, 32'hf << (4 * (b % 8)), 32'(n) << (4 * (b % 8)), what);
+endtask
+
+// every repair register, for the model to check
+task automatic repair_regs();
+  logic [31:0] v;
+  apb_rd(REG_REPAIR_CTRL, v);
+  apb_rd(REG_REPAIR_STATUS, v);
+  apb_rd(REG_REPAIR_RESULT, v);
+  apb_rd(REG_REPAIR_ADDR, v);
+  apb_rd(REG_REPAIR_DROPPED, v);
+  for (int k = 0; k < 4; k++) apb_rd(REG_SPARES_USED0 + 4 * k, v);
+  for (int i = 0; i < BANKS * SPARE_ROWS; i++) apb_rd(REG_REMAP0 + 12'(4 * i), v);
+  apb_rd(REG_STATUS, v);
+  for (int k = 0; k < 8; k++) apb_rd(REG_HARD_ENTRY0 + 4 * k, v);
+endtask
+
+// Physical column col of word w's macro row is stuck at the opposite of its present value,
+// and stays so across every write of the row until unstick_all.
+task automatic stick_bit(input longint w, input int col);
+  logic [STORED_W-1:0] ph;
+  int                  b;
+  int                  r;
+  b = u_model.bank_of(w);
+  r = u_model.row_of(w);
+  bd_peek(b, r, ph);
+  bd_flip(b, r, col);
+  stk_bank.push_back(b);
+  stk_row.push_back(r);
+  stk_col.push_back(col);
+  stk_val.push_back(~ph[col]);
+  u_model.stick_stored(w, bit_of_col(col), ~ph[col]);
+endtask
+
+// a stuck logical data bit
+task automatic stick_data_bit(input longint w, input int i);
+  stick_bit(w, u_model.col_of(i));
+endtask
+
+// the bits keep their value until the next write of their row
+task automatic unstick_all();
+  for (int k = 0; k < stk_bank.size(); k++)
+    u_model.unstick_stored(u_model.word_at(stk_bank[k], stk_row[k]), -1);
+  stk_bank.delete();
+  stk_row.delete();
+  stk_col.delete();
+  stk_val.delete();
+endtask
+
+// Remap entry s of bank b changes as an upset would change it: field REMAP_VALID flips its
+// valid bit, field k its row bit k. The parity is left as it was.
+task automatic remap_flip(input int bank, input int spare, input int field);
+  @(negedge clk);
+  sp_call(field < 0 ? 3 : 4, bank, spare, field);
+  u_model.map_flip(bank, spare, field);
+endtask
+
+// spare s of bank b in physical columns
+task automatic spare_peek(input int bank, input int spare, output logic [STORED_W-1:0] word);
+  sp_call(1, bank, spare, 0);
+  word = bd_word;
+endtask
+
+// flip logical stored bit i of spare s of bank b, in the spare and in the model
+task automatic flip_spare_bit(input int bank, input int spare, input int i);
+  sp_call(0, bank, spare, u_model.col_of(i));
+  u_model.flip_spare_stored(bank, spare, i);
+endtask
+
+// a spare's content against the model
+task automatic check_spare(input int bank, input int spare, input string what);
+  logic [STORED_W-1:0] ph;
+  logic [STORED_W-1:0] lg;
+  logic [STORED_W-1:0] ex;
+  spare_peek(bank, spare, ph);
+  lg = phys_to_logical(ph);
+  ex = u_model.spare_stored_of(bank, spare);
+  n_checks++;
+  if (lg !== ex)
+    `SK_ERR(("%s: spare %0d of bank %0d holds %h, expected %h (differs in %h)", what, spare, bank,
+             lg, ex, lg ^ ex));
 endtask
 
 endclass

@@ -9,7 +9,8 @@ module tb #(
     parameter int ROWS   = 33554432 / (BANKS * DATA_W),
     parameter int PORTS  = 4,
     parameter int ID_W   = 6,
-    parameter int ADDR_W = 32
+    parameter int ADDR_W = 32,
+    parameter int SPARE_ROWS = 4
 );
 
   localparam int STRB_W = DATA_W / 8;
@@ -145,6 +146,10 @@ module tb #(
       .PORTS (PORTS),
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
+`ifdef SK_HAVE_REPAIR
+      ,
+      .SPARE_ROWS(SPARE_ROWS)
+`endif
   )
 `endif
   u_dut (
@@ -297,7 +302,8 @@ module tb #(
       .ROWS  (ROWS),
       .PORTS (PORTS),
       .ID_W  (ID_W),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .SPARE_ROWS(SPARE_ROWS)
   ) u_model (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -430,6 +436,84 @@ module tb #(
   task automatic bd_poke(input int bank, input int row, input logic [STORED_W-1:0] word);
     bd_word = word;
     bd_call(2, bank, row);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // stuck macro bits: each is put back at the falling edge after any write changed it, before
+  // the next access can sample the row
+
+  int stk_bank[$];
+  int stk_row [$];
+  int stk_col [$];
+  bit stk_val [$];
+
+`ifndef SK_NO_BACKDOOR
+  for (genvar b = 0; b < BANKS; b++) begin : g_stuck
+    always @(negedge clk) begin
+      for (int k = 0; k < stk_bank.size(); k++) begin
+        if (stk_bank[k] == b) begin
+          logic [STORED_W-1:0] word;
+          u_dut.g_bank[b].u_bank.u_sram.u_backdoor.peek(stk_row[k], word);
+          if (word[stk_col[k]] !== stk_val[k]) begin
+            word[stk_col[k]] = stk_val[k];
+            u_dut.g_bank[b].u_bank.u_sram.u_backdoor.poke(stk_row[k], word);
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------------------------
+  // spare rows and remap entries of the banks
+
+  int   sp_op;
+  int   sp_bank;
+  int   sp_spare;
+  int   sp_field;
+  bit   sp_done;
+  event sp_go;
+
+`ifdef SK_HAVE_REPAIR
+`ifndef SK_NETLIST
+  for (genvar b = 0; b < BANKS; b++) begin : g_spare
+    always @(sp_go) begin
+      if (sp_bank == b) begin
+        case (sp_op)
+          0: u_dut.g_bank[b].u_bank.u_spare.u_backdoor.flip_bit(sp_spare, sp_field);
+          1: u_dut.g_bank[b].u_bank.u_spare.u_backdoor.peek(sp_spare, bd_word);
+          2: u_dut.g_bank[b].u_bank.u_spare.u_backdoor.poke(sp_spare, bd_word);
+          // an upset of a remap entry, deposited like a flop that changed on its own
+          3:
+          u_dut.g_bank[b].u_bank.bk_map_valid_q[sp_spare] <=
+              ~u_dut.g_bank[b].u_bank.bk_map_valid_q[sp_spare];
+          default:
+          u_dut.g_bank[b].u_bank.bk_map_row_q[sp_spare*ROW_W+sp_field] <=
+              ~u_dut.g_bank[b].u_bank.bk_map_row_q[sp_spare*ROW_W+sp_field];
+        endcase
+        sp_done = 1'b1;
+      end
+    end
+  end
+`endif
+`endif
+
+  task automatic sp_call(input int op, input int bank, input int spare, input int field);
+`ifdef SK_HAVE_REPAIR
+`ifndef SK_NETLIST
+    sp_op    = op;
+    sp_bank  = bank;
+    sp_spare = spare;
+    sp_field = field;
+    sp_done  = 1'b0;
+    ->sp_go;
+    wait (sp_done);
+`else
+    `SK_ERR(("tb: the netlist has no spare backdoor, the test cannot run"));
+`endif
+`else
+    `SK_ERR(("tb: the design has no spare rows, the test cannot run"));
+`endif
   endtask
 
   // physical row content in logical bit order and back

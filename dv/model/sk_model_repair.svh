@@ -1,0 +1,1362 @@
+// spare-row repair: remap entries and spare contents, stuck macro bits, the record of spares,
+// the checks of repair requests, the pending set, the repair in flight and their registers
+
+localparam int SR_SPARES = 8;
+localparam int SR_PEND_N = 8;
+localparam int SR_LANES = PORTS + 2;
+localparam int SR_CMD_WINDOW = 8;
+
+// result codes
+localparam int RC_COPIED = 1;
+localparam int RC_CORRECTED = 2;
+localparam int RC_POISONED = 3;
+localparam int RC_OUTSIDE = 4;
+localparam int RC_INSTALLED = 5;
+localparam int RC_QUEUED = 6;
+localparam int RC_NO_SPARE = 7;
+localparam int RC_FULL = 8;
+
+// steps of the repair unit, taken in cycle order once no earlier one can still come
+localparam int OP_CLEAR = 0;
+localparam int OP_RETIRE = 1;
+localparam int OP_REQ = 2;
+localparam int OP_HANDOFF = 3;
+localparam int OP_MAP = 4;
+localparam int OP_OPEN = 5;
+localparam int OP_CLOSE = 6;
+
+// order of the steps of one cycle: register clears, the retirement, requests by source, then
+// the hand-off, the register copy of the entries and the reads
+localparam int RK_CLEAR = 0;
+localparam int RK_RETIRE = 1;
+localparam int RK_REQ = 2;
+localparam int RK_HANDOFF = 20;
+localparam int RK_MAP = 21;
+localparam int RK_OPEN = 30;
+localparam int RK_CLOSE = 31;
+
+// remap entries as they stand in the banks, and their copy as the registers show it
+bit mp_valid[32][SR_SPARES];
+int mp_row[32][SR_SPARES];
+bit mp_par[32][SR_SPARES];
+int mp_n[32];
+bit rv_valid[32][SR_SPARES];
+int rv_row[32][SR_SPARES];
+bit rv_par[32][SR_SPARES];
+bit rv_bad;
+
+// content of each spare that serves no row, and the word each spare serves (-1 for none)
+st_t sp_img[32][SR_SPARES];
+longint sp_word[32][SR_SPARES];
+
+// stuck macro bits of each word (logical bit, stuck value); they outlive a reset
+typedef struct packed {
+  int pos;
+  bit v;
+} sr_stuck_t;
+
+sr_stuck_t stk[longint][$];
+
+// words whose macro copy the model no longer knows, after an address fault on a remapped row
+bit mstale[longint];
+
+// word states before an install, for reads accepted at the bank before it
+longint sb_cyc[longint];
+st_t sb_sts[longint][$];
+
+// the record of spares
+bit rc_used[32][SR_SPARES];
+bit rc_inst[32][SR_SPARES];
+int rc_row[32][SR_SPARES];
+
+typedef struct {
+  int     bank;
+  int     row;
+  int     spare;
+  bit     trig;
+  bit     trig_amb;
+  longint acc;
+  longint cmd;
+} sr_pend_t;
+
+sr_pend_t sr_pend[$];
+bit sr_fl_v;
+sr_pend_t sr_fl;
+
+// results: every {REPAIR_RESULT, REPAIR_ADDR} pair the registers may hold
+logic [63:0] rs_pairs[$];
+int rs_dropped;
+bit st6;
+bit st6_may;
+
+// commands whose result is not yet recorded
+typedef struct {
+  longint id;
+  longint tc;
+  bit     amb;
+} sr_cmd_t;
+
+sr_cmd_t sr_cmds[$];
+longint sr_cmd_seq;
+longint sr_req_cyc[$];
+
+// AUTO and the injection lock over time, from the cycle each value holds
+longint au_cyc[$];
+bit au_val[$];
+longint lk_cyc[$];
+bit lk_val[$];
+
+typedef struct {
+  longint      cyc;
+  int          rank;
+  longint      seq;
+  int          kind;
+  int          src;
+  logic [31:0] value;
+  int          bank;
+  int          row;
+  int          spare;
+  logic [3:0]  codes;
+  bit          exact;
+  longint      id;
+} sr_op_t;
+
+sr_op_t sr_ops[$];
+longint sr_seq;
+longint sr_done;
+
+// register reads checked once every step of their window is taken
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] got;
+  longint      t;
+} sr_rd_t;
+
+sr_rd_t sr_rds[longint];
+logic [31:0] sr_allow[longint][$];
+longint sr_open[$];
+longint sr_rd_seq;
+
+longint sr_flip_cyc;
+bit sr_lost;
+string sr_why;
+int sr_given_up;
+int sr_reqs;
+int sr_accepted;
+int sr_refused;
+int sr_merged;
+int sr_drops;
+int sr_installs;
+int sr_reads_checked;
+int sr_reads_skipped;
+int sr_marks_skipped;
+bit sr_nomon_told;
+
+class sk_model_repair_core;
+
+  function automatic void sr_reset();
+    for (int b = 0; b < 32; b++) begin
+      mp_n[b] = 0;
+      for (int s = 0; s < SR_SPARES; s++) begin
+        mp_valid[b][s] = 0;
+        mp_row[b][s] = 0;
+        mp_par[b][s] = 0;
+        rv_valid[b][s] = 0;
+        rv_row[b][s] = 0;
+        rv_par[b][s] = 0;
+        rc_used[b][s] = 0;
+        rc_inst[b][s] = 0;
+        rc_row[b][s] = 0;
+        sp_word[b][s] = -1;
+        // the first fill writes poison of fold {0, bank} into every spare
+        sp_img[b][s] = '0;
+        sp_img[b][s].poison = 1'b1;
+        sp_img[b][s].fsrc = M_FOLD_W'(b);
+      end
+    end
+    rv_bad = 0;
+    mstale.delete();
+    sb_cyc.delete();
+    sb_sts.delete();
+    so_rd.delete();
+    sr_pend.delete();
+    sr_fl_v = 0;
+    rs_pairs.delete();
+    rs_pairs.push_back('0);
+    rs_dropped = 0;
+    st6 = 0;
+    st6_may = 0;
+    sr_cmds.delete();
+    sr_req_cyc.delete();
+    au_cyc.delete();
+    au_val.delete();
+    lk_cyc.delete();
+    lk_val.delete();
+    au_cyc.push_back(cycle);
+    au_val.push_back(0);
+    lk_cyc.push_back(cycle);
+    lk_val.push_back(0);
+    sr_ops.delete();
+    sr_done = longint'(cycle) - 8;
+    sr_rds.delete();
+    sr_allow.delete();
+    sr_open.delete();
+    sr_flip_cyc = -1000;
+    sr_lost = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // lookup and the two copies of a remapped row
+  function automatic int sr_spare_of(input longint w);
+    int b;
+    int r;
+    b = bank_of(w);
+    if (mp_n[b] == 0) return -1;
+    r = row_of(w);
+    for (int s = 0; s < SPARE_ROWS; s++) if (mp_valid[b][s] && mp_row[b][s] == r) return s;
+    return -1;
+  endfunction
+
+  function automatic bit sr_par(input bit v, input int row);
+    return v ^ (^ROW_W'(row));
+  endfunction
+
+  function automatic void sr_count(input int b);
+    mp_n[b] = 0;
+    for (int s = 0; s < SPARE_ROWS; s++) mp_n[b] += mp_valid[b][s];
+  endfunction
+
+  function automatic bit sr_map_bad();
+    for (int b = 0; b < BANKS; b++)
+    for (int s = 0; s < SPARE_ROWS; s++) if (mp_par[b][s] != sr_par(mp_valid[b][s], mp_row[b][s])) return 1;
+    return 0;
+  endfunction
+
+  // stuck bits hold their value in the macro row after every write
+  function automatic st_t sr_stick(input st_t s, input longint w);
+    logic [M_STORED_W-1:0] word;
+    if (!stk.exists(w)) return s;
+    if (sr_spare_of(w) >= 0) begin
+      word = gf_encode(s.mval, s.mfsrc) ^ (s.mpoison ? poison_pat() : '0) ^ s.mflips;
+      for (int k = 0; k < stk[w].size(); k++)
+      if (word[stk[w][k].pos] != stk[w][k].v) s.mflips[stk[w][k].pos] ^= 1'b1;
+    end else begin
+      word = gf_encode(s.val, s.fsrc) ^ (s.poison ? poison_pat() : '0) ^ s.flips;
+      for (int k = 0; k < stk[w].size(); k++)
+      if (word[stk[w][k].pos] != stk[w][k].v) s.flips[stk[w][k].pos] ^= 1'b1;
+    end
+    return s;
+  endfunction
+
+  // a state after a write of its word: a remapped row's macro copy takes the same word
+  function automatic st_t sr_sync(input st_t s, input longint w, input bit keep_x = 0);
+    if (!keep_x) s.xdec = 1'b0;
+    if (sr_spare_of(w) >= 0) begin
+      s.mval    = s.val;
+      s.mpoison = s.poison;
+      s.mflips  = s.flips;
+      s.mfsrc   = s.fsrc;
+    end else begin
+      s.mval    = '0;
+      s.mpoison = 1'b0;
+      s.mflips  = '0;
+      s.mfsrc   = '0;
+    end
+    return sr_stick(s, w);
+  endfunction
+
+  // the macro row of a state as the fields reads see
+  function automatic st_t sr_macro_view(input st_t s, input longint w);
+    st_t v;
+    if (sr_spare_of(w) < 0) return s;
+    if (mstale.exists(w)) make_uncertain("the macro row of a remapped word after an address fault");
+    v = s;
+    v.val = s.mval;
+    v.poison = s.mpoison;
+    v.flips = s.mflips;
+    v.fsrc = s.mfsrc;
+    v.xdec = 1'b0;
+    return v;
+  endfunction
+
+  // the spare image of a state in the fields of a spare's content
+  function automatic st_t sr_image(input st_t s);
+    st_t v;
+    v = '0;
+    v.val = s.val;
+    v.poison = s.poison;
+    v.flips = s.flips;
+    v.fsrc = s.fsrc;
+    return v;
+  endfunction
+
+  // states a port read accepted at the bank in cycle acc saw
+  function automatic void sr_read_states(input longint w, input longint acc, output st_t seen[$]);
+    seen.delete();
+    if (sb_cyc.exists(w) && acc >= 0 && acc < sb_cyc[w]) begin
+      for (int i = 0; i < sb_sts[w].size(); i++) seen.push_back(sb_sts[w][i]);
+    end else begin
+      for (int i = 0; i < sts[w].size(); i++) seen.push_back(sts[w][i]);
+    end
+  endfunction
+
+  // the read of w accepted in cycle acc went to its spare
+  function automatic bit sr_read_spare(input longint w, input longint acc);
+    if (sb_cyc.exists(w) && acc >= 0 && acc < sb_cyc[w]) return 0;
+    return sr_spare_of(w) >= 0;
+  endfunction
+
+  // the states before an install are kept while a read accepted before it is out
+  function automatic void sr_read_done(input longint w);
+    if (!sb_cyc.exists(w)) return;
+    for (int p = 0; p < PORTS; p++)
+    for (int j = 0; j < inj_ra[p].size(); j++)
+    if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc < sb_cyc[w]) return;
+    sb_cyc.delete(w);
+    sb_sts.delete(w);
+  endfunction
+
+  // an address fault on a write of a remapped row: its macro copy went to the victim
+  function automatic void sr_macro_lost(input longint w, input longint ai, input int p);
+    mstale[w] = 1;
+  endfunction
+
+  // a word written into a macro row by an address fault
+  function automatic void sr_macro_store(input longint v, input logic [DATA_W-1:0] d,
+                                         input logic [M_FOLD_W-1:0] f);
+    st_t s;
+    s = sts[v][0];
+    if (sr_spare_of(v) >= 0) begin
+      s.mval = d;
+      s.mflips = '0;
+      s.mpoison = 1'b0;
+      s.mfsrc = f;
+    end else begin
+      s.val = d;
+      s.flips = '0;
+      s.poison = 1'b0;
+      s.fsrc = f;
+      s.xdec = 1'b0;
+    end
+    sts[v][0] = sr_stick(s, v);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // testbench hooks: stuck bits, spare backdoor, remap entry upsets
+  function automatic void sr_stick_bit(input longint w, input int pos, input bit v);
+    sr_stuck_t e;
+    touch(w);
+    if (!word_quiet(w)) `SK_ERR(("model: stuck bit planted in word 0x%0h with writes in flight", w));
+    if (stk.exists(w))
+      for (int k = stk[w].size() - 1; k >= 0; k--) if (stk[w][k].pos == pos) stk[w].delete(k);
+    e.pos = pos;
+    e.v = v;
+    stk[w].push_back(e);
+    for (int i = 0; i < sts[w].size(); i++) sts[w][i] = sr_stick(sts[w][i], w);
+    if (scrub_live) expand(w);
+  endfunction
+
+  // the bit keeps the value it was stuck at until the next write
+  function automatic void sr_unstick(input longint w, input int pos);
+    if (!stk.exists(w)) return;
+    for (int k = stk[w].size() - 1; k >= 0; k--) if (pos < 0 || stk[w][k].pos == pos) stk[w].delete(k);
+    if (stk[w].size() == 0) stk.delete(w);
+  endfunction
+
+  // logical stored word of spare s of bank b
+  function automatic logic [M_STORED_W-1:0] sr_spare_stored(input int b, input int s);
+    st_t v;
+    if (sp_word[b][s] >= 0) begin
+      touch(sp_word[b][s]);
+      v = sr_image(sts[sp_word[b][s]][0]);
+    end else v = sp_img[b][s];
+    return gf_encode(v.val, v.fsrc) ^ err_of(v);
+  endfunction
+
+  // the backdoor flipped logical bit i of spare s of bank b
+  function automatic void sr_flip_spare(input int b, input int s, input int i);
+    longint w;
+    w = sp_word[b][s];
+    if (w < 0) begin
+      sp_img[b][s].flips[i] = ~sp_img[b][s].flips[i];
+      return;
+    end
+    if (!word_quiet(w)) `SK_ERR(("model: backdoor flip in the spare of word 0x%0h with writes in flight", w));
+    sts[w][0].flips[i] = ~sts[w][0].flips[i];
+    if (scrub_live) expand(w);
+  endfunction
+
+  // word w stops reading spare s: the spare keeps what it holds, reads go to the macro row
+  function automatic void sr_unserve(input longint w, input int s);
+    int b;
+    b = bank_of(w);
+    touch(w);
+    if (sts[w].size() != 1) make_uncertain("a remap entry changed under a word of several possible states");
+    sp_img[b][s] = sr_image(sts[w][0]);
+    sp_word[b][s] = -1;
+  endfunction
+
+  // a remap entry changed by a testbench upset; words whose serving spare changed take the new one
+  function automatic void sr_map_flip(input int b, input int s, input int field);
+    longint ws[$];
+    int     old_s[$];
+    int     new_s[$];
+    if (mp_valid[b][s]) ws.push_back(word_at(b, mp_row[b][s]));
+    if (field < 0) mp_valid[b][s] = !mp_valid[b][s];
+    else mp_row[b][s] = mp_row[b][s] ^ (1 << field);
+    if (mp_valid[b][s]) begin
+      longint w;
+      bit dup;
+      w = word_at(b, mp_row[b][s]);
+      dup = 0;
+      foreach (ws[i]) if (ws[i] == w) dup = 1;
+      if (!dup) ws.push_back(w);
+    end
+    // serving spares before the change, from the word's own record
+    foreach (ws[i]) begin
+      int o;
+      o = -1;
+      for (int k = 0; k < SPARE_ROWS; k++) if (sp_word[b][k] == ws[i]) o = k;
+      old_s.push_back(o);
+    end
+    sr_count(b);
+    foreach (ws[i]) new_s.push_back(sr_spare_of(ws[i]));
+    // the spares that lose their row keep its word
+    foreach (ws[i]) if (old_s[i] >= 0 && new_s[i] != old_s[i]) sr_unserve(ws[i], old_s[i]);
+    foreach (ws[i]) begin
+      longint w;
+      w = ws[i];
+      if (new_s[i] == old_s[i]) continue;
+      touch(w);
+      for (int k = 0; k < sts[w].size(); k++) begin
+        st_t st;
+        st_t m;
+        st = sts[w][k];
+        m  = st;
+        if (old_s[i] >= 0) begin
+          if (mstale.exists(w)) make_uncertain("a remap entry lost on a row whose macro copy went astray");
+          m.val = st.mval;
+          m.poison = st.mpoison;
+          m.flips = st.mflips;
+          m.fsrc = st.mfsrc;
+        end
+        if (new_s[i] >= 0) begin
+          st_t c;
+          c = sp_img[b][new_s[i]];
+          st.val = c.val;
+          st.poison = c.poison;
+          st.flips = c.flips;
+          st.fsrc = c.fsrc;
+          st.xdec = 1'b1;
+          st.mval = m.val;
+          st.mpoison = m.poison;
+          st.mflips = m.flips;
+          st.mfsrc = m.fsrc;
+        end else begin
+          st.val = m.val;
+          st.poison = m.poison;
+          st.flips = m.flips;
+          st.fsrc = m.fsrc;
+          st.xdec = 1'b0;
+          st.mval = '0;
+          st.mpoison = 1'b0;
+          st.mflips = '0;
+          st.mfsrc = '0;
+        end
+        sts[w][k] = st;
+      end
+      if (new_s[i] >= 0) sp_word[b][new_s[i]] = w;
+      dirty[w] = 1;
+      expand(w);
+    end
+    // REMAP_PARITY and alarm_cfg follow within 3 cycles
+    if (sr_map_bad()) begin
+      if (!status[3] && !status[7]) tb.u_safety.expect_by(3, cycle + 3, "a remap entry's parity");
+      status[7] = 1'b1;
+    end
+    sr_flip_cyc = cycle;
+    sr_push_map(cycle, b, s);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // the repair's accesses at the bank, from the crossbar monitor
+  function automatic void sr_access(input longint w, input longint c, input bit we, input int s);
+    if (!we) begin
+      if (so_rd.exists(w)) `SK_ERR(("model: a second repair copy read of word 0x%0h before its install", w));
+      so_rd[w] = c;
+      return;
+    end
+    sr_install(w, c, s);
+  endfunction
+
+  // the install write: the spare and the macro row take the word as the copy read decoded it
+  function automatic void sr_install(input longint w, input longint c, input int s);
+    int          b;
+    int          r;
+    longint      rd;
+    st_t         pre    [$];
+    st_t         nxt    [$];
+    bit          have   [string];
+    logic [ 3:0] codes;
+    bit          first;
+    bit          ev_on;
+    bit          ev_diff;
+    ev_t         ev;
+    b = bank_of(w);
+    r = row_of(w);
+    touch(w);
+    rd = -1;
+    if (so_rd.exists(w)) begin
+      rd = so_rd[w];
+      so_rd.delete(w);
+    end else `SK_ERR(("model: repair install at bank %0d row %0d with no copy read seen", b, r));
+    if (s >= SPARE_ROWS) begin
+      `SK_ERR(("model: repair install at bank %0d row %0d into spare %0d of %0d", b, r, s, SPARE_ROWS));
+      return;
+    end
+    pre = sts[w];
+    sb_cyc[w] = c;
+    sb_sts[w] = pre;
+    if (sp_word[b][s] >= 0 && sp_word[b][s] != w) sr_unserve(sp_word[b][s], s);
+    mp_valid[b][s] = 1;
+    mp_row[b][s] = r;
+    mp_par[b][s] = sr_par(1, r);
+    sr_count(b);
+    if (sr_spare_of(w) != s) make_uncertain("a repair installed in a spare that a lower entry shadows");
+    sp_word[b][s] = w;
+    codes = 0;
+    first = 1;
+    ev_on = 0;
+    ev_diff = 0;
+    ev = '0;
+    foreach (pre[i]) begin
+      st_t        v;
+      st_t        ns;
+      st_t        alt;
+      logic [4:0] om;
+      bit         has;
+      ev_t        e;
+      v  = pre[i];
+      om = classify(v, w);
+      has = (om != 5'b00001);
+      e = has ? make_event(v, w, PORTS, om) : '0;
+      if (first) begin
+        ev_on = has;
+        ev = e;
+        first = 0;
+      end else if (has != ev_on || e != ev) ev_diff = 1;
+      ns = v;
+      ns.xdec = 1'b0;
+      alt = v;
+      if (om == 5'b00001) codes[1] = 1'b1;
+      else if (om == 5'b00010) begin
+        ns.flips = '0;
+        ns.fsrc = fold_of(w);
+        codes[2] = 1'b1;
+      end else begin
+        if (om == OM_ANY) begin
+          make_uncertain("a repair copy of a word of unpredictable outcome");
+          codes[1] = 1'b1;
+          codes[2] = 1'b1;
+          alt.xdec = 1'b0;
+          alt = sr_sync(alt, w);
+          if (!have.exists($sformatf("%h", alt))) begin
+            have[$sformatf("%h", alt)] = 1;
+            nxt.push_back(alt);
+          end
+        end
+        ns.val = v.val ^ v.flips[DATA_W-1:0];
+        ns.poison = 1'b1;
+        ns.flips = '0;
+        ns.fsrc = fold_of(w);
+        codes[3] = 1'b1;
+      end
+      ns = sr_sync(ns, w);
+      if (!have.exists($sformatf("%h", ns))) begin
+        have[$sformatf("%h", ns)] = 1;
+        nxt.push_back(ns);
+      end
+    end
+    sts[w] = nxt;
+    dirty[w] = 1;
+    if (scrub_live) expand(w);
+    // the copy read is counted and captured with the engine as source, and the install write
+    // sets the rewritten flag
+    if (ev_diff) begin
+      make_uncertain("a repair copy read of a word of several possible states");
+      el_mark(fold_of(w), "a repair copy read of a word of several possible states");
+    end else if (ev_on) begin
+      el_exact = (rd >= 0) ? rd + EL_EVENT_LAG : -1;
+      el_norep = 1;
+      event_in(ev, ((rd >= 0) ? rd + EL_EVENT_LAG : c) + 4);
+      el_norep = 0;
+      el_exact = -1;
+    end
+    el_exact = c;
+    el_written(w);
+    el_exact = -1;
+    begin
+      sr_op_t o;
+      o = '{default: 0};
+      o.kind = OP_RETIRE;
+      o.cyc = c + 1;
+      o.rank = RK_RETIRE;
+      o.bank = b;
+      o.row = r;
+      o.spare = s;
+      o.codes = codes;
+      sr_push(o);
+    end
+    sr_push_map(c + 1, b, s);
+    sr_installs++;
+  endfunction
+
+  // the hand-off to the engine, from the engine's monitor
+  function automatic void sr_handoff(input longint c, input longint word, input int b, input int s);
+    sr_op_t o;
+    o = '{default: 0};
+    o.kind = OP_HANDOFF;
+    o.cyc = c;
+    o.rank = RK_HANDOFF;
+    o.bank = b;
+    o.row = int'(word >> BANK_W);
+    o.spare = s;
+    sr_push(o);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // steps of the repair unit in cycle order
+  function automatic void sr_push(input sr_op_t o);
+    int i;
+    if (o.cyc <= sr_done) begin
+      `SK_ERR(("model: repair step of kind %0d for cycle %0d booked after cycle %0d was taken",
+               o.kind, o.cyc, sr_done));
+      o.cyc = sr_done + 1;
+    end
+    o.seq = sr_seq++;
+    i = sr_ops.size();
+    while (i > 0 && (sr_ops[i-1].cyc > o.cyc || (sr_ops[i-1].cyc == o.cyc && sr_ops[i-1].rank > o.rank))) i--;
+    sr_ops.insert(i, o);
+  endfunction
+
+  function automatic void sr_push_map(input longint c, input int b, input int s);
+    sr_op_t o;
+    o = '{default: 0};
+    o.kind = OP_MAP;
+    o.cyc = c;
+    o.rank = RK_MAP;
+    o.bank = b;
+    o.spare = s;
+    o.value = {mp_valid[b][s], mp_par[b][s], 30'(mp_row[b][s])};
+    sr_push(o);
+  endfunction
+
+  // A request of cycle X comes from an event decoded in X - 5 or a command written in X - 2, so
+  // no step up to D + 4 can still come once every event up to D is taken. The last cycles stay
+  // open for the windows of register reads.
+  function automatic void sr_step();
+    longint h;
+    longint safe;
+    h = el_horizon();
+    safe = (h - 1) / 2 + 4;
+    if (safe > longint'(cycle) - 8) safe = longint'(cycle) - 8;
+    sr_take(safe);
+  endfunction
+
+  function automatic void sr_take(input longint safe);
+    while (sr_ops.size() != 0 && sr_ops[0].cyc <= safe) begin
+      sr_op_t o;
+      o = sr_ops.pop_front();
+      sr_do(o);
+    end
+    if (safe > sr_done) sr_done = safe;
+  endfunction
+
+  function automatic void sr_flush();
+    longint last;
+    last = sr_done;
+    foreach (sr_ops[i]) if (sr_ops[i].cyc > last) last = sr_ops[i].cyc;
+    sr_take(last);
+  endfunction
+
+  function automatic void sr_do(input sr_op_t o);
+    case (o.kind)
+      OP_CLEAR: begin
+        if (o.value[0]) begin
+          st6 = 0;
+          st6_may = 0;
+          status[6] = 1'b0;
+        end
+        if (o.value[1]) rs_dropped = 0;
+        if (o.value[2]) rv_bad = sr_rv_bad();
+      end
+      OP_RETIRE: sr_retire(o);
+      OP_REQ: sr_check(o);
+      OP_HANDOFF: sr_take_handoff(o);
+      OP_MAP: begin
+        rv_valid[o.bank][o.spare] = o.value[31];
+        rv_par[o.bank][o.spare] = o.value[30];
+        rv_row[o.bank][o.spare] = int'(o.value[29:0]);
+        if (sr_rv_bad()) rv_bad = 1;
+      end
+      OP_OPEN: begin
+        sr_open.push_back(o.id);
+        sr_add_values(o.id);
+        return;
+      end
+      OP_CLOSE: begin
+        sr_close(o.id);
+        return;
+      end
+      default: ;
+    endcase
+    foreach (sr_open[i]) sr_add_values(sr_open[i]);
+  endfunction
+
+  function automatic bit sr_rv_bad();
+    for (int b = 0; b < BANKS; b++)
+    for (int s = 0; s < SPARE_ROWS; s++) if (rv_par[b][s] != sr_par(rv_valid[b][s], rv_row[b][s])) return 1;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // requests
+  function automatic void sr_give_up(input string why);
+    if (!sr_lost) $display("model: repair state no longer predicted from cycle %0d: %s", cycle, why);
+    if (!sr_lost) sr_why = why;
+    sr_lost = 1;
+    sr_given_up++;
+  endfunction
+
+  function automatic bit sr_gate_at(input longint y);
+    bit a;
+    bit u;
+    a = 0;
+    u = 0;
+    foreach (au_cyc[i]) if (au_cyc[i] <= y) a = au_val[i];
+    foreach (lk_cyc[i]) if (lk_cyc[i] <= y) u = lk_val[i];
+    return a && !u;
+  endfunction
+
+  // AUTO or the lock changed near cycle y, so a request of y may have been taken either way
+  function automatic bit sr_gate_amb(input longint y);
+    return sr_gate_at(y - 2) != sr_gate_at(y + 2) || sr_gate_at(y - 2) != sr_gate_at(y);
+  endfunction
+
+  function automatic bit sr_gate_now();
+    return r_repair_auto && !inj_unlocked;
+  endfunction
+
+  function automatic void sr_gate_note();
+    if (scrub_live && sr_gate_now()) sr_give_up("the patrol runs with automatic repair on");
+  endfunction
+
+  function automatic void sr_auto_written();
+    au_cyc.push_back(cycle + 1);
+    au_val.push_back(r_repair_auto);
+    if (au_cyc.size() > 16) begin
+      void'(au_cyc.pop_front());
+      void'(au_val.pop_front());
+    end
+    sr_gate_note();
+  endfunction
+
+  function automatic void sr_lock_note();
+    if (lk_val.size() != 0 && lk_val[lk_val.size()-1] == inj_unlocked) return;
+    lk_cyc.push_back(cycle + 1);
+    lk_val.push_back(inj_unlocked);
+    if (lk_cyc.size() > 16) begin
+      void'(lk_cyc.pop_front());
+      void'(lk_val.pop_front());
+    end
+    sr_gate_note();
+  endfunction
+
+  // a hard fault of the repeat list: an automatic request, checked in D + 5
+  function automatic void sr_hard(input el_item_t it);
+    sr_op_t o;
+    if (it.noreq) return;
+    o = '{default: 0};
+    o.kind = OP_REQ;
+    o.cyc = (it.key - 1) / 2 + 5;
+    o.rank = RK_REQ + (it.e.source & 7);
+    o.src = it.e.source & 7;
+    o.value = 32'(it.e.fold);
+    o.exact = (it.lo == it.key);
+    sr_push(o);
+  endfunction
+
+  // an event whose hard-fault check the model gave up may have made a request
+  function automatic void sr_event_given_up(input el_item_t it);
+    longint y;
+    if (it.noreq) return;
+    y = (it.key - 1) / 2 + 4;
+    if (sr_gate_at(y) || sr_gate_amb(y) || sr_gate_now())
+      sr_give_up("an event whose hard-fault check was given up while automatic repair was on");
+  endfunction
+
+  function automatic void sr_command(input logic [31:0] v);
+    sr_op_t  o;
+    sr_cmd_t c;
+    c.id = sr_cmd_seq++;
+    c.tc = cycle;
+    c.amb = 0;
+    sr_cmds.push_back(c);
+    o = '{default: 0};
+    o.kind = OP_REQ;
+    o.cyc = cycle + 2;
+    o.rank = RK_REQ + SR_LANES;
+    o.src = SR_LANES;
+    o.value = v & 32'h00ff_ffff;
+    o.exact = 1;
+    o.id = c.id;
+    sr_push(o);
+  endfunction
+
+  function automatic void sr_cmd_done(input longint id, input bit amb = 0);
+    foreach (sr_cmds[i]) begin
+      if (sr_cmds[i].id != id) continue;
+      if (amb) sr_cmds[i].amb = 1;
+      else sr_cmds.delete(i);
+      return;
+    end
+  endfunction
+
+  function automatic logic [63:0] sr_pair(input int code, input bit trig, input logic [31:0] fold);
+    return {8'h0, fold[23:0], 1'b1, 26'h0, trig, 4'(code)};
+  endfunction
+
+  // record a result; an optional one may or may not have happened
+  function automatic void sr_result(input logic [63:0] pr, input bit optional);
+    if (!optional) rs_pairs.delete();
+    foreach (rs_pairs[i]) if (rs_pairs[i] == pr) return;
+    rs_pairs.push_back(pr);
+  endfunction
+
+  // marks of the hard-fault list; an entry made after the result is not marked
+  function automatic void sr_mark(input logic [31:0] fold, input bit repaired, input longint at,
+                                  input bit optional);
+    for (int k = 0; k < hd_n; k++) begin
+      if (32'(hd_fold[k]) != fold) continue;
+      if (hd_made[k] > at + 1) continue;
+      if (hd_made[k] >= at - 1 || optional) hd_amb[k] = 1;
+      if (repaired) begin
+        hd_rep[k] = 1;
+        hd_ref[k] = 0;
+      end else hd_ref[k] = 1;
+    end
+  endfunction
+
+  function automatic void sr_refuse(input sr_op_t o, input int code, input bit optional = 0);
+    bit trig;
+    trig = (o.src == SR_LANES);
+    sr_result(sr_pair(code, trig, o.value), optional);
+    if (optional) begin
+      if (!st6) st6_may = 1;
+    end else begin
+      st6 = 1;
+      st6_may = 0;
+    end
+    status[6] = 1'b1;
+    if (code == RC_INSTALLED) sr_mark(o.value, 1, o.cyc, optional);
+    if (code == RC_NO_SPARE) sr_mark(o.value, 0, o.cyc, optional);
+    if (trig) sr_cmd_done(o.id, optional);
+    sr_refused++;
+  endfunction
+
+  function automatic void sr_check(input sr_op_t o);
+    bit cmd;
+    int b;
+    int r;
+    int hit;
+    int s;
+    cmd = (o.src == SR_LANES);
+    if (!cmd) begin
+      if (sr_gate_amb(o.cyc - 1)) begin
+        sr_give_up("AUTO or the injection lock changed as a hard fault came");
+        return;
+      end
+      if (!sr_gate_at(o.cyc - 1)) return;
+      if (!o.exact) begin
+        sr_give_up("an automatic request from an event of unknown cycle");
+        return;
+      end
+    end
+    sr_req_cyc.push_back(o.cyc);
+    if (sr_req_cyc.size() > 64) void'(sr_req_cyc.pop_front());
+    if (sr_lost) begin
+      if (cmd) sr_cmd_done(o.id);
+      return;
+    end
+    sr_reqs++;
+    if (cmd && (o.value >> M_FOLD_W) != 0) begin
+      sr_refuse(o, RC_OUTSIDE);
+      return;
+    end
+    b = int'(o.value) & (BANKS - 1);
+    r = int'(o.value >> BANK_W);
+    for (int k = 0; k < SPARE_ROWS; k++)
+    if (rc_inst[b][k] && rc_row[b][k] == r) begin
+      sr_refuse(o, RC_INSTALLED);
+      return;
+    end
+    hit = -1;
+    foreach (sr_pend[i]) if (sr_pend[i].bank == b && sr_pend[i].row == r) hit = i;
+    if (hit >= 0 || (sr_fl_v && sr_fl.bank == b && sr_fl.row == r)) begin
+      sr_pend_t e;
+      if (hit >= 0) e = sr_pend[hit];
+      else e = sr_fl;
+      // a command and an automatic request for one address within 8 cycles: either came first
+      if (o.cyc - e.acc <= SR_CMD_WINDOW && e.trig != cmd) begin
+        e.trig_amb = 1;
+        if (hit >= 0) sr_pend[hit] = e;
+        else sr_fl = e;
+        if (cmd) sr_refuse(o, RC_QUEUED, 1);
+        else begin
+          sr_op_t c;
+          c = o;
+          c.src = SR_LANES;
+          c.id = e.cmd;
+          c.cyc = e.acc;
+          sr_refuse(c, RC_QUEUED, 1);
+          sr_merged++;
+        end
+        return;
+      end
+      if (cmd) sr_refuse(o, RC_QUEUED);
+      else sr_merged++;
+      return;
+    end
+    s = -1;
+    for (int k = SPARE_ROWS - 1; k >= 0; k--) if (!rc_used[b][k]) s = k;
+    if (s < 0) begin
+      sr_refuse(o, RC_NO_SPARE);
+      return;
+    end
+    if (sr_pend.size() >= SR_PEND_N) begin
+      if (cmd) sr_refuse(o, RC_FULL);
+      else begin
+        if (rs_dropped < 16'hffff) rs_dropped++;
+        sr_drops++;
+      end
+      return;
+    end
+    rc_used[b][s] = 1;
+    rc_inst[b][s] = 0;
+    rc_row[b][s] = r;
+    begin
+      sr_pend_t e;
+      e.bank = b;
+      e.row = r;
+      e.spare = s;
+      e.trig = cmd;
+      e.trig_amb = 0;
+      e.acc = o.cyc;
+      e.cmd = cmd ? o.id : -1;
+      sr_pend.push_back(e);
+    end
+    sr_accepted++;
+    if (!inj_mon && !sr_nomon_told) begin
+      `SK_ERR(("model: a repair accepted in a build without the bank-access monitor, not predicted"));
+      sr_nomon_told = 1;
+    end
+  endfunction
+
+  function automatic void sr_take_handoff(input sr_op_t o);
+    int k;
+    if (sr_lost) return;
+    k = -1;
+    foreach (sr_pend[i]) if (k < 0 && sr_pend[i].bank == o.bank && sr_pend[i].row == o.row) k = i;
+    if (k < 0) begin
+      `SK_ERR(("model: repair of bank %0d row %0d handed to the engine in cycle %0d, none pending",
+               o.bank, o.row, o.cyc));
+      return;
+    end
+    if (sr_pend[k].spare != o.spare)
+      `SK_ERR(("model: repair of bank %0d row %0d handed off with spare %0d, reserved spare %0d",
+               o.bank, o.row, o.spare, sr_pend[k].spare));
+    for (int j = 0; j < k; j++)
+    if (sr_pend[j].bank == o.bank)
+      `SK_ERR(("model: repair of bank %0d row %0d handed off ahead of the older pending row %0d",
+               o.bank, o.row, sr_pend[j].row));
+    if (sr_fl_v)
+      `SK_ERR(("model: repair of bank %0d row %0d handed off while row %0d of bank %0d is in flight",
+               o.bank, o.row, sr_fl.row, sr_fl.bank));
+    sr_fl = sr_pend[k];
+    sr_fl_v = 1;
+    sr_pend.delete(k);
+  endfunction
+
+  function automatic void sr_retire(input sr_op_t o);
+    logic [31:0] fold;
+    bit first;
+    fold = (32'(o.row) << BANK_W) | 32'(o.bank);
+    if (sr_lost) begin
+      rc_inst[o.bank][o.spare] = 1;
+      return;
+    end
+    if (!sr_fl_v || sr_fl.bank != o.bank || sr_fl.row != o.row) begin
+      `SK_ERR(("model: repair of bank %0d row %0d retired in cycle %0d with no such repair in flight",
+               o.bank, o.row, o.cyc));
+      return;
+    end
+    if (sr_fl.spare != o.spare)
+      `SK_ERR(("model: repair of bank %0d row %0d installed in spare %0d, reserved spare %0d", o.bank,
+               o.row, o.spare, sr_fl.spare));
+    rc_inst[o.bank][sr_fl.spare] = 1;
+    first = 1;
+    for (int code = 1; code <= 3; code++) begin
+      if (!o.codes[code]) continue;
+      for (int t = 0; t < 2; t++) begin
+        if (t != sr_fl.trig && !sr_fl.trig_amb) continue;
+        sr_result(sr_pair(code, t, fold), !first);
+        first = 0;
+      end
+    end
+    sr_mark(fold, 1, o.cyc, 0);
+    if (sr_fl.cmd >= 0) sr_cmd_done(sr_fl.cmd);
+    sr_fl_v = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // registers
+  function automatic void sr_status_clear(input logic [1:0] bits);
+    sr_op_t o;
+    if (bits == 0) return;
+    if (bits[1]) status[7] = sr_map_bad();
+    o = '{default: 0};
+    o.kind = OP_CLEAR;
+    o.cyc = cycle;
+    o.rank = RK_CLEAR;
+    o.value = {29'h0, bits[1], 1'b0, bits[0]};
+    sr_push(o);
+  endfunction
+
+  function automatic void sr_dropped_clear();
+    sr_op_t o;
+    o = '{default: 0};
+    o.kind = OP_CLEAR;
+    o.cyc = cycle;
+    o.rank = RK_CLEAR;
+    o.value = 32'h2;
+    sr_push(o);
+  endfunction
+
+  // a read of a repair register, checked against every value of its window
+  function automatic void sr_read(input logic [11:0] a, input logic [31:0] v);
+    longint id;
+    sr_op_t o;
+    sr_rd_t r;
+    int     lead;
+    int     lag;
+    if (sr_lost && !sr_kept(a)) begin
+      sr_reads_skipped++;
+      return;
+    end
+    id = sr_rd_seq++;
+    r.addr = a;
+    r.got = v;
+    // the read shows its setup cycle, and the entry copy is up to 3 cycles behind
+    r.t = longint'(cycle) - 1;
+    sr_rds[id] = r;
+    begin
+      logic [31:0] none[$];
+      sr_allow[id] = none;
+    end
+    lead = (a >= 12'h400 || a == 12'h040) ? 6 : 3;
+    lag = (a == 12'h208) ? 3 : 1;
+    o = '{default: 0};
+    o.kind = OP_OPEN;
+    o.cyc = r.t - lead;
+    o.rank = RK_OPEN;
+    o.id = id;
+    sr_push(o);
+    o.kind = OP_CLOSE;
+    o.cyc = r.t + lag;
+    o.rank = RK_CLOSE;
+    sr_push(o);
+  endfunction
+
+  function automatic bit sr_cmd_must(input longint t);
+    foreach (sr_cmds[i]) if (sr_cmds[i].tc < t && !sr_cmds[i].amb) return 1;
+    return 0;
+  endfunction
+
+  // registers the model predicts without the requests
+  function automatic bit sr_kept(input logic [11:0] a);
+    return a == 12'h040 || a >= 12'h400;
+  endfunction
+
+  // a request in its check stages around t
+  function automatic bit sr_checking(input longint t);
+    foreach (sr_req_cyc[i]) if (sr_req_cyc[i] >= t - 1 && sr_req_cyc[i] <= t + 3) return 1;
+    foreach (sr_cmds[i]) if (sr_cmds[i].tc >= t - 3 && sr_cmds[i].tc <= t) return 1;
+    return 0;
+  endfunction
+
+  function automatic void sr_values(input logic [11:0] a, input longint t, ref logic [31:0] vals[$]);
+    logic [31:0] v;
+    case (a)
+      12'h040: begin
+        v = {24'h0, rv_bad, st6, 6'h0};
+        vals.push_back(v);
+        if (st6_may) vals.push_back(v | 32'h40);
+      end
+      12'h208: begin
+        bit must;
+        bit may;
+        v = (32'(sr_fl_v) << 8) | (32'(sr_pend.size()) << 4);
+        must = sr_pend.size() != 0 || sr_fl_v || sr_cmd_must(t);
+        may = must || sr_checking(t);
+        if (!must) vals.push_back(v);
+        if (may) vals.push_back(v | 32'h1);
+      end
+      12'h20c: foreach (rs_pairs[i]) vals.push_back(rs_pairs[i][31:0]);
+      12'h210: foreach (rs_pairs[i]) vals.push_back(rs_pairs[i][63:32]);
+      12'h214: vals.push_back({16'h0, 16'(rs_dropped)});
+      12'h220, 12'h224, 12'h228, 12'h22c: begin
+        int k;
+        k = (a - 12'h220) >> 2;
+        v = '0;
+        for (int i = 0; i < 8; i++) begin
+          int b;
+          int n;
+          b = 8 * k + i;
+          n = 0;
+          if (b < BANKS) for (int s = 0; s < SPARE_ROWS; s++) n += rc_used[b][s];
+          v[4*i+:4] = 4'(n);
+        end
+        vals.push_back(v);
+      end
+      default: begin
+        int idx;
+        int b;
+        int s;
+        idx = (a - 12'h400) >> 2;
+        b = idx / SPARE_ROWS;
+        s = idx % SPARE_ROWS;
+        vals.push_back({rv_valid[b][s], rv_par[b][s], 30'(rv_row[b][s])});
+      end
+    endcase
+  endfunction
+
+  function automatic void sr_add_values(input longint id);
+    logic [31:0] vals[$];
+    sr_values(sr_rds[id].addr, sr_rds[id].t, vals);
+    foreach (vals[i]) begin
+      bit dup;
+      dup = 0;
+      for (int j = 0; j < sr_allow[id].size(); j++) if (sr_allow[id][j] == vals[i]) dup = 1;
+      if (!dup) sr_allow[id].push_back(vals[i]);
+    end
+  endfunction
+
+  function automatic void sr_close(input longint id);
+    logic [31:0] mask;
+    bit          ok;
+    string       exp;
+    sr_add_values(id);
+    foreach (sr_open[i])
+    if (sr_open[i] == id) begin
+      sr_open.delete(i);
+      break;
+    end
+    mask = (sr_rds[id].addr == 12'h040) ? 32'hc0 : 32'hffffffff;
+    // the entries and REMAP_PARITY stay predicted when the requests are not
+    if (sr_lost) begin
+      if (sr_rds[id].addr == 12'h040) mask = 32'h80;
+      else if (!sr_kept(sr_rds[id].addr)) mask = 0;
+    end
+    if (mask == 0) sr_reads_skipped++;
+    else begin
+      ok = 0;
+      exp = "";
+      for (int i = 0; i < sr_allow[id].size(); i++) begin
+        if ((sr_allow[id][i] & mask) == (sr_rds[id].got & mask)) ok = 1;
+        exp = {exp, $sformatf(" 0x%08h", sr_allow[id][i] & mask)};
+      end
+      sr_reads_checked++;
+      if (!ok)
+        `SK_ERR(("model: apb read 0x%03h in cycle %0d returned 0x%08h, expected one of%s", sr_rds[id].addr,
+                 sr_rds[id].t + 1, sr_rds[id].got & mask, exp));
+    end
+    sr_rds.delete(id);
+    sr_allow.delete(id);
+  endfunction
+
+  // marks of hard-fault entry k are settled and known
+  function automatic bit sr_marks_known(input int k);
+    if (sr_lost || hd_amb[k] || so_rd.size() != 0) return 0;
+    foreach (sr_ops[i]) if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE) return 0;
+    return 1;
+  endfunction
+
+  function automatic void sr_note_unchecked(input logic [11:0] a);
+    sr_marks_skipped++;
+  endfunction
+
+  // REMAP_PARITY and alarm_cfg may still be on their way after an upset
+  function automatic bit sr_cfg_unsure();
+    return longint'(cycle) - sr_flip_cyc < 6;
+  endfunction
+
+  // REPAIR_REFUSED is booked behind the decodes that make requests
+  function automatic bit sr_irq_unsure();
+    if (sr_lost || st6_may || so_rd.size() != 0 || sr_cfg_unsure()) return 1;
+    foreach (sr_ops[i]) if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE) return 1;
+    return 0;
+  endfunction
+
+  function automatic void sr_report();
+    sr_flush();
+    $display(
+        "model: repair prediction: %0d requests checked (%0d accepted, %0d refused, %0d merged, %0d dropped), %0d repairs installed, %0d repair register reads checked, %0d not checked, %0d list marks not checked, %0d times given up%s",
+        sr_reqs, sr_accepted, sr_refused, sr_merged, sr_drops, sr_installs, sr_reads_checked,
+        sr_reads_skipped, sr_marks_skipped, sr_given_up, sr_lost ? {" after: ", sr_why} : "");
+    if (sr_given_up != 0)
+      $display("model: the repair state was given up %0d times; the repair unit's bound checker covered it",
+               sr_given_up);
+  endfunction
+
+endclass
+
+sk_model_repair_core sr_core = new();
+
+function automatic void sr_reset();
+  sr_core.sr_reset();
+endfunction
+
+function automatic int sr_spare_of(input longint w);
+  return sr_core.sr_spare_of(w);
+endfunction
+
+function automatic st_t sr_sync(input st_t s, input longint w, input bit keep_x = 0);
+  return sr_core.sr_sync(s, w, keep_x);
+endfunction
+
+function automatic st_t sr_macro_view(input st_t s, input longint w);
+  return sr_core.sr_macro_view(s, w);
+endfunction
+
+function automatic void sr_read_states(input longint w, input longint acc, output st_t seen[$]);
+  sr_core.sr_read_states(w, acc, seen);
+endfunction
+
+function automatic bit sr_read_spare(input longint w, input longint acc);
+  return sr_core.sr_read_spare(w, acc);
+endfunction
+
+function automatic void sr_read_done(input longint w);
+  sr_core.sr_read_done(w);
+endfunction
+
+function automatic void sr_macro_lost(input longint w, input longint ai, input int p);
+  sr_core.sr_macro_lost(w, ai, p);
+endfunction
+
+function automatic void sr_macro_store(input longint v, input logic [DATA_W-1:0] d,
+                                       input logic [M_FOLD_W-1:0] f);
+  sr_core.sr_macro_store(v, d, f);
+endfunction
+
+function automatic void sr_access(input longint w, input longint c, input bit we, input int s);
+  sr_core.sr_access(w, c, we, s);
+endfunction
+
+function automatic void sr_step();
+  sr_core.sr_step();
+endfunction
+
+function automatic void sr_hard(input el_item_t it);
+  sr_core.sr_hard(it);
+endfunction
+
+function automatic void sr_event_given_up(input el_item_t it);
+  sr_core.sr_event_given_up(it);
+endfunction
+
+function automatic void sr_command(input logic [31:0] v);
+  sr_core.sr_command(v);
+endfunction
+
+function automatic void sr_auto_written();
+  sr_core.sr_auto_written();
+endfunction
+
+function automatic void sr_lock_note();
+  sr_core.sr_lock_note();
+endfunction
+
+function automatic void sr_gate_note();
+  sr_core.sr_gate_note();
+endfunction
+
+function automatic void sr_status_clear(input logic [1:0] bits);
+  sr_core.sr_status_clear(bits);
+endfunction
+
+function automatic void sr_dropped_clear();
+  sr_core.sr_dropped_clear();
+endfunction
+
+function automatic void sr_read(input logic [11:0] a, input logic [31:0] v);
+  sr_core.sr_read(a, v);
+endfunction
+
+function automatic bit sr_marks_known(input int k);
+  return sr_core.sr_marks_known(k);
+endfunction
+
+function automatic void sr_note_unchecked(input logic [11:0] a);
+  sr_core.sr_note_unchecked(a);
+endfunction
+
+function automatic bit sr_cfg_unsure();
+  return sr_core.sr_cfg_unsure();
+endfunction
+
+function automatic bit sr_irq_unsure();
+  return sr_core.sr_irq_unsure();
+endfunction
+
+function automatic void sr_report();
+  sr_core.sr_report();
+endfunction
+
+function automatic void sr_flush();
+  sr_core.sr_flush();
+endfunction
+
+// testbench entry points
+function automatic void stick_stored(input longint w, input int pos, input bit v);
+  sr_core.sr_stick_bit(w, pos, v);
+endfunction
+
+function automatic void unstick_stored(input longint w, input int pos);
+  sr_core.sr_unstick(w, pos);
+endfunction
+
+function automatic logic [M_STORED_W-1:0] spare_stored_of(input int b, input int s);
+  return sr_core.sr_spare_stored(b, s);
+endfunction
+
+function automatic void flip_spare_stored(input int b, input int s, input int i);
+  sr_core.sr_flip_spare(b, s, i);
+endfunction
+
+function automatic void map_flip(input int b, input int s, input int field);
+  sr_core.sr_map_flip(b, s, field);
+endfunction
+
+function automatic bit map_valid(input int b, input int s);
+  return mp_valid[b][s];
+endfunction
+
+function automatic int map_row(input int b, input int s);
+  return mp_row[b][s];
+endfunction
+
+// the repair unit's monitor: a repair handed to the engine
+function automatic void mon_handoff(input longint c, input longint word, input int b, input int s);
+  sr_core.sr_handoff(c, word, b, s);
+endfunction

@@ -1,0 +1,511 @@
+// spare-row repair: automatic and command repairs, results, spares, retention, reset, registers
+
+class sk_tests_repair extends sk_tb_steps;
+
+// a word of bank b and row r with known data, written and settled
+task automatic rr_word(input int b, input int r, output longint w, output logic [DATA_W-1:0] d);
+  w = u_model.word_at(b, r);
+  d = rand_data();
+  write_word(0, 1, w, d);
+  quiesce();
+endtask
+
+task automatic rr_read_data(input int p, input longint w, input logic [DATA_W-1:0] d,
+                            input string what);
+  read_one(p, w);
+  n_checks++;
+  if (u_model.inj_rx_resp[p] !== 2'b00 || u_model.inj_rx_data[p] !== d)
+    `SK_ERR(("%s: word 0x%0h read resp %0d, expected OKAY with its data", what, w,
+             u_model.inj_rx_resp[p]));
+endtask
+
+task automatic rr_read_poison(input int p, input longint w, input string what);
+  read_one(p, w);
+  n_checks++;
+  if (u_model.inj_rx_resp[p] !== 2'b10 || u_model.inj_rx_poison[p] !== 1'b1)
+    `SK_ERR(("%s: word 0x%0h read resp %0d poison %0d, expected SLVERR with poison", what, w,
+             u_model.inj_rx_resp[p], u_model.inj_rx_poison[p]));
+endtask
+
+// A stuck data bit makes a corrected read, a rewrite and a second corrected read, which is a hard
+// fault and an automatic repair. The spare then serves clean reads, the bank's correctable count
+// stays, the patrol finds nothing there, and the stuck bit is still in the macro row.
+task automatic t_stuck_auto();
+  longint              w;
+  int                  b;
+  int                  r;
+  int                  i;
+  bit                  v;
+  logic [DATA_W-1:0]   d;
+  logic [31:0]         ce0;
+  logic [31:0]         ce1;
+  logic [31:0]         passes;
+  logic [STORED_W-1:0] ph;
+  start_all();
+  repair_auto(1);
+  apb_wr(REG_IRQ_ENABLE, 32'h4);
+  b = 3 % BANKS;
+  r = 17;
+  i = 45;
+  rr_word(b, r, w, d);
+  stick_data_bit(w, i);
+  v = ~d[i];
+  read_one(0, w);
+  check_log();
+  // a rewrite that the stuck bit spoils again
+  d = rand_data();
+  d[i] = ~v;
+  write_word(1 % PORTS, 2, w, d);
+  quiesce();
+  read_one(2 % PORTS, w);
+  repair_wait_idle();
+  repair_expect(RP_CORRECTED, RP_AUTO, fold_of_word(w), "repair_stuck_auto");
+  spares_expect(b, 1, "repair_stuck_auto");
+  remap_expect(b, 0, 1, r, "repair_stuck_auto");
+  reg_expect(REG_HARD_ENTRY0, 32'hffff_ffff, 32'hc000_0000 | fold_of_word(w),
+             "repair_stuck_auto: the hard-fault entry marked repaired");
+  check_spare(b, 0, "repair_stuck_auto");
+  check_log();
+  apb_rd(REG_CE_COUNT0 + 12'(4 * b), ce0);
+  for (int k = 0; k < 4; k++) rr_read_data(k % PORTS, w, d, "repair_stuck_auto: read of the spare");
+  d = rand_data();
+  d[i] = ~v;
+  write_word(0, 3, w, d);
+  quiesce();
+  rr_read_data(1 % PORTS, w, d, "repair_stuck_auto: read after a write of the spare");
+  check_stored(w, "repair_stuck_auto: macro row after a write");
+  check_spare(b, 0, "repair_stuck_auto: spare after a write");
+  // the patrol reads the spare
+  repair_auto(0);
+  scrub_start(PATROL_PERIOD_TGT);
+  scrub_wait_passes(1, 2 * PATROL_PERIOD_TGT * NWORDS, passes);
+  scrub_stop();
+  quiesce();
+  u_model.patrol_settle(1);
+  apb_rd(REG_CE_COUNT0 + 12'(4 * b), ce1);
+  n_checks++;
+  if (ce1 != ce0)
+    `SK_ERR(("repair_stuck_auto: CE_COUNT of bank %0d went from %0d to %0d after the repair", b,
+             ce0, ce1));
+  // still stuck in the macro
+  bd_peek(b, r, ph);
+  n_checks++;
+  if (ph[u_model.col_of(i)] !== v)
+    `SK_ERR(("repair_stuck_auto: the stuck bit of bank %0d row %0d no longer holds %0d", b, r, v));
+  check_stored(w, "repair_stuck_auto: macro row after the patrol");
+  repair_regs();
+  check_log();
+  summary = "a stuck bit repaired automatically after its hard fault: clean reads, no new correctable events, the patrol clean, the macro still stuck";
+endtask
+
+// Command repairs of a clean, a corrected, an uncorrectable and a poison word give codes 1, 2, 3
+// and 3, and a full write then replaces the poison.
+task automatic t_cmd_kinds();
+  longint            ws   [4];
+  logic [DATA_W-1:0] ds   [4];
+  int                codes[4];
+  start_all();
+  codes = '{RP_COPIED, RP_CORRECTED, RP_POISONED, RP_POISONED};
+  for (int k = 0; k < 4; k++) rr_word((2 * k + 1) % BANKS, 5 + k, ws[k], ds[k]);
+  flip_word_bit(ws[1], 77);
+  for (int n = 0; n <= ECC_T; n++) flip_word_bit(ws[2], 13 + 41 * n);
+  make_poison(ws[3]);
+  check_log();
+  for (int k = 0; k < 4; k++) begin
+    repair_cmd_word(ws[k]);
+    repair_wait_idle();
+    repair_expect(codes[k], RP_CMD, fold_of_word(ws[k]), $sformatf("repair_cmd_kinds word %0d", k));
+    remap_expect(u_model.bank_of(ws[k]), 0, 1, u_model.row_of(ws[k]), "repair_cmd_kinds");
+    check_spare(u_model.bank_of(ws[k]), 0, "repair_cmd_kinds");
+    check_stored(ws[k], "repair_cmd_kinds: macro row");
+  end
+  check_log();
+  rr_read_data(0, ws[0], ds[0], "repair_cmd_kinds: clean word");
+  rr_read_data(1 % PORTS, ws[1], ds[1], "repair_cmd_kinds: corrected word");
+  rr_read_poison(2 % PORTS, ws[2], "repair_cmd_kinds: uncorrectable word");
+  rr_read_poison(3 % PORTS, ws[3], "repair_cmd_kinds: poison word");
+  // a partial write keeps the poison, a full write replaces it
+  write_partial(0, 4, ws[3], rand_data(), STRB_W'(3));
+  quiesce();
+  rr_read_poison(1 % PORTS, ws[3], "repair_cmd_kinds: poison after a partial write");
+  for (int k = 2; k < 4; k++) begin
+    ds[k] = rand_data();
+    write_word(k % PORTS, 5, ws[k], ds[k]);
+  end
+  quiesce();
+  for (int k = 2; k < 4; k++) begin
+    rr_read_data((k + 1) % PORTS, ws[k], ds[k], "repair_cmd_kinds: full write over the poison");
+    check_spare(u_model.bank_of(ws[k]), 0, "repair_cmd_kinds: after the full write");
+  end
+  repair_regs();
+  check_log();
+  summary = "command repairs of clean, corrected, uncorrectable and poison words: codes 1, 2, 3, 3, poison replaced by a full write";
+endtask
+
+// SPARE_ROWS + 1 repairs in one bank, the last refused with code 7, STATUS.REPAIR_REFUSED and irq;
+// another bank still repairs, a repaired row is refused with code 5 and a row outside the build
+// with code 4.
+task automatic t_spares_exhaust();
+  int                b;
+  int                c;
+  longint            ws[$];
+  logic [DATA_W-1:0] ds[$];
+  longint            x;
+  logic [DATA_W-1:0] dx;
+  logic [31:0]       outside;
+  start_all();
+  apb_wr(REG_IRQ_ENABLE, 32'h40);
+  b = 6 % BANKS;
+  c = 11 % BANKS;
+  for (int k = 0; k <= SPARE_ROWS; k++) begin
+    longint w;
+    logic [DATA_W-1:0] d;
+    rr_word(b, 10 + 3 * k, w, d);
+    ws.push_back(w);
+    ds.push_back(d);
+    repair_cmd_word(w);
+    repair_wait_idle();
+    if (k < SPARE_ROWS) begin
+      repair_expect(RP_COPIED, RP_CMD, fold_of_word(w), "repair_spares_exhaust");
+      remap_expect(b, k, 1, 10 + 3 * k, "repair_spares_exhaust");
+    end else repair_expect(RP_NO_SPARE, RP_CMD, fold_of_word(w), "repair_spares_exhaust: no spare left");
+  end
+  spares_expect(b, SPARE_ROWS, "repair_spares_exhaust: every spare of the bank");
+  reg_expect(REG_STATUS, 32'h40, 32'h40, "repair_spares_exhaust: REPAIR_REFUSED");
+  repeat (4) @(posedge clk);
+  n_checks++;
+  if (irq !== 1'b1) `SK_ERR(("repair_spares_exhaust: irq low with REPAIR_REFUSED set and enabled"));
+  apb_wr(REG_STATUS, 32'h40);
+  repeat (4) @(posedge clk);
+  n_checks++;
+  if (irq !== 1'b0) `SK_ERR(("repair_spares_exhaust: irq high after REPAIR_REFUSED was cleared"));
+  // another bank
+  rr_word(c, 40, x, dx);
+  repair_cmd_word(x);
+  repair_wait_idle();
+  repair_expect(RP_COPIED, RP_CMD, fold_of_word(x), "repair_spares_exhaust: another bank");
+  spares_expect(c, 1, "repair_spares_exhaust: another bank");
+  // a repaired row again
+  repair_cmd_word(ws[1]);
+  repair_wait_idle();
+  repair_expect(RP_INSTALLED, RP_CMD, fold_of_word(ws[1]), "repair_spares_exhaust: repaired row again");
+  // outside the build, the top byte ignored
+  outside = (32'h1 << WORD_W) | 32'h5;
+  repair_cmd(outside | 32'hab00_0000);
+  repair_wait_idle();
+  repair_expect(RP_OUTSIDE, RP_CMD, outside, "repair_spares_exhaust: row outside the build");
+  reg_expect(REG_STATUS, 32'h40, 32'h40, "repair_spares_exhaust: REPAIR_REFUSED again");
+  for (int k = 0; k <= SPARE_ROWS; k++) rr_read_data(k % PORTS, ws[k], ds[k], "repair_spares_exhaust");
+  rr_read_data(0, x, dx, "repair_spares_exhaust");
+  apb_wr(REG_STATUS, 32'h40);
+  repair_regs();
+  check_log();
+  summary = $sformatf("%0d repairs in one bank, the last refused for want of a spare, then codes 5 and 4",
+                      SPARE_ROWS + 1);
+endtask
+
+// A command for a retained bank is pending, raises QACTIVE and completes after the exit. Exit
+// scrub and zero-fill passes over the remapped row then act on its spare.
+task automatic t_retained();
+  int                c;
+  int                r;
+  longint            w;
+  logic [DATA_W-1:0] d;
+  logic [31:0]       v;
+  c = 9 % BANKS;
+  r = 21;
+  start_all();
+  rr_word(c, r, w, d);
+  retain_bank(c);
+  repair_cmd_word(w);
+  repeat (12) @(posedge clk);
+  n_checks++;
+  if (q_active[c] !== 1'b1) `SK_ERR(("repair_retained: QACTIVE of bank %0d low with a repair pending", c));
+  reg_expect(REG_REPAIR_STATUS, 32'h1ff, 32'h011, "repair_retained: one pending, none in flight");
+  repeat (200) @(posedge clk);
+  n_checks++;
+  if (q_active[c] !== 1'b1 || q_acceptn[c] !== 1'b0)
+    `SK_ERR(("repair_retained: bank %0d left retention or dropped QACTIVE by itself", c));
+  reg_expect(REG_REPAIR_STATUS, 32'h1ff, 32'h011, "repair_retained: still pending");
+  exit_bank(c, 0);
+  repair_wait_idle();
+  repair_expect(RP_COPIED, RP_CMD, fold_of_word(w), "repair_retained: after the exit");
+  remap_expect(c, 0, 1, r, "repair_retained");
+  repeat (8) @(posedge clk);
+  n_checks++;
+  if (q_active[c] !== 1'b0) `SK_ERR(("repair_retained: QACTIVE of bank %0d high after the repair", c));
+  rr_read_data(0, w, d, "repair_retained: read of the spare");
+  // an exit scrub pass corrects the spare and writes the macro row as well
+  flip_spare_bit(c, 0, 17);
+  check_spare(c, 0, "repair_retained: spare with a flipped bit");
+  retain_bank(c);
+  exit_bank(c, 0);
+  check_spare(c, 0, "repair_retained: spare after the exit scrub pass");
+  check_stored(w, "repair_retained: macro row after the exit scrub pass");
+  rr_read_data(1 % PORTS, w, d, "repair_retained: read after the exit scrub pass");
+  check_log();
+  // a zero fill writes the zero word into the spare of the remapped row
+  retain_bank(c);
+  exit_bank(c, 1);
+  check_spare(c, 0, "repair_retained: spare after the zero fill");
+  check_spare(c, 1, "repair_retained: unused spare after the zero fill");
+  rr_read_data(2 % PORTS, w, '0, "repair_retained: read after the zero fill");
+  remap_expect(c, 0, 1, r, "repair_retained: entry kept by the zero fill");
+  apb_rd(REG_BANK_RUN, v);
+  repair_regs();
+  check_log();
+  summary = "a repair queued for a retained bank raises QACTIVE and completes after the exit; exit scrub and zero-fill passes over the remapped row";
+endtask
+
+// A block reset empties the map, the record and the results; the fill leaves poison of
+// {0, bank} in the spares, and a repair installed again reads zeros.
+task automatic t_reset();
+  longint            ws[2];
+  logic [DATA_W-1:0] ds[2];
+  int                bs[2];
+  int                rs[2];
+  bs = '{2 % BANKS, 7 % BANKS};
+  rs = '{9, 30};
+  start_all();
+  for (int k = 0; k < 2; k++) begin
+    rr_word(bs[k], rs[k], ws[k], ds[k]);
+    repair_cmd_word(ws[k]);
+    repair_wait_idle();
+    remap_expect(bs[k], 0, 1, rs[k], "repair_reset: before the reset");
+  end
+  reset_dut();
+  wait_running(all_banks());
+  repair_regs();
+  reg_expect(REG_REPAIR_RESULT, 32'hffff_ffff, 32'h0, "repair_reset: no result after reset");
+  reg_expect(REG_REPAIR_STATUS, 32'hffff_ffff, 32'h0, "repair_reset: idle after reset");
+  for (int k = 0; k < 2; k++) begin
+    remap_expect(bs[k], 0, 0, 0, "repair_reset: entry after the reset");
+    spares_expect(bs[k], 0, "repair_reset: no spare used after the reset");
+    for (int s = 0; s < SPARE_ROWS; s++) check_spare(bs[k], s, "repair_reset: poison after the fill");
+    rr_read_data(k % PORTS, ws[k], '0, "repair_reset: macro row after the fill");
+  end
+  repair_cmd_word(ws[0]);
+  repair_wait_idle();
+  repair_expect(RP_COPIED, RP_CMD, fold_of_word(ws[0]), "repair_reset: repair installed again");
+  remap_expect(bs[0], 0, 1, rs[0], "repair_reset: entry installed again");
+  rr_read_data(1 % PORTS, ws[0], '0, "repair_reset: repair installed again");
+  check_spare(bs[0], 0, "repair_reset: spare installed again");
+  repair_regs();
+  check_log();
+  summary = "a block reset with repairs installed empties the map; the fill's poison in every spare; a repair again reads zeros";
+endtask
+
+// reset values, strobes, privilege, lock and unmapped offsets of the repair registers
+task automatic t_regs();
+  logic [11:0] unmapped[$];
+  logic [11:0] ro      [$];
+  logic [31:0] v;
+  longint      w;
+  logic [DATA_W-1:0] d;
+  start_all();
+  repair_regs();
+  unmapped = '{12'h218, 12'h21c, 12'h230, 12'h2fc, 12'h3fc, 12'hffc};
+  if (BANKS * SPARE_ROWS < 1024) unmapped.push_back(12'(12'h400 + 4 * BANKS * SPARE_ROWS));
+  ro = '{REG_REPAIR_STATUS, REG_REPAIR_RESULT, REG_REPAIR_ADDR, REG_SPARES_USED0, REG_REMAP0};
+  foreach (unmapped[i]) begin
+    apb_wr(unmapped[i], $urandom());
+    apb_rd(unmapped[i], v);
+  end
+  foreach (ro[i]) begin
+    apb_wr(ro[i], $urandom());
+    apb_rd(ro[i], v);
+  end
+  // IRQ_ENABLE and STATUS are eight bits wide
+  apb_wr(REG_IRQ_ENABLE, 32'hffff_ffff);
+  apb_rd(REG_IRQ_ENABLE, v);
+  apb_wr(REG_IRQ_ENABLE, 32'h0);
+  apb_wr(REG_STATUS, 32'hff);
+  apb_rd(REG_STATUS, v);
+  // REPAIR_CTRL strobes and privilege
+  apb_wr(REG_REPAIR_CTRL, 32'hffff_ffff, 4'he);
+  apb_rd(REG_REPAIR_CTRL, v);
+  apb_wr(REG_REPAIR_CTRL, 32'h1, 4'hf, 3'b000);
+  apb_rd(REG_REPAIR_CTRL, v);
+  apb_wr(REG_REPAIR_CTRL, 32'hffff_ffff);
+  apb_rd(REG_REPAIR_CTRL, v);
+  apb_wr(REG_REPAIR_CTRL, 32'h0);
+  // REPAIR_CMD: refused unprivileged, nothing without a strobe, unselected bytes zero
+  rr_word(4 % BANKS, 3, w, d);
+  repair_cmd(fold_of_word(w), 4'hf, 3'b000);
+  repair_cmd(fold_of_word(w), 4'h0);
+  repeat (8) @(posedge clk);
+  apb_rd(REG_REPAIR_STATUS, v);
+  apb_rd(REG_REPAIR_RESULT, v);
+  repair_cmd(fold_of_word(w) | 32'hff00_0000, 4'h1);
+  repair_wait_idle();
+  repair_expect(RP_COPIED, RP_CMD, fold_of_word(w) & 32'hff, "repair_regs: low byte only");
+  repair_cmd(fold_of_word(w) | 32'hff00_0000);
+  repair_wait_idle();
+  repair_expect(RP_COPIED, RP_CMD, fold_of_word(w), "repair_regs: whole value, top byte ignored");
+  // REPAIR_DROPPED clears on any strobed write, refused unprivileged
+  apb_wr(REG_REPAIR_DROPPED, 32'h0, 4'h0);
+  apb_wr(REG_REPAIR_DROPPED, 32'h0, 4'hf, 3'b000);
+  apb_wr(REG_REPAIR_DROPPED, 32'hffff);
+  apb_rd(REG_REPAIR_DROPPED, v);
+  // the lock freezes REPAIR_CTRL but not REPAIR_CMD
+  apb_wr(REG_CTRL, 32'h1);
+  apb_wr(REG_REPAIR_CTRL, 32'h1);
+  apb_rd(REG_REPAIR_CTRL, v);
+  repair_cmd(fold_of_word(u_model.word_at(5 % BANKS, 7)));
+  repair_wait_idle();
+  apb_wr(REG_STATUS, 32'hc0);
+  repair_regs();
+  check_log();
+  summary = "repair registers: reset values, read-only and unmapped offsets, strobes, privilege and lock";
+endtask
+
+// Repairs at random times and addresses among random traffic with partial writes and
+// backpressure: commands on words of the traffic, stuck bits that turn into hard faults, and
+// later the patrol. Each stuck word is written by one port only, so that the model keeps the
+// order of its events and writes.
+task automatic t_random();
+  int     n;
+  int     rpct;
+  int     ppct;
+  int     ncmd;
+  longint region;
+  longint sw[4];
+  int     sbit[4];
+  bit     stop;
+  int     cmds;
+  if (!$value$plusargs("N=%d", n)) n = 200;
+  if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
+  if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
+  if (!$value$plusargs("CMDS=%d", ncmd)) ncmd = 3 * BANKS;
+  start_all();
+  repair_auto(1);
+  region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
+  // a stuck word in each port's region, away from its bursts
+  for (int p = 0; p < PORTS; p++) begin
+    logic [DATA_W-1:0] d;
+    sw[p] = ((p + 1) * region - 4096) / STRB_W + 32 * p + 3;
+    sbit[p] = $urandom_range(DATA_W - 1);
+    d = rand_data();
+    write_word(p, 1, sw[p], d);
+    quiesce();
+    stick_data_bit(sw[p], sbit[p]);
+  end
+  set_backpressure(85, rpct, rpct);
+  set_rand_knobs(15, ppct, 5);
+  stop = 0;
+  cmds = 0;
+  fork
+    // commands and register reads at random times
+    begin
+      while (!stop) begin
+        logic [31:0] v;
+        int          kind;
+        repeat ($urandom_range(30, 300)) @(posedge clk);
+        if (stop) break;
+        kind = $urandom_range(9);
+        if (kind < 6 && cmds < ncmd) begin
+          int p;
+          p = $urandom_range(PORTS - 1);
+          repair_cmd_word((p * region) / STRB_W + $urandom_range(region / STRB_W - 129));
+          cmds++;
+        end else if (kind < 7 && cmds < ncmd) begin
+          repair_cmd_word(sw[$urandom_range(PORTS - 1)]);
+          cmds++;
+        end else if (kind < 8) begin
+          repair_cmd(32'h1 << WORD_W);
+          cmds++;
+        end else begin
+          apb_rd(REG_REPAIR_STATUS, v);
+          apb_rd(REG_REPAIR_RESULT, v);
+          apb_rd(REG_REPAIR_ADDR, v);
+          apb_rd(REG_SPARES_USED0, v);
+          apb_rd(REG_STATUS, v);
+        end
+      end
+    end
+    begin
+      for (int p = 0; p < PORTS; p++) begin
+        fork
+          automatic int pp = p;
+          begin
+            for (int i = 0; i < n; i++) begin
+              int     id;
+              int     kind;
+              longint lo;
+              longint hi;
+              while (pending(pp) > 10) @(posedge clk);
+              id = $urandom_range((1 << ID_W) - 1);
+              lo = pp * region;
+              hi = (pp + 1) * region - 4096;
+              kind = $urandom_range(19);
+              // the stuck word: read, rewritten whole or in part by its own port
+              if (kind == 0) write_word(pp, id, sw[pp], rand_data());
+              else if (kind == 1) begin
+                logic [STRB_W-1:0] s;
+                s = '0;
+                while (s == '0 || s == '1) for (int k = 0; k < STRB_W; k++) s[k] = $urandom_range(1);
+                write_partial(pp, id, sw[pp], rand_data(), s);
+              end else if (kind <= 4) read_word(pp, id, sw[$urandom_range(PORTS - 1)]);
+              else if (kind <= 11) axi_rand_read(pp, id, lo, hi);
+              else axi_rand_write(pp, id, lo, hi);
+              if ($urandom_range(15) == 0) repeat ($urandom_range(40)) @(posedge clk);
+            end
+          end
+        join_none
+      end
+      wait fork;
+      stop = 1;
+    end
+  join
+  quiesce();
+  repair_wait_idle();
+  repair_regs();
+  check_log();
+  // the patrol with the same traffic, until every port has made its bursts again
+  scrub_start(PATROL_PERIOD_TGT, 4);
+  for (int p = 0; p < PORTS; p++) begin
+    fork
+      automatic int pp = p;
+      begin
+        for (int i = 0; i < n / 2; i++) begin
+          int id;
+          while (pending(pp) > 10) @(posedge clk);
+          id = $urandom_range((1 << ID_W) - 1);
+          if ($urandom_range(9) == 0) read_word(pp, id, sw[pp]);
+          else if ($urandom_range(1)) axi_rand_read(pp, id, pp * region, (pp + 1) * region - 4096);
+          else axi_rand_write(pp, id, pp * region, (pp + 1) * region - 4096);
+        end
+      end
+    join_none
+  end
+  wait fork;
+  quiesce();
+  scrub_stop();
+  quiesce();
+  repair_wait_idle();
+  repair_regs();
+  foreach (sw[p]) read_word(p, 1, sw[p]);
+  quiesce();
+  check_log();
+  unstick_all();
+  summary = $sformatf("%0d random bursts a port with %0d repair commands and %0d stuck words, r and b stalled %0d%%, %0d%% partial beats, then the patrol",
+                      n, cmds, PORTS, 100 - rpct, ppct);
+endtask
+
+task automatic t_dispatch_repair(input string name, inout bit found);
+  case (name)
+    "repair_stuck_auto": t_stuck_auto();
+    "repair_cmd_kinds": t_cmd_kinds();
+    "repair_spares_exhaust": t_spares_exhaust();
+    "repair_retained": t_retained();
+    "repair_reset": t_reset();
+    "repair_regs": t_regs();
+    "repair_random", "repair_random_full", "repair_random_w128", "repair_random_t3",
+        "repair_random_b4", "repair_random_b32", "repair_random_p1":
+    t_random();
+    default: return;
+  endcase
+  found = 1;
+endtask
+
+endclass
