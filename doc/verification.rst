@@ -49,6 +49,60 @@ test, and the error log's bound checker then checks the hard-fault registers alo
 with a line that gives the events checked against the list, the hard faults among them and the
 events given up, and says so when none was checked.
 
+Spare-row repair
+~~~~~~~~~~~~~~~~
+
+For every word it has seen, the model keeps the word as reads see it and, while the row has a
+valid remap entry, the macro row beside it. A write of a remapped row writes both, a stuck macro
+bit stays in the macro copy only, and a read through an address fault or after a lost entry gets
+the macro row. A spare that serves no row keeps its own content, which after reset is poison of
+fold {0, bank}. A spare read for a row whose word it does not hold is decoded as the outcome table
+gives it, and a read of it that returns OKAY fails the test.
+
+The crossbar monitor gives the engine's accesses with their tags, so the model sees the copy read
+and the install write of every repair. In the install cycle it turns every possible state of the
+word into the copy's result (the word as read, the corrected word, or poison over the raw data)
+and installs the entry. A port read accepted at the bank before the install write is checked
+against the states before it, and one accepted after against the states after. The copy read's
+event enters the error log in its decode cycle with the engine as source and no part in
+repeat-address detection, and the install write sets the rewritten flag in its own cycle. A
+monitor on the engine's repair intake gives the hand-off.
+
+The repair unit's bookkeeping (the checks of requests, the record of spares, the pending set, the
+repair in flight, the results, ``REPAIR_DROPPED``, the list marks and ``STATUS.REPAIR_REFUSED``)
+is kept as steps with cycles, taken in cycle order once no earlier step can still come. An
+automatic request from a hard fault decoded in cycle D is checked in D + 5 with ``AUTO`` and the
+injection lock as they stood in D + 4, a command written in access cycle T is checked in T + 2,
+a hand-off counts in its cycle and a retirement in the cycle after the install write. These are
+the microarchitecture's cycles, the model's reading of the specification's bounds. In one cycle
+the retirement comes first, then the requests by source with the command last. A command and an
+automatic request for one address checked within 8 cycles of each other are taken in either
+order: the repair's trigger may be either, and the command's code 6 and ``REPAIR_REFUSED`` may or
+may not be recorded.
+
+A read of a repair register is checked once every step of its window has been taken, against
+every value the register held from 3 cycles before the read's setup cycle (6 for ``REMAP`` and
+``STATUS``, whose entry copy and parity bit may lag) to 1 cycle after it (3 for
+``REPAIR_STATUS``). ``BUSY`` must read 1 while a repair is pending or in flight and after a
+command until its result, may read 1 near a request's check stages, and must read 0 otherwise.
+The ``REPAIRED`` and ``REFUSED`` marks of ``HARD_ADDR`` are checked where the list is settled and
+no repair step is outstanding, and an entry made within a cycle of a result may carry either mark.
+
+The model gives up the repair state for the rest of a test, or until a reset, where an automatic
+request may have come from a hard fault that it cannot place: an event whose repeat-address check
+it gave up, a hard fault of an event at an unknown cycle (a patrol or exit-pass read), the patrol
+running while ``AUTO`` is 1 and the injection unit is locked, or ``AUTO`` or the lock changing
+within two cycles of a request's first stage. It counts each such case. Every test prints the
+requests checked, the repairs installed, the repair register reads checked and not checked and
+the times the repair state was given up, and the repair unit's bound checker covers what the
+model gave up. The data and outcome of every read stay predicted, since installs are seen at the
+banks, and so do ``REMAP`` and ``REMAP_PARITY``. The model also leaves out the order of a hand-off
+and a request checked in the same cycle while the pending set is full, the macro copy of a
+remapped row after an address fault on its write (an entry lost there afterwards makes the
+counters unpredictable), an install into a spare whose row a lower entry already holds, and the
+copy read of a word of several possible states with different outcomes, after which the counters
+and captures are not predicted, as after a read that matches such states.
+
 Testbench
 ---------
 
@@ -60,6 +114,17 @@ methods as functions and does not inline them into one process. A test file
 build holds one configuration and one test group, as ``dv/tb/groups.list`` names them, and a file
 not named there is in the group ``all``. Tests are listed with their build, seed and plusargs in
 ``dv/tb/tests.list``, and the long runs in ``dv/tb/tests_long.list``.
+
+The repair steps of ``dv/tb/sk_tb_tasks.svh`` are ``repair_auto``, ``repair_cmd`` (a write of
+``REPAIR_CMD``), ``repair_wait_idle`` (``REPAIR_STATUS`` polled until ``BUSY`` reads 0),
+``repair_expect``, ``remap_expect``, ``spares_expect`` and ``repair_regs``, which reads every
+repair register for the model to check. ``stick_bit(w, col)`` makes physical column col of word
+w's macro row hold the opposite of its present value: the testbench puts the bit back just
+after the falling edge that follows any write that changed it, before the next access can sample
+the row, until ``unstick_all``. ``remap_flip(bank, spare, field)`` deposits a flipped valid bit (field
+``REMAP_VALID``) or row bit into a remap entry at a falling edge, with its parity unchanged, as an
+upset would. ``spare_peek``, ``flip_spare_bit`` and ``check_spare`` reach the spares through the
+backdoor of ``u_spare``. Each step also tells the model.
 
 Simulators
 ----------

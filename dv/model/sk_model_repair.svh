@@ -909,6 +909,7 @@ class sk_model_repair_core;
       // a command and an automatic request for one address within 8 cycles: either came first
       if (o.cyc - e.acc <= SR_CMD_WINDOW && e.trig != cmd) begin
         e.trig_amb = 1;
+        if (cmd) e.cmd = o.id;
         if (hit >= 0) sr_pend[hit] = e;
         else sr_fl = e;
         if (cmd) sr_refuse(o, RC_QUEUED, 1);
@@ -1203,7 +1204,8 @@ class sk_model_repair_core;
   // REPAIR_REFUSED is booked behind the decodes that make requests
   function automatic bit sr_irq_unsure();
     if (sr_lost || st6_may || so_rd.size() != 0 || sr_cfg_unsure()) return 1;
-    foreach (sr_ops[i]) if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE) return 1;
+    foreach (sr_ops[i])
+    if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE || sr_ops[i].kind == OP_CLEAR) return 1;
     return 0;
   endfunction
 

@@ -439,8 +439,9 @@ module tb #(
   endtask
 
   // ---------------------------------------------------------------------------------------------
-  // stuck macro bits: each is put back at the falling edge after any write changed it, before
-  // the next access can sample the row
+  // stuck macro bits: each is put back just after the falling edge that follows a write, before
+  // the next access can sample the row, and clear of the backdoor calls of tests that start at
+  // the edge
 
   int stk_bank[$];
   int stk_row [$];
@@ -450,6 +451,7 @@ module tb #(
 `ifndef SK_NO_BACKDOOR
   for (genvar b = 0; b < BANKS; b++) begin : g_stuck
     always @(negedge clk) begin
+      #1;
       for (int k = 0; k < stk_bank.size(); k++) begin
         if (stk_bank[k] == b) begin
           logic [STORED_W-1:0] word;

@@ -329,8 +329,9 @@ task automatic t_regs();
   apb_wr(REG_REPAIR_CTRL, 32'hffff_ffff);
   apb_rd(REG_REPAIR_CTRL, v);
   apb_wr(REG_REPAIR_CTRL, 32'h0);
-  // REPAIR_CMD: refused unprivileged, nothing without a strobe, unselected bytes zero
-  rr_word(4 % BANKS, 3, w, d);
+  // REPAIR_CMD: refused unprivileged, nothing without a strobe, unselected bytes zero; the low
+  // byte of row 19's fold address names another row
+  rr_word(4 % BANKS, 19, w, d);
   repair_cmd(fold_of_word(w), 4'hf, 3'b000);
   repair_cmd(fold_of_word(w), 4'h0);
   repeat (8) @(posedge clk);
@@ -359,43 +360,14 @@ task automatic t_regs();
   summary = "repair registers: reset values, read-only and unmapped offsets, strobes, privilege and lock";
 endtask
 
-// Repairs at random times and addresses among random traffic with partial writes and
-// backpressure: commands on words of the traffic, stuck bits that turn into hard faults, and
-// later the patrol. Each stuck word is written by one port only, so that the model keeps the
-// order of its events and writes.
-task automatic t_random();
-  int     n;
-  int     rpct;
-  int     ppct;
-  int     ncmd;
-  longint region;
-  longint sw[4];
-  int     sbit[4];
-  bit     stop;
-  int     cmds;
-  if (!$value$plusargs("N=%d", n)) n = 200;
-  if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
-  if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
-  if (!$value$plusargs("CMDS=%d", ncmd)) ncmd = 3 * BANKS;
-  start_all();
-  repair_auto(1);
-  region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
-  // a stuck word in each port's region, away from its bursts
-  for (int p = 0; p < PORTS; p++) begin
-    logic [DATA_W-1:0] d;
-    sw[p] = ((p + 1) * region - 4096) / STRB_W + 32 * p + 3;
-    sbit[p] = $urandom_range(DATA_W - 1);
-    d = rand_data();
-    write_word(p, 1, sw[p], d);
-    quiesce();
-    stick_data_bit(sw[p], sbit[p]);
-  end
-  set_backpressure(85, rpct, rpct);
-  set_rand_knobs(15, ppct, 5);
+// random traffic of every port in its own region: bursts with partial writes, the port's stuck
+// word read, rewritten whole or in part by its own port, and every stuck word read; commands
+// for words of the regions, for the stuck words and outside the build come at random times
+task automatic rr_traffic(input int n, input longint region, input longint sw[4], input int ncmd,
+                          inout int cmds);
+  bit stop;
   stop = 0;
-  cmds = 0;
   fork
-    // commands and register reads at random times
     begin
       while (!stop) begin
         logic [31:0] v;
@@ -403,12 +375,13 @@ task automatic t_random();
         repeat ($urandom_range(30, 300)) @(posedge clk);
         if (stop) break;
         kind = $urandom_range(9);
-        if (kind < 6 && cmds < ncmd) begin
+        if (cmds >= ncmd) kind = 9;
+        if (kind < 6) begin
           int p;
           p = $urandom_range(PORTS - 1);
           repair_cmd_word((p * region) / STRB_W + $urandom_range(region / STRB_W - 129));
           cmds++;
-        end else if (kind < 7 && cmds < ncmd) begin
+        end else if (kind < 7) begin
           repair_cmd_word(sw[$urandom_range(PORTS - 1)]);
           cmds++;
         end else if (kind < 8) begin
@@ -438,7 +411,6 @@ task automatic t_random();
               lo = pp * region;
               hi = (pp + 1) * region - 4096;
               kind = $urandom_range(19);
-              // the stuck word: read, rewritten whole or in part by its own port
               if (kind == 0) write_word(pp, id, sw[pp], rand_data());
               else if (kind == 1) begin
                 logic [STRB_W-1:0] s;
@@ -461,34 +433,57 @@ task automatic t_random();
   repair_wait_idle();
   repair_regs();
   check_log();
-  // the patrol with the same traffic, until every port has made its bursts again
-  scrub_start(PATROL_PERIOD_TGT, 4);
+endtask
+
+// Repairs at random times and addresses among random traffic with partial writes and
+// backpressure: commands, and stuck bits that become hard faults and automatic repairs. The
+// traffic runs three times, with automatic repair and no patrol, with the patrol and commands
+// only, and with both, where the model no longer places the patrol's hard faults and leaves the
+// repair state to the repair unit's bound checker. Each stuck word is written by one port only,
+// so that the model keeps the order of its events and writes.
+task automatic t_random();
+  int     n;
+  int     rpct;
+  int     ppct;
+  int     ncmd;
+  longint region;
+  longint sw[4];
+  int     cmds;
+  if (!$value$plusargs("N=%d", n)) n = 200;
+  if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
+  if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
+  if (!$value$plusargs("CMDS=%d", ncmd)) ncmd = 2 * BANKS;
+  start_all();
+  repair_auto(1);
+  region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
+  // a stuck word in the last page of each port's region, which its bursts leave alone
+  for (int p = 0; p < 4; p++) sw[p] = 0;
   for (int p = 0; p < PORTS; p++) begin
-    fork
-      automatic int pp = p;
-      begin
-        for (int i = 0; i < n / 2; i++) begin
-          int id;
-          while (pending(pp) > 10) @(posedge clk);
-          id = $urandom_range((1 << ID_W) - 1);
-          if ($urandom_range(9) == 0) read_word(pp, id, sw[pp]);
-          else if ($urandom_range(1)) axi_rand_read(pp, id, pp * region, (pp + 1) * region - 4096);
-          else axi_rand_write(pp, id, pp * region, (pp + 1) * region - 4096);
-        end
-      end
-    join_none
+    sw[p] = ((p + 1) * region - 4096) / STRB_W + 32 * p + 3;
+    write_word(p, 1, sw[p], rand_data());
+    quiesce();
+    stick_data_bit(sw[p], $urandom_range(DATA_W - 1));
   end
-  wait fork;
-  quiesce();
+  set_backpressure(85, rpct, rpct);
+  set_rand_knobs(15, ppct, 5);
+  cmds = 0;
+  rr_traffic(n, region, sw, ncmd / 2, cmds);
+  // the patrol, commands only
+  repair_auto(0);
+  scrub_start(PATROL_PERIOD_TGT, 4);
+  rr_traffic(n / 2, region, sw, ncmd, cmds);
+  // the patrol and automatic repair
+  repair_auto(1);
+  rr_traffic(n / 2, region, sw, ncmd, cmds);
   scrub_stop();
   quiesce();
   repair_wait_idle();
   repair_regs();
-  foreach (sw[p]) read_word(p, 1, sw[p]);
+  for (int p = 0; p < PORTS; p++) read_word(p, 1, sw[p]);
   quiesce();
   check_log();
   unstick_all();
-  summary = $sformatf("%0d random bursts a port with %0d repair commands and %0d stuck words, r and b stalled %0d%%, %0d%% partial beats, then the patrol",
+  summary = $sformatf("%0d random bursts a port in three rounds with %0d repair commands and %0d stuck words, r and b stalled %0d%%, %0d%% partial beats, the patrol in the last two",
                       n, cmds, PORTS, 100 - rpct, ppct);
 endtask
 
