@@ -18,6 +18,8 @@ module sk_errlog #(
     ev_fold,
     ev_syn,
     ev_inj,
+    ev_flip,
+    ev_norep,
     ev_scrub_late,
     el_wr_valid,
     el_wr_row,
@@ -25,6 +27,13 @@ module sk_errlog #(
     cfg_irq_enable,
     cfg_irq_spacing,
     cfg_mismatch,
+    map_perr,
+    rs_refused,
+    mk_valid,
+    mk_fold,
+    mk_repaired,
+    rq_valid,
+    rq_fold,
     el_status_w1c,
     el_status_w1c_mask,
     el_ce_clr,
@@ -54,6 +63,8 @@ module sk_errlog #(
     el_hard_ovf,
     el_hard_valid,
     el_hard_addr,
+    el_hard_repaired,
+    el_hard_refused,
     el_status,
     alarm_ce,
     alarm_ue,
@@ -68,6 +79,7 @@ module sk_errlog #(
   localparam INC_W = $clog2(LANES + 1);
   localparam RP_W = $clog2(REPEAT_N);
   localparam POS_W = HARD_W + 2;
+  localparam MK_N = LANES + 2;
   localparam [POS_W-1:0] HL_FULL = HARD_N;
   localparam [RG_COUNT_W-1:0] COUNT_MAX = {RG_COUNT_W{1'b1}};
 
@@ -80,6 +92,8 @@ module sk_errlog #(
   input [LANES*FOLD_W-1:0] ev_fold;
   input [LANES*SYN_W-1:0] ev_syn;
   input [LANES-1:0] ev_inj;
+  input [LANES-1:0] ev_flip;
+  input [LANES-1:0] ev_norep;
 
   // patrol overrun pulse
   input ev_scrub_late;
@@ -93,6 +107,15 @@ module sk_errlog #(
   input [ST_W-1:0] cfg_irq_enable;
   input [RG_SPACING_W-1:0] cfg_irq_spacing;
   input cfg_mismatch;
+
+  // repair side: remap parity, refusals, list marks, and the hard faults it takes as requests
+  input map_perr;
+  input rs_refused;
+  input [MK_N-1:0] mk_valid;
+  input [MK_N*FOLD_W-1:0] mk_fold;
+  input [MK_N-1:0] mk_repaired;
+  output [LANES-1:0] rq_valid;
+  output [LANES*FOLD_W-1:0] rq_fold;
 
   // register-side controls
   input el_status_w1c;
@@ -130,6 +153,8 @@ module sk_errlog #(
   output el_hard_ovf;
   output [HARD_N-1:0] el_hard_valid;
   output [HARD_N*FOLD_W-1:0] el_hard_addr;
+  output [HARD_N-1:0] el_hard_repaired;
+  output [HARD_N-1:0] el_hard_refused;
 
   // status, alarms and interrupt
   output [ST_W-1:0] el_status;
@@ -172,6 +197,8 @@ module sk_errlog #(
   reg     [    LANES*FOLD_W-1:0] el_fold_s1;
   reg     [     LANES*SYN_W-1:0] el_syn_s1;
   reg     [           LANES-1:0] el_inj_s1;
+  reg     [           LANES-1:0] el_flip_s1;
+  reg     [           LANES-1:0] el_norep_s1;
   reg                            el_late_s1;
   // The write flags equal the bank's macro write enable flops. They are kept apart, because
   // synthesis would merge them and load the macro enable net with the repeat-list compares.
@@ -239,6 +266,7 @@ module sk_errlog #(
   reg     [        REPEAT_N-1:0] rp_wr_match_s1;
   reg     [           LANES-1:0] rp_wr_prev_s1;
   reg     [           LANES-1:0] rp_cand_s2;
+  reg     [           LANES-1:0] rp_mark_s2;
   reg     [    LANES*FOLD_W-1:0] rp_fold_s2;
   reg     [  LANES*REPEAT_N-1:0] rp_ev_match_s2;
   reg     [     LANES*LANES-1:0] rp_ev_prev_s2;
@@ -256,6 +284,7 @@ module sk_errlog #(
   // hard faults, counted in stage 3, entered in the list in stage 4
   reg     [           LANES-1:0] hd_valid_s3;
   reg     [    LANES*FOLD_W-1:0] hd_fold_s3;
+  reg     [           LANES-1:0] hd_mark_s3;
   reg     [           INC_W-1:0] hd_inc_s3;
   reg     [      RG_COUNT_W-1:0] hd_count_q;
   reg     [           LANES-1:0] hl_cand_s3;
@@ -268,6 +297,10 @@ module sk_errlog #(
   reg                            hl_clr_s4;
   reg     [           LANES-1:0] hl_ins_q;
   reg     [          HARD_N-1:0] hl_valid_q;
+  reg     [          HARD_N-1:0] hl_repaired_q;
+  reg     [          HARD_N-1:0] hl_refused_q;
+  reg     [          HARD_N-1:0] hl_repaired_d;
+  reg     [          HARD_N-1:0] hl_refused_d;
   reg     [   HARD_N*FOLD_W-1:0] hl_addr_q;
   reg     [            HARD_W:0] hl_n_q;
   reg                            hl_ovf_q;
@@ -284,6 +317,7 @@ module sk_errlog #(
 
   // interrupt spacing
   wire    [            ST_W-1:0] el_status_d;
+  reg                            alarm_cfg_q;
   reg                            irq_q;
   reg                            irq_prev_q;
   reg     [    RG_SPACING_W-1:0] irq_space_q;
@@ -295,6 +329,7 @@ module sk_errlog #(
   integer                        b;
   integer                        k;
   integer                        v;
+  integer                        m;
 
   // stage 1 registers
   always @(posedge clk or negedge rst_n) begin
@@ -314,6 +349,8 @@ module sk_errlog #(
     el_fold_s1   <= ev_fold;
     el_syn_s1    <= ev_syn;
     el_inj_s1    <= ev_inj;
+    el_flip_s1   <= ev_flip;
+    el_norep_s1  <= ev_norep;
     el_wr_row_s1 <= el_wr_row;
   end
 
@@ -463,7 +500,8 @@ module sk_errlog #(
   // folds of the stage 2 events, whose entry the list does not show yet
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
-      rp_cand_s1[l] = el_valid_s1[l] && el_status_s1[l*RG_KIND_W+:RG_KIND_W] != DEC_POISON;
+      rp_cand_s1[l] = el_valid_s1[l] && el_status_s1[l*RG_KIND_W+:RG_KIND_W] != DEC_POISON &&
+          !el_norep_s1[l];
       for (k = 0; k < REPEAT_N; k = k + 1) begin
         rp_ev_match_s1[l*REPEAT_N+k] = rp_cand_s1[l] && rp_valid_q[k] &&
             el_fold_s1[l*FOLD_W+:FOLD_W] == rp_fold_q[k*FOLD_W+:FOLD_W];
@@ -506,8 +544,10 @@ module sk_errlog #(
     end
   end
 
+  // injection marks ride along to the hard faults, which take no repair request with them
   always @(posedge clk) begin
     rp_fold_s2 <= el_fold_s1;
+    rp_mark_s2 <= el_inj_s1 | el_flip_s1;
   end
 
   // Stage 2 decision. The slot entered in the previous cycle takes its matches from the compare
@@ -579,7 +619,11 @@ module sk_errlog #(
 
   always @(posedge clk) begin
     hd_fold_s3 <= rp_fold_s2;
+    hd_mark_s3 <= rp_mark_s2;
   end
+
+  assign rq_valid = hd_valid_s3 & ~hd_mark_s3;
+  assign rq_fold  = hd_fold_s3;
 
   always @* begin
     hd_inc_s3 = {INC_W{1'b0}};
@@ -656,15 +700,35 @@ module sk_errlog #(
     end
   end
 
+  // Repair results mark the entries that hold their fold, in result order, so a later result of
+  // the cycle decides the refused bit.
+  always @* begin
+    for (k = 0; k < HARD_N; k = k + 1) begin
+      hl_repaired_d[k] = hl_repaired_q[k];
+      hl_refused_d[k]  = hl_refused_q[k];
+      for (m = 0; m < MK_N; m = m + 1) begin
+        if (mk_valid[m] && hl_valid_q[k] &&
+            hl_addr_q[k*FOLD_W+:FOLD_W] == mk_fold[m*FOLD_W+:FOLD_W]) begin
+          hl_repaired_d[k] = hl_repaired_d[k] || mk_repaired[m];
+          hl_refused_d[k]  = !mk_repaired[m];
+        end
+      end
+    end
+  end
+
   // hard-fault list
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hl_valid_q <= {HARD_N{1'b0}};
-      hl_addr_q  <= {HARD_N * FOLD_W{1'b0}};
-      hl_n_q     <= {(HARD_W + 1) {1'b0}};
-      hl_ovf_q   <= 1'b0;
-      hl_ins_q   <= {LANES{1'b0}};
+      hl_valid_q    <= {HARD_N{1'b0}};
+      hl_addr_q     <= {HARD_N * FOLD_W{1'b0}};
+      hl_repaired_q <= {HARD_N{1'b0}};
+      hl_refused_q  <= {HARD_N{1'b0}};
+      hl_n_q        <= {(HARD_W + 1) {1'b0}};
+      hl_ovf_q      <= 1'b0;
+      hl_ins_q      <= {LANES{1'b0}};
     end else if (el_hard_list_clr) begin
+      hl_repaired_q <= {HARD_N{1'b0}};
+      hl_refused_q  <= {HARD_N{1'b0}};
       for (k = 0; k < HARD_N; k = k + 1) begin
         hl_valid_q[k]               <= hl_wr_s4[HARD_N+k];
         hl_addr_q[k*FOLD_W+:FOLD_W] <= hl_wr_addr_s4[(HARD_N+k)*FOLD_W+:FOLD_W];
@@ -677,6 +741,11 @@ module sk_errlog #(
         if (hl_wr_s4[k]) begin
           hl_valid_q[k]               <= 1'b1;
           hl_addr_q[k*FOLD_W+:FOLD_W] <= hl_wr_addr_s4[k*FOLD_W+:FOLD_W];
+          hl_repaired_q[k]            <= 1'b0;
+          hl_refused_q[k]             <= 1'b0;
+        end else begin
+          hl_repaired_q[k] <= hl_repaired_d[k];
+          hl_refused_q[k]  <= hl_refused_d[k];
         end
       end
       hl_n_q   <= hl_n_s4[HARD_W:0];
@@ -693,16 +762,21 @@ module sk_errlog #(
   assign el_status_set_s2[ST_CFG] = cfg_mismatch;
   assign el_status_set_s2[ST_OVF] = el_ovf_hit_s2;
   assign el_status_set_s2[ST_LATE] = el_late_s1;
+  assign el_status_set_s2[ST_REFUSED] = rs_refused;
+  assign el_status_set_s2[ST_REMAP] = map_perr;
 
   assign el_status_clr = el_status_w1c ? el_status_w1c_mask : {ST_W{1'b0}};
   assign el_status_d = (el_status_q & ~el_status_clr) | el_status_set_s2;
 
-  // status: a set in the same cycle wins over a write-one-to-clear
+  // status: a set in the same cycle wins over a write-one-to-clear; the configuration alarm
+  // holds while either of its two status bits is set
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       el_status_q <= {ST_W{1'b0}};
+      alarm_cfg_q <= 1'b0;
     end else begin
       el_status_q <= el_status_d;
+      alarm_cfg_q <= el_status_d[ST_CFG] || el_status_d[ST_REMAP];
     end
   end
 
@@ -712,7 +786,7 @@ module sk_errlog #(
   assign alarm_ce = el_status_q[ST_CE];
   assign alarm_ue = el_status_q[ST_UE];
   assign alarm_hard = el_status_q[ST_HARD];
-  assign alarm_cfg = el_status_q[ST_CFG];
+  assign alarm_cfg = alarm_cfg_q;
 
   // spacing counter, loaded in the cycle after irq falls
   assign irq_fell = irq_prev_q && !irq_q;
@@ -736,27 +810,29 @@ module sk_errlog #(
     end
   end
 
-  assign irq             = irq_q;
-  assign el_hard_count   = hd_count_q;
-  assign el_hard_n       = hl_n_q;
-  assign el_hard_ovf     = hl_ovf_q;
-  assign el_hard_valid   = hl_valid_q;
-  assign el_hard_addr    = hl_addr_q;
+  assign irq              = irq_q;
+  assign el_hard_count    = hd_count_q;
+  assign el_hard_n        = hl_n_q;
+  assign el_hard_ovf      = hl_ovf_q;
+  assign el_hard_valid    = hl_valid_q;
+  assign el_hard_addr     = hl_addr_q;
+  assign el_hard_repaired = hl_repaired_q;
+  assign el_hard_refused  = hl_refused_q;
 
-  assign el_status       = el_status_q;
-  assign el_ce_count     = el_ce_count_q;
-  assign el_ue_count     = el_ue_count_q;
-  assign el_addr_count   = el_addr_count_q;
-  assign el_poison_count = el_poison_count_q;
-  assign el_first_valid  = el_first_valid_q;
-  assign el_first_kind   = el_first_kind_q;
-  assign el_first_src    = el_first_src_q;
-  assign el_first_addr   = el_first_addr_q;
-  assign el_first_syn    = el_first_syn_q;
-  assign el_last_valid   = el_last_valid_q;
-  assign el_last_kind    = el_last_kind_q;
-  assign el_last_src     = el_last_src_q;
-  assign el_last_addr    = el_last_addr_q;
-  assign el_last_syn     = el_last_syn_q;
+  assign el_status        = el_status_q;
+  assign el_ce_count      = el_ce_count_q;
+  assign el_ue_count      = el_ue_count_q;
+  assign el_addr_count    = el_addr_count_q;
+  assign el_poison_count  = el_poison_count_q;
+  assign el_first_valid   = el_first_valid_q;
+  assign el_first_kind    = el_first_kind_q;
+  assign el_first_src     = el_first_src_q;
+  assign el_first_addr    = el_first_addr_q;
+  assign el_first_syn     = el_first_syn_q;
+  assign el_last_valid    = el_last_valid_q;
+  assign el_last_kind     = el_last_kind_q;
+  assign el_last_src      = el_last_src_q;
+  assign el_last_addr     = el_last_addr_q;
+  assign el_last_syn      = el_last_syn_q;
 
 endmodule

@@ -16,12 +16,22 @@ module sk_errlog_chk #(
     ev_valid,
     ev_status,
     ev_fold,
+    ev_inj,
+    ev_flip,
+    ev_norep,
     el_wr_valid,
     el_wr_row,
     cfg_ce_thresh,
     cfg_irq_enable,
     cfg_irq_spacing,
     cfg_mismatch,
+    map_perr,
+    rs_refused,
+    mk_valid,
+    mk_fold,
+    mk_repaired,
+    rq_valid,
+    rq_fold,
     el_status_w1c,
     el_status_w1c_mask,
     el_ce_clr,
@@ -31,6 +41,7 @@ module sk_errlog_chk #(
     el_first_clr,
     el_last_clr,
     el_hard_clr,
+    el_hard_list_clr,
     el_ce_count,
     el_ue_count,
     el_addr_count,
@@ -45,6 +56,8 @@ module sk_errlog_chk #(
     el_hard_n,
     el_hard_valid,
     el_hard_addr,
+    el_hard_repaired,
+    el_hard_refused,
     el_status,
     el_status_set,
     alarm_ce,
@@ -58,6 +71,7 @@ module sk_errlog_chk #(
   `include "sk_regs_map.vh"
 
   localparam CNT_W = 4;
+  localparam MK_N = LANES + 2;
   localparam [RG_COUNT_W-1:0] COUNT_MAX = {RG_COUNT_W{1'b1}};
 
   input clk;
@@ -65,12 +79,22 @@ module sk_errlog_chk #(
   input [LANES-1:0] ev_valid;
   input [LANES*RG_KIND_W-1:0] ev_status;
   input [LANES*FOLD_W-1:0] ev_fold;
+  input [LANES-1:0] ev_inj;
+  input [LANES-1:0] ev_flip;
+  input [LANES-1:0] ev_norep;
   input [BANKS-1:0] el_wr_valid;
   input [BANKS*ROW_W-1:0] el_wr_row;
   input [RG_THRESH_W-1:0] cfg_ce_thresh;
   input [ST_W-1:0] cfg_irq_enable;
   input [RG_SPACING_W-1:0] cfg_irq_spacing;
   input cfg_mismatch;
+  input map_perr;
+  input rs_refused;
+  input [MK_N-1:0] mk_valid;
+  input [MK_N*FOLD_W-1:0] mk_fold;
+  input [MK_N-1:0] mk_repaired;
+  input [LANES-1:0] rq_valid;
+  input [LANES*FOLD_W-1:0] rq_fold;
   input el_status_w1c;
   input [ST_W-1:0] el_status_w1c_mask;
   input [BANKS-1:0] el_ce_clr;
@@ -80,6 +104,7 @@ module sk_errlog_chk #(
   input el_first_clr;
   input el_last_clr;
   input el_hard_clr;
+  input el_hard_list_clr;
   input [BANKS*RG_COUNT_W-1:0] el_ce_count;
   input [RG_COUNT_W-1:0] el_ue_count;
   input [RG_COUNT_W-1:0] el_addr_count;
@@ -94,6 +119,8 @@ module sk_errlog_chk #(
   input [HARD_W:0] el_hard_n;
   input [HARD_N-1:0] el_hard_valid;
   input [HARD_N*FOLD_W-1:0] el_hard_addr;
+  input [HARD_N-1:0] el_hard_repaired;
+  input [HARD_N-1:0] el_hard_refused;
   input [ST_W-1:0] el_status;
   input [ST_W-1:0] el_status_set;
   input alarm_ce;
@@ -142,6 +169,7 @@ module sk_errlog_chk #(
     else if (up_q != 3'd7) up_q <= up_q + 3'd1;
   end
   wire hist2 = up_q >= 3'd3;
+  wire hist3 = up_q >= 3'd4;
   wire hist4 = up_q >= 3'd5;
 
   // reference repeat list, taken at the decode cycle with that cycle's writes first
@@ -150,6 +178,9 @@ module sk_errlog_chk #(
   int ref_ptr_q;
   int ref_enter;
   logic [CNT_W-1:0] n_hard;
+  logic [CNT_W-1:0] n_req;
+  logic [LANES*FOLD_W-1:0] req_fold;
+  logic [LANES-1:0] req_lane;
   always_comb begin
     ref_flag = ref_flag_q;
     for (int k = 0; k < REPEAT_N; k++) begin
@@ -162,15 +193,26 @@ module sk_errlog_chk #(
     ref_used  = '0;
     ref_enter = -1;
     n_hard    = '0;
+    n_req     = '0;
+    req_lane  = '0;
+    req_fold  = ev_fold;
     for (int l = 0; l < LANES; l++) begin
-      if (ev_valid[l] && ev_status[l*RG_KIND_W+:RG_KIND_W] != DEC_POISON) begin
+      // a repair's copy read takes no part
+      if (ev_valid[l] && ev_status[l*RG_KIND_W+:RG_KIND_W] != DEC_POISON && !ev_norep[l]) begin
         bit hit;
         hit = 0;
         for (int k = 0; k < REPEAT_N; k++) begin
           if (ref_valid_q[k] && ref_fold_q[k] == ev_fold[l*FOLD_W+:FOLD_W]) begin
             hit = 1;
             ref_used[k] = 1'b1;
-            if (ref_flag[k]) n_hard++;
+            if (ref_flag[k]) begin
+              n_hard++;
+              // a hard fault of an injected or flipped read makes no repair request
+              if (!ev_inj[l] && !ev_flip[l]) begin
+                n_req++;
+                req_lane[l] = 1'b1;
+              end
+            end
           end
         end
         if (!hit && ref_enter < 0) ref_enter = l;
@@ -313,6 +355,17 @@ module sk_errlog_chk #(
       $past(el_hard_clr) ? '0 : $past(el_hard_count), $past(n_hard, 4)
   ));
 
+  // repair requests: the unmarked hard faults, in the cycle they are counted, on their lanes
+  a_rq_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) hist3 |-> rq_valid == $past(req_lane, 3));
+  for (genvar gq = 0; gq < LANES; gq++) begin : g_rq
+    a_rq_fold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rq_valid[gq] |-> rq_fold[gq*FOLD_W+:FOLD_W] == $past(
+        req_fold[gq*FOLD_W+:FOLD_W], 3
+    ));
+  end
+
   // hard-fault list: filled from entry 0, no address twice, the count matches
   logic list_dup;
   logic list_holes;
@@ -336,7 +389,51 @@ module sk_errlog_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) el_hard_n == $countones(el_hard_valid));
   a_alarm_map :
   assert property (@(posedge clk) disable iff (!rst_n)
-    {alarm_cfg, alarm_hard, alarm_ue, alarm_ce} == el_status[ST_CFG:ST_CE]);
+    {alarm_cfg, alarm_hard, alarm_ue, alarm_ce} ==
+      {el_status[ST_CFG] || el_status[ST_REMAP], el_status[ST_HARD:ST_CE]});
+
+  // repair status bits: a refusal and a remap parity error
+  a_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_refused |=> el_status[ST_REFUSED]);
+  a_remap_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_perr |=> el_status[ST_REMAP] && alarm_cfg);
+
+  // list marks: a result marks the valid entries holding its fold, in result order; a new entry
+  // starts unmarked and a clear empties the marks
+  logic [HARD_N-1:0] mark_rep;
+  logic [HARD_N-1:0] mark_ref;
+  always_comb begin
+    mark_rep = el_hard_repaired;
+    mark_ref = el_hard_refused;
+    for (int k = 0; k < HARD_N; k++) begin
+      for (int m = 0; m < MK_N; m++) begin
+        if (mk_valid[m] && el_hard_valid[k] &&
+            mk_fold[m*FOLD_W+:FOLD_W] == el_hard_addr[k*FOLD_W+:FOLD_W]) begin
+          if (mk_repaired[m]) begin
+            mark_rep[k] = 1'b1;
+            mark_ref[k] = 1'b0;
+          end else begin
+            mark_ref[k] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar gk = 0; gk < HARD_N; gk++) begin : g_mark
+    a_mark :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      el_hard_valid[gk] && !el_hard_list_clr |=>
+        el_hard_repaired[gk] == $past(
+        mark_rep[gk]
+    ) && el_hard_refused[gk] == $past(
+        mark_ref[gk]
+    ));
+    a_mark_new :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !el_hard_valid[gk] || el_hard_list_clr |=> !el_hard_repaired[gk] && !el_hard_refused[gk]);
+  end
 
   // irq follows the enabled status bits, rises only while the spacing counter is zero, and is
   // held low no longer than the spacing
@@ -407,12 +504,22 @@ bind sk_errlog sk_errlog_chk #(
     .ev_valid          (ev_valid),
     .ev_status         (ev_status),
     .ev_fold           (ev_fold),
+    .ev_inj            (ev_inj),
+    .ev_flip           (ev_flip),
+    .ev_norep          (ev_norep),
     .el_wr_valid       (el_wr_valid),
     .el_wr_row         (el_wr_row),
     .cfg_ce_thresh     (cfg_ce_thresh),
     .cfg_irq_enable    (cfg_irq_enable),
     .cfg_irq_spacing   (cfg_irq_spacing),
     .cfg_mismatch      (cfg_mismatch),
+    .map_perr          (map_perr),
+    .rs_refused        (rs_refused),
+    .mk_valid          (mk_valid),
+    .mk_fold           (mk_fold),
+    .mk_repaired       (mk_repaired),
+    .rq_valid          (rq_valid),
+    .rq_fold           (rq_fold),
     .el_status_w1c     (el_status_w1c),
     .el_status_w1c_mask(el_status_w1c_mask),
     .el_ce_clr         (el_ce_clr),
@@ -422,6 +529,7 @@ bind sk_errlog sk_errlog_chk #(
     .el_first_clr      (el_first_clr),
     .el_last_clr       (el_last_clr),
     .el_hard_clr       (el_hard_clr),
+    .el_hard_list_clr  (el_hard_list_clr),
     .el_ce_count       (el_ce_count),
     .el_ue_count       (el_ue_count),
     .el_addr_count     (el_addr_count),
@@ -436,6 +544,8 @@ bind sk_errlog sk_errlog_chk #(
     .el_hard_n         (el_hard_n),
     .el_hard_valid     (el_hard_valid),
     .el_hard_addr      (el_hard_addr),
+    .el_hard_repaired  (el_hard_repaired),
+    .el_hard_refused   (el_hard_refused),
     .el_status         (el_status),
     .el_status_set     (el_status_set_s2),
     .alarm_ce          (alarm_ce),
