@@ -1,15 +1,16 @@
 module sk_regs #(
-    parameter DATA_W = 256,
-    parameter ECC_T  = 2,
-    parameter GF_M   = 9,
-    parameter BANKS  = 16,
-    parameter ROWS   = 33554432 / (BANKS * DATA_W),
-    parameter PORTS  = 4,
+    parameter DATA_W     = 256,
+    parameter ECC_T      = 2,
+    parameter GF_M       = 9,
+    parameter BANKS      = 16,
+    parameter ROWS       = 33554432 / (BANKS * DATA_W),
+    parameter PORTS      = 4,
     // top parameter set, not every one is used here
     /* verilator lint_off UNUSEDPARAM */
-    parameter ID_W   = 6,
-    parameter ADDR_W = 32
+    parameter ID_W       = 6,
+    parameter ADDR_W     = 32,
     /* verilator lint_on UNUSEDPARAM */
+    parameter SPARE_ROWS = 4
 ) (
     clk,
     rst_n,
@@ -31,6 +32,7 @@ module sk_regs #(
     cfg_irq_spacing,
     cfg_irq_enable,
     cfg_scrub_enable,
+    cfg_repair_auto,
     cfg_mismatch,
     bank_run,
     bank_retained,
@@ -78,16 +80,34 @@ module sk_regs #(
     el_hard_ovf,
     el_hard_valid,
     el_hard_addr,
+    el_hard_repaired,
+    el_hard_refused,
     el_status,
     alarm_ce,
     alarm_ue,
     alarm_hard,
     alarm_cfg,
-    irq
+    irq,
+    cmd_valid,
+    cmd_fold,
+    rs_valid,
+    rs_code,
+    rs_trigger,
+    rs_fold,
+    rs_busy,
+    rs_pend_n,
+    rs_inflight,
+    rs_dropped,
+    rs_dropped_clr,
+    rs_spares_used,
+    rs_map_valid,
+    rs_map_row,
+    rs_map_par
 );
 
   `include "sk_params.vh"
   `include "sk_regs_map.vh"
+  `include "sk_spare.vh"
 
   localparam WEIGHT_BITS = NREQ * RG_WEIGHT_W;
   // build parameters always fit their GEOMETRY fields
@@ -97,6 +117,12 @@ module sk_regs #(
   localparam [3:0] GEO_PORTS = PORTS;
   localparam [7:0] GEO_BANKS = BANKS;
   /* verilator lint_on WIDTHTRUNC */
+
+  // SPARES_USED holds 8 banks of 4 bits a word, REMAP a window of 256 words
+  localparam USED_W = 4;
+  localparam USED_N = 4;
+  localparam USED_BANKS = 8 * USED_N;
+  localparam RG_MAP_IDX_W = 8;
 
   input clk;
   input rst_n;
@@ -125,6 +151,7 @@ module sk_regs #(
   output [RG_SPACING_W-1:0] cfg_irq_spacing;
   output [ST_W-1:0] cfg_irq_enable;
   output cfg_scrub_enable;
+  output cfg_repair_auto;
   output cfg_mismatch;
 
   // bank and patrol state
@@ -180,12 +207,31 @@ module sk_regs #(
   input el_hard_ovf;
   input [HARD_N-1:0] el_hard_valid;
   input [HARD_N*FOLD_W-1:0] el_hard_addr;
+  input [HARD_N-1:0] el_hard_repaired;
+  input [HARD_N-1:0] el_hard_refused;
   input [ST_W-1:0] el_status;
   input alarm_ce;
   input alarm_ue;
   input alarm_hard;
   input alarm_cfg;
   input irq;
+
+  // spare-row repair: command, results, counts and the registered copy of the remap entries
+  output cmd_valid;
+  output [RP_FOLD_W-1:0] cmd_fold;
+  input rs_valid;
+  input [RP_CODE_W-1:0] rs_code;
+  input rs_trigger;
+  input [FOLD_W-1:0] rs_fold;
+  input rs_busy;
+  input [REPAIR_PEND_W:0] rs_pend_n;
+  input rs_inflight;
+  input [RG_COUNT_W-1:0] rs_dropped;
+  output rs_dropped_clr;
+  input [BANKS*USED_W-1:0] rs_spares_used;
+  input [MAP_N-1:0] rs_map_valid;
+  input [MAP_N*ROW_W-1:0] rs_map_row;
+  input [MAP_N-1:0] rs_map_par;
 
   // register classes of one offset
   localparam CL_NONE = 2'd0;
@@ -194,7 +240,7 @@ module sk_regs #(
   localparam CL_CFG = 2'd3;
 
   // control write selects
-  localparam CS_N = 9;
+  localparam CS_N = 11;
   localparam CS_STATUS = 0;
   localparam CS_UE = 1;
   localparam CS_ADDR = 2;
@@ -204,6 +250,8 @@ module sk_regs #(
   localparam CS_HARD = 6;
   localparam CS_HARD_CLR = 7;
   localparam CS_INJ = 8;
+  localparam CS_REPAIR_CMD = 9;
+  localparam CS_DROPPED = 10;
 
   wire [RG_IDX_W-1:0] rg_idx;
   wire rg_capture;
@@ -220,6 +268,8 @@ module sk_regs #(
   wire rg_hard_hit;
   wire [HARD_W-1:0] rg_hard_idx;
   wire rg_inj_hit;
+  wire rg_map_hit;
+  wire [RG_MAP_IDX_W-1:0] rg_map_idx;
   wire rg_err;
 
   // registered decode, used in the access phase
@@ -241,6 +291,7 @@ module sk_regs #(
   reg [RG_SPACING_W-1:0] rg_spacing_q;
   reg [ST_W-1:0] rg_irq_en_q;
   reg rg_scrub_en_q;
+  reg rg_repair_auto_q;
 
   // register views and byte merges
   reg [RG_WEIGHT_VIEW_W-1:0] rg_weight_view;
@@ -259,6 +310,9 @@ module sk_regs #(
   reg [RG_DATA_W-1:0] rg_in_pass_view;
   reg [RG_DATA_W-1:0] rg_pos_view;
   reg [RG_DATA_W-1:0] rg_hard_view;
+  reg [RG_DATA_W-1:0] rg_repair_addr_view;
+  reg [USED_BANKS*USED_W-1:0] rg_used_view;
+  reg [RG_DATA_W-1:0] rg_map_view;
   // reserved bits above each field are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   reg [RG_WEIGHT_VIEW_W-1:0] rg_weight_next;
@@ -270,6 +324,7 @@ module sk_regs #(
   wire [RG_DATA_W-1:0] rg_exit_next;
   wire [RG_DATA_W-1:0] rg_spacing_next;
   wire [RG_DATA_W-1:0] rg_irq_en_next;
+  wire [RG_DATA_W-1:0] rg_cmd_value;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CFG_N-1:0] rg_cfg_we;
 
@@ -283,10 +338,12 @@ module sk_regs #(
   wire [RG_SPACING_W-1:0] sh_irq_spacing;
   wire [ST_W-1:0] sh_irq_enable;
   wire sh_scrub_enable;
+  wire sh_repair_auto;
   wire rg_differ;
   reg rg_mismatch_q;
 
   integer r;
+  integer e;
 
   // apb phases
   assign rg_idx = apb_paddr[11:2];
@@ -306,6 +363,11 @@ module sk_regs #(
       ij_rd_map;
   assign ij_rd_addr = rg_idx[IJ_IDX_W-1:0];
 
+  // REMAP[b][s] at 0x400 + 4(b SPARE_ROWS + s), entries above the build unmapped
+  assign rg_map_hit = (rg_idx[RG_IDX_W-1:RG_MAP_IDX_W] == RG_REMAP[RG_IDX_W-1:RG_MAP_IDX_W]) &&
+      ({24'd0, rg_idx[RG_MAP_IDX_W-1:0]} < MAP_N);
+  assign rg_map_idx = rg_idx[RG_MAP_IDX_W-1:0];
+
   // views of stored fields as 32-bit registers
   always @* begin
     rg_weight_view = {RG_WEIGHT_VIEW_W{1'b0}};
@@ -324,6 +386,8 @@ module sk_regs #(
     rg_in_pass_view = {RG_DATA_W{1'b0}};
     rg_pos_view = {RG_DATA_W{1'b0}};
     rg_hard_view = {RG_DATA_W{1'b0}};
+    rg_repair_addr_view = {RG_DATA_W{1'b0}};
+    rg_used_view = {USED_BANKS * USED_W{1'b0}};
     rg_weight_view[WEIGHT_BITS-1:0] = rg_weight_q;
     rg_thresh_view[RG_THRESH_W-1:0] = rg_thresh_q;
     rg_period_view[RG_PERIOD_W-1:0] = rg_period_q;
@@ -341,7 +405,23 @@ module sk_regs #(
     rg_pos_view[WORD_W-1:0] = sc_pos;
     rg_pos_view[31] = sc_on;
     rg_hard_view[FOLD_W-1:0] = el_hard_addr[rg_hard_idx*FOLD_W+:FOLD_W];
+    rg_hard_view[29] = el_hard_refused[rg_hard_idx];
+    rg_hard_view[30] = el_hard_repaired[rg_hard_idx];
     rg_hard_view[31] = el_hard_valid[rg_hard_idx];
+    rg_repair_addr_view[FOLD_W-1:0] = rs_fold;
+    rg_used_view[BANKS*USED_W-1:0] = rs_spares_used;
+  end
+
+  // remap entry read mux, from the registered copy
+  always @* begin
+    rg_map_view = {RG_DATA_W{1'b0}};
+    for (e = 0; e < MAP_N; e = e + 1) begin
+      if (rg_map_idx == e[RG_MAP_IDX_W-1:0]) begin
+        rg_map_view[ROW_W-1:0] = rs_map_row[e*ROW_W+:ROW_W];
+        rg_map_view[30] = rs_map_par[e];
+        rg_map_view[31] = rs_map_valid[e];
+      end
+    end
   end
 
   // offset decode and read data
@@ -487,6 +567,50 @@ module sk_regs #(
         rg_class = CL_RO;
         rg_rdata = {el_last_valid, 23'd0, el_last_src, 1'b0, el_last_kind};
       end
+      RG_REPAIR_CTRL: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_REPAIR] = 1'b1;
+        rg_rdata[0] = rg_repair_auto_q;
+      end
+      RG_REPAIR_CMD: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_REPAIR_CMD] = 1'b1;
+      end
+      RG_REPAIR_STATUS: begin
+        rg_class = CL_RO;
+        rg_rdata[0] = rs_busy;
+        rg_rdata[7:4] = rs_pend_n;
+        rg_rdata[8] = rs_inflight;
+      end
+      RG_REPAIR_RESULT: begin
+        rg_class = CL_RO;
+        rg_rdata = {rs_valid, 26'd0, rs_trigger, rs_code};
+      end
+      RG_REPAIR_ADDR: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_repair_addr_view;
+      end
+      RG_REPAIR_DROPPED: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_DROPPED] = 1'b1;
+        rg_rdata[RG_COUNT_W-1:0] = rs_dropped;
+      end
+      RG_SPARES_USED: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_used_view[0*RG_DATA_W+:RG_DATA_W];
+      end
+      RG_SPARES_USED + 10'd1: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_used_view[1*RG_DATA_W+:RG_DATA_W];
+      end
+      RG_SPARES_USED + 10'd2: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_used_view[2*RG_DATA_W+:RG_DATA_W];
+      end
+      RG_SPARES_USED + 10'd3: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_used_view[3*RG_DATA_W+:RG_DATA_W];
+      end
       RG_BANK_RUN: begin
         rg_class = CL_RO;
         rg_rdata = rg_bank_run_view;
@@ -511,6 +635,9 @@ module sk_regs #(
           rg_class = ij_rd_ro ? CL_RO : CL_CTL;
           rg_ctl_sel[CS_INJ] = !ij_rd_ro;
           rg_rdata = ij_rd_data;
+        end else if (rg_map_hit) begin
+          rg_class = CL_RO;
+          rg_rdata = rg_map_view;
         end
       end
     endcase
@@ -579,6 +706,7 @@ module sk_regs #(
       rg_spacing_q <= RG_SPACING_RST;
       rg_irq_en_q  <= {ST_W{1'b0}};
       rg_scrub_en_q <= 1'b0;
+      rg_repair_auto_q <= 1'b0;
     end else begin
       if (rg_cfg_we[CFG_CTRL] && apb_pstrb[0] && apb_pwdata[0]) rg_lock_q <= 1'b1;
       if (rg_cfg_we[CFG_THRESH]) rg_thresh_q <= rg_thresh_next[RG_THRESH_W-1:0];
@@ -588,6 +716,7 @@ module sk_regs #(
       if (rg_cfg_we[CFG_SPACING]) rg_spacing_q <= rg_spacing_next[RG_SPACING_W-1:0];
       if (rg_cfg_we[CFG_IRQ_EN]) rg_irq_en_q <= rg_irq_en_next[ST_W-1:0];
       if (rg_cfg_we[CFG_SCRUB] && apb_pstrb[0]) rg_scrub_en_q <= apb_pwdata[0];
+      if (rg_cfg_we[CFG_REPAIR] && apb_pstrb[0]) rg_repair_auto_q <= apb_pwdata[0];
     end
   end
 
@@ -626,7 +755,8 @@ module sk_regs #(
       .sh_exit_mode    (sh_exit_mode),
       .sh_irq_spacing  (sh_irq_spacing),
       .sh_irq_enable   (sh_irq_enable),
-      .sh_scrub_enable (sh_scrub_enable)
+      .sh_scrub_enable (sh_scrub_enable),
+      .sh_repair_auto  (sh_repair_auto)
   );
 
   // copies compared every cycle
@@ -634,7 +764,7 @@ module sk_regs #(
       (rg_thresh_q != sh_ce_thresh) || (rg_period_q != sh_scrub_period) ||
       (rg_backlog_q != sh_scrub_backlog) || (rg_exit_q != sh_exit_mode) ||
       (rg_spacing_q != sh_irq_spacing) || (rg_irq_en_q != sh_irq_enable) ||
-      (rg_scrub_en_q != sh_scrub_enable);
+      (rg_scrub_en_q != sh_scrub_enable) || (rg_repair_auto_q != sh_repair_auto);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -653,6 +783,7 @@ module sk_regs #(
   assign cfg_irq_spacing = rg_spacing_q;
   assign cfg_irq_enable = rg_irq_en_q;
   assign cfg_scrub_enable = rg_scrub_en_q;
+  assign cfg_repair_auto = rg_repair_auto_q;
 
   // error log controls, in the access phase of an accepted write
   assign el_status_w1c = rg_write && rg_ctl_sel_q[CS_STATUS] && apb_pstrb[0];
@@ -664,6 +795,12 @@ module sk_regs #(
   assign el_last_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[1];
   assign el_hard_clr = rg_write && rg_ctl_sel_q[CS_HARD] && (|apb_pstrb);
   assign el_hard_list_clr = rg_write && rg_ctl_sel_q[CS_HARD_CLR] && apb_pstrb[0] && apb_pwdata[0];
+
+  // repair command, unselected bytes zero, and the dropped count's clear
+  assign rg_cmd_value = rg_merge({RG_DATA_W{1'b0}}, apb_pwdata, apb_pstrb);
+  assign cmd_valid = rg_write && rg_ctl_sel_q[CS_REPAIR_CMD] && (|apb_pstrb);
+  assign cmd_fold = rg_cmd_value[RP_FOLD_W-1:0];
+  assign rs_dropped_clr = rg_write && rg_ctl_sel_q[CS_DROPPED] && (|apb_pstrb);
 
   // injection window: every completed write drives its unlock sequence
   assign ij_apb_wr = rg_access && apb_pwrite;

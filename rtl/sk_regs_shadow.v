@@ -29,7 +29,8 @@ module sk_regs_shadow #(
     sh_exit_mode,
     sh_irq_spacing,
     sh_irq_enable,
-    sh_scrub_enable
+    sh_scrub_enable,
+    sh_repair_auto
 );
 
   `include "sk_params.vh"
@@ -53,6 +54,7 @@ module sk_regs_shadow #(
   output [RG_SPACING_W-1:0] sh_irq_spacing;
   output [ST_W-1:0] sh_irq_enable;
   output sh_scrub_enable;
+  output sh_repair_auto;
 
   localparam WEIGHT_BITS = NREQ * RG_WEIGHT_W;
 
@@ -65,6 +67,7 @@ module sk_regs_shadow #(
   (* keep = "true" *)reg     [    RG_SPACING_W-1:0] sh_spacing_q;
   (* keep = "true" *)reg     [            ST_W-1:0] sh_irq_en_q;
   (* keep = "true" *)reg                            sh_scrub_en_q;
+  (* keep = "true" *)reg                            sh_repair_auto_q;
 
   reg     [RG_WEIGHT_VIEW_W-1:0] sh_weight_view;
   // reserved bits above each field are dropped
@@ -135,6 +138,7 @@ module sk_regs_shadow #(
       sh_spacing_q <= RG_SPACING_RST;
       sh_irq_en_q  <= {ST_W{1'b0}};
       sh_scrub_en_q <= 1'b0;
+      sh_repair_auto_q <= 1'b0;
     end else begin
       if (sh_cfg_we[CFG_CTRL] && sh_wstrb[0] && sh_wdata[0]) sh_lock_q <= 1'b1;
       if (sh_cfg_we[CFG_THRESH]) sh_thresh_q <= sh_thresh_next[RG_THRESH_W-1:0];
@@ -144,6 +148,7 @@ module sk_regs_shadow #(
       if (sh_cfg_we[CFG_SPACING]) sh_spacing_q <= sh_spacing_next[RG_SPACING_W-1:0];
       if (sh_cfg_we[CFG_IRQ_EN]) sh_irq_en_q <= sh_irq_en_next[ST_W-1:0];
       if (sh_cfg_we[CFG_SCRUB] && sh_wstrb[0]) sh_scrub_en_q <= sh_wdata[0];
+      if (sh_cfg_we[CFG_REPAIR] && sh_wstrb[0]) sh_repair_auto_q <= sh_wdata[0];
     end
   end
 
@@ -166,5 +171,6 @@ module sk_regs_shadow #(
   assign sh_irq_spacing   = sh_spacing_q;
   assign sh_irq_enable    = sh_irq_en_q;
   assign sh_scrub_enable  = sh_scrub_en_q;
+  assign sh_repair_auto   = sh_repair_auto_q;
 
 endmodule

@@ -1,15 +1,16 @@
 module sk_regs_chk #(
-    parameter DATA_W = 256,
-    parameter ECC_T  = 2,
-    parameter GF_M   = 9,
-    parameter BANKS  = 16,
-    parameter ROWS   = 33554432 / (BANKS * DATA_W),
-    parameter PORTS  = 4,
+    parameter DATA_W     = 256,
+    parameter ECC_T      = 2,
+    parameter GF_M       = 9,
+    parameter BANKS      = 16,
+    parameter ROWS       = 33554432 / (BANKS * DATA_W),
+    parameter PORTS      = 4,
     // top parameter set, not every one is used here
     /* verilator lint_off UNUSEDPARAM */
-    parameter ID_W   = 6,
-    parameter ADDR_W = 32
+    parameter ID_W       = 6,
+    parameter ADDR_W     = 32,
     /* verilator lint_on UNUSEDPARAM */
+    parameter SPARE_ROWS = 4
 ) (
     clk,
     rst_n,
@@ -32,14 +33,18 @@ module sk_regs_chk #(
     el_ue_clr,
     el_first_clr,
     el_last_clr,
-    ij_unlocked
+    ij_unlocked,
+    cmd_valid,
+    cmd_fold,
+    rs_dropped_clr
 );
 
   `include "sk_params.vh"
   `include "sk_regs_map.vh"
+  `include "sk_spare.vh"
 
   localparam CFG_ALL_W = 1 + NREQ * RG_WEIGHT_W + RG_THRESH_W + RG_PERIOD_W + RG_BACKLOG_W +
-      BANKS + RG_SPACING_W + ST_W + 1;
+      BANKS + RG_SPACING_W + ST_W + 1 + 1;
 
   input clk;
   input rst_n;
@@ -63,14 +68,19 @@ module sk_regs_chk #(
   input el_first_clr;
   input el_last_clr;
   input ij_unlocked;
+  input cmd_valid;
+  input [RP_FOLD_W-1:0] cmd_fold;
+  input rs_dropped_clr;
 
   // the register map as the interface specification gives it
   wire [RG_IDX_W-1:0] idx = apb_paddr[11:2];
-  wire is_cfg = idx == RG_CTRL || (idx >= RG_WRR_WEIGHT0 && idx <= RG_IRQ_ENABLE);
+  wire is_cfg = idx == RG_CTRL || (idx >= RG_WRR_WEIGHT0 && idx <= RG_IRQ_ENABLE) ||
+      idx == RG_REPAIR_CTRL;
   wire is_inj_ro = idx >= RG_INJ_BASE + IJ_STATUS && idx <= RG_INJ_BASE + IJ_LAST;
   wire is_inj_rw = idx >= RG_INJ_BASE && idx < RG_INJ_BASE + IJ_STATUS;
   wire is_ctl = idx == RG_STATUS || (idx >= RG_UE_COUNT && idx <= RG_POISON_COUNT) ||
-      idx == RG_CAPTURE_CLEAR || (idx >= RG_CE_COUNT && idx < RG_CE_COUNT + BANKS) || is_inj_rw;
+      idx == RG_CAPTURE_CLEAR || (idx >= RG_CE_COUNT && idx < RG_CE_COUNT + BANKS) || is_inj_rw ||
+      idx == RG_REPAIR_CMD || idx == RG_REPAIR_DROPPED;
   wire is_ro = idx == RG_ID || idx == RG_GEOMETRY || idx == RG_ALARM ||
       (idx >= RG_FIRST_ADDR && idx <= RG_FIRST_INFO) ||
       (idx >= RG_LAST_ADDR && idx <= RG_LAST_INFO) || idx == RG_BANK_RUN || is_inj_ro;
@@ -78,7 +88,9 @@ module sk_regs_chk #(
   wire is_ctl_hard = idx == RG_HARD_COUNT || idx == RG_HARD_CLEAR;
   wire is_ro_state = (idx >= RG_SCRUB_PASSES && idx <= RG_SCRUB_POS) || idx == RG_HARD_INFO ||
       (idx >= RG_HARD_ADDR && idx < RG_HARD_ADDR + HARD_N) || idx == RG_BANK_RETAINED ||
-      idx == RG_BANK_PASS;
+      idx == RG_BANK_PASS || (idx >= RG_REPAIR_STATUS && idx <= RG_REPAIR_ADDR) ||
+      (idx >= RG_SPARES_USED && idx < RG_SPARES_USED + 4) ||
+      (idx >= RG_REMAP && idx < RG_REMAP + MAP_N);
   wire mapped = is_cfg || is_ctl || is_ro || is_cfg_patrol || is_ctl_hard || is_ro_state;
   logic unlocked_setup_q;
   wire refused = !mapped || (apb_pwrite && is_cfg && cfg_lock) ||
@@ -161,6 +173,16 @@ module sk_regs_chk #(
   a_ue_clr :
   assert property (@(posedge clk) disable iff (!rst_n)
     el_ue_clr == (write_done && idx == RG_UE_COUNT && apb_pstrb != 0));
+  a_repair_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid == (write_done && idx == RG_REPAIR_CMD && apb_pstrb != 0));
+  a_repair_cmd_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid |-> cmd_fold == (apb_pwdata[RP_FOLD_W-1:0] &
+      {{8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}}));
+  a_dropped_clr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_dropped_clr == (write_done && idx == RG_REPAIR_DROPPED && apb_pstrb != 0));
   a_capture_clr :
   assert property (@(posedge clk) disable iff (!rst_n)
     {el_last_clr, el_first_clr} ==
@@ -169,14 +191,15 @@ module sk_regs_chk #(
 endmodule
 
 bind sk_regs sk_regs_chk #(
-    .DATA_W(DATA_W),
-    .ECC_T (ECC_T),
-    .GF_M  (GF_M),
-    .BANKS (BANKS),
-    .ROWS  (ROWS),
-    .PORTS (PORTS),
-    .ID_W  (ID_W),
-    .ADDR_W(ADDR_W)
+    .DATA_W    (DATA_W),
+    .ECC_T     (ECC_T),
+    .GF_M      (GF_M),
+    .BANKS     (BANKS),
+    .ROWS      (ROWS),
+    .PORTS     (PORTS),
+    .ID_W      (ID_W),
+    .ADDR_W    (ADDR_W),
+    .SPARE_ROWS(SPARE_ROWS)
 ) u_sk_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -200,7 +223,8 @@ bind sk_regs sk_regs_chk #(
       rg_exit_q,
       rg_spacing_q,
       rg_irq_en_q,
-      rg_scrub_en_q
+      rg_scrub_en_q,
+      rg_repair_auto_q
     }),
     .cfg_differ(rg_differ),
     .cfg_mismatch(cfg_mismatch),
@@ -209,5 +233,8 @@ bind sk_regs sk_regs_chk #(
     .el_ue_clr(el_ue_clr),
     .el_first_clr(el_first_clr),
     .el_last_clr(el_last_clr),
-    .ij_unlocked(ij_unlocked)
+    .ij_unlocked(ij_unlocked),
+    .cmd_valid(cmd_valid),
+    .cmd_fold(cmd_fold),
+    .rs_dropped_clr(rs_dropped_clr)
 );
