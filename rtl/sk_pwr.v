@@ -71,8 +71,10 @@ module sk_pwr #(
   localparam [ST_W-1:0] ST_EXIT = 4'd7;
   localparam [ST_W-1:0] ST_EXIT_DENY = 4'd8;
 
-  // drain length
-  localparam DRAIN_CYCLES = DEC_LAT + 8;
+  // Drain length. A read accepted at the bank in the second drain cycle, the last one a
+  // registered grant allows, reaches the error log DEC_LAT + 4 cycles later, and a repair request
+  // it makes is pending 6 cycles after that, in the last drain cycle, where the deny test sees it.
+  localparam DRAIN_CYCLES = DEC_LAT + 12;
   localparam DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_CYCLES - 1;
   // count of the drain cycle before the address hold
