@@ -431,8 +431,8 @@ drain cycle, so no accepted burst escapes the deny test. The hold drops with the
 request is withdrawn.
 
 ``pwr_waiting`` of bank b is the OR, at the top, of bit b of every stream's ``win_pend``, of
-``haz_bank_busy``, of every stream's queued-bank vector (``rd_queued``, ``wr_queued``) and of
-``inj_valid`` decoded by ``inj_bank``. The
+``haz_bank_busy``, of every stream's queued-bank vector (``rd_queued``, ``wr_queued``), of
+``inj_valid`` decoded by ``inj_bank`` and of bit b of ``sk_repair``'s ``rp_bank_pend``. The
 queued-bank vector of a stream comes from ``sk_axi_banks``, which keeps one slot for each burst
 accepted and not yet sequenced, ``AQ_DEPTH + 1`` slots in acceptance order (the queue and the
 sequencer together hold at most that many). A slot is taken at the handshake and freed in the
@@ -489,7 +489,7 @@ bank, so every bank fills in parallel, and ends each pass with ``pwr_fill_done``
      - in
      - 1
      - work waits for the bank: a window or RMW entry, a word in a write encoder stage, a queued
-       burst or a stored fault offered to the RMW intake
+       burst, a stored fault offered to the RMW intake, or a pending or in-flight repair
    * - ``pwr_haz_busy``
      - in
      - 1

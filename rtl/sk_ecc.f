@@ -26,6 +26,7 @@ sk_rob_skid.v
 sk_rob.v
 sk_inject.v
 sk_rmw.v
+sk_repair.v
 sk_errlog.v
 sk_regs_shadow.v
 sk_regs.v

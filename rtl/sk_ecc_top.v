@@ -1,12 +1,13 @@
 module sk_ecc_top #(
-    parameter DATA_W = 256,
-    parameter ECC_T  = 2,
-    parameter GF_M   = 9,
-    parameter BANKS  = 16,
-    parameter ROWS   = 33554432 / (BANKS * DATA_W),
-    parameter PORTS  = 4,
-    parameter ID_W   = 6,
-    parameter ADDR_W = 32
+    parameter DATA_W     = 256,
+    parameter ECC_T      = 2,
+    parameter GF_M       = 9,
+    parameter BANKS      = 16,
+    parameter ROWS       = 33554432 / (BANKS * DATA_W),
+    parameter PORTS      = 4,
+    parameter ID_W       = 6,
+    parameter ADDR_W     = 32,
+    parameter SPARE_ROWS = 4
 ) (
     input clk,
     input rst_n,
@@ -84,6 +85,12 @@ module sk_ecc_top #(
 
   `include "sk_params.vh"
   `include "sk_hash.vh"
+  `include "sk_regs_map.vh"
+  `include "sk_spare.vh"
+
+  // repair results that mark the hard-fault list (retirement, lanes, command), spares in use
+  localparam MK_N = LANES + 2;
+  localparam USED_W = 4;
 
   // reset
   wire top_rst_n;
@@ -142,6 +149,8 @@ module sk_ecc_top #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         LANES-1:0] ev_valid;
   wire [         LANES-1:0] ev_inj;
+  wire [         LANES-1:0] ev_flip;
+  wire [         LANES-1:0] ev_norep;
 
   // lane inputs after the read-return fault point
   wire [         LANES-1:0] ln_flip_en;
@@ -207,8 +216,9 @@ module sk_ecc_top #(
   wire [              15:0] cfg_scrub_backlog;
   wire [         BANKS-1:0] cfg_exit_mode;
   wire [              15:0] cfg_irq_spacing;
-  wire [               5:0] cfg_irq_enable;
+  wire [          ST_W-1:0] cfg_irq_enable;
   wire                      cfg_scrub_enable;
+  wire                      cfg_repair_auto;
   wire                      cfg_mismatch;
 
   // patrol status
@@ -230,6 +240,44 @@ module sk_ecc_top #(
   wire                      ij_rd_map;
   wire                      ij_rd_ro;
   wire                      ij_unlocked;
+
+  // remap entries of every bank, entry s of bank b at b * SPARE_ROWS + s
+  wire [         MAP_N-1:0] bk_map_valid;
+  wire [   MAP_N*ROW_W-1:0] bk_map_row;
+  wire [         MAP_N-1:0] bk_map_par;
+  wire [         BANKS-1:0] bk_map_perr;
+  wire                      map_perr;
+
+  // repair requests, hand-off to the rmw engine and results
+  wire [         LANES-1:0] rq_valid;
+  wire [  LANES*FOLD_W-1:0] rq_fold;
+  wire                      cmd_valid;
+  wire [     RP_FOLD_W-1:0] cmd_fold;
+  wire                      rp_valid;
+  wire                      rp_ready;
+  wire [        WORD_W-1:0] rp_word;
+  wire [        BANK_W-1:0] rp_bank;
+  wire [   TAG_SPARE_W-1:0] rp_spare;
+  wire                      rp_done_valid;
+  wire [      RP_OUT_W-1:0] rp_done_outcome;
+  wire [         BANKS-1:0] rp_bank_pend;
+  wire [          MK_N-1:0] mk_valid;
+  wire [   MK_N*FOLD_W-1:0] mk_fold;
+  wire [          MK_N-1:0] mk_repaired;
+  wire                      rs_refused;
+  wire                      rs_valid;
+  wire [     RP_CODE_W-1:0] rs_code;
+  wire                      rs_trigger;
+  wire [        FOLD_W-1:0] rs_fold;
+  wire                      rs_busy;
+  wire [   REPAIR_PEND_W:0] rs_pend_n;
+  wire                      rs_inflight;
+  wire [    RG_COUNT_W-1:0] rs_dropped;
+  wire                      rs_dropped_clr;
+  wire [  BANKS*USED_W-1:0] rs_spares_used;
+  wire [         MAP_N-1:0] rs_map_valid;
+  wire [   MAP_N*ROW_W-1:0] rs_map_row;
+  wire [         MAP_N-1:0] rs_map_par;
 
   sk_sync3 #(
       .RESET_VALUE(1'b0)
@@ -433,18 +481,20 @@ module sk_ecc_top #(
         assign pend_of_bank[r]   = req_pend[r*BANKS+b];
         assign queued_of_bank[r] = req_queued[r*BANKS+b];
       end
-      assign bank_waiting[b] = |pend_of_bank || |queued_of_bank || (inj_valid && inj_bank == BANK_NUM);
+      assign bank_waiting[b] = |pend_of_bank || |queued_of_bank ||
+          (inj_valid && inj_bank == BANK_NUM) || rp_bank_pend[b];
 
       sk_bank #(
-          .DATA_W  (DATA_W),
-          .ECC_T   (ECC_T),
-          .GF_M    (GF_M),
-          .BANKS   (BANKS),
-          .ROWS    (ROWS),
-          .PORTS   (PORTS),
-          .ID_W    (ID_W),
-          .ADDR_W  (ADDR_W),
-          .BANK_IDX(b)
+          .DATA_W    (DATA_W),
+          .ECC_T     (ECC_T),
+          .GF_M      (GF_M),
+          .BANKS     (BANKS),
+          .ROWS      (ROWS),
+          .PORTS     (PORTS),
+          .ID_W      (ID_W),
+          .ADDR_W    (ADDR_W),
+          .SPARE_ROWS(SPARE_ROWS),
+          .BANK_IDX  (b)
       ) u_bank (
           .clk            (clk),
           .rst_n          (top_rst_n),
@@ -463,7 +513,11 @@ module sk_ecc_top #(
           .bk_out_src     (bk_out_src[b*REQ_W+:REQ_W]),
           .bk_out_tag     (bk_out_tag[b*TAG_W+:TAG_W]),
           .bk_out_code    (bk_out_code[b*STORED_W+:STORED_W]),
-          .bk_out_row     (bk_out_row[b*ROW_W+:ROW_W])
+          .bk_out_row     (bk_out_row[b*ROW_W+:ROW_W]),
+          .bk_map_valid   (bk_map_valid[b*SPARE_ROWS+:SPARE_ROWS]),
+          .bk_map_row     (bk_map_row[b*SPARE_ROWS*ROW_W+:SPARE_ROWS*ROW_W]),
+          .bk_map_par     (bk_map_par[b*SPARE_ROWS+:SPARE_ROWS]),
+          .bk_map_perr    (bk_map_perr[b])
       );
 
       sk_pwr #(
@@ -612,6 +666,14 @@ module sk_ecc_top #(
       );
       assign ev_valid[l] = dec_out_valid[l] && (dec_out_status[l*3+:3] != DEC_CLEAN);
       assign ev_inj[l]   = dec_out_tag[l*TAG_W+TAG_INJ];
+      assign ev_flip[l]  = dec_out_tag[l*TAG_W+TAG_FLIP];
+
+      // only the rmw engine sets the repair mark, on a repair's copy read
+      if (l == LANE_RMW) begin : g_norep
+        assign ev_norep[l] = dec_out_tag[l*TAG_W+TAG_REPAIR];
+      end else begin : g_rep
+        assign ev_norep[l] = 1'b0;
+      end
     end
   endgenerate
 
@@ -672,54 +734,61 @@ module sk_ecc_top #(
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
   ) u_rmw (
-      .clk           (clk),
-      .rst_n         (top_rst_n),
-      .in_port_valid (rmw_in_valid),
-      .in_port_ready (rmw_in_ready),
-      .in_port_word  (rmw_in_word),
-      .in_port_bank  (rmw_in_bank),
-      .in_port_data  (rmw_in_data),
-      .in_port_strb  (rmw_in_strb),
-      .in_port_tag   (rmw_in_tag),
-      .in_scrub_valid(scrub_wb_valid),
-      .in_scrub_ready(scrub_wb_ready),
-      .in_scrub_word (scrub_wb_word),
-      .in_scrub_bank (scrub_wb_bank),
-      .in_inj_valid  (inj_valid),
-      .in_inj_ready  (inj_ready),
-      .in_inj_word   (inj_word),
-      .in_inj_bank   (inj_bank),
-      .in_inj_mask   (inj_mask),
-      .bank_run      (bank_run),
-      .lock_valid    (lock_valid),
-      .lock_word     (lock_word),
-      .lock_wait     (req_lock_wait),
-      .xb_acc_valid  (xb_acc_valid),
-      .xb_acc_bank   (xb_acc_bank),
-      .rmw_req       (xb_req[REQ_RMW*BANKS+:BANKS]),
-      .rmw_gnt       (xb_gnt[REQ_RMW*BANKS+:BANKS]),
-      .rmw_acc_valid (xb_acc_valid[REQ_RMW]),
-      .rmw_acc_bank  (xb_acc_bank[REQ_RMW*BANK_W+:BANK_W]),
-      .rmw_acc_we    (xb_acc_we[REQ_RMW]),
-      .rmw_acc_row   (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
-      .rmw_acc_code  (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
-      .rmw_acc_tag   (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
-      .rmw_ln_valid  (dec_out_valid[LANE_RMW]),
-      .rmw_ln_status (dec_out_status[LANE_RMW*3+:3]),
-      .rmw_ln_data   (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
-      .rmw_ln_raw    (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
-      .rmw_ln_tag    (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
-      .done_valid    (rmw_done_valid),
-      .done_tag      (rmw_done_tag),
-      .done_err      (rmw_done_err),
-      .haz_bank_busy (haz_bank_busy)
+      .clk             (clk),
+      .rst_n           (top_rst_n),
+      .in_port_valid   (rmw_in_valid),
+      .in_port_ready   (rmw_in_ready),
+      .in_port_word    (rmw_in_word),
+      .in_port_bank    (rmw_in_bank),
+      .in_port_data    (rmw_in_data),
+      .in_port_strb    (rmw_in_strb),
+      .in_port_tag     (rmw_in_tag),
+      .in_scrub_valid  (scrub_wb_valid),
+      .in_scrub_ready  (scrub_wb_ready),
+      .in_scrub_word   (scrub_wb_word),
+      .in_scrub_bank   (scrub_wb_bank),
+      .in_inj_valid    (inj_valid),
+      .in_inj_ready    (inj_ready),
+      .in_inj_word     (inj_word),
+      .in_inj_bank     (inj_bank),
+      .in_inj_mask     (inj_mask),
+      .in_rep_valid    (rp_valid),
+      .in_rep_ready    (rp_ready),
+      .in_rep_word     (rp_word),
+      .in_rep_bank     (rp_bank),
+      .in_rep_spare    (rp_spare),
+      .bank_run        (bank_run),
+      .lock_valid      (lock_valid),
+      .lock_word       (lock_word),
+      .lock_wait       (req_lock_wait),
+      .xb_acc_valid    (xb_acc_valid),
+      .xb_acc_bank     (xb_acc_bank),
+      .rmw_req         (xb_req[REQ_RMW*BANKS+:BANKS]),
+      .rmw_gnt         (xb_gnt[REQ_RMW*BANKS+:BANKS]),
+      .rmw_acc_valid   (xb_acc_valid[REQ_RMW]),
+      .rmw_acc_bank    (xb_acc_bank[REQ_RMW*BANK_W+:BANK_W]),
+      .rmw_acc_we      (xb_acc_we[REQ_RMW]),
+      .rmw_acc_row     (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
+      .rmw_acc_code    (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
+      .rmw_acc_tag     (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
+      .rmw_ln_valid    (dec_out_valid[LANE_RMW]),
+      .rmw_ln_status   (dec_out_status[LANE_RMW*3+:3]),
+      .rmw_ln_data     (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
+      .rmw_ln_raw      (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
+      .rmw_ln_tag      (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      .done_valid      (rmw_done_valid),
+      .done_tag        (rmw_done_tag),
+      .done_err        (rmw_done_err),
+      .rep_done_valid  (rp_done_valid),
+      .rep_done_outcome(rp_done_outcome),
+      .haz_bank_busy   (haz_bank_busy)
   );
   assign req_pend[REQ_RMW*BANKS+:BANKS]      = haz_bank_busy;
   assign req_lock_wait[REQ_RMW*HAZ_N+:HAZ_N] = {HAZ_N{1'b0}};
 
   // error log and registers
   wire                     el_status_w1c;
-  wire [              5:0] el_status_w1c_mask;
+  wire [         ST_W-1:0] el_status_w1c_mask;
   wire [        BANKS-1:0] el_ce_clr;
   wire                     el_ue_clr;
   wire                     el_addr_clr;
@@ -747,10 +816,13 @@ module sk_ecc_top #(
   wire [              3:0] el_last_src;
   wire [       FOLD_W-1:0] el_last_addr;
   wire [        SYN_W-1:0] el_last_syn;
-  wire [              5:0] el_status;
+  wire [         ST_W-1:0] el_status;
+  wire [       HARD_N-1:0] el_hard_repaired;
+  wire [       HARD_N-1:0] el_hard_refused;
   wire [      LANES*3-1:0] ev_status;
 
   assign ev_status = dec_out_status;
+  assign map_perr  = |bk_map_perr;
 
   sk_errlog #(
       .DATA_W(DATA_W),
@@ -769,6 +841,8 @@ module sk_ecc_top #(
       .ev_fold           (dec_out_fold),
       .ev_syn            (dec_out_syndrome),
       .ev_inj            (ev_inj),
+      .ev_flip           (ev_flip),
+      .ev_norep          (ev_norep),
       .ev_scrub_late     (sc_late),
       .el_wr_valid       (bank_wr_valid),
       .el_wr_row         (bank_wr_row),
@@ -776,6 +850,13 @@ module sk_ecc_top #(
       .cfg_irq_enable    (cfg_irq_enable),
       .cfg_irq_spacing   (cfg_irq_spacing),
       .cfg_mismatch      (cfg_mismatch),
+      .map_perr          (map_perr),
+      .rs_refused        (rs_refused),
+      .mk_valid          (mk_valid),
+      .mk_fold           (mk_fold),
+      .mk_repaired       (mk_repaired),
+      .rq_valid          (rq_valid),
+      .rq_fold           (rq_fold),
       .el_status_w1c     (el_status_w1c),
       .el_status_w1c_mask(el_status_w1c_mask),
       .el_ce_clr         (el_ce_clr),
@@ -805,6 +886,8 @@ module sk_ecc_top #(
       .el_hard_ovf       (el_hard_ovf),
       .el_hard_valid     (el_hard_valid),
       .el_hard_addr      (el_hard_addr),
+      .el_hard_repaired  (el_hard_repaired),
+      .el_hard_refused   (el_hard_refused),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),
@@ -814,14 +897,15 @@ module sk_ecc_top #(
   );
 
   sk_regs #(
-      .DATA_W(DATA_W),
-      .ECC_T (ECC_T),
-      .GF_M  (GF_M),
-      .BANKS (BANKS),
-      .ROWS  (ROWS),
-      .PORTS (PORTS),
-      .ID_W  (ID_W),
-      .ADDR_W(ADDR_W)
+      .DATA_W    (DATA_W),
+      .ECC_T     (ECC_T),
+      .GF_M      (GF_M),
+      .BANKS     (BANKS),
+      .ROWS      (ROWS),
+      .PORTS     (PORTS),
+      .ID_W      (ID_W),
+      .ADDR_W    (ADDR_W),
+      .SPARE_ROWS(SPARE_ROWS)
   ) u_regs (
       .clk               (clk),
       .rst_n             (top_rst_n),
@@ -843,6 +927,7 @@ module sk_ecc_top #(
       .cfg_irq_spacing   (cfg_irq_spacing),
       .cfg_irq_enable    (cfg_irq_enable),
       .cfg_scrub_enable  (cfg_scrub_enable),
+      .cfg_repair_auto   (cfg_repair_auto),
       .cfg_mismatch      (cfg_mismatch),
       .bank_run          (bank_run),
       .bank_retained     (bank_retained),
@@ -890,12 +975,80 @@ module sk_ecc_top #(
       .el_hard_ovf       (el_hard_ovf),
       .el_hard_valid     (el_hard_valid),
       .el_hard_addr      (el_hard_addr),
+      .el_hard_repaired  (el_hard_repaired),
+      .el_hard_refused   (el_hard_refused),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),
       .alarm_hard        (alarm_hard),
       .alarm_cfg         (alarm_cfg),
-      .irq               (irq)
+      .irq               (irq),
+      .cmd_valid         (cmd_valid),
+      .cmd_fold          (cmd_fold),
+      .rs_valid          (rs_valid),
+      .rs_code           (rs_code),
+      .rs_trigger        (rs_trigger),
+      .rs_fold           (rs_fold),
+      .rs_busy           (rs_busy),
+      .rs_pend_n         (rs_pend_n),
+      .rs_inflight       (rs_inflight),
+      .rs_dropped        (rs_dropped),
+      .rs_dropped_clr    (rs_dropped_clr),
+      .rs_spares_used    (rs_spares_used),
+      .rs_map_valid      (rs_map_valid),
+      .rs_map_row        (rs_map_row),
+      .rs_map_par        (rs_map_par)
+  );
+
+  // spare-row repair
+  sk_repair #(
+      .DATA_W    (DATA_W),
+      .ECC_T     (ECC_T),
+      .GF_M      (GF_M),
+      .BANKS     (BANKS),
+      .ROWS      (ROWS),
+      .PORTS     (PORTS),
+      .ID_W      (ID_W),
+      .ADDR_W    (ADDR_W),
+      .SPARE_ROWS(SPARE_ROWS)
+  ) u_repair (
+      .clk            (clk),
+      .rst_n          (top_rst_n),
+      .rq_valid       (rq_valid),
+      .rq_fold        (rq_fold),
+      .cmd_valid      (cmd_valid),
+      .cmd_fold       (cmd_fold),
+      .cfg_repair_auto(cfg_repair_auto),
+      .ij_unlocked    (ij_unlocked),
+      .bank_run       (bank_run),
+      .rp_valid       (rp_valid),
+      .rp_ready       (rp_ready),
+      .rp_word        (rp_word),
+      .rp_bank        (rp_bank),
+      .rp_spare       (rp_spare),
+      .rp_done_valid  (rp_done_valid),
+      .rp_done_outcome(rp_done_outcome),
+      .rp_bank_pend   (rp_bank_pend),
+      .mk_valid       (mk_valid),
+      .mk_fold        (mk_fold),
+      .mk_repaired    (mk_repaired),
+      .rs_refused     (rs_refused),
+      .rs_valid       (rs_valid),
+      .rs_code        (rs_code),
+      .rs_trigger     (rs_trigger),
+      .rs_fold        (rs_fold),
+      .rs_busy        (rs_busy),
+      .rs_pend_n      (rs_pend_n),
+      .rs_inflight    (rs_inflight),
+      .rs_dropped     (rs_dropped),
+      .rs_dropped_clr (rs_dropped_clr),
+      .rs_spares_used (rs_spares_used),
+      .bk_map_valid   (bk_map_valid),
+      .bk_map_row     (bk_map_row),
+      .bk_map_par     (bk_map_par),
+      .rs_map_valid   (rs_map_valid),
+      .rs_map_row     (rs_map_row),
+      .rs_map_par     (rs_map_par)
   );
 
 endmodule

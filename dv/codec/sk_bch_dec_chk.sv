@@ -3,7 +3,7 @@ module sk_bch_dec_chk #(
     parameter ECC_T  = 2,
     parameter DATA_W = 256,
     parameter FOLD_W = 17,
-    parameter TAG_W  = 8
+    parameter TAG_W  = 12
 ) (
     input logic                           clk,
     input logic                           rst_n,
