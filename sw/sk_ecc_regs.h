@@ -46,9 +46,22 @@
 #define SK_ECC_INJ_LAST             0x0CCu
 #define SK_ECC_CE_COUNT(b)          (0x100u + 4u * (unsigned)(b))
 #define SK_ECC_HARD_ADDR(k)         (0x180u + 4u * (unsigned)(k))
+#define SK_ECC_REPAIR_CTRL          0x200u
+#define SK_ECC_REPAIR_CMD           0x204u
+#define SK_ECC_REPAIR_STATUS        0x208u
+#define SK_ECC_REPAIR_RESULT        0x20Cu
+#define SK_ECC_REPAIR_ADDR          0x210u
+#define SK_ECC_REPAIR_DROPPED       0x214u
+#define SK_ECC_SPARES_USED(k)       (0x220u + 4u * (unsigned)(k))
 #define SK_ECC_BANK_RUN             0x300u
 #define SK_ECC_BANK_RETAINED        0x304u
 #define SK_ECC_BANK_PASS            0x308u
+
+/* spare rows per bank, the build parameter SPARE_ROWS (4 in every shipped build) */
+#ifndef SK_ECC_SPARE_ROWS
+#define SK_ECC_SPARE_ROWS           4u
+#endif
+#define SK_ECC_REMAP(b, s)          (0x400u + 4u * ((unsigned)(b) * SK_ECC_SPARE_ROWS + (unsigned)(s)))
 
 /* reset values */
 #define SK_ECC_ID_RESET             0x534B4543u
@@ -76,6 +89,13 @@
 #define SK_ECC_LAST_INFO_RESET      0x00000000u
 #define SK_ECC_CE_COUNT_RESET       0x00000000u
 #define SK_ECC_BANK_RUN_RESET       0x00000000u
+#define SK_ECC_REPAIR_CTRL_RESET    0x00000000u
+#define SK_ECC_REPAIR_STATUS_RESET  0x00000000u
+#define SK_ECC_REPAIR_RESULT_RESET  0x00000000u
+#define SK_ECC_REPAIR_ADDR_RESET    0x00000000u
+#define SK_ECC_REPAIR_DROPPED_RESET 0x00000000u
+#define SK_ECC_SPARES_USED_RESET    0x00000000u
+#define SK_ECC_REMAP_RESET          0x00000000u
 
 /* ID */
 #define SK_ECC_ID_VALUE             0x534B4543u
@@ -116,7 +136,9 @@
 #define SK_ECC_STATUS_CFG_MISMATCH  0x00000008u
 #define SK_ECC_STATUS_OVERFLOW      0x00000010u
 #define SK_ECC_STATUS_SCRUB_LATE    0x00000020u
-#define SK_ECC_IRQ_ENABLE_MASK      0x0000003Fu
+#define SK_ECC_STATUS_REPAIR_REFUSED 0x00000040u
+#define SK_ECC_STATUS_REMAP_PARITY  0x00000080u
+#define SK_ECC_IRQ_ENABLE_MASK      0x000000FFu
 
 /* SCRUB_CTRL and SCRUB_POS */
 #define SK_ECC_SCRUB_CTRL_ENABLE    0x00000001u
@@ -126,8 +148,47 @@
 #define SK_ECC_HARD_INFO_COUNT_MASK 0x0000000Fu
 #define SK_ECC_HARD_INFO_OVERFLOW   0x00000100u
 #define SK_ECC_HARD_CLEAR_LIST      0x00000001u
+#define SK_ECC_HARD_ADDR_REFUSED    0x20000000u
+#define SK_ECC_HARD_ADDR_REPAIRED   0x40000000u
 #define SK_ECC_HARD_ADDR_VALID      0x80000000u
 #define SK_ECC_HARD_LIST_LEN        8u
+
+/* REPAIR_CTRL, REPAIR_CMD and REPAIR_ADDR */
+#define SK_ECC_REPAIR_CTRL_AUTO     0x00000001u
+#define SK_ECC_REPAIR_FOLD_MASK     0x00FFFFFFu
+
+/* REPAIR_STATUS */
+#define SK_ECC_REPAIR_STATUS_BUSY          0x00000001u
+#define SK_ECC_REPAIR_STATUS_PENDING_SHIFT 4
+#define SK_ECC_REPAIR_STATUS_PENDING_MASK  0x000000F0u
+#define SK_ECC_REPAIR_STATUS_IN_FLIGHT     0x00000100u
+
+/* REPAIR_RESULT */
+#define SK_ECC_REPAIR_RESULT_CODE_SHIFT  0
+#define SK_ECC_REPAIR_RESULT_CODE_MASK   0x0000000Fu
+#define SK_ECC_REPAIR_RESULT_COMMAND     0x00000010u
+#define SK_ECC_REPAIR_RESULT_VALID       0x80000000u
+
+/* repair result codes */
+#define SK_ECC_REPAIR_NONE          0u
+#define SK_ECC_REPAIR_COPIED        1u
+#define SK_ECC_REPAIR_CORRECTED     2u
+#define SK_ECC_REPAIR_POISONED      3u
+#define SK_ECC_REPAIR_OUTSIDE       4u
+#define SK_ECC_REPAIR_INSTALLED     5u
+#define SK_ECC_REPAIR_QUEUED        6u
+#define SK_ECC_REPAIR_NO_SPARE      7u
+#define SK_ECC_REPAIR_FULL          8u
+
+/* SPARES_USED: 4 bits per bank, banks 8k to 8k + 7 in SPARES_USED[k] */
+#define SK_ECC_SPARES_USED_REG(b)   SK_ECC_SPARES_USED((unsigned)(b) >> 3)
+#define SK_ECC_SPARES_USED_SHIFT(b) (4u * ((unsigned)(b) & 7u))
+#define SK_ECC_SPARES_USED_MASK(b)  (0xFu << SK_ECC_SPARES_USED_SHIFT(b))
+
+/* REMAP: the row in the low bits, [ROW_W-1:0] of the build */
+#define SK_ECC_REMAP_ROW_MASK       0x00FFFFFFu
+#define SK_ECC_REMAP_PARITY         0x40000000u
+#define SK_ECC_REMAP_VALID          0x80000000u
 
 /* injection unlock keys */
 #define SK_ECC_INJ_KEY1             0x494E4A31u
