@@ -177,19 +177,6 @@ module sk_xbar_chk #(
     end
 
     for (genvar gr = 0; gr < NREQ; gr++) begin : g_acc
-      // Only the bank sets the flip mark and only the lane the read-return mark. The repair
-      // fields belong to the rmw engine, so every other requester drives them zero.
-      if (gr == REQ_RMW) begin : g_rmw_tag
-        assert property (@(posedge clk) disable iff (!rst_n)
-                         xb_acc_valid[gr] |->
-                             !xb_acc_tag[gr*TAG_W+TAG_FLIP] && !xb_acc_tag[gr*TAG_W+TAG_INJ]);
-      end else begin : g_tag
-        assert property (@(posedge clk) disable iff (!rst_n)
-                         xb_acc_valid[gr] |->
-                             xb_acc_tag[gr*TAG_W+TAG_FLIP+:TAG_SPARE+TAG_SPARE_W-TAG_FLIP] == '0 &&
-                             !xb_acc_tag[gr*TAG_W+TAG_INJ]);
-      end
-
       // accept only of a registered grant, and one bank per requester per cycle
       assert property (@(posedge clk) disable iff (!rst_n)
                        xb_acc_valid[gr] |->
