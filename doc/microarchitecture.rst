@@ -1305,14 +1305,17 @@ Wrappers
 ``sk_sram_1p`` (one port, full-width write, synchronous read, the macro tiling for synthesis and
 the behavioural model in simulation), ``sk_rf_1r1w`` (one write and one synchronous read port),
 ``sk_sync3`` (three flops), ``sk_reset_sync`` (asynchronous assert, synchronous release) and
-``sk_clock_gate`` (latch-based enable) keep technology out of the logic. ``sk_rf_1r1w`` returns
+``sk_clock_gate`` (latch-based enable) keep technology out of the logic. ``sk_sram_1p`` builds an
+array of at most 4,096 bits from flops, with the macros' read timing (read data the cycle after the
+read, held until the next read). ``sk_rf_1r1w`` returns
 read data the cycle after ``rf_rd_en``, and a read of the address written in the same cycle is
 undefined. At depths other than 64 it is built from flops.
 
 The behavioural models of the ASAP7 macros live under ``dv/models``. The bank backdoor is the module
 ``sk_sram_backdoor``, bound into every ``sk_sram_1p`` as ``u_backdoor``, with the tasks
 ``flip_bit(row, col)``, ``peek(row, word)`` and ``poke(row, word)`` in physical columns, reached as
-``tb.u_dut.g_bank[b].u_bank.u_sram.u_backdoor``. The reorder buffer's macros have the tasks
+``tb.u_dut.g_bank[b].u_bank.u_sram.u_backdoor``. An array built from flops, such as a bank's spare
+words, has no backdoor, and its tasks stop with an error. The reorder buffer's macros have the tasks
 ``flip(addr, mask)``, ``peek`` and ``poke``, reached as
 ``tb.u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro``. A slot's entry sits at the address
 equal to the slot number, with data bit i in tile i / 64 at bit i mod 64 and the eight parity bits

@@ -20,8 +20,28 @@ module sk_sram_1p #(
   localparam NARROW_BITS = 32;
   localparam WIDE_ROWS = 256;
 
+  // arrays up to this size are built from flops
+  localparam FLOP_BITS = 4096;
+
   generate
-    if (ROWS == WIDE_ROWS) begin : g_wide
+    if (ROWS * WIDTH <= FLOP_BITS) begin : g_flop
+      reg [WIDTH-1:0] mem_q[0:ROWS-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      // read data held until the next read, as the macros do
+      always @(posedge clk) begin
+        if (ce) begin
+          if (we) begin
+            mem_q[addr] <= wdata;
+          end else begin
+            rdata_q <= mem_q[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_q;
+
+    end else if (ROWS == WIDE_ROWS) begin : g_wide
       /* verilator lint_off UNUSEDSIGNAL */
       // pad columns above WIDTH, and the narrow macro's when WIDTH fits the wide one
       wire [WIDE_BITS+NARROW_BITS-1:0] wide_wdata;

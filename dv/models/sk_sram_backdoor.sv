@@ -11,10 +11,13 @@ module sk_sram_backdoor #(
   localparam WIDE_BITS = 256;
   localparam NARROW_BITS = 32;
   localparam WIDE_ROWS = 256;
+  localparam FLOP_BITS = 4096;
+  localparam FLOPS = ROWS * WIDTH <= FLOP_BITS;
   localparam COLS = (WIDTH + TILE_BITS - 1) / TILE_BITS;
   localparam DEPTH = (ROWS > TILE_ROWS) ? ROWS / TILE_ROWS : 1;
   localparam PAD_W = (ROWS == WIDE_ROWS) ? WIDE_BITS + NARROW_BITS : COLS * TILE_BITS;
-  localparam MACROS = (ROWS == WIDE_ROWS) ? ((WIDTH > WIDE_BITS) ? 2 : 1) : COLS * DEPTH;
+  localparam WIDE_MACROS = (WIDTH > WIDE_BITS) ? 2 : 1;
+  localparam MACROS = FLOPS ? 1 : (ROWS == WIDE_ROWS) ? WIDE_MACROS : COLS * DEPTH;
 
   // A task cannot select a generate instance by a run-time index, so each macro has its own
   // process that serves a broadcast request. The caller waits for all of them in the same
@@ -32,7 +35,21 @@ module sk_sram_backdoor #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
-    if (ROWS == WIDE_ROWS) begin : g_bd_wide
+    if (FLOPS) begin : g_bd_flop
+      // a flop array has no backdoor, its words are reached through the design
+      int seen_flop;
+      initial begin
+        seen_flop = req_seq;
+        forever begin
+          wait (req_seq != seen_flop);
+          seen_flop = req_seq;
+          $error("%m: %s of row %0d, the flop array of %0d words has no backdoor",
+                 req_write ? "poke" : "peek", req_row, ROWS);
+          req_rdata = {PAD_W{1'bx}};
+          req_done  = req_done + 1;
+        end
+      end
+    end else if (ROWS == WIDE_ROWS) begin : g_bd_wide
       int seen_lo;
       initial begin
         seen_lo = req_seq;
