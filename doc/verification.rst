@@ -193,9 +193,22 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of the codec, the reorder buffer, the hazard table, the
-crossbar and its windows, and the whole design. A proof passes only on a pass from the tool, and a
+crossbar and its windows, the bank's remap lookup, and the whole design. A proof passes only on a pass from the tool, and a
 counterexample, a time-out or an undecided run fails it. Bounded proofs state their depth in cycles
 from reset.
+
+The bank harness (``formal/bank/sk_bank_fv.sv``) drives one ``sk_bank`` with 16-bit words, t = 2
+over GF(2^5), 8 rows and 2 spares from free inputs that keep the interface contract: the clock
+enable is high, a fill row and an access never meet, and an install comes from the
+read-modify-write source after the reset fill has passed the spare rows, into a spare that was
+never installed, for a row that no spare holds. It tracks one row and one macro address, free
+inputs held from the first cycle. It asserts that no row is valid in two entries, that a read of
+the tracked row after its install returns the last word written to that row, and that a read of a
+row without a valid entry whose macro address, address faults included, is the tracked one
+returns the last word written there. ``make formal-bank`` proves the three properties unbounded
+(abc pdr) and reaches its cover points (an install, a remapped read with a flipped macro row, a
+read of the macro with both entries valid) within 8 cycles. The bank's array holds 216 bits at
+this size, so the wrapper builds it from flops, and only the clock gate is a formal stand-in.
 
 The whole-design harness (``formal/top/sk_ecc_fv.sv``) drives one port of the build with 16-bit
 words, t = 2 over GF(2^5), 4 banks of 8 rows and 1-bit IDs, with single-beat full-size bursts, APB
