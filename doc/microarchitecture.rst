@@ -1241,12 +1241,17 @@ the registers, so the 64-entry read mux starts from flops.
 RMW repair entry
 ~~~~~~~~~~~~~~~~
 
-The repair is the intake's fourth source kind (``KIND_REP``), after the ports, the scrubber and
-the injection unit, in the same round-robin order, so it waits at most one turn of each other
-source. It takes no entry data, and the spare number is kept in the entry. Its read and write
-carry ``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word
-is re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the
-raw data. The engine reports the retirement in the cycle after the write is accepted with
+The repair is the intake's fourth source kind (``KIND_REP``), after the ports, the scrubber and the
+injection unit, in the same round-robin order. The round-robin alone does not bound its wait,
+because the pointer also moves on allocations made while the repair's word is locked, and a port
+that relocks the word at every release could then take it every time. A repair that could be
+allocated and was passed over is therefore taken, ahead of the round-robin order, in the next cycle
+in which it can be allocated (``rep_first_q``). Under any partial-write load it waits for at most
+two releases, each of its word or of a table slot, and for the waiters of a bar on its word. It
+takes no entry data, and the spare number is kept in the entry. Its read and write carry
+``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word is
+re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the raw
+data. The engine reports the retirement in the cycle after the write is accepted with
 ``rep_done_valid`` and the outcome, in the same way as a partial word's completion.
 
 .. list-table:: ``sk_rmw`` ports added for repair

@@ -29,6 +29,11 @@ module sk_rmw #(
     in_inj_word,
     in_inj_bank,
     in_inj_mask,
+    in_rep_valid,
+    in_rep_ready,
+    in_rep_word,
+    in_rep_bank,
+    in_rep_spare,
     bank_run,
     lock_valid,
     lock_word,
@@ -51,16 +56,20 @@ module sk_rmw #(
     done_valid,
     done_tag,
     done_err,
+    rep_done_valid,
+    rep_done_outcome,
     haz_bank_busy
 );
 
   `include "sk_params.vh"
   `include "sk_hash.vh"
 
-  // intake sources: the ports, then scrub write-back, then stored injection
-  localparam NSRC = PORTS + 2;
+  // intake sources: the ports, then scrub write-back, stored injection and repair
+  localparam NSRC = PORTS + 3;
   localparam SRC_SCRUB = PORTS;
   localparam SRC_INJ = PORTS + 1;
+  localparam SRC_REP = PORTS + 2;
+  localparam [NSRC-1:0] PICK_REP = {{(NSRC - 1) {1'b0}}, 1'b1} << SRC_REP;
   localparam PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   // entry kinds
@@ -68,6 +77,7 @@ module sk_rmw #(
   localparam [KIND_W-1:0] KIND_PART = 2'd0;
   localparam [KIND_W-1:0] KIND_SCRUB = 2'd1;
   localparam [KIND_W-1:0] KIND_INJ = 2'd2;
+  localparam [KIND_W-1:0] KIND_REP = 2'd3;
 
   // entry states
   localparam ST_W = 3;
@@ -94,6 +104,10 @@ module sk_rmw #(
   localparam CODE_TILE_W = (STORED_W + CODE_TILES - 1) / CODE_TILES;
   localparam CODE_PAD_W = CODE_TILES * CODE_TILE_W;
 
+  // spare numbers and copy outcomes of repair entries
+  localparam ENT_SPARE_W = HAZ_N * TAG_SPARE_W;
+  localparam ENT_OUT_W = HAZ_N * RP_OUT_W;
+
   input clk;
   input rst_n;
 
@@ -116,6 +130,13 @@ module sk_rmw #(
   input [WORD_W-1:0] in_inj_word;
   input [BANK_W-1:0] in_inj_bank;
   input [STORED_W-1:0] in_inj_mask;
+
+  // spare-row repair
+  input in_rep_valid;
+  output in_rep_ready;
+  input [WORD_W-1:0] in_rep_word;
+  input [BANK_W-1:0] in_rep_bank;
+  input [TAG_SPARE_W-1:0] in_rep_spare;
   input [BANKS-1:0] bank_run;
 
   // lock broadcast and the waits on it
@@ -149,6 +170,10 @@ module sk_rmw #(
   output [PORTS-1:0] done_valid;
   output [PORTS*TAG_W-1:0] done_tag;
   output [PORTS-1:0] done_err;
+
+  // retirement of a repair
+  output rep_done_valid;
+  output [RP_OUT_W-1:0] rep_done_outcome;
   output [BANKS-1:0] haz_bank_busy;
 
   integer                    h;
@@ -166,6 +191,8 @@ module sk_rmw #(
   reg     [HAZ_N*PORT_W-1:0] ent_port_q;
   reg     [ HAZ_N*TAG_W-1:0] ent_tag_q;
   reg     [       HAZ_N-1:0] ent_err_q;
+  reg     [ ENT_SPARE_W-1:0] ent_spare_q;
+  reg     [   ENT_OUT_W-1:0] ent_out_q;
   reg     [  HAZ_N*NREQ-1:0] ent_wait_q;
   // bit i*HAZ_N+j: entry i was allocated before entry j
   reg     [ HAZ_N*HAZ_N-1:0] ent_older_q;
@@ -179,6 +206,7 @@ module sk_rmw #(
   reg     [       HAZ_N-1:0] ent_rel;
   reg     [       HAZ_N-1:0] ent_rdreq;
   reg     [       HAZ_N-1:0] ent_wrreq;
+  reg     [       HAZ_N-1:0] ent_rep;
   reg     [       HAZ_N-1:0] ent_any_wait;
   reg     [       HAZ_N-1:0] ent_free;
   reg     [       HAZ_N-1:0] ent_held;
@@ -195,6 +223,7 @@ module sk_rmw #(
   reg     [        NSRC-1:0] src_pick;
   reg     [        NSRC-1:0] src_above;
   reg     [        NSRC-1:0] src_rr_q;
+  reg                        rep_first_q;
   reg     [       PORTS-1:0] port_ack_q;
   reg     [       HAZ_N-1:0] alloc_oh;
   reg     [       HAZ_W-1:0] alloc_idx;
@@ -226,12 +255,16 @@ module sk_rmw #(
   reg     [      BANK_W-1:0] prim_bank_q;
   reg     [       BANKS-1:0] prim_boh_q;
   reg     [       ROW_W-1:0] prim_row_q;
+  reg                        prim_rep_q;
+  reg     [ TAG_SPARE_W-1:0] prim_spare_q;
   reg                        sec_valid_q;
   reg     [       HAZ_W-1:0] sec_idx_q;
   reg                        sec_we_q;
   reg     [      BANK_W-1:0] sec_bank_q;
   reg     [       BANKS-1:0] sec_boh_q;
   reg     [       ROW_W-1:0] sec_row_q;
+  reg                        sec_rep_q;
+  reg     [ TAG_SPARE_W-1:0] sec_spare_q;
 
   // request issued this cycle, and the one issued last cycle whose grant may arrive now
   wire                       gnt_hit;
@@ -241,11 +274,16 @@ module sk_rmw #(
   wire    [      BANK_W-1:0] issue_bank;
   wire    [       BANKS-1:0] issue_boh;
   wire    [       ROW_W-1:0] issue_row;
+  wire                       issue_rep;
+  wire    [ TAG_SPARE_W-1:0] issue_spare;
   reg     [       HAZ_W-1:0] last_idx_q;
   reg                        last_we_q;
   reg     [      BANK_W-1:0] last_bank_q;
   reg     [       BANKS-1:0] last_boh_q;
   reg     [       ROW_W-1:0] last_row_q;
+  reg                        last_rep_q;
+  reg     [ TAG_SPARE_W-1:0] last_spare_q;
+  reg     [       TAG_W-1:0] acc_tag;
   wire    [    STORED_W-1:0] code_rd;
   wire    [  CODE_PAD_W-1:0] code_wr;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -262,12 +300,14 @@ module sk_rmw #(
   wire                       ln_retire;
   wire                       ln_merge;
   wire    [    STORED_W-1:0] ln_word;
+  wire    [    RP_OUT_W-1:0] ln_out;
 
   // merge stage
   reg                        s1_valid_q;
   reg     [       HAZ_W-1:0] s1_idx_q;
   reg     [      KIND_W-1:0] s1_kind_q;
   reg                        s1_good_q;
+  reg     [    RP_OUT_W-1:0] s1_out_q;
   reg     [    STORED_W-1:0] s1_word_q;
   reg     [      WORD_W-1:0] s1_fold_q;
   wire    [        RF_W-1:0] s1_rf;
@@ -282,6 +322,7 @@ module sk_rmw #(
   reg     [       HAZ_W-1:0] s2_idx_q;
   reg                        s2_inj_q;
   reg                        s2_poison_q;
+  reg     [    RP_OUT_W-1:0] s2_out_q;
   reg     [    STORED_W-1:0] s2_word_q;
   reg     [      WORD_W-1:0] s2_fold_q;
   wire    [    STORED_W-1:0] s2_enc;
@@ -292,6 +333,8 @@ module sk_rmw #(
   reg     [      PORT_W-1:0] done_port_q;
   reg     [       TAG_W-1:0] done_tag_q;
   reg                        done_err_q;
+  reg                        rep_done_valid_q;
+  reg     [    RP_OUT_W-1:0] rep_done_outcome_q;
 
   // next entry state
   reg     [  HAZ_N*ST_W-1:0] st_d;
@@ -363,6 +406,7 @@ module sk_rmw #(
       ent_rel[h] = ent_st_q[h*ST_W+:ST_W] == ST_REL;
       ent_rdreq[h] = ent_st_q[h*ST_W+:ST_W] == ST_RREQ;
       ent_wrreq[h] = ent_st_q[h*ST_W+:ST_W] == ST_WREQ;
+      ent_rep[h] = ent_kind_q[h*KIND_W+:KIND_W] == KIND_REP;
     end
   end
 
@@ -393,11 +437,11 @@ module sk_rmw #(
   // intake: a source is allocated when its word is not held, its bank runs and a slot is free.
   // A port learns of its hand-off from the registered ready one cycle later and still offers
   // the same entry in that cycle, so its offer is ignored then.
-  assign src_valid = {in_inj_valid, in_scrub_valid, in_port_valid & ~port_ack_q};
-  assign src_word  = {in_inj_word, in_scrub_word, in_port_word};
+  assign src_valid = {in_rep_valid, in_inj_valid, in_scrub_valid, in_port_valid & ~port_ack_q};
+  assign src_word  = {in_rep_word, in_inj_word, in_scrub_word, in_port_word};
 
   // every source sends the bank of its word with it, so the hash is off the pick
-  assign src_bank  = {in_inj_bank, in_scrub_bank, in_port_bank};
+  assign src_bank  = {in_rep_bank, in_inj_bank, in_scrub_bank, in_port_bank};
 
   always @* begin
     for (s = 0; s < NSRC; s = s + 1) begin
@@ -412,9 +456,12 @@ module sk_rmw #(
     end
   end
 
-  // round-robin among the sources that can be allocated
+  // Round-robin among the sources that can be allocated. The pointer also moves on allocations
+  // made while the repair's word is locked, so a port that relocks that word at every release
+  // could win it each time. A repair passed over once is therefore taken first when it can be.
   always @* begin
-    if (|(src_ok & src_rr_q)) src_pick = sk_first_src(src_ok & src_rr_q);
+    if (rep_first_q && src_ok[SRC_REP]) src_pick = PICK_REP;
+    else if (|(src_ok & src_rr_q)) src_pick = sk_first_src(src_ok & src_rr_q);
     else src_pick = sk_first_src(src_ok);
     src_above[0] = 1'b0;
     for (s = 1; s < NSRC; s = s + 1) begin
@@ -455,12 +502,14 @@ module sk_rmw #(
     if (src_pick[SRC_INJ]) alloc_pay[STORED_W-1:0] = alloc_pay[STORED_W-1:0] | in_inj_mask;
     if (src_pick[SRC_SCRUB]) alloc_kind = KIND_SCRUB;
     else if (src_pick[SRC_INJ]) alloc_kind = KIND_INJ;
+    else if (src_pick[SRC_REP]) alloc_kind = KIND_REP;
     else alloc_kind = KIND_PART;
   end
 
   assign in_port_ready  = port_ack_q;
   assign in_scrub_ready = src_pick[SRC_SCRUB];
   assign in_inj_ready   = src_pick[SRC_INJ];
+  assign in_rep_ready   = src_pick[SRC_REP];
 
   // interleaved parity of the entry payload, bit i in group i mod 8
   always @* begin
@@ -484,7 +533,7 @@ module sk_rmw #(
           .rf_wr_en  (dwr_valid_q),
           .rf_wr_addr(dwr_idx_q),
           .rf_wr_data(data_wr[gt*DATA_TILE_W+:DATA_TILE_W]),
-          .rf_rd_en  (ln_merge && ln_kind != KIND_SCRUB),
+          .rf_rd_en  (ln_merge && ln_kind != KIND_SCRUB && ln_kind != KIND_REP),
           .rf_rd_addr(ln_idx),
           .rf_rd_data(data_rd[gt*DATA_TILE_W+:DATA_TILE_W])
       );
@@ -498,7 +547,15 @@ module sk_rmw #(
   assign rmw_acc_we    = last_we_q;
   assign rmw_acc_row   = last_row_q;
   assign rmw_acc_code  = code_rd & {STORED_W{last_we_q}};
-  assign rmw_acc_tag   = {{(TAG_W - HAZ_W) {1'b0}}, last_idx_q};
+  assign rmw_acc_tag   = acc_tag;
+
+  // tag of the accepted access, all from registers
+  always @* begin
+    acc_tag = {TAG_W{1'b0}};
+    acc_tag[HAZ_W-1:0] = last_idx_q;
+    acc_tag[TAG_REPAIR] = last_rep_q;
+    acc_tag[TAG_SPARE+:TAG_SPARE_W] = last_spare_q;
+  end
 
   always @* begin
     acc_oh = {HAZ_N{1'b0}};
@@ -512,6 +569,8 @@ module sk_rmw #(
   assign issue_bank  = gnt_hit ? sec_bank_q : prim_bank_q;
   assign issue_boh   = gnt_hit ? sec_boh_q : prim_boh_q;
   assign issue_row   = gnt_hit ? sec_row_q : prim_row_q;
+  assign issue_rep   = gnt_hit ? sec_rep_q : prim_rep_q;
+  assign issue_spare = gnt_hit ? sec_spare_q : prim_spare_q;
   assign rmw_req     = issue_boh & {BANKS{issue_valid}};
 
   always @* begin
@@ -557,8 +616,11 @@ module sk_rmw #(
   assign ln_retire = rmw_ln_valid && ln_kind == KIND_SCRUB &&
       (rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON);
   assign ln_merge = rmw_ln_valid & ~ln_retire;
+  assign ln_out = (rmw_ln_status == DEC_CLEAN) ? RP_OUT_CLEAN :
+      (rmw_ln_status == DEC_CORR) ? RP_OUT_CORR : RP_OUT_POISON;
 
-  // merge base: corrected data when readable, raw data otherwise; injection keeps the raw word
+  // merge base: corrected data when readable, raw data otherwise; injection keeps the raw word.
+  // A repair's clean word is re-encoded from the lane data, which equals the raw data.
   assign ln_word = (ln_kind == KIND_INJ || !ln_good) ? rmw_ln_raw :
       {rmw_ln_raw[STORED_W-1:DATA_W], rmw_ln_data};
 
@@ -579,7 +641,7 @@ module sk_rmw #(
       (s1_kind_q == KIND_PART) ? {s1_word_q[STORED_W-1:DATA_W], s1_merged} : s1_word_q;
 
   assign s1_poison = (s1_kind_q == KIND_PART) ? ~s1_good_q | s1_par_err :
-      (s1_kind_q == KIND_SCRUB) & ~s1_good_q;
+      (s1_kind_q == KIND_SCRUB || s1_kind_q == KIND_REP) & ~s1_good_q;
 
   // encode stage
   sk_bch_enc #(
@@ -636,12 +698,15 @@ module sk_rmw #(
       ent_kind_q  <= {HAZ_N * KIND_W{1'b0}};
       ent_port_q  <= {HAZ_N * PORT_W{1'b0}};
       ent_err_q   <= {HAZ_N{1'b0}};
+      ent_spare_q <= {ENT_SPARE_W{1'b0}};
+      ent_out_q   <= {ENT_OUT_W{1'b0}};
       ent_wait_q  <= {HAZ_N * NREQ{1'b0}};
       ent_older_q <= {HAZ_N * HAZ_N{1'b0}};
       ent_free_q  <= {HAZ_N{1'b1}};
       ent_hold_q  <= {HAZ_N{1'b0}};
       ent_rel_q   <= {HAZ_N{1'b0}};
       src_rr_q    <= {NSRC{1'b0}};
+      rep_first_q <= 1'b0;
       port_ack_q  <= {PORTS{1'b0}};
     end else begin
       ent_st_q   <= st_d;
@@ -657,6 +722,7 @@ module sk_rmw #(
       if (alloc_fire) begin
         src_rr_q <= src_above;
       end
+      rep_first_q <= (rep_first_q || src_ok[SRC_REP]) && !src_pick[SRC_REP];
       // The first free entry takes the intake's fields in every cycle, allocated or not, so the
       // late allocation decides only entry states. A free entry's fields are never read.
       for (h = 0; h < HAZ_N; h = h + 1) begin
@@ -666,6 +732,7 @@ module sk_rmw #(
           ent_boh_q[h*BANKS+:BANKS]    <= alloc_boh;
           ent_kind_q[h*KIND_W+:KIND_W] <= alloc_kind;
           ent_port_q[h*PORT_W+:PORT_W] <= alloc_port;
+          ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W] <= in_rep_spare;
         end
       end
       // the new entry is the youngest; without an allocation only a free entry's order changes
@@ -675,7 +742,10 @@ module sk_rmw #(
           else if (alloc_oh[h]) ent_older_q[h*HAZ_N+j] <= 1'b0;
         end
       end
-      if (s2_valid_q) ent_err_q[s2_idx_q] <= s2_poison_q;
+      if (s2_valid_q) begin
+        ent_err_q[s2_idx_q] <= s2_poison_q;
+        ent_out_q[s2_idx_q*RP_OUT_W+:RP_OUT_W] <= s2_out_q;
+      end
     end
   end
 
@@ -695,17 +765,23 @@ module sk_rmw #(
       prim_bank_q  <= {BANK_W{1'b0}};
       prim_boh_q   <= {BANKS{1'b0}};
       prim_row_q   <= {ROW_W{1'b0}};
+      prim_rep_q   <= 1'b0;
+      prim_spare_q <= {TAG_SPARE_W{1'b0}};
       sec_valid_q  <= 1'b0;
       sec_idx_q    <= {HAZ_W{1'b0}};
       sec_we_q     <= 1'b0;
       sec_bank_q   <= {BANK_W{1'b0}};
       sec_boh_q    <= {BANKS{1'b0}};
       sec_row_q    <= {ROW_W{1'b0}};
+      sec_rep_q    <= 1'b0;
+      sec_spare_q  <= {TAG_SPARE_W{1'b0}};
       last_idx_q   <= {HAZ_W{1'b0}};
       last_we_q    <= 1'b0;
       last_bank_q  <= {BANK_W{1'b0}};
       last_boh_q   <= {BANKS{1'b0}};
       last_row_q   <= {ROW_W{1'b0}};
+      last_rep_q   <= 1'b0;
+      last_spare_q <= {TAG_SPARE_W{1'b0}};
     end else begin
       prim_valid_q <= |prim_oh;
       prim_idx_q   <= sk_index(prim_oh);
@@ -713,29 +789,42 @@ module sk_rmw #(
       sec_valid_q  <= |sec_oh;
       sec_idx_q    <= sk_index(sec_oh);
       sec_we_q     <= |(sec_oh & ent_wrreq);
+      prim_rep_q   <= |(prim_oh & ent_rep);
+      sec_rep_q    <= |(sec_oh & ent_rep);
       prim_bank_q  <= {BANK_W{1'b0}};
       prim_boh_q   <= {BANKS{1'b0}};
       prim_row_q   <= {ROW_W{1'b0}};
       sec_bank_q   <= {BANK_W{1'b0}};
       sec_boh_q    <= {BANKS{1'b0}};
       sec_row_q    <= {ROW_W{1'b0}};
+      prim_spare_q <= {TAG_SPARE_W{1'b0}};
+      sec_spare_q  <= {TAG_SPARE_W{1'b0}};
       for (h = 0; h < HAZ_N; h = h + 1) begin
         if (prim_oh[h]) begin
           prim_bank_q <= ent_bank_q[h*BANK_W+:BANK_W];
           prim_boh_q  <= ent_boh_q[h*BANKS+:BANKS];
           prim_row_q  <= sk_row_of(ent_word_q[h*WORD_W+:WORD_W]);
         end
+        // the spare goes out with a repair's install write only
+        if (prim_oh[h] && ent_rep[h] && ent_wrreq[h]) begin
+          prim_spare_q <= ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W];
+        end
         if (sec_oh[h]) begin
           sec_bank_q <= ent_bank_q[h*BANK_W+:BANK_W];
           sec_boh_q  <= ent_boh_q[h*BANKS+:BANKS];
           sec_row_q  <= sk_row_of(ent_word_q[h*WORD_W+:WORD_W]);
         end
+        if (sec_oh[h] && ent_rep[h] && ent_wrreq[h]) begin
+          sec_spare_q <= ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W];
+        end
       end
-      last_idx_q  <= issue_idx;
-      last_we_q   <= issue_we;
-      last_bank_q <= issue_bank;
-      last_boh_q  <= issue_boh & {BANKS{issue_valid}};
-      last_row_q  <= issue_row;
+      last_idx_q   <= issue_idx;
+      last_we_q    <= issue_we;
+      last_bank_q  <= issue_bank;
+      last_boh_q   <= issue_boh & {BANKS{issue_valid}};
+      last_row_q   <= issue_row;
+      last_rep_q   <= issue_rep;
+      last_spare_q <= issue_spare;
     end
   end
 
@@ -748,21 +837,25 @@ module sk_rmw #(
       s1_idx_q    <= {HAZ_W{1'b0}};
       s1_kind_q   <= KIND_PART;
       s1_good_q   <= 1'b0;
+      s1_out_q    <= RP_OUT_CLEAN;
       s2_valid_q  <= 1'b0;
       s2_idx_q    <= {HAZ_W{1'b0}};
       s2_inj_q    <= 1'b0;
       s2_poison_q <= 1'b0;
+      s2_out_q    <= RP_OUT_CLEAN;
     end else begin
-      dwr_valid_q <= alloc_fire & ~src_pick[SRC_SCRUB];
+      dwr_valid_q <= alloc_fire & ~src_pick[SRC_SCRUB] & ~src_pick[SRC_REP];
       dwr_idx_q   <= alloc_idx;
       s1_valid_q  <= ln_merge;
       s1_idx_q    <= ln_idx;
       s1_kind_q   <= ln_kind;
       s1_good_q   <= ln_good;
+      s1_out_q    <= ln_out;
       s2_valid_q  <= s1_valid_q;
       s2_idx_q    <= s1_idx_q;
       s2_inj_q    <= s1_kind_q == KIND_INJ;
       s2_poison_q <= s1_poison;
+      s2_out_q    <= s1_out_q;
     end
   end
 
@@ -789,6 +882,20 @@ module sk_rmw #(
       done_err_q   <= ent_err_q[last_idx_q];
     end
   end
+
+  // retirement of a repair, the cycle after its write is accepted
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_done_valid_q   <= 1'b0;
+      rep_done_outcome_q <= RP_OUT_CLEAN;
+    end else begin
+      rep_done_valid_q   <= gnt_hit && last_we_q && last_rep_q;
+      rep_done_outcome_q <= ent_out_q[last_idx_q*RP_OUT_W+:RP_OUT_W];
+    end
+  end
+
+  assign rep_done_valid   = rep_done_valid_q;
+  assign rep_done_outcome = rep_done_outcome_q;
 
   genvar gp;
   generate
