@@ -26,6 +26,11 @@ module sk_rmw_chk #(
     in_inj_ready,
     in_inj_word,
     in_inj_bank,
+    in_rep_valid,
+    in_rep_ready,
+    in_rep_word,
+    in_rep_bank,
+    in_rep_spare,
     bank_run,
     lock_valid,
     lock_word,
@@ -43,6 +48,8 @@ module sk_rmw_chk #(
     rmw_ln_tag,
     done_valid,
     done_tag,
+    rep_done_valid,
+    rep_done_outcome,
     haz_bank_busy,
     ent_st_q,
     ent_word_q,
@@ -54,10 +61,13 @@ module sk_rmw_chk #(
     ent_held,
     ent_free,
     alloc_oh,
+    src_ok,
     src_pick,
     issue_valid,
     issue_idx,
     last_idx_q,
+    dwr_valid_q,
+    dwr_idx_q,
     lock_wait
 );
 
@@ -66,7 +76,8 @@ module sk_rmw_chk #(
   `include "sk_hash.vh"
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam NSRC = PORTS + 2;
+  localparam NSRC = PORTS + 3;
+  localparam SRC_REP = PORTS + 2;
   localparam ST_W = 3;
   localparam KIND_W = 2;
   localparam [ST_W-1:0] ST_FREE = 3'd0;
@@ -77,6 +88,7 @@ module sk_rmw_chk #(
   localparam [ST_W-1:0] ST_REL = 3'd5;
   localparam [ST_W-1:0] ST_BAR = 3'd6;
   localparam [KIND_W-1:0] KIND_PART = 2'd0;
+  localparam [KIND_W-1:0] KIND_REP = 2'd3;
 
   input logic clk;
   input logic rst_n;
@@ -85,7 +97,8 @@ module sk_rmw_chk #(
   input logic [PORTS*WORD_W-1:0] in_port_word;
   input logic [PORTS*BANK_W-1:0] in_port_bank;
   input logic [PORTS*TAG_W-1:0] in_port_tag;
-  input logic [PORTS+1:0] src_pick;
+  input logic [NSRC-1:0] src_ok;
+  input logic [NSRC-1:0] src_pick;
   input logic in_scrub_valid;
   input logic in_scrub_ready;
   input logic [WORD_W-1:0] in_scrub_word;
@@ -94,6 +107,11 @@ module sk_rmw_chk #(
   input logic in_inj_ready;
   input logic [WORD_W-1:0] in_inj_word;
   input logic [BANK_W-1:0] in_inj_bank;
+  input logic in_rep_valid;
+  input logic in_rep_ready;
+  input logic [WORD_W-1:0] in_rep_word;
+  input logic [BANK_W-1:0] in_rep_bank;
+  input logic [TAG_SPARE_W-1:0] in_rep_spare;
   input logic [BANKS-1:0] bank_run;
   input logic [HAZ_N-1:0] lock_valid;
   input logic [HAZ_N*WORD_W-1:0] lock_word;
@@ -105,15 +123,17 @@ module sk_rmw_chk #(
   input logic [BANK_W-1:0] rmw_acc_bank;
   input logic rmw_acc_we;
   input logic [ROW_W-1:0] rmw_acc_row;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // entry number in the low tag bits
   input logic [TAG_W-1:0] rmw_acc_tag;
   input logic rmw_ln_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // entry number in the low tag bits
   input logic [TAG_W-1:0] rmw_ln_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [2:0] rmw_ln_status;
   input logic [PORTS-1:0] done_valid;
   input logic [PORTS*TAG_W-1:0] done_tag;
+  input logic rep_done_valid;
+  input logic [RP_OUT_W-1:0] rep_done_outcome;
   input logic [BANKS-1:0] haz_bank_busy;
   input logic [HAZ_N*ST_W-1:0] ent_st_q;
   input logic [HAZ_N*WORD_W-1:0] ent_word_q;
@@ -128,6 +148,8 @@ module sk_rmw_chk #(
   input logic issue_valid;
   input logic [HAZ_W-1:0] issue_idx;
   input logic [HAZ_W-1:0] last_idx_q;
+  input logic dwr_valid_q;
+  input logic [HAZ_W-1:0] dwr_idx_q;
   input logic [NREQ*HAZ_N-1:0] lock_wait;
 
   logic [NSRC-1:0] chk_ready;
@@ -164,6 +186,20 @@ module sk_rmw_chk #(
   logic [PORTS-1:0] chk_port_valid_q;
   logic [PORTS*WORD_W-1:0] chk_port_word_q;
   logic [PORTS*TAG_W-1:0] chk_port_tag_q;
+
+  // repair entries: spare taken at the hand-off, lane outcome of the copy read, retirement due
+  logic chk_rep_fire_q;
+  logic [WORD_W-1:0] chk_rep_word_q;
+  logic [TAG_SPARE_W-1:0] chk_rep_spare_q;
+  logic [HAZ_N-1:0] chk_own_rep_q;
+  logic [HAZ_N*TAG_SPARE_W-1:0] chk_own_spare_q;
+  logic [HAZ_N*RP_OUT_W-1:0] chk_out_q;
+  logic [HAZ_N-1:0] chk_rep_open_q;
+  logic [HAZ_N-1:0] chk_rep_hit;
+  logic [TAG_W-1:0] chk_tag_free;
+  logic [TAG_W-1:0] chk_tag_exp;
+  logic [RP_OUT_W-1:0] chk_ln_out;
+  logic chk_rep_passed_q;
   wire [HAZ_W-1:0] chk_acc_idx = rmw_acc_tag[HAZ_W-1:0];
   wire [HAZ_W-1:0] chk_ln_idx = rmw_ln_tag[HAZ_W-1:0];
 
@@ -184,7 +220,20 @@ module sk_rmw_chk #(
     for (int h = 0; h < HAZ_N; h++) begin
       chk_scrub_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_scrub_word;
       chk_inj_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_inj_word;
+      chk_rep_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_rep_word;
     end
+    // tag bits that the engine may set, and those it must set for the accepted access
+    chk_tag_free = '0;
+    chk_tag_free[HAZ_W-1:0] = '1;
+    chk_tag_free[TAG_REPAIR] = 1'b1;
+    chk_tag_free[TAG_SPARE+:TAG_SPARE_W] = '1;
+    chk_tag_exp = '0;
+    chk_tag_exp[HAZ_W-1:0] = chk_acc_idx;
+    chk_tag_exp[TAG_REPAIR] = chk_own_rep_q[chk_acc_idx];
+    if (rmw_acc_we && chk_own_rep_q[chk_acc_idx])
+      chk_tag_exp[TAG_SPARE+:TAG_SPARE_W] = chk_own_spare_q[chk_acc_idx*TAG_SPARE_W+:TAG_SPARE_W];
+    chk_ln_out = (rmw_ln_status == DEC_CLEAN) ? RP_OUT_CLEAN :
+        (rmw_ln_status == DEC_CORR) ? RP_OUT_CORR : RP_OUT_POISON;
     for (int p = 0; p < PORTS; p++) begin
       chk_port_locked[p] = 1'b0;
       for (int h = 0; h < HAZ_N; h++) begin
@@ -204,7 +253,17 @@ module sk_rmw_chk #(
       chk_retire_q      <= 1'b0;
       chk_port_locked_q <= '0;
       chk_port_valid_q  <= '0;
+      chk_rep_fire_q    <= 1'b0;
+      chk_own_rep_q     <= '0;
+      chk_rep_open_q    <= '0;
+      chk_rep_passed_q  <= 1'b0;
     end else begin
+      chk_rep_passed_q <= (chk_rep_passed_q || src_ok[SRC_REP]) && !src_pick[SRC_REP];
+      chk_rep_fire_q  <= in_rep_valid && in_rep_ready;
+      chk_rep_word_q  <= in_rep_word;
+      chk_rep_spare_q <= in_rep_spare;
+      if (rmw_ln_valid) chk_out_q[chk_ln_idx*RP_OUT_W+:RP_OUT_W] <= chk_ln_out;
+      if (rep_done_valid) chk_rep_open_q[chk_acc_idx_q] <= 1'b0;
       chk_port_valid_q  <= in_port_valid;
       chk_port_word_q   <= in_port_word;
       chk_port_tag_q    <= in_port_tag;
@@ -220,6 +279,9 @@ module sk_rmw_chk #(
       for (int h = 0; h < HAZ_N; h++) begin
         if (chk_rise[h]) begin
           chk_own_scrub_q[h] <= chk_scrub_fire_q && chk_scrub_word_q == lock_word[h*WORD_W+:WORD_W];
+          chk_own_rep_q[h] <= chk_rep_fire_q && chk_rep_word_q == lock_word[h*WORD_W+:WORD_W];
+          chk_rep_open_q[h] <= chk_rep_fire_q && chk_rep_word_q == lock_word[h*WORD_W+:WORD_W];
+          chk_own_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W] <= chk_rep_spare_q;
           chk_own_part_q[h]  <= 1'b0;
           for (int p = 0; p < PORTS; p++) begin
             if (chk_port_valid_q[p] && in_port_ready[p] &&
@@ -236,7 +298,7 @@ module sk_rmw_chk #(
 
   always_comb begin
     chk_ready = src_pick;
-    chk_valid = {in_inj_valid, in_scrub_valid, in_port_valid & ~in_port_ready};
+    chk_valid = {in_rep_valid, in_inj_valid, in_scrub_valid, in_port_valid & ~in_port_ready};
     chk_busy  = '0;
     for (int h = 0; h < HAZ_N; h++) begin
       if (ent_st_q[h*ST_W+:ST_W] != ST_FREE) chk_busy[ent_bank_q[h*BANK_W+:BANK_W]] = 1'b1;
@@ -252,7 +314,7 @@ module sk_rmw_chk #(
   // the scrub and injection sources are answered in the allocation cycle
   assert property (@(posedge clk) disable iff (!rst_n) in_port_ready == chk_port_q);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   {in_inj_ready, in_scrub_ready} == src_pick[PORTS+:2]);
+                   {in_rep_ready, in_inj_ready, in_scrub_ready} == src_pick[PORTS+:3]);
 
   // intake handshake: one source a cycle, only a valid one, only into a free slot
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_ready));
@@ -313,6 +375,9 @@ module sk_rmw_chk #(
   a_inj_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
                    in_inj_valid |-> in_inj_bank == sk_bank_of(in_inj_word));
+  a_rep_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_rep_valid |-> in_rep_bank == sk_bank_of(in_rep_word));
   for (genvar gp = 0; gp < PORTS; gp++) begin : g_port_bank
     a_port_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,6 +389,8 @@ module sk_rmw_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) in_scrub_ready |-> chk_scrub_hit == '0);
   a_inj_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) in_inj_ready |-> chk_inj_hit == '0);
+  a_rep_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) in_rep_ready |-> chk_rep_hit == '0);
   a_port_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
                    chk_live |-> (in_port_ready & chk_port_locked_q) == '0);
@@ -339,11 +406,39 @@ module sk_rmw_chk #(
                        done_tag[chk_own_port_q[chk_acc_idx_q*PORT_W+:PORT_W]*TAG_W+:TAG_W] ==
                        chk_own_tag_q[chk_acc_idx_q*TAG_W+:TAG_W]);
 
+  // Repair entries: both accesses carry the repair mark and the install write the entry's spare,
+  // other accesses leave those bits zero. A repair retires exactly once, in the cycle after its
+  // write is accepted and with its copy read's outcome, and writes no entry data.
+  a_tag_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rmw_acc_valid |-> (rmw_acc_tag & ~chk_tag_free) == '0);
+  a_tag_repair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_live && rmw_acc_valid |-> rmw_acc_tag == chk_tag_exp);
+  a_rep_done_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_live |-> rep_done_valid == (chk_wr_acc_q && chk_own_rep_q[chk_acc_idx_q]));
+  a_rep_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_done_valid |-> chk_rep_open_q[chk_acc_idx_q]);
+  a_rep_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rep_done_valid |->
+                       rep_done_outcome == chk_out_q[chk_acc_idx_q*RP_OUT_W+:RP_OUT_W]);
+  // a repair passed over once is taken when it can next be allocated, which bounds its wait
+  a_rep_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_rep_passed_q && src_ok[SRC_REP] |-> src_pick[SRC_REP]);
+  a_rep_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dwr_valid_q |-> ent_kind_q[dwr_idx_q*KIND_W+:KIND_W] != KIND_REP);
+
   // busy banks and lock broadcast follow the entries
   assert property (@(posedge clk) disable iff (!rst_n) haz_bank_busy == chk_busy);
   assert property (@(posedge clk) disable iff (!rst_n) lock_word == ent_word_q);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {chk_ready, lock_valid, alloc_fire, rmw_req, rmw_acc_valid, done_valid, haz_bank_busy}
+      {chk_ready, lock_valid, alloc_fire, rmw_req, rmw_acc_valid, done_valid, rep_done_valid,
+       haz_bank_busy}
   ));
 
   generate
@@ -393,6 +488,11 @@ module sk_rmw_chk #(
                        chk_lock_q[gi] && lock_valid[gi] |->
                            lock_word[gi*WORD_W+:WORD_W] == chk_word_q[gi*WORD_W+:WORD_W]);
 
+      // a repair entry's lock ends with its retirement
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       chk_live && chk_lock_q[gi] && !lock_valid[gi] && chk_rep_open_q[gi] |->
+                           rep_done_valid && chk_acc_idx_q == gi);
+
       // the bar: waiters are those of the release cycle, cleared only by accepts at the bank
       assert property (@(posedge clk) disable iff (!rst_n)
                        ent_st_q[gi*ST_W+:ST_W] == ST_REL |=> ent_wait_q[gi*NREQ+:NREQ] == $past(
@@ -429,6 +529,7 @@ module sk_rmw_chk #(
   localparam int HIT_PARTIAL = 3;
   localparam int HIT_WRITE_BACK = 4;
   localparam int HIT_INJECT = 5;
+  localparam int HIT_REPAIR = 6;
 
   // samples start after a clock edge in reset, not in the random state before the first reset
   bit cov_on = 1'b0;
@@ -439,6 +540,7 @@ module sk_rmw_chk #(
       bins port_read = {HIT_PORT_READ}; bins port_write = {HIT_PORT_WRITE};
       bins patrol_read = {HIT_PATROL_READ}; bins partial_write = {HIT_PARTIAL};
       bins patrol_write_back = {HIT_WRITE_BACK}; bins stored_fault = {HIT_INJECT};
+      bins repair = {HIT_REPAIR};
     }
   endgroup
 
@@ -454,12 +556,21 @@ module sk_rmw_chk #(
     cp_inj_on_error: coverpoint hit {bins hit = {1'b1};}
   endgroup
 
+  // repair entries by the outcome of their copy read
+  covergroup cg_rep_outcome with function sample (logic [2:0] status);
+    cp_rep_outcome: coverpoint status {
+      bins clean = {DEC_CLEAN}; bins corrected = {DEC_CORR}; bins uncorrectable = {DEC_UNCORR};
+      bins address_error = {DEC_ADDRERR}; bins poison = {DEC_POISON};
+    }
+  endgroup
+
   cg_lock_hit      cov_lock_hit = new;
+  cg_rep_outcome   cov_rep_outcome = new;
   cg_scrub_wb_race cov_scrub_wb_race = new;
   cg_rmw_corrected cov_rmw_corrected = new;
   cg_inj_on_error  cov_inj_on_error = new;
 
-  // intake sources: ports, then the scrubber, then injection
+  // intake sources: ports, then the scrubber, injection and repair
   logic [NSRC*WORD_W-1:0] cov_src_word;
   logic [NSRC-1:0] cov_src_valid;
   logic [NSRC-1:0] cov_src_held;
@@ -468,8 +579,8 @@ module sk_rmw_chk #(
   logic [NREQ-1:0] cov_wait_q;
 
   always_comb begin
-    cov_src_word  = {in_inj_word, in_scrub_word, in_port_word};
-    cov_src_valid = {in_inj_valid, in_scrub_valid, in_port_valid};
+    cov_src_word  = {in_rep_word, in_inj_word, in_scrub_word, in_port_word};
+    cov_src_valid = {in_rep_valid, in_inj_valid, in_scrub_valid, in_port_valid};
     for (int r = 0; r < NREQ; r++) cov_wait[r] = |lock_wait[r*HAZ_N+:HAZ_N];
     cov_src_held = '0;
     for (int i = 0; i < NSRC; i++) begin
@@ -506,7 +617,8 @@ module sk_rmw_chk #(
         if (cov_src_held[i] && !cov_src_held_q[i]) begin
           if (i < PORTS) cov_lock_hit.sample(HIT_PARTIAL);
           else if (i == PORTS) cov_lock_hit.sample(HIT_WRITE_BACK);
-          else cov_lock_hit.sample(HIT_INJECT);
+          else if (i == PORTS + 1) cov_lock_hit.sample(HIT_INJECT);
+          else cov_lock_hit.sample(HIT_REPAIR);
         end
       end
 
@@ -536,6 +648,8 @@ module sk_rmw_chk #(
         cov_rmw_corrected.sample(1'b1);
       if (rmw_ln_valid && rmw_ln_status != DEC_CLEAN && ent_kind_q[entry*KIND_W+:KIND_W] == KIND_INJ)
         cov_inj_on_error.sample(1'b1);
+      if (rmw_ln_valid && ent_kind_q[entry*KIND_W+:KIND_W] == KIND_REP)
+        cov_rep_outcome.sample(rmw_ln_status);
     end
   end
 
@@ -566,6 +680,11 @@ bind sk_rmw sk_rmw_chk #(
     .in_inj_ready    (in_inj_ready),
     .in_inj_word     (in_inj_word),
     .in_inj_bank     (in_inj_bank),
+    .in_rep_valid    (in_rep_valid),
+    .in_rep_ready    (in_rep_ready),
+    .in_rep_word     (in_rep_word),
+    .in_rep_bank     (in_rep_bank),
+    .in_rep_spare    (in_rep_spare),
     .bank_run        (bank_run),
     .lock_valid      (lock_valid),
     .lock_word       (lock_word),
@@ -583,6 +702,8 @@ bind sk_rmw sk_rmw_chk #(
     .rmw_ln_tag      (rmw_ln_tag),
     .done_valid      (done_valid),
     .done_tag        (done_tag),
+    .rep_done_valid  (rep_done_valid),
+    .rep_done_outcome(rep_done_outcome),
     .haz_bank_busy   (haz_bank_busy),
     .ent_st_q        (ent_st_q),
     .ent_word_q      (ent_word_q),
@@ -594,9 +715,12 @@ bind sk_rmw sk_rmw_chk #(
     .ent_held        (ent_held),
     .ent_free        (ent_free),
     .alloc_oh        (alloc_oh),
+    .src_ok          (src_ok),
     .src_pick        (src_pick),
     .issue_valid     (issue_valid),
     .issue_idx       (issue_idx),
     .last_idx_q      (last_idx_q),
+    .dwr_valid_q     (dwr_valid_q),
+    .dwr_idx_q       (dwr_idx_q),
     .lock_wait       (lock_wait)
 );

@@ -16,7 +16,7 @@ module tb_rmw #(
   `include "sk_gf.svh"
   `include "sk_bch_tables.vh"
 
-  localparam int NSRC = PORTS + 2;
+  localparam int NSRC = PORTS + 3;
   localparam int NW = 24;
   localparam int NHOT = 4;
   localparam int LANE_LAT = 3;
@@ -32,6 +32,7 @@ module tb_rmw #(
   localparam int K_PART = 0;
   localparam int K_SCRUB = 1;
   localparam int K_INJ = 2;
+  localparam int K_REP = 3;
 
   // clock, reset, control
   logic clk;
@@ -71,6 +72,11 @@ module tb_rmw #(
   logic [WORD_W-1:0] in_inj_word;
   logic [BANK_W-1:0] in_inj_bank;
   logic [STORED_W-1:0] in_inj_mask;
+  logic in_rep_valid;
+  wire in_rep_ready;
+  logic [WORD_W-1:0] in_rep_word;
+  logic [BANK_W-1:0] in_rep_bank;
+  logic [TAG_SPARE_W-1:0] in_rep_spare;
   logic [BANKS-1:0] bank_run;
   wire [HAZ_N-1:0] lock_valid;
   wire [HAZ_N*WORD_W-1:0] lock_word;
@@ -93,6 +99,8 @@ module tb_rmw #(
   wire [PORTS-1:0] done_valid;
   wire [PORTS*TAG_W-1:0] done_tag;
   wire [PORTS-1:0] done_err;
+  wire rep_done_valid;
+  wire [RP_OUT_W-1:0] rep_done_outcome;
   wire [BANKS-1:0] haz_bank_busy;
 
   // the engine's allocation, probed inside it since no unit takes it as a port
@@ -112,47 +120,54 @@ module tb_rmw #(
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_port_valid (in_port_valid),
-      .in_port_ready (in_port_ready),
-      .in_port_word  (in_port_word),
-      .in_port_bank  (in_port_bank),
-      .in_port_data  (in_port_data),
-      .in_port_strb  (in_port_strb),
-      .in_port_tag   (in_port_tag),
-      .in_scrub_valid(in_scrub_valid),
-      .in_scrub_ready(in_scrub_ready),
-      .in_scrub_word (in_scrub_word),
-      .in_scrub_bank (in_scrub_bank),
-      .in_inj_valid  (in_inj_valid),
-      .in_inj_ready  (in_inj_ready),
-      .in_inj_word   (in_inj_word),
-      .in_inj_bank   (in_inj_bank),
-      .in_inj_mask   (in_inj_mask),
-      .bank_run      (bank_run),
-      .lock_valid    (lock_valid),
-      .lock_word     (lock_word),
-      .lock_wait     (lock_wait),
-      .xb_acc_valid  (xb_acc_valid),
-      .xb_acc_bank   (xb_acc_bank),
-      .rmw_req       (rmw_req),
-      .rmw_gnt       (rmw_gnt),
-      .rmw_acc_valid (rmw_acc_valid),
-      .rmw_acc_bank  (rmw_acc_bank),
-      .rmw_acc_we    (rmw_acc_we),
-      .rmw_acc_row   (rmw_acc_row),
-      .rmw_acc_code  (rmw_acc_code),
-      .rmw_acc_tag   (rmw_acc_tag),
-      .rmw_ln_valid  (rmw_ln_valid),
-      .rmw_ln_status (rmw_ln_status),
-      .rmw_ln_data   (rmw_ln_data),
-      .rmw_ln_raw    (rmw_ln_raw),
-      .rmw_ln_tag    (rmw_ln_tag),
-      .done_valid    (done_valid),
-      .done_tag      (done_tag),
-      .done_err      (done_err),
-      .haz_bank_busy (haz_bank_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_port_valid   (in_port_valid),
+      .in_port_ready   (in_port_ready),
+      .in_port_word    (in_port_word),
+      .in_port_bank    (in_port_bank),
+      .in_port_data    (in_port_data),
+      .in_port_strb    (in_port_strb),
+      .in_port_tag     (in_port_tag),
+      .in_scrub_valid  (in_scrub_valid),
+      .in_scrub_ready  (in_scrub_ready),
+      .in_scrub_word   (in_scrub_word),
+      .in_scrub_bank   (in_scrub_bank),
+      .in_inj_valid    (in_inj_valid),
+      .in_inj_ready    (in_inj_ready),
+      .in_inj_word     (in_inj_word),
+      .in_inj_bank     (in_inj_bank),
+      .in_inj_mask     (in_inj_mask),
+      .in_rep_valid    (in_rep_valid),
+      .in_rep_ready    (in_rep_ready),
+      .in_rep_word     (in_rep_word),
+      .in_rep_bank     (in_rep_bank),
+      .in_rep_spare    (in_rep_spare),
+      .bank_run        (bank_run),
+      .lock_valid      (lock_valid),
+      .lock_word       (lock_word),
+      .lock_wait       (lock_wait),
+      .xb_acc_valid    (xb_acc_valid),
+      .xb_acc_bank     (xb_acc_bank),
+      .rmw_req         (rmw_req),
+      .rmw_gnt         (rmw_gnt),
+      .rmw_acc_valid   (rmw_acc_valid),
+      .rmw_acc_bank    (rmw_acc_bank),
+      .rmw_acc_we      (rmw_acc_we),
+      .rmw_acc_row     (rmw_acc_row),
+      .rmw_acc_code    (rmw_acc_code),
+      .rmw_acc_tag     (rmw_acc_tag),
+      .rmw_ln_valid    (rmw_ln_valid),
+      .rmw_ln_status   (rmw_ln_status),
+      .rmw_ln_data     (rmw_ln_data),
+      .rmw_ln_raw      (rmw_ln_raw),
+      .rmw_ln_tag      (rmw_ln_tag),
+      .done_valid      (done_valid),
+      .done_tag        (done_tag),
+      .done_err        (done_err),
+      .rep_done_valid  (rep_done_valid),
+      .rep_done_outcome(rep_done_outcome),
+      .haz_bank_busy   (haz_bank_busy)
   );
 
   // the rmw lane: the committed decoder behind a fixed bank latency
@@ -206,6 +221,11 @@ module tb_rmw #(
   int p_noise;
   int p_stop;
   int p_heal;  // full-word writes by the ports, per mille
+  int p_rep;  // new repair chance per cycle, per mille
+  int p_victim;  // address-fault victims per cycle, per mille
+  int rep_depth;  // repairs queued at once
+  bit rep_one;  // one repair at a time, as the repair unit offers them
+  bit rep_load;  // partial writes pressing on the repair's word
   int n_items;
   int hot_pct;
   bit fill_phase;
@@ -219,6 +239,7 @@ module tb_rmw #(
       in_port_bank[p*BANK_W+:BANK_W] = m_bank_of(in_port_word[p*WORD_W+:WORD_W]);
     in_scrub_bank = m_bank_of(in_scrub_word);
     in_inj_bank   = m_bank_of(in_inj_word);
+    in_rep_bank   = m_bank_of(in_rep_word);
   end
 
   task automatic configure();
@@ -232,6 +253,11 @@ module tb_rmw #(
     p_noise = 2;
     p_stop = 0;
     p_heal = 200;
+    p_rep = 20;
+    p_victim = 0;
+    rep_depth = 2;
+    rep_one = 1'b0;
+    rep_load = 1'b0;
     n_items = 1500;
     hot_pct = 70;
     fill_phase = 1'b0;
@@ -266,6 +292,26 @@ module tb_rmw #(
       "slow": begin
         p_gnt  = 10;
         p_item = 15;
+      end
+      "repair": begin
+        // repairs of words of every outcome, address-fault victims among them
+        p_rep    = 150;
+        p_par    = 3;
+        p_stop   = 1;
+        p_flip   = 20;
+        p_heal   = 50;
+        p_victim = 10;
+        hot_pct  = 30;
+        n_items  = 2000;
+      end
+      "repload": begin
+        // every port always offers, one port elsewhere and the others on the repair's word
+        rep_one  = 1'b1;
+        rep_load = 1'b1;
+        p_item   = 100;
+        p_wait   = 0;
+        p_heal   = 50;
+        n_items  = 3000;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -310,7 +356,8 @@ module tb_rmw #(
     model_reset();
     repeat (3) begin
       @(posedge clk);
-      if ({in_port_ready, in_scrub_ready, in_inj_ready, alloc_valid, done_valid} != '0 ||
+      if ({in_port_ready, in_scrub_ready, in_inj_ready, in_rep_ready, alloc_valid, done_valid,
+           rep_done_valid} != '0 ||
           lock_valid != '0 || rmw_req != '0 || rmw_acc_valid || haz_bank_busy != '0)
         fail("engine active in reset");
     end

@@ -13,9 +13,15 @@ typedef struct packed {
   logic [STORED_W-1:0] mask;
 } inj_t;
 
+typedef struct packed {
+  logic [WORD_W-1:0]      word;
+  logic [TAG_SPARE_W-1:0] spare;
+} rep_t;
+
 part_t port_q[PORTS][$];
 logic [WORD_W-1:0] scrub_q[$];
 inj_t inj_q[$];
+rep_t rep_q[$];
 logic [TAG_W-1:0] port_tag[PORTS];
 int items_made;
 int p_gnt_now;
@@ -63,6 +69,9 @@ bit if_exp_poison[NW];
 bit if_wr[NW];
 longint if_wr_cycle[NW];
 bit inj_pend[NW];
+int rep_pend[NW];
+logic [TAG_SPARE_W-1:0] if_spare[NW];
+longint if_alloc_cycle[NW];
 
 // anti-starvation record per word
 logic [NREQ-1:0] bar_r[NW];
@@ -75,6 +84,13 @@ typedef struct packed {
   bit err;
 } done_exp_t;
 done_exp_t done_q[$];
+
+// repair retirements expected
+typedef struct packed {
+  longint cyc;
+  logic [RP_OUT_W-1:0] outcome;
+} rep_done_exp_t;
+rep_done_exp_t rep_done_q[$];
 
 // lane queue of the behavioural bank
 typedef struct packed {
@@ -102,7 +118,7 @@ logic [BANKS-1:0] gnt_next;
 logic [STORED_W-1:0] poison_p;
 
 // figures
-int st_alloc[3];
+int st_alloc[4];
 int st_read;
 int st_write;
 int st_retire;
@@ -119,6 +135,7 @@ int st_stops;
 int st_class[4];
 int st_waits_done;
 int st_heal;
+int st_victim;
 int st_resets;
 int st_dropped;
 int st_dropped_part;
@@ -126,6 +143,21 @@ int st_released;
 int st_relock_now;
 int st_first_alloc;
 bit first_cycle;
+int st_rep_done;
+int st_dropped_rep;
+int st_rep_class[4];
+int st_rep_status[5];
+int st_rep_inflight;
+int st_rep_max_inflight;
+int st_life_max;
+int st_rep_waits;
+longint st_rep_wait_sum;
+int st_rep_wait_max;
+int st_rep_pass_word;
+int st_rep_pass_max;
+longint rep_offer_start;
+bit rep_offer_open;
+int rep_pass_now;
 
 // a port allocation waits for its registered ready, one cycle later
 bit pa_v;
@@ -228,6 +260,7 @@ task automatic model_init();
     ref_ok[i] = class_of(i) <= CL_CORR;
     if_v[i] = 1'b0;
     inj_pend[i] = 1'b0;
+    rep_pend[i] = 0;
     bar_r[i] = '0;
   end
   for (int r = 0; r < NREQ; r++) begin
@@ -253,6 +286,10 @@ task automatic model_reset();
     if (if_v[i]) begin
       st_dropped++;
       if (if_kind[i] == K_PART) st_dropped_part++;
+      if (if_kind[i] == K_REP) begin
+        st_dropped_rep++;
+        rep_pend[i]--;
+      end
     end
     if_v[i] = 1'b0;
     inj_pend[i] = 1'b0;
@@ -261,7 +298,10 @@ task automatic model_reset();
   for (int r = 0; r < NREQ; r++) w_wait[r] = 1'b0;
   lane_q.delete();
   done_q.delete();
+  rep_done_q.delete();
   inj_q.delete();
+  st_rep_inflight = 0;
+  rep_offer_open = 1'b0;
   prev_lock_valid = '0;
   lock_wait_next = '0;
   acc_next_valid = '0;
@@ -275,6 +315,7 @@ task automatic model_reset();
   in_port_valid = '0;
   in_scrub_valid = 1'b0;
   in_inj_valid = 1'b0;
+  in_rep_valid = 1'b0;
 endtask
 
 // expected write of an entry from the word as read
@@ -298,6 +339,14 @@ task automatic expect_write(input int i, input logic [STORED_W-1:0] raw);
     K_SCRUB: begin
       if (if_class[i] == CL_CLEAN || if_class[i] == CL_POISON) if_exp_wr[i] = 1'b0;
       else if (if_class[i] == CL_CORR) if_exp_code[i] = gf_encode(sh_d[i], fold);
+      else begin
+        if_exp_poison[i] = 1'b1;
+        if_exp_code[i]   = gf_encode(raw[DATA_W-1:0], fold) ^ poison_p;
+      end
+    end
+    K_REP: begin
+      // clean and corrected words are copied as decoded, anything else as poison over raw data
+      if (if_class[i] <= CL_CORR) if_exp_code[i] = gf_encode(sh_d[i], fold);
       else begin
         if_exp_poison[i] = 1'b1;
         if_exp_code[i]   = gf_encode(raw[DATA_W-1:0], fold) ^ poison_p;
@@ -340,18 +389,19 @@ task automatic sample_alloc();
   // the first cycle after a reset takes an offer
   if (first_cycle) begin
     first_cycle = 1'b0;
-    if ({in_inj_valid, in_scrub_valid, in_port_valid} != '0) begin
+    if ({in_rep_valid, in_inj_valid, in_scrub_valid, in_port_valid} != '0) begin
       if (!alloc_valid) fail("no allocation in the first cycle after reset");
       else st_first_alloc++;
     end
   end
-  n_ready = $countones({in_inj_ready, in_scrub_ready});
+  n_ready = $countones({in_rep_ready, in_inj_ready, in_scrub_ready});
   if (n_ready > (alloc_valid ? 1 : 0)) fail("intake ready and allocation disagree");
   if (!alloc_valid) return;
   last_progress = cycle;
   src = -1;
   if (in_scrub_ready) src = PORTS;
   if (in_inj_ready) src = PORTS + 1;
+  if (in_rep_ready) src = PORTS + 2;
   i = widx(alloc_word);
   if (i < 0) begin
     fail($sformatf("allocation of a word never offered: %h", alloc_word));
@@ -376,20 +426,60 @@ task automatic sample_alloc();
       fail("allocation does not match the scrub offer");
     if_kind[i] = K_SCRUB;
     scrub_pop();
-  end else begin
+  end else if (src == PORTS + 1) begin
     if (!in_inj_valid || in_inj_word != alloc_word)
       fail("allocation does not match the injection offer");
     if_kind[i] = K_INJ;
     if_mask[i] = in_inj_mask;
     inj_pop();
+  end else begin
+    if (!in_rep_valid || in_rep_word != alloc_word)
+      fail("allocation does not match the repair offer");
+    if_kind[i] = K_REP;
+    if_spare[i] = in_rep_spare;
+    st_rep_inflight++;
+    if (st_rep_inflight > st_rep_max_inflight) st_rep_max_inflight = st_rep_inflight;
+    rep_pop();
   end
   st_alloc[if_kind[i]]++;
   if_v[i] = 1'b1;
+  if_alloc_cycle[i] = cycle;
   if_read[i] = 1'b0;
   if_par[i] = 1'b0;
   if_ln[i] = 1'b0;
   if_wr[i] = 1'b0;
   if_exp_wr[i] = 1'b0;
+endtask
+
+// the repair offer's wait, from its first offer to its allocation, and the allocations of its
+// word by other sources in between
+task automatic sample_rep_offer();
+  int wait_now;
+  if (in_rep_valid && !rep_offer_open) begin
+    rep_offer_open  = 1'b1;
+    rep_offer_start = cycle;
+    rep_pass_now    = 0;
+  end
+  if (!rep_offer_open) return;
+  if (alloc_valid && !in_rep_ready && in_rep_valid && alloc_word == in_rep_word) begin
+    rep_pass_now++;
+    st_rep_pass_word++;
+    if (rep_pass_now > st_rep_pass_max) st_rep_pass_max = rep_pass_now;
+  end
+  if (!in_rep_ready) return;
+  rep_offer_open = 1'b0;
+  wait_now = int'(cycle - rep_offer_start);
+  st_rep_waits++;
+  st_rep_wait_sum += wait_now;
+  if (wait_now > st_rep_wait_max) st_rep_wait_max = wait_now;
+  // A repair passed over once is taken when it can next be allocated, so no other source takes
+  // its word twice in cycles that offer it. Offered in every cycle with no bank stop and no
+  // waiter, it can next be allocated at the next release of its word or of a slot, which comes
+  // within the longest entry life.
+  if (rep_pass_now > 1)
+    fail($sformatf("repair's word taken %0d times by other sources while offered", rep_pass_now));
+  if (rep_load && wait_now > 2 * st_life_max + 4)
+    fail($sformatf("repair waited %0d cycles, bound %0d", wait_now, 2 * st_life_max + 4));
 endtask
 
 // the behavioural bank: accepted accesses are performed in order
@@ -405,11 +495,12 @@ task automatic sample_access();
     fail($sformatf("access to bank %0d row %0d with no entry", rmw_acc_bank, rmw_acc_row));
     return;
   end
+  check_acc_tag(i);
   if (!rmw_acc_we) begin
     if (if_read[i]) fail($sformatf("word %0d read twice", i));
     st_read++;
     if_read[i]  = 1'b1;
-    if_slot[i]  = int'(rmw_acc_tag);
+    if_slot[i]  = int'(rmw_acc_tag[HAZ_W-1:0]);
     if_class[i] = class_of(i);
     st_class[if_class[i]]++;
     expect_write(i, mem[i]);
@@ -447,6 +538,9 @@ task automatic sample_access();
     if_wr[i] = 1'b1;
     if_wr_cycle[i] = cycle;
     mem[i] = rmw_acc_code;
+    if (rmw_acc_tag[HAZ_W-1:0] != HAZ_W'(if_slot[i]))
+      fail($sformatf("word %0d written by entry %0d, read by %0d", i, rmw_acc_tag[HAZ_W-1:0],
+                     if_slot[i]));
     if (if_kind[i] == K_INJ) begin
       sh_f[i] ^= if_mask[i];
       inj_pend[i] = 1'b0;
@@ -464,6 +558,8 @@ task automatic sample_access();
           fail($sformatf("word %0d: merge lost bytes of an earlier or this partial write", i));
         if (if_kind[i] == K_SCRUB && sh_d[i] != ref_d[i])
           fail($sformatf("word %0d: scrub write-back changed the data", i));
+        if (if_kind[i] == K_REP && sh_d[i] != ref_d[i])
+          fail($sformatf("word %0d: repair copy changed the data", i));
       end
     end
     if (if_kind[i] == K_PART) begin
@@ -474,7 +570,36 @@ task automatic sample_access();
       d.err  = if_exp_poison[i];
       done_q.push_back(d);
     end
+    if (if_kind[i] == K_REP) begin
+      rep_done_exp_t d;
+      d.cyc = cycle + 1;
+      d.outcome = (if_class[i] == CL_CLEAN) ? RP_OUT_CLEAN :
+          (if_class[i] == CL_CORR) ? RP_OUT_CORR : RP_OUT_POISON;
+      rep_done_q.push_back(d);
+      st_rep_class[if_class[i]]++;
+      rep_pend[i]--;
+    end
   end
+endtask
+
+// tag bits of an access: the entry number, the repair mark on both accesses of a repair entry
+// and its spare on the write, and zero elsewhere
+task automatic check_acc_tag(input int i);
+  logic [TAG_W-1:0] exp_hi;
+  exp_hi = '0;
+  if (if_kind[i] == K_REP) begin
+    exp_hi[TAG_REPAIR] = 1'b1;
+    if (rmw_acc_we) exp_hi[TAG_SPARE+:TAG_SPARE_W] = if_spare[i];
+  end
+  if ((rmw_acc_tag & ~TAG_W'((1 << HAZ_W) - 1)) != exp_hi)
+    fail($sformatf(
+         "word %0d kind %0d %s: tag %h, expected high bits %h",
+         i,
+         if_kind[i],
+         rmw_acc_we ? "write" : "read",
+         rmw_acc_tag,
+         exp_hi
+         ));
 endtask
 
 // rmw lane outcome against the bench's own classification
@@ -484,13 +609,16 @@ task automatic sample_lane();
   last_progress = cycle;
   i = -1;
   for (int k = 0; k < NW; k++)
-    if (if_v[k] && if_read[k] && !if_ln[k] && if_slot[k] == int'(rmw_ln_tag)) i = k;
+    if (if_v[k] && if_read[k] && !if_ln[k] && if_slot[k] == int'(rmw_ln_tag[HAZ_W-1:0])) i = k;
   if (i < 0) begin
     fail($sformatf("lane outcome with tag %0d for no entry", rmw_ln_tag));
     return;
   end
   if_ln[i] = 1'b1;
   if_ln_cycle[i] = cycle;
+  if (if_kind[i] == K_REP && rmw_ln_status <= DEC_POISON) st_rep_status[rmw_ln_status]++;
+  if (rmw_ln_tag[TAG_REPAIR] != (if_kind[i] == K_REP))
+    fail($sformatf("word %0d: lane tag %h, entry kind %0d", i, rmw_ln_tag, if_kind[i]));
   if (!(if_class[i] == CL_CLEAN && rmw_ln_status == DEC_CLEAN) &&
       !(if_class[i] == CL_CORR && rmw_ln_status == DEC_CORR) &&
       !(if_class[i] == CL_POISON && rmw_ln_status == DEC_POISON) &&
@@ -541,6 +669,19 @@ task automatic sample_done();
     fail($sformatf("missing completion port %0d tag %0d", done_q[0].port, done_q[0].tag));
     void'(done_q.pop_front());
   end
+  if (rep_done_valid) begin
+    last_progress = cycle;
+    st_rep_done++;
+    st_rep_inflight--;
+    if (rep_done_q.size() == 0 || rep_done_q[0].cyc != cycle ||
+        rep_done_q[0].outcome != rep_done_outcome)
+      fail($sformatf("unexpected repair retirement, outcome %0d", rep_done_outcome));
+    else void'(rep_done_q.pop_front());
+  end
+  if (rep_done_q.size() != 0 && rep_done_q[0].cyc <= cycle) begin
+    fail($sformatf("missing repair retirement, outcome %0d", rep_done_q[0].outcome));
+    void'(rep_done_q.pop_front());
+  end
 endtask
 
 // releases: the lock ends the cycle after the write or after a retiring outcome
@@ -565,6 +706,8 @@ task automatic sample_release();
       end
       if_v[i] = 1'b0;
       st_released++;
+      if (int'(cycle - if_alloc_cycle[i]) > st_life_max)
+        st_life_max = int'(cycle - if_alloc_cycle[i]);
       // bar: waiters of the release cycle, less those accepted at the bank in it
       acc_here = acc_at_bank(wd_bank[i]);
       rec = '0;
@@ -705,6 +848,23 @@ task automatic sample_heal();
   st_heal++;
 endtask
 
+// the victim row of an address fault on a full write: another row's word lands here, which
+// decodes as an address error
+task automatic sample_victim();
+  int i;
+  if ($urandom_range(999, 0) >= p_victim) return;
+  i = $urandom_range(NW - 1, 0);
+  if (if_v[i] || inj_pend[i]) return;
+  sh_d[i] = rand_data();
+  sh_f[i] = '0;
+  sh_fe[i] = '0;
+  sh_fe[i][$urandom_range(WORD_W-1, 0)] = 1'b1;
+  sh_p[i] = 1'b0;
+  mem[i] = gf_encode(sh_d[i], m_fold_of(wd_addr[i]) ^ sh_fe[i]);
+  ref_ok[i] = 1'b0;
+  st_victim++;
+endtask
+
 task automatic sample_occupancy();
   int occ;
   occ = 0;
@@ -730,6 +890,7 @@ always @(posedge clk) begin
     par_flip_req = 1'b0;
     sample_release();
     sample_bar();
+    sample_rep_offer();
     sample_alloc();
     sample_access();
     sample_lane();
@@ -739,6 +900,7 @@ always @(posedge clk) begin
     sample_occupancy();
     sample_flips();
     sample_heal();
+    sample_victim();
     stop_step();
     prev_lock_valid = lock_valid;
     prev_lock_word  = lock_word;
@@ -751,8 +913,9 @@ task automatic wait_drain();
   while (1) begin
     bit busy;
     @(posedge clk);
-    busy = port_items() != 0 || scrub_q.size() != 0 || inj_q.size() != 0 || lane_q.size() != 0
-        || done_q.size() != 0 || haz_bank_busy != '0 || stop_left != 0;
+    busy = port_items() != 0 || scrub_q.size() != 0 || inj_q.size() != 0 || rep_q.size() != 0 ||
+        lane_q.size() != 0 || done_q.size() != 0 || rep_done_q.size() != 0 || haz_bank_busy != '0 ||
+        stop_left != 0;
     for (int i = 0; i < NW; i++) if (if_v[i] || bar_r[i] != '0) busy = 1'b1;
     for (int r = 0; r < NREQ; r++) if (w_wait[r]) busy = 1'b1;
     if (!busy) break;
@@ -773,13 +936,36 @@ task automatic final_checks();
   end
   if (st_alloc[K_PART] != st_done + st_dropped_part)
     fail("a partial write completed zero or several times");
-  if (st_alloc[K_PART] + st_alloc[K_SCRUB] + st_alloc[K_INJ] != st_released + st_dropped)
+  if (st_alloc[K_REP] != st_rep_done + st_dropped_rep)
+    fail("a repair retired zero or several times");
+  if (st_alloc[K_PART] + st_alloc[K_SCRUB] + st_alloc[K_INJ] + st_alloc[K_REP] !=
+      st_released + st_dropped)
     fail("an entry was lost");
+  if (p_rep > 0 && st_rep_done == 0) fail("no repair retired");
+  // the repair test copies words of every decoder outcome
+  if (test_name == "repair") begin
+    for (int o = DEC_CLEAN; o <= DEC_POISON; o++)
+      if (st_rep_status[o] == 0) fail($sformatf("no repair read of decoder outcome %0d", o));
+  end
 endtask
 
 task automatic report();
-  $display("figures: alloc partial %0d scrub %0d inject %0d, reads %0d, writes %0d, retires %0d",
-           st_alloc[K_PART], st_alloc[K_SCRUB], st_alloc[K_INJ], st_read, st_write, st_retire);
+  $display(
+      "figures: alloc partial %0d scrub %0d inject %0d repair %0d, reads %0d, writes %0d, retires %0d",
+      st_alloc[K_PART], st_alloc[K_SCRUB], st_alloc[K_INJ], st_alloc[K_REP], st_read, st_write,
+      st_retire);
+  $display("figures: repairs retired %0d (clean %0d corrected %0d poison %0d bad %0d), dropped %0d",
+           st_rep_done, st_rep_class[CL_CLEAN], st_rep_class[CL_CORR], st_rep_class[CL_POISON],
+           st_rep_class[CL_BAD], st_dropped_rep);
+  $display(
+      "figures: repair reads clean %0d corrected %0d uncorrectable %0d address error %0d poison %0d",
+      st_rep_status[DEC_CLEAN], st_rep_status[DEC_CORR], st_rep_status[DEC_UNCORR],
+      st_rep_status[DEC_ADDRERR], st_rep_status[DEC_POISON]);
+  $display(
+      "figures: repairs in flight at most %0d, repair wait max %0d mean %0.1f cycles over %0d, longest entry life %0d, its word taken by others %0d (most %0d in one wait)",
+      st_rep_max_inflight, st_rep_wait_max,
+      st_rep_waits ? real'(st_rep_wait_sum) / st_rep_waits : 0.0, st_rep_waits, st_life_max,
+      st_rep_pass_word, st_rep_pass_max);
   $display("figures: outcomes clean %0d corrected %0d poison %0d bad %0d, poison writes %0d",
            st_class[CL_CLEAN], st_class[CL_CORR], st_class[CL_POISON], st_class[CL_BAD],
            st_poison_wr);
@@ -792,4 +978,5 @@ task automatic report();
   $display(
       "figures: waits served %0d, most relocks after a wait %0d, max occupancy %0d, full cycles %0d, bank stops %0d, full writes %0d, cycles %0d",
       st_waits_done, st_max_locks, st_max_occ, st_full_cycles, st_stops, st_heal, cycle);
+  $display("figures: address-fault victims %0d", st_victim);
 endtask

@@ -19,6 +19,10 @@ task automatic inj_pop();
   void'(inj_q.pop_front());
 endtask
 
+task automatic rep_pop();
+  void'(rep_q.pop_front());
+endtask
+
 task automatic stim_reset();
   for (int p = 0; p < PORTS; p++) port_tag[p] = '0;
   items_made = 0;
@@ -36,6 +40,9 @@ task automatic stim_reset();
   in_inj_valid = 1'b0;
   in_inj_word = '0;
   in_inj_mask = '0;
+  in_rep_valid = 1'b0;
+  in_rep_word = '0;
+  in_rep_spare = '0;
   bank_run = '1;
   lock_wait = '0;
   xb_acc_valid = '0;
@@ -52,13 +59,28 @@ function automatic int pick_word();
   return $urandom_range(NW - 1, 0);
 endfunction
 
+// word of a port's partial write; under the repair load one port writes elsewhere and the
+// others mostly on the word of the repair offered
+function automatic int pick_port_word(input int p);
+  int i;
+  if (!rep_load || rep_q.size() == 0) return pick_word();
+  i = widx(rep_q[0].word);
+  if (p == 0) begin
+    int w;
+    do w = $urandom_range(NW - 1, 0); while (w == i);
+    return w;
+  end
+  if ($urandom_range(99, 0) < 80) return i;
+  return pick_word();
+endfunction
+
 // new intake items
 task automatic make_items();
   if (!stim_on) return;
   for (int p = 0; p < PORTS; p++) begin
     if (port_q[p].size() < 4 && $urandom_range(99, 0) < p_item) begin
       part_t it;
-      it.word = wd_addr[pick_word()];
+      it.word = wd_addr[pick_port_word(p)];
       it.data = rand_data();
       it.strb = '0;
       while (it.strb == '0 || &it.strb)
@@ -79,12 +101,31 @@ task automatic make_items();
     i = pick_word();
     n = $countones(sh_f[i]);
     // the result must stay within the bench's classification limits
-    if (!inj_pend[i] && !if_v[i] && !sh_p[i] && sh_fe[i] == '0 && n <= ECC_T) begin
+    if (!inj_pend[i] && rep_pend[i] == 0 && !if_v[i] && !sh_p[i] && sh_fe[i] == '0 &&
+        n <= ECC_T) begin
       inj_t it;
       it.word = wd_addr[i];
       it.mask = rand_mask($urandom_range(ECC_T + 1 - n, 1));
       inj_pend[i] = 1'b1;
       inj_q.push_back(it);
+      items_made++;
+    end
+  end
+  // Repairs of any word and outcome. A repair that writes poison would turn a pending stored
+  // fault into a word outside the bench's classes, so the two are kept apart.
+  if (rep_q.size() < rep_depth && (rep_load ? rep_q.size() == 0 :
+                                   $urandom_range(999, 0) < p_rep)) begin
+    int i;
+    i = rep_load ? $urandom_range(NW - 1, 0) : pick_word();
+    // the repair test favours words that hold an error now
+    if (test_name == "repair" && class_of(i) == CL_CLEAN && $urandom_range(1, 0) == 0)
+      i = $urandom_range(NW - 1, 0);
+    if (!inj_pend[i]) begin
+      rep_t it;
+      it.word  = wd_addr[i];
+      it.spare = TAG_SPARE_W'($urandom());
+      rep_pend[i]++;
+      rep_q.push_back(it);
       items_made++;
     end
   end
@@ -119,7 +160,7 @@ always @(negedge clk) begin
 
     // offers: the head of each source, now and then withheld
     for (int p = 0; p < PORTS; p++) begin
-      in_port_valid[p] = port_q[p].size() != 0 && $urandom_range(99, 0) < 85;
+      in_port_valid[p] = port_q[p].size() != 0 && (rep_load || $urandom_range(99, 0) < 85);
       if (port_q[p].size() != 0) begin
         in_port_word[p*WORD_W+:WORD_W] = port_q[p][0].word;
         in_port_data[p*DATA_W+:DATA_W] = port_q[p][0].data;
@@ -133,6 +174,13 @@ always @(negedge clk) begin
     if (inj_q.size() != 0) begin
       in_inj_word = inj_q[0].word;
       in_inj_mask = inj_q[0].mask;
+    end
+    // one repair at a time, as the repair unit hands them off, or several
+    in_rep_valid = rep_q.size() != 0 && (rep_one ? st_rep_inflight == 0 : 1'b1) &&
+        (rep_load || $urandom_range(99, 0) < 85);
+    if (rep_q.size() != 0) begin
+      in_rep_word  = rep_q[0].word;
+      in_rep_spare = rep_q[0].spare;
     end
 
     // registered inputs of the crossbar side
