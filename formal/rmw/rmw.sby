@@ -22,6 +22,7 @@ cover: read_verilog -defer -formal -sv -D FV_RESP -I include sk_rmw.v sk_bch_enc
 hierarchy -top sk_rmw_fv -chparam DATA_W 16 -chparam GF_M 5 -chparam ECC_T 2 -chparam BANKS 2 -chparam ROWS 8 -chparam PORTS 1
 proc
 flatten
+connect -set fv_src_ok u_dut.src_ok
 resp: connect -set fv_ent_kind u_dut.ent_kind_q
 resp: connect -set fv_ent_tag u_dut.ent_tag_q
 resp: connect -set fv_ent_port u_dut.ent_port_q

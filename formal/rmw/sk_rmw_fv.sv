@@ -20,6 +20,9 @@ module sk_rmw_fv #(
     in_inj_valid,
     in_inj_word,
     in_inj_mask,
+    in_rep_valid,
+    in_rep_word,
+    in_rep_spare,
     bank_run,
     lock_wait,
     xb_acc_valid,
@@ -29,7 +32,8 @@ module sk_rmw_fv #(
     rmw_ln_status,
     rmw_ln_data,
     rmw_ln_raw,
-    rmw_ln_entry
+    rmw_ln_entry,
+    rmw_ln_marks
 );
 
   `include "sk_params.vh"
@@ -47,6 +51,9 @@ module sk_rmw_fv #(
   input logic in_inj_valid;
   input logic [WORD_W-1:0] in_inj_word;
   input logic [STORED_W-1:0] in_inj_mask;
+  input logic in_rep_valid;
+  input logic [WORD_W-1:0] in_rep_word;
+  input logic [TAG_SPARE_W-1:0] in_rep_spare;
   input logic [BANKS-1:0] bank_run;
   input logic [NREQ*HAZ_N-1:0] lock_wait;
   input logic [NREQ-1:0] xb_acc_valid;
@@ -57,11 +64,14 @@ module sk_rmw_fv #(
   input logic [DATA_W-1:0] rmw_ln_data;
   input logic [STORED_W-1:0] rmw_ln_raw;
   input logic [HAZ_W-1:0] rmw_ln_entry;
+  // the lane tag's other bits, which the engine must ignore
+  input logic [TAG_W-HAZ_W-1:0] rmw_ln_marks;
 
   // every source sends the bank of its word with it
   logic [PORTS*BANK_W-1:0] in_port_bank;
   wire [BANK_W-1:0] in_scrub_bank = sk_bank_of(in_scrub_word);
   wire [BANK_W-1:0] in_inj_bank = sk_bank_of(in_inj_word);
+  wire [BANK_W-1:0] in_rep_bank = sk_bank_of(in_rep_word);
 
   always_comb begin
     for (int p = 0; p < PORTS; p++)
@@ -71,6 +81,7 @@ module sk_rmw_fv #(
   logic [PORTS-1:0] in_port_ready;
   logic in_scrub_ready;
   logic in_inj_ready;
+  logic in_rep_ready;
   logic [HAZ_N-1:0] lock_valid;
   logic [HAZ_N*WORD_W-1:0] lock_word;
   logic [BANKS-1:0] rmw_req;
@@ -83,6 +94,8 @@ module sk_rmw_fv #(
   logic [PORTS-1:0] done_valid;
   logic [PORTS*TAG_W-1:0] done_tag;
   logic [PORTS-1:0] done_err;
+  logic rep_done_valid;
+  logic [RP_OUT_W-1:0] rep_done_outcome;
   logic [BANKS-1:0] haz_bank_busy;
 
   sk_rmw #(
@@ -95,47 +108,54 @@ module sk_rmw_fv #(
       .ID_W  (ID_W),
       .ADDR_W(ADDR_W)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_port_valid (in_port_valid),
-      .in_port_ready (in_port_ready),
-      .in_port_word  (in_port_word),
-      .in_port_bank  (in_port_bank),
-      .in_port_data  (in_port_data),
-      .in_port_strb  (in_port_strb),
-      .in_port_tag   (in_port_tag),
-      .in_scrub_valid(in_scrub_valid),
-      .in_scrub_ready(in_scrub_ready),
-      .in_scrub_word (in_scrub_word),
-      .in_scrub_bank (in_scrub_bank),
-      .in_inj_valid  (in_inj_valid),
-      .in_inj_ready  (in_inj_ready),
-      .in_inj_word   (in_inj_word),
-      .in_inj_bank   (in_inj_bank),
-      .in_inj_mask   (in_inj_mask),
-      .bank_run      (bank_run),
-      .lock_valid    (lock_valid),
-      .lock_word     (lock_word),
-      .lock_wait     (lock_wait),
-      .xb_acc_valid  (xb_acc_valid),
-      .xb_acc_bank   (xb_acc_bank),
-      .rmw_req       (rmw_req),
-      .rmw_gnt       (rmw_gnt),
-      .rmw_acc_valid (rmw_acc_valid),
-      .rmw_acc_bank  (rmw_acc_bank),
-      .rmw_acc_we    (rmw_acc_we),
-      .rmw_acc_row   (rmw_acc_row),
-      .rmw_acc_code  (rmw_acc_code),
-      .rmw_acc_tag   (rmw_acc_tag),
-      .rmw_ln_valid  (rmw_ln_valid),
-      .rmw_ln_status (rmw_ln_status),
-      .rmw_ln_data   (rmw_ln_data),
-      .rmw_ln_raw    (rmw_ln_raw),
-      .rmw_ln_tag    ({{(TAG_W - HAZ_W) {1'b0}}, rmw_ln_entry}),
-      .done_valid    (done_valid),
-      .done_tag      (done_tag),
-      .done_err      (done_err),
-      .haz_bank_busy (haz_bank_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_port_valid   (in_port_valid),
+      .in_port_ready   (in_port_ready),
+      .in_port_word    (in_port_word),
+      .in_port_bank    (in_port_bank),
+      .in_port_data    (in_port_data),
+      .in_port_strb    (in_port_strb),
+      .in_port_tag     (in_port_tag),
+      .in_scrub_valid  (in_scrub_valid),
+      .in_scrub_ready  (in_scrub_ready),
+      .in_scrub_word   (in_scrub_word),
+      .in_scrub_bank   (in_scrub_bank),
+      .in_inj_valid    (in_inj_valid),
+      .in_inj_ready    (in_inj_ready),
+      .in_inj_word     (in_inj_word),
+      .in_inj_bank     (in_inj_bank),
+      .in_inj_mask     (in_inj_mask),
+      .in_rep_valid    (in_rep_valid),
+      .in_rep_ready    (in_rep_ready),
+      .in_rep_word     (in_rep_word),
+      .in_rep_bank     (in_rep_bank),
+      .in_rep_spare    (in_rep_spare),
+      .bank_run        (bank_run),
+      .lock_valid      (lock_valid),
+      .lock_word       (lock_word),
+      .lock_wait       (lock_wait),
+      .xb_acc_valid    (xb_acc_valid),
+      .xb_acc_bank     (xb_acc_bank),
+      .rmw_req         (rmw_req),
+      .rmw_gnt         (rmw_gnt),
+      .rmw_acc_valid   (rmw_acc_valid),
+      .rmw_acc_bank    (rmw_acc_bank),
+      .rmw_acc_we      (rmw_acc_we),
+      .rmw_acc_row     (rmw_acc_row),
+      .rmw_acc_code    (rmw_acc_code),
+      .rmw_acc_tag     (rmw_acc_tag),
+      .rmw_ln_valid    (rmw_ln_valid),
+      .rmw_ln_status   (rmw_ln_status),
+      .rmw_ln_data     (rmw_ln_data),
+      .rmw_ln_raw      (rmw_ln_raw),
+      .rmw_ln_tag      ({rmw_ln_marks, rmw_ln_entry}),
+      .done_valid      (done_valid),
+      .done_tag        (done_tag),
+      .done_err        (done_err),
+      .rep_done_valid  (rep_done_valid),
+      .rep_done_outcome(rep_done_outcome),
+      .haz_bank_busy   (haz_bank_busy)
   );
 
   // reset in the first cycle only
@@ -161,6 +181,9 @@ module sk_rmw_fv #(
   logic [PORTS*TAG_W-1:0] past_port_tag_q;
   logic past_scrub_fire_q;
   logic [WORD_W-1:0] past_scrub_word_q;
+  logic past_rep_fire_q;
+  logic [WORD_W-1:0] past_rep_word_q;
+  logic [TAG_SPARE_W-1:0] past_rep_spare_q;
   logic [BANKS-1:0] past_req_q;
   logic [HAZ_N-1:0] past_lock_q;
   logic [HAZ_N*WORD_W-1:0] past_word_q;
@@ -179,12 +202,20 @@ module sk_rmw_fv #(
 `endif
   wire ln_retire_status = rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON;
 
+  // the intake sources that can be allocated, joined to this wire by the proof script, and a
+  // repair that was passed over while it could be allocated
+  wire [PORTS+2:0] fv_src_ok;
+  logic rep_passed_q;
+
   always_ff @(posedge clk) begin
     past_port_valid_q <= in_port_valid;
     past_port_word_q  <= in_port_word;
     past_port_tag_q   <= in_port_tag;
     past_scrub_fire_q <= in_scrub_valid && in_scrub_ready;
     past_scrub_word_q <= in_scrub_word;
+    past_rep_fire_q   <= in_rep_valid && in_rep_ready;
+    past_rep_word_q   <= in_rep_word;
+    past_rep_spare_q  <= in_rep_spare;
     past_req_q        <= rmw_req;
     past_lock_q       <= lock_valid;
     past_word_q       <= lock_word;
@@ -199,6 +230,12 @@ module sk_rmw_fv #(
   logic [HAZ_N-1:0] ent_port_q;
   logic [HAZ_N*TAG_W-1:0] ent_tag_q;
   logic [HAZ_N-1:0] ent_rd_pend_q;
+  logic [HAZ_N-1:0] ent_rep_q;
+  logic [HAZ_N*TAG_SPARE_W-1:0] ent_spare_q;
+  logic [HAZ_N*RP_OUT_W-1:0] ent_out_q;
+  logic [HAZ_N-1:0] ent_rep_open_q;
+  wire [RP_OUT_W-1:0] ln_out = (rmw_ln_status == DEC_CLEAN) ? RP_OUT_CLEAN :
+      (rmw_ln_status == DEC_CORR) ? RP_OUT_CORR : RP_OUT_POISON;
   logic [HAZ_N-1:0] lock_rise;
   logic [HAZ_N-1:0] lock_fall;
 
@@ -209,19 +246,30 @@ module sk_rmw_fv #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ent_scrub_q   <= '0;
-      ent_port_q    <= '0;
-      ent_rd_pend_q <= '0;
+      ent_scrub_q    <= '0;
+      ent_port_q     <= '0;
+      ent_rd_pend_q  <= '0;
+      ent_rep_q      <= '0;
+      ent_rep_open_q <= '0;
+      rep_passed_q   <= 1'b0;
     end else begin
+      rep_passed_q <= (rep_passed_q || fv_src_ok[PORTS+2]) && !in_rep_ready;
+      if (rep_done_valid) ent_rep_open_q[past_acc_entry_q] <= 1'b0;
       for (int h = 0; h < HAZ_N; h++) begin
         if (lock_rise[h]) begin
+          ent_rep_q[h] <= past_rep_fire_q && past_rep_word_q == lock_word[h*WORD_W+:WORD_W];
+          ent_rep_open_q[h] <= past_rep_fire_q && past_rep_word_q == lock_word[h*WORD_W+:WORD_W];
+          ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W] <= past_rep_spare_q;
           ent_scrub_q[h] <= past_scrub_fire_q && past_scrub_word_q == lock_word[h*WORD_W+:WORD_W];
           ent_port_q[h] <= past_port_valid_q[0] && in_port_ready[0] &&
               past_port_word_q[0+:WORD_W] == lock_word[h*WORD_W+:WORD_W];
           ent_tag_q[h*TAG_W+:TAG_W] <= past_port_tag_q[0+:TAG_W];
         end
       end
-      if (rmw_ln_valid) ent_rd_pend_q[rmw_ln_entry] <= 1'b0;
+      if (rmw_ln_valid) begin
+        ent_rd_pend_q[rmw_ln_entry] <= 1'b0;
+        ent_out_q[rmw_ln_entry*RP_OUT_W+:RP_OUT_W] <= ln_out;
+      end
       if (rmw_acc_valid && !rmw_acc_we) ent_rd_pend_q[acc_entry] <= 1'b1;
     end
   end
@@ -245,6 +293,8 @@ module sk_rmw_fv #(
   // properties
   logic [HAZ_N-1:0] scrub_hit;
   logic [HAZ_N-1:0] inj_hit;
+  logic [HAZ_N-1:0] rep_hit;
+  logic [TAG_W-1:0] acc_tag_exp;
   logic [HAZ_N-1:0] port_hit_past;
   logic [HAZ_N-1:0] port_hit;
 
@@ -252,7 +302,19 @@ module sk_rmw_fv #(
     for (int h = 0; h < HAZ_N; h++) begin
       scrub_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_scrub_word;
       inj_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_inj_word;
+      rep_hit[h] = lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == in_rep_word;
       port_hit_past[h] = past_lock_q[h] && past_word_q[h*WORD_W+:WORD_W] == past_port_word_q[0+:WORD_W];
+    end
+    // the tag of an access: the entry, the repair mark on a repair's accesses, its spare on the
+    // install write, and nothing else
+    acc_tag_exp = '0;
+    acc_tag_exp[HAZ_W-1:0] = acc_entry;
+    acc_tag_exp[TAG_REPAIR] = ent_rep_q[acc_entry];
+    // A loop selects the spare, because a variable part-select of stride 3 leaves undefined bits,
+    // which the bit-level prover refuses.
+    for (int h = 0; h < HAZ_N; h++) begin
+      if (rmw_acc_we && ent_rep_q[h] && acc_entry == h)
+        acc_tag_exp[TAG_SPARE+:TAG_SPARE_W] = ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W];
     end
   end
 
@@ -277,6 +339,7 @@ module sk_rmw_fv #(
       // a locked word gets no intake grant
       if (in_scrub_ready) a_scrub_unlocked : `FV_LOCK_CHECK (scrub_hit == '0);
       if (in_inj_ready) a_inj_unlocked : `FV_LOCK_CHECK (inj_hit == '0);
+      if (in_rep_ready) a_rep_unlocked : `FV_LOCK_CHECK (rep_hit == '0);
       if (in_port_ready[0]) a_port_unlocked : `FV_LOCK_CHECK (port_hit_past == '0);
 
       for (int h = 0; h < HAZ_N; h++) begin
@@ -299,12 +362,30 @@ module sk_rmw_fv #(
       end
       if (past_wr_acc_q) a_write_releases : `FV_LOCK_CHECK (!lock_valid[past_acc_entry_q]);
 
+      // a repair entry's accesses carry the repair mark and its write the spare; it retires once,
+      // in the cycle after its write, with its copy read's outcome
+      if (rmw_acc_valid) a_acc_tag : `FV_LOCK_CHECK (rmw_acc_tag == acc_tag_exp);
+      a_rep_done : `FV_LOCK_CHECK (rep_done_valid ==
+          (past_wr_acc_q && ent_rep_q[past_acc_entry_q]));
+      if (rep_done_valid) begin
+        a_rep_once : `FV_LOCK_CHECK (ent_rep_open_q[past_acc_entry_q]);
+        a_rep_outcome : `FV_LOCK_CHECK (rep_done_outcome ==
+            ent_out_q[past_acc_entry_q*RP_OUT_W+:RP_OUT_W]);
+      end
+      // a repair passed over once is taken when it can next be allocated
+      if (rep_passed_q && fv_src_ok[PORTS+2]) a_rep_turn : `FV_LOCK_CHECK (in_rep_ready);
+      for (int h = 0; h < HAZ_N; h++) begin
+        if (lock_fall[h] && ent_rep_open_q[h])
+          `FV_LOCK_CHECK (rep_done_valid && past_acc_entry_q == h);
+      end
+
 `ifdef FV_HELP
       // helper invariants for the induction: a locked entry's kind and tag are those the ports
       // saw at its hand-off
       for (int h = 0; h < HAZ_N; h++) begin
         if (lock_valid[h] && past_lock_q[h]) begin
           assert (ent_port_q[h] == (fv_ent_kind[h*2+:2] == 2'd0));
+          assert (ent_rep_q[h] == (fv_ent_kind[h*2+:2] == 2'd3));
           if (ent_port_q[h])
             assert (fv_ent_tag[h*TAG_W+:TAG_W] == ent_tag_q[h*TAG_W+:TAG_W] && !fv_ent_port[h]);
         end
@@ -324,6 +405,11 @@ module sk_rmw_fv #(
       c_done : cover (done_valid[0]);
       c_retire : cover (|(lock_fall & ent_scrub_q) && !past_wr_acc_q);
       c_port : cover (in_port_ready[0] && lock_valid != '0);
+      c_rep_done : cover (rep_done_valid && rep_done_outcome == RP_OUT_POISON);
+      for (int h = 0; h < HAZ_N; h++) begin
+        cover (in_rep_ready && lock_fall[h] && ent_port_q[h] &&
+            past_word_q[h*WORD_W+:WORD_W] == in_rep_word);
+      end
     end
   end
 
