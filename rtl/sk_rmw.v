@@ -265,6 +265,9 @@ module sk_rmw #(
   reg     [       ROW_W-1:0] sec_row_q;
   reg                        sec_rep_q;
   reg     [ TAG_SPARE_W-1:0] sec_spare_q;
+  reg     [ ENT_SPARE_W-1:0] ent_wspare;
+  reg     [ TAG_SPARE_W-1:0] prim_spare;
+  reg     [ TAG_SPARE_W-1:0] sec_spare;
 
   // request issued this cycle, and the one issued last cycle whose grant may arrive now
   wire                       gnt_hit;
@@ -578,6 +581,20 @@ module sk_rmw #(
     issue_oh[issue_idx] = issue_valid;
   end
 
+  // The spare goes out with a repair's install write only. It is masked from the entry state
+  // ahead of the late pick, and the one-hot pick selects it by AND-OR.
+  always @* begin
+    prim_spare = {TAG_SPARE_W{1'b0}};
+    sec_spare  = {TAG_SPARE_W{1'b0}};
+    for (h = 0; h < HAZ_N; h = h + 1) begin
+      ent_wspare[h*TAG_SPARE_W+:TAG_SPARE_W] = ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W] &
+          {TAG_SPARE_W{ent_rep[h] & ent_wrreq[h]}};
+      prim_spare = prim_spare |
+          (ent_wspare[h*TAG_SPARE_W+:TAG_SPARE_W] & {TAG_SPARE_W{prim_oh[h]}});
+      sec_spare = sec_spare | (ent_wspare[h*TAG_SPARE_W+:TAG_SPARE_W] & {TAG_SPARE_W{sec_oh[h]}});
+    end
+  end
+
   // next cycle's pick: oldest write, else oldest read
   always @* begin
     cand_wr = ent_wrreq & ~acc_oh;
@@ -797,25 +814,18 @@ module sk_rmw #(
       sec_bank_q   <= {BANK_W{1'b0}};
       sec_boh_q    <= {BANKS{1'b0}};
       sec_row_q    <= {ROW_W{1'b0}};
-      prim_spare_q <= {TAG_SPARE_W{1'b0}};
-      sec_spare_q  <= {TAG_SPARE_W{1'b0}};
+      prim_spare_q <= prim_spare;
+      sec_spare_q  <= sec_spare;
       for (h = 0; h < HAZ_N; h = h + 1) begin
         if (prim_oh[h]) begin
           prim_bank_q <= ent_bank_q[h*BANK_W+:BANK_W];
           prim_boh_q  <= ent_boh_q[h*BANKS+:BANKS];
           prim_row_q  <= sk_row_of(ent_word_q[h*WORD_W+:WORD_W]);
         end
-        // the spare goes out with a repair's install write only
-        if (prim_oh[h] && ent_rep[h] && ent_wrreq[h]) begin
-          prim_spare_q <= ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W];
-        end
         if (sec_oh[h]) begin
           sec_bank_q <= ent_bank_q[h*BANK_W+:BANK_W];
           sec_boh_q  <= ent_boh_q[h*BANKS+:BANKS];
           sec_row_q  <= sk_row_of(ent_word_q[h*WORD_W+:WORD_W]);
-        end
-        if (sec_oh[h] && ent_rep[h] && ent_wrreq[h]) begin
-          sec_spare_q <= ent_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W];
         end
       end
       last_idx_q   <= issue_idx;
