@@ -27,3 +27,14 @@ function [WORD_W-1:0] sk_fold_of;
     sk_fold_of = {sk_row_of(word), sk_bank_of(word)};
   end
 endfunction
+
+// word address of a fold address {row, bank}, the inverse of sk_fold_of: the low field is the
+// bank xor the fold of the row's fields
+function [WORD_W-1:0] sk_word_of_fold;
+  input [WORD_W-1:0] fold;
+  reg [BANK_W-1:0] low;
+  begin
+    low = fold[BANK_W-1:0] ^ sk_bank_of({fold[WORD_W-1:BANK_W], {BANK_W{1'b0}}});
+    sk_word_of_fold = {fold[WORD_W-1:BANK_W], low};
+  end
+endfunction
