@@ -1008,9 +1008,10 @@ Results
    * - 8
      - refused, pending set full
 
-``REPAIR_RESULT`` and ``REPAIR_ADDR`` hold the last result with its trigger and fold address. A
-refusal is recorded when its request is checked. Results of one cycle are recorded in the order
-retirement, then refusals in check order, and the registers keep the last. Every refusal sets
+``REPAIR_RESULT`` and ``REPAIR_ADDR`` hold the last result with its trigger and fold address. For
+code 4 ``REPAIR_ADDR`` holds only the bits of the command's value below ``FOLD_W``, the others read
+zero. A refusal is recorded when its request is checked. Results of one cycle are recorded in the
+order retirement, then refusals in check order, and the registers keep the last. Every refusal sets
 ``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
 with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
 and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. An

@@ -1159,20 +1159,43 @@ The error log presents its hard faults in the cycle it counts them (D + 3 for an
 D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`` or ``TAG_FLIP``.
 ``sk_repair`` registers them with the command and the configuration in stage R1 (D + 4) and
 applies the automatic enable and the injection lock there. Stage R1 also compares every request
-with the record of its bank (the rows of that bank's reserved and installed spares), with the
-pending set, with the repair in flight and with the earlier requests of the cycle, and registers
-the compares. Stage R2 (D + 5) resolves the requests in source order, counting the spares and the
-pending slots that earlier requests of the cycle take, reserves the spares, writes the pending set,
-records the results and sends the list marks, so a request is pending from D + 6. The record holds
-per bank and spare a used bit, an installed bit and the row. The pending set holds
-``REPAIR_PEND_N`` entries (bank, spare, row and trigger) with an age matrix. A registered pick
-offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW intake
-source ``in_rep``. The offer can change from one cycle to the next, so a stopped bank never holds
-back the others. The word address sent with it is rebuilt from the fold address by the inverse
-hash: the row is the word's upper field, and the low field is the bank XOR the other fields.
-``rp_bank_pend`` is registered from the pending set and the repair in flight and is ORed into the
-bank's waiting vector for QACTIVE and the deny test. A registered copy of every remap entry feeds
-the registers, so the 64-entry read mux starts from flops.
+with the record of its bank (the rows of that bank's installed spares), with the pending set, with
+the repair in flight, with the offer, with the requests then in stage R2 and with the earlier
+requests of the cycle, and registers the compares. Stage R2 (D + 5) first brings the compares up
+to date: a repair that retired in the R1 cycle or retires in the R2 cycle is installed, an offer
+taken in the R1 cycle is in flight, and a request accepted in the R1 cycle is pending. It then
+resolves the requests in source order, reserves the spares, writes the pending set, and registers
+the results and the list marks, which the registers and the error log see from D + 6. A request is
+pending from D + 6.
+
+The resolution has no chain from one request to the next. A request is a candidate when it is
+neither installed, pending, in flight nor the repeat of an earlier address of the cycle. The first
+free spares of a bank go to its first candidates, and the first free pending slots to the first
+candidates that got a spare, so each request needs only the number of earlier candidates of its
+bank and the number of earlier candidates that got a spare. The free counts come from the state:
+the bank's free spares from its used bits, the free slots from a registered count of pending
+entries. The refusal code counts only the spares that accepts took, so a request whose bank lost
+its last spare to an earlier accept of the cycle is refused with code 7, and one that finds a spare
+left by an earlier candidate that found the set full is dropped or refused with code 8. A later
+request of an address of the cycle merges with its first one when that one was accepted, and
+otherwise gets the same outcome. A retirement in the R2 cycle only turns a hit on the repair in
+flight from queued into installed, so it stays off the accept path.
+
+The record holds per bank and spare a used bit, an installed bit and the row, which is written
+when the spare is installed. The row of a reserved spare is held in its pending entry or in the
+repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
+with an age matrix. Accepts of one cycle fill the free slots in slot order, so a lower slot written
+in that cycle holds an earlier request. A registered pick offers the oldest pending entry whose
+bank runs, while no repair is in flight, as the RMW intake source ``in_rep``. The offer can change
+from one cycle to the next, so a stopped bank never holds back the others, and ``rp_valid`` is
+low while the offered bank does not run. The word address sent with it is rebuilt from the fold
+address by the inverse hash (``sk_word_of_fold`` in ``sk_hash.vh``): the row is the word's upper
+field, and the low field is the bank XOR the other fields. ``rp_bank_pend`` is registered from the
+next pending set and repair in flight, so it is high from the cycle a request is pending through
+the cycle its repair retires, and is ORed into the bank's waiting vector for QACTIVE and the deny
+test. Dropped requests are added to ``REPAIR_DROPPED`` in the cycle after their check, and a clear
+in that cycle keeps them, as the error log's counters keep the events they meet. A registered copy
+of every remap entry feeds the registers, so the 64-entry read mux starts from flops.
 
 .. list-table:: ``sk_repair`` ports
    :header-rows: 1
