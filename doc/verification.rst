@@ -123,8 +123,9 @@ w's macro row hold the opposite of its present value: the testbench puts the bit
 after the falling edge that follows any write that changed it, before the next access can sample
 the row, until ``unstick_all``. ``remap_flip(bank, spare, field)`` deposits a flipped valid bit (field
 ``REMAP_VALID``) or row bit into a remap entry at a falling edge, with its parity unchanged, as an
-upset would. ``spare_peek``, ``flip_spare_bit`` and ``check_spare`` reach the spares through the
-backdoor of ``u_spare``. Each step also tells the model.
+upset would. Each step also tells the model. The spare words are flops without a backdoor, so
+the tests see them only through reads of remapped rows, and put errors into them with stored
+faults of the injection unit.
 
 Simulators
 ----------

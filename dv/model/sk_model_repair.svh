@@ -24,6 +24,7 @@ localparam int OP_HANDOFF = 3;
 localparam int OP_MAP = 4;
 localparam int OP_OPEN = 5;
 localparam int OP_CLOSE = 6;
+localparam int OP_DROP = 7;
 
 // order of the steps of one cycle: register clears, the retirement, requests by source, then
 // the hand-off, the register copy of the entries and the reads
@@ -363,29 +364,6 @@ class sk_model_repair_core;
     if (stk[w].size() == 0) stk.delete(w);
   endfunction
 
-  // logical stored word of spare s of bank b
-  function automatic logic [M_STORED_W-1:0] sr_spare_stored(input int b, input int s);
-    st_t v;
-    if (sp_word[b][s] >= 0) begin
-      touch(sp_word[b][s]);
-      v = sr_image(sts[sp_word[b][s]][0]);
-    end else v = sp_img[b][s];
-    return gf_encode(v.val, v.fsrc) ^ err_of(v);
-  endfunction
-
-  // the backdoor flipped logical bit i of spare s of bank b
-  function automatic void sr_flip_spare(input int b, input int s, input int i);
-    longint w;
-    w = sp_word[b][s];
-    if (w < 0) begin
-      sp_img[b][s].flips[i] = ~sp_img[b][s].flips[i];
-      return;
-    end
-    if (!word_quiet(w)) `SK_ERR(("model: backdoor flip in the spare of word 0x%0h with writes in flight", w));
-    sts[w][0].flips[i] = ~sts[w][0].flips[i];
-    if (scrub_live) expand(w);
-  endfunction
-
   // word w stops reading spare s: the spare keeps what it holds, reads go to the macro row
   function automatic void sr_unserve(input longint w, input int s);
     int b;
@@ -691,6 +669,7 @@ class sk_model_repair_core;
         if (o.value[2]) rv_bad = sr_rv_bad();
       end
       OP_RETIRE: sr_retire(o);
+      OP_DROP: if (rs_dropped < 16'hffff) rs_dropped++;
       OP_REQ: sr_check(o);
       OP_HANDOFF: sr_take_handoff(o);
       OP_MAP: begin
@@ -822,8 +801,9 @@ class sk_model_repair_core;
     end
   endfunction
 
+  // REPAIR_ADDR holds the bits below FOLD_W, of a command's value too
   function automatic logic [63:0] sr_pair(input int code, input bit trig, input logic [31:0] fold);
-    return {8'h0, fold[23:0], 1'b1, 26'h0, trig, 4'(code)};
+    return {32'(fold[M_FOLD_W-1:0]), 1'b1, 26'h0, trig, 4'(code)};
   endfunction
 
   // record a result; an optional one may or may not have happened
@@ -937,7 +917,13 @@ class sk_model_repair_core;
     if (sr_pend.size() >= SR_PEND_N) begin
       if (cmd) sr_refuse(o, RC_FULL);
       else begin
-        if (rs_dropped < 16'hffff) rs_dropped++;
+        // counted in the cycle after the check, where a clear keeps it
+        sr_op_t d;
+        d = '{default: 0};
+        d.kind = OP_DROP;
+        d.cyc = o.cyc + 1;
+        d.rank = RK_RETIRE;
+        sr_push(d);
         sr_drops++;
       end
       return;
@@ -1336,14 +1322,6 @@ endfunction
 
 function automatic void unstick_stored(input longint w, input int pos);
   sr_core.sr_unstick(w, pos);
-endfunction
-
-function automatic logic [M_STORED_W-1:0] spare_stored_of(input int b, input int s);
-  return sr_core.sr_spare_stored(b, s);
-endfunction
-
-function automatic void flip_spare_stored(input int b, input int s, input int i);
-  sr_core.sr_flip_spare(b, s, i);
 endfunction
 
 function automatic void map_flip(input int b, input int s, input int field);

@@ -763,34 +763,8 @@ endtask
 // valid bit, field k its row bit k. The parity is left as it was.
 task automatic remap_flip(input int bank, input int spare, input int field);
   @(negedge clk);
-  sp_call(field < 0 ? 3 : 4, bank, spare, field);
+  sp_call(bank, spare, field);
   u_model.map_flip(bank, spare, field);
-endtask
-
-// spare s of bank b in physical columns
-task automatic spare_peek(input int bank, input int spare, output logic [STORED_W-1:0] word);
-  sp_call(1, bank, spare, 0);
-  word = bd_word;
-endtask
-
-// flip logical stored bit i of spare s of bank b, in the spare and in the model
-task automatic flip_spare_bit(input int bank, input int spare, input int i);
-  sp_call(0, bank, spare, u_model.col_of(i));
-  u_model.flip_spare_stored(bank, spare, i);
-endtask
-
-// a spare's content against the model
-task automatic check_spare(input int bank, input int spare, input string what);
-  logic [STORED_W-1:0] ph;
-  logic [STORED_W-1:0] lg;
-  logic [STORED_W-1:0] ex;
-  spare_peek(bank, spare, ph);
-  lg = phys_to_logical(ph);
-  ex = u_model.spare_stored_of(bank, spare);
-  n_checks++;
-  if (lg !== ex)
-    `SK_ERR(("%s: spare %0d of bank %0d holds %h, expected %h (differs in %h)", what, spare, bank,
-             lg, ex, lg ^ ex));
 endtask
 
 endclass

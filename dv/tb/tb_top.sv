@@ -467,9 +467,8 @@ module tb #(
 `endif
 
   // ---------------------------------------------------------------------------------------------
-  // spare rows and remap entries of the banks
+  // remap entries of the banks; the spare words are flops with no backdoor
 
-  int   sp_op;
   int   sp_bank;
   int   sp_spare;
   int   sp_field;
@@ -481,18 +480,13 @@ module tb #(
   for (genvar b = 0; b < BANKS; b++) begin : g_spare
     always @(sp_go) begin
       if (sp_bank == b) begin
-        case (sp_op)
-          0: u_dut.g_bank[b].u_bank.u_spare.u_backdoor.flip_bit(sp_spare, sp_field);
-          1: u_dut.g_bank[b].u_bank.u_spare.u_backdoor.peek(sp_spare, bd_word);
-          2: u_dut.g_bank[b].u_bank.u_spare.u_backdoor.poke(sp_spare, bd_word);
-          // an upset of a remap entry, deposited like a flop that changed on its own
-          3:
+        // an upset of a remap entry, deposited like a flop that changed on its own
+        if (sp_field < 0)
           u_dut.g_bank[b].u_bank.bk_map_valid_q[sp_spare] <=
               ~u_dut.g_bank[b].u_bank.bk_map_valid_q[sp_spare];
-          default:
+        else
           u_dut.g_bank[b].u_bank.bk_map_row_q[sp_spare*ROW_W+sp_field] <=
               ~u_dut.g_bank[b].u_bank.bk_map_row_q[sp_spare*ROW_W+sp_field];
-        endcase
         sp_done = 1'b1;
       end
     end
@@ -500,10 +494,9 @@ module tb #(
 `endif
 `endif
 
-  task automatic sp_call(input int op, input int bank, input int spare, input int field);
+  task automatic sp_call(input int bank, input int spare, input int field);
 `ifdef SK_HAVE_REPAIR
 `ifndef SK_NETLIST
-    sp_op    = op;
     sp_bank  = bank;
     sp_spare = spare;
     sp_field = field;
@@ -511,7 +504,7 @@ module tb #(
     ->sp_go;
     wait (sp_done);
 `else
-    `SK_ERR(("tb: the netlist has no spare backdoor, the test cannot run"));
+    `SK_ERR(("tb: the netlist's remap entries are not reached by name, the test cannot run"));
 `endif
 `else
     `SK_ERR(("tb: the design has no spare rows, the test cannot run"));

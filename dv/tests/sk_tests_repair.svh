@@ -1,6 +1,46 @@
 // spare-row repair: automatic and command repairs, results, spares, retention, reset, registers
 
+localparam logic [11:0] RR_INJ_KEY = 12'h080;
+localparam logic [11:0] RR_INJ_CTRL = 12'h084;
+localparam logic [11:0] RR_INJ_MATCH = 12'h088;
+localparam logic [11:0] RR_INJ_MATCH_MASK = 12'h08c;
+localparam logic [11:0] RR_INJ_NTH = 12'h090;
+localparam logic [11:0] RR_INJ_FOLD_FLIP = 12'h09c;
+localparam logic [11:0] RR_INJ_MASK0 = 12'h0a0;
+localparam logic [11:0] RR_INJ_STATUS = 12'h0c4;
+
 class sk_tests_repair extends sk_tb_steps;
+
+// A stored fault of logical bit i on word w through the injection unit, fired by a port read of
+// the word. The unit is locked again afterwards, so automatic repair applies as before.
+task automatic rr_stored_fault(input longint w, input int i);
+  logic [31:0] v;
+  int          n;
+  if (inj_strap !== 1'b1) begin
+    @(negedge clk);
+    inj_strap = 1'b1;
+    repeat (12) @(posedge clk);
+  end
+  apb_wr(RR_INJ_KEY, 32'h494E4A31);
+  apb_wr(RR_INJ_KEY, 32'h494E4A32);
+  for (int k = 0; k < 9; k++) apb_wr(RR_INJ_MASK0 + 12'(4 * k), (32 * k <= i && i < 32 * k + 32) ? 32'h1 << (i % 32) : 32'h0);
+  apb_wr(RR_INJ_FOLD_FLIP, 32'h0);
+  apb_wr(RR_INJ_MATCH, fold_of_word(w));
+  apb_wr(RR_INJ_MATCH_MASK, (32'h1 << WORD_W) - 1);
+  apb_wr(RR_INJ_NTH, 32'h1);
+  apb_wr(RR_INJ_CTRL, 32'h000f_0000);
+  apb_wr(RR_INJ_CTRL, 32'h800f_0000);
+  read_one(0, w);
+  n = 0;
+  do begin
+    apb_rd(RR_INJ_STATUS, v);
+    n++;
+  end while (v[4] === 1'b1 && n < 100);
+  n_checks++;
+  if (v[4] !== 1'b0) `SK_ERR(("repair: stored fault on word 0x%0h still waiting", w));
+  quiesce();
+  apb_wr(RR_INJ_KEY, 32'h0);
+endtask
 
 // a word of bank b and row r with known data, written and settled
 task automatic rr_word(input int b, input int r, output longint w, output logic [DATA_W-1:0] d);
@@ -64,7 +104,6 @@ task automatic t_stuck_auto();
   remap_expect(b, 0, 1, r, "repair_stuck_auto");
   reg_expect(REG_HARD_ENTRY0, 32'hffff_ffff, 32'hc000_0000 | fold_of_word(w),
              "repair_stuck_auto: the hard-fault entry marked repaired");
-  check_spare(b, 0, "repair_stuck_auto");
   check_log();
   apb_rd(REG_CE_COUNT0 + 12'(4 * b), ce0);
   for (int k = 0; k < 4; k++) rr_read_data(k % PORTS, w, d, "repair_stuck_auto: read of the spare");
@@ -74,7 +113,6 @@ task automatic t_stuck_auto();
   quiesce();
   rr_read_data(1 % PORTS, w, d, "repair_stuck_auto: read after a write of the spare");
   check_stored(w, "repair_stuck_auto: macro row after a write");
-  check_spare(b, 0, "repair_stuck_auto: spare after a write");
   // the patrol reads the spare
   repair_auto(0);
   scrub_start(PATROL_PERIOD_TGT);
@@ -116,7 +154,6 @@ task automatic t_cmd_kinds();
     repair_wait_idle();
     repair_expect(codes[k], RP_CMD, fold_of_word(ws[k]), $sformatf("repair_cmd_kinds word %0d", k));
     remap_expect(u_model.bank_of(ws[k]), 0, 1, u_model.row_of(ws[k]), "repair_cmd_kinds");
-    check_spare(u_model.bank_of(ws[k]), 0, "repair_cmd_kinds");
     check_stored(ws[k], "repair_cmd_kinds: macro row");
   end
   check_log();
@@ -135,7 +172,7 @@ task automatic t_cmd_kinds();
   quiesce();
   for (int k = 2; k < 4; k++) begin
     rr_read_data((k + 1) % PORTS, ws[k], ds[k], "repair_cmd_kinds: full write over the poison");
-    check_spare(u_model.bank_of(ws[k]), 0, "repair_cmd_kinds: after the full write");
+    check_stored(ws[k], "repair_cmd_kinds: macro row after the full write");
   end
   repair_regs();
   check_log();
@@ -193,7 +230,7 @@ task automatic t_spares_exhaust();
   outside = (32'h1 << WORD_W) | 32'h5;
   repair_cmd(outside | 32'hab00_0000);
   repair_wait_idle();
-  repair_expect(RP_OUTSIDE, RP_CMD, outside, "repair_spares_exhaust: row outside the build");
+  repair_expect(RP_OUTSIDE, RP_CMD, 32'h5, "repair_spares_exhaust: row outside the build");
   reg_expect(REG_STATUS, 32'h40, 32'h40, "repair_spares_exhaust: REPAIR_REFUSED again");
   for (int k = 0; k <= SPARE_ROWS; k++) rr_read_data(k % PORTS, ws[k], ds[k], "repair_spares_exhaust");
   rr_read_data(0, x, dx, "repair_spares_exhaust");
@@ -235,22 +272,24 @@ task automatic t_retained();
   n_checks++;
   if (q_active[c] !== 1'b0) `SK_ERR(("repair_retained: QACTIVE of bank %0d high after the repair", c));
   rr_read_data(0, w, d, "repair_retained: read of the spare");
-  // an exit scrub pass corrects the spare and writes the macro row as well
-  flip_spare_bit(c, 0, 17);
-  check_spare(c, 0, "repair_retained: spare with a flipped bit");
+  // An exit scrub pass reads the spare: a stuck bit of the macro row stays unseen, and a stored
+  // fault in the spare is corrected there and in the macro row.
+  stick_data_bit(w, 100);
+  rr_stored_fault(w, 17);
+  check_stored(w, "repair_retained: macro row with the stored fault and the stuck bit");
+  check_log();
   retain_bank(c);
   exit_bank(c, 0);
-  check_spare(c, 0, "repair_retained: spare after the exit scrub pass");
   check_stored(w, "repair_retained: macro row after the exit scrub pass");
   rr_read_data(1 % PORTS, w, d, "repair_retained: read after the exit scrub pass");
   check_log();
-  // a zero fill writes the zero word into the spare of the remapped row
+  // a zero fill writes the zero word into the spare of the remapped row and its macro row
   retain_bank(c);
   exit_bank(c, 1);
-  check_spare(c, 0, "repair_retained: spare after the zero fill");
-  check_spare(c, 1, "repair_retained: unused spare after the zero fill");
+  check_stored(w, "repair_retained: macro row after the zero fill");
   rr_read_data(2 % PORTS, w, '0, "repair_retained: read after the zero fill");
   remap_expect(c, 0, 1, r, "repair_retained: entry kept by the zero fill");
+  unstick_all();
   apb_rd(REG_BANK_RUN, v);
   repair_regs();
   check_log();
@@ -281,15 +320,20 @@ task automatic t_reset();
   for (int k = 0; k < 2; k++) begin
     remap_expect(bs[k], 0, 0, 0, "repair_reset: entry after the reset");
     spares_expect(bs[k], 0, "repair_reset: no spare used after the reset");
-    for (int s = 0; s < SPARE_ROWS; s++) check_spare(bs[k], s, "repair_reset: poison after the fill");
     rr_read_data(k % PORTS, ws[k], '0, "repair_reset: macro row after the fill");
+    // each spare holds poison of {0, bank}: an upset entry for row 0 reads it
+    for (int s = 0; s < SPARE_ROWS; s++) begin
+      remap_flip(bs[k], s, REMAP_VALID);
+      rr_read_poison(k % PORTS, u_model.word_at(bs[k], 0), $sformatf("repair_reset: spare %0d after the fill", s));
+      remap_flip(bs[k], s, REMAP_VALID);
+    end
   end
+  apb_wr(REG_STATUS, 32'h80);
   repair_cmd_word(ws[0]);
   repair_wait_idle();
   repair_expect(RP_COPIED, RP_CMD, fold_of_word(ws[0]), "repair_reset: repair installed again");
   remap_expect(bs[0], 0, 1, rs[0], "repair_reset: entry installed again");
   rr_read_data(1 % PORTS, ws[0], '0, "repair_reset: repair installed again");
-  check_spare(bs[0], 0, "repair_reset: spare installed again");
   repair_regs();
   check_log();
   summary = "a block reset with repairs installed empties the map; the fill's poison in every spare; a repair again reads zeros";
