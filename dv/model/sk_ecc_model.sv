@@ -979,6 +979,7 @@ module sk_ecc_model #(
         end
       end
       foreach (wids[k]) if (wrs[wids[k]].partial) inj_rmw_partial(wrs[wids[k]].word, p, -1);  // injection hook
+      foreach (wids[k]) if (wrs[wids[k]].partial) sr_write_banked(wids[k], cycle);  // repair hook
       bcount[p]++;
     endfunction
 

@@ -773,6 +773,7 @@ class sk_model_inject_core;
           continue;
         end
         in_s[i] = inj_wa[r-PORTS][k].id;
+        sr_write_banked(int'(in_s[i]), c);  // repair hook
         inj_wa[r-PORTS].delete(k);
       end
       in_p[i] = r;

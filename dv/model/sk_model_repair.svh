@@ -65,6 +65,9 @@ bit mstale[longint];
 longint sb_cyc[longint];
 st_t sb_sts[longint][$];
 
+// cycle in which each port write reached its bank (a partial write's by its B at the latest)
+longint wr_bank[int];
+
 // the record of spares
 bit rc_used[32][SR_SPARES];
 bit rc_inst[32][SR_SPARES];
@@ -177,6 +180,7 @@ class sk_model_repair_core;
     end
     rv_bad = 0;
     mstale.delete();
+    wr_bank.delete();
     sb_cyc.delete();
     sb_sts.delete();
     so_rd.delete();
@@ -492,9 +496,11 @@ class sk_model_repair_core;
       `SK_ERR(("model: repair install at bank %0d row %0d into spare %0d of %0d", b, r, s, SPARE_ROWS));
       return;
     end
-    pre = sts[w];
+    sr_partials_after(w);
     sb_cyc[w] = c;
-    sb_sts[w] = pre;
+    sb_sts[w] = sts[w];
+    pre = sts[w];
+    if (rd >= 0) sr_copy_filter(w, rd, pre);
     if (sp_word[b][s] >= 0 && sp_word[b][s] != w) sr_unserve(sp_word[b][s], s);
     mp_valid[b][s] = 1;
     mp_row[b][s] = r;
@@ -557,7 +563,7 @@ class sk_model_repair_core;
     end
     sts[w] = nxt;
     dirty[w] = 1;
-    if (scrub_live) expand(w);
+    expand(w);
     // the copy read is counted and captured with the engine as source, and the install write
     // sets the rewritten flag
     if (ev_diff) begin
@@ -587,6 +593,93 @@ class sk_model_repair_core;
     end
     sr_push_map(c + 1, b, s);
     sr_installs++;
+    if ($test$plusargs("TRACE_REPAIR")) $display("sr trace %0d: install word 0x%0h spare %0d copy read %0d codes %b, %0d states", cycle, w, s, rd, codes, nxt.size());
+  endfunction
+
+  // Partial writes of w in flight whose read-modify-write has not yet read the word meet the
+  // repaired word, so their read's event is found again from the states after the install. The
+  // engine's reads of the word seen so far belong to the oldest of them, in AW order.
+  function automatic void sr_partials_after(input longint w);
+    int n;
+    int reads;
+    int ids[$];
+    if (!rmw_inflight.exists(w) || rmw_inflight[w] <= 0) return;
+    if (rmw_bad.exists(w)) begin
+      make_uncertain("a repair among partial writes whose reads the model cannot place");
+      el_mark(fold_of(w), "a repair among partial writes whose reads the model cannot place");
+      return;
+    end
+    reads = 0;
+    if (rmw_obs.exists(w)) for (int j = 0; j < rmw_obs[w].size(); j++) if (!rmw_obs[w][j].we) reads++;
+    for (int q = 0; q < PORTS; q++) begin
+      longint key;
+      key = key_of(w, q);
+      if (!pw.exists(key)) continue;
+      for (int i = 0; i < pw[key].size(); i++) if (wrs[pw[key][i]].partial) ids.push_back(pw[key][i]);
+    end
+    n = rmw_inflight[w];
+    for (int i = ids.size() - n + reads; i < ids.size(); i++) begin
+      wr_t x;
+      if (i < 0) continue;
+      x = wrs[ids[i]];
+      x.ev_set = 1'b0;
+      x.ev_multi = 1'b0;
+      wrs[ids[i]] = x;
+    end
+  endfunction
+
+  function automatic void sr_write_banked(input int id, input longint c);
+    if (!wr_bank.exists(id)) wr_bank[id] = c;
+  endfunction
+
+  // The copy read in cycle rd saw every write of the word accepted at its bank before it and no
+  // later one, since the lock keeps the others out until the install. A port's writes reach the
+  // bank in AW order, so the states it leaves have a known count of each port's writes applied.
+  // Partial writes whose engine accesses the model cannot place leave the states as they are.
+  function automatic void sr_copy_filter(input longint w, input longint rd, ref st_t pre[$]);
+    longint want[4];
+    bit     some;
+    st_t    keep[$];
+    int     wrote;
+    int     seen;
+    if (scrub_live || rmw_bad.exists(w)) return;
+    wrote = 0;
+    if (rmw_obs.exists(w))
+      for (int j = 0; j < rmw_obs[w].size(); j++) if (rmw_obs[w][j].we && rmw_obs[w][j].c < rd) wrote++;
+    some = 0;
+    for (int q = 0; q < PORTS; q++) begin
+      longint key;
+      key = key_of(w, q);
+      want[q] = -1;
+      if (!pw.exists(key) || pw[key].size() == 0) continue;
+      some = 1;
+      want[q] = pbase[key];
+      seen = 0;
+      for (int i = 0; i < pw[key].size(); i++) begin
+        int  id;
+        bit  in;
+        id = pw[key][i];
+        if (wrs[id].voided) in = wr_bank.exists(id);
+        else if (wrs[id].partial) begin
+          // a partial write whose B came wrote before the lock
+          in = wr_bank.exists(id);
+          if (!in && seen < wrote) begin
+            in = 1;
+            seen++;
+          end
+        end else in = wr_bank.exists(id) && wr_bank[id] < rd;
+        if (!in) break;
+        want[q]++;
+      end
+    end
+    if (!some) return;
+    foreach (pre[i]) begin
+      bit ok;
+      ok = 1;
+      for (int q = 0; q < PORTS; q++) if (want[q] >= 0 && pre[i].pre[q] != want[q]) ok = 0;
+      if (ok) keep.push_back(pre[i]);
+    end
+    if (keep.size() != 0) pre = keep;
   endfunction
 
   // the hand-off to the engine, from the engine's monitor
@@ -763,6 +856,7 @@ class sk_model_repair_core;
     o.value = 32'(it.e.fold);
     o.exact = (it.lo == it.key);
     sr_push(o);
+    if ($test$plusargs("TRACE_REPAIR")) $display("sr trace %0d: hard fault fold 0x%0h source %0d key %0d lo %0d", cycle, it.e.fold, it.e.source, it.key, it.lo);
   endfunction
 
   // an event whose hard-fault check the model gave up may have made a request
@@ -842,6 +936,7 @@ class sk_model_repair_core;
     if (code == RC_NO_SPARE) sr_mark(o.value, 0, o.cyc, optional);
     if (trig) sr_cmd_done(o.id, optional);
     sr_refused++;
+    if ($test$plusargs("TRACE_REPAIR")) $display("sr trace %0d: refusal code %0d trig %0d value 0x%0h at cycle %0d optional %0d", cycle, code, trig, o.value, o.cyc, optional);
   endfunction
 
   function automatic void sr_check(input sr_op_t o);
@@ -1249,6 +1344,10 @@ endfunction
 
 function automatic void sr_access(input longint w, input longint c, input bit we, input int s);
   sr_core.sr_access(w, c, we, s);
+endfunction
+
+function automatic void sr_write_banked(input int id, input longint c);
+  sr_core.sr_write_banked(id, c);
 endfunction
 
 function automatic void sr_step();
