@@ -60,9 +60,12 @@ fold {0, bank}. A spare read for a row whose word it does not hold is decoded as
 gives it, and a read of it that returns OKAY fails the test.
 
 The crossbar monitor gives the engine's accesses with their tags, so the model sees the copy read
-and the install write of every repair. In the install cycle it turns every possible state of the
-word into the copy's result (the word as read, the corrected word, or poison over the raw data)
-and installs the entry. A port read accepted at the bank before the install write is checked
+and the install write of every repair. In the install cycle it keeps the states of the word that
+hold exactly the writes accepted at the bank before the copy read (a full write by its bank
+accept, a partial write by the engine's write or its B), turns each into the copy's result (the
+word as read, the corrected word, or poison over the raw data), installs the entry and applies the
+writes still in flight after it. A partial write whose read-modify-write has not yet read the word
+takes its read's event from the states after the install. A port read accepted at the bank before the install write is checked
 against the states before it, and one accepted after against the states after. The copy read's
 event enters the error log in its decode cycle with the engine as source and no part in
 repeat-address detection, and the install write sets the rewritten flag in its own cycle. A

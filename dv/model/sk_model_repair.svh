@@ -567,6 +567,8 @@ class sk_model_repair_core;
     // the copy read is counted and captured with the engine as source, and the install write
     // sets the rewritten flag
     if (ev_diff) begin
+      if ($test$plusargs("TRACE_REPAIR"))
+        foreach (pre[i]) $display("repair trace %0d: copy of word 0x%0h state %0d pre %0d,%0d,%0d,%0d poison %0d flips %h", cycle, w, i, pre[i].pre[0], pre[i].pre[1], pre[i].pre[2], pre[i].pre[3], pre[i].poison, pre[i].flips);
       make_uncertain("a repair copy read of a word of several possible states");
       el_mark(fold_of(w), "a repair copy read of a word of several possible states");
     end else if (ev_on) begin
@@ -593,7 +595,7 @@ class sk_model_repair_core;
     end
     sr_push_map(c + 1, b, s);
     sr_installs++;
-    if ($test$plusargs("TRACE_REPAIR")) $display("sr trace %0d: install word 0x%0h spare %0d copy read %0d codes %b, %0d states", cycle, w, s, rd, codes, nxt.size());
+    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: install word 0x%0h spare %0d copy read %0d codes %b, %0d states", cycle, w, s, rd, codes, nxt.size());
   endfunction
 
   // Partial writes of w in flight whose read-modify-write has not yet read the word meet the
@@ -639,12 +641,14 @@ class sk_model_repair_core;
   function automatic void sr_copy_filter(input longint w, input longint rd, ref st_t pre[$]);
     longint want[4];
     bit     some;
+    bit     placed;
     st_t    keep[$];
     int     wrote;
     int     seen;
-    if (scrub_live || rmw_bad.exists(w)) return;
+    // the engine's accesses of partial writes are placed only without the patrol's
+    placed = !scrub_live && !rmw_bad.exists(w);
     wrote = 0;
-    if (rmw_obs.exists(w))
+    if (placed && rmw_obs.exists(w))
       for (int j = 0; j < rmw_obs[w].size(); j++) if (rmw_obs[w][j].we && rmw_obs[w][j].c < rd) wrote++;
     some = 0;
     for (int q = 0; q < PORTS; q++) begin
@@ -652,17 +656,19 @@ class sk_model_repair_core;
       key = key_of(w, q);
       want[q] = -1;
       if (!pw.exists(key) || pw[key].size() == 0) continue;
-      some = 1;
       want[q] = pbase[key];
       seen = 0;
       for (int i = 0; i < pw[key].size(); i++) begin
-        int  id;
-        bit  in;
+        int id;
+        bit in;
         id = pw[key][i];
-        if (wrs[id].voided) in = wr_bank.exists(id);
-        else if (wrs[id].partial) begin
+        if (wrs[id].partial) begin
           // a partial write whose B came wrote before the lock
           in = wr_bank.exists(id);
+          if (!in && !placed) begin
+            want[q] = -1;
+            break;
+          end
           if (!in && seen < wrote) begin
             in = 1;
             seen++;
@@ -671,6 +677,7 @@ class sk_model_repair_core;
         if (!in) break;
         want[q]++;
       end
+      if (want[q] >= 0) some = 1;
     end
     if (!some) return;
     foreach (pre[i]) begin
@@ -856,7 +863,7 @@ class sk_model_repair_core;
     o.value = 32'(it.e.fold);
     o.exact = (it.lo == it.key);
     sr_push(o);
-    if ($test$plusargs("TRACE_REPAIR")) $display("sr trace %0d: hard fault fold 0x%0h source %0d key %0d lo %0d", cycle, it.e.fold, it.e.source, it.key, it.lo);
+    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: hard fault fold 0x%0h source %0d key %0d lo %0d", cycle, it.e.fold, it.e.source, it.key, it.lo);
   endfunction
 
   // an event whose hard-fault check the model gave up may have made a request
@@ -936,7 +943,7 @@ class sk_model_repair_core;
     if (code == RC_NO_SPARE) sr_mark(o.value, 0, o.cyc, optional);
     if (trig) sr_cmd_done(o.id, optional);
     sr_refused++;
-    if ($test$plusargs("TRACE_REPAIR")) $display("sr trace %0d: refusal code %0d trig %0d value 0x%0h at cycle %0d optional %0d", cycle, code, trig, o.value, o.cyc, optional);
+    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: refusal code %0d trig %0d value 0x%0h at cycle %0d optional %0d", cycle, code, trig, o.value, o.cyc, optional);
   endfunction
 
   function automatic void sr_check(input sr_op_t o);

@@ -416,7 +416,7 @@ task automatic rr_traffic(input int n, input longint region, input longint sw[4]
       while (!stop) begin
         logic [31:0] v;
         int          kind;
-        repeat ($urandom_range(30, 300)) @(posedge clk);
+        repeat ($urandom_range(10, 100)) @(posedge clk);
         if (stop) break;
         kind = $urandom_range(9);
         if (cmds >= ncmd) kind = 9;
@@ -479,46 +479,59 @@ task automatic rr_traffic(input int n, input longint region, input longint sw[4]
   check_log();
 endtask
 
-// Repairs at random times and addresses among random traffic with partial writes and
-// backpressure: commands, and stuck bits that become hard faults and automatic repairs. The
-// traffic runs three times, with automatic repair and no patrol, with the patrol and commands
-// only, and with both, where the model no longer places the patrol's hard faults and leaves the
-// repair state to the repair unit's bound checker. Each stuck word is written by one port only,
-// so that the model keeps the order of its events and writes.
-task automatic t_random();
-  int     n;
-  int     rpct;
-  int     ppct;
-  int     ncmd;
-  longint region;
-  longint sw[4];
-  int     cmds;
-  if (!$value$plusargs("N=%d", n)) n = 200;
-  if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
-  if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
-  if (!$value$plusargs("CMDS=%d", ncmd)) ncmd = 2 * BANKS;
-  start_all();
-  repair_auto(1);
-  region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
-  // a stuck word in the last page of each port's region, which its bursts leave alone
+// a fresh stuck word of each port for round k, in the last page of the port's region, which the
+// bursts leave alone
+task automatic rr_plant(input int k, input longint region, output longint sw[4]);
   for (int p = 0; p < 4; p++) sw[p] = 0;
   for (int p = 0; p < PORTS; p++) begin
-    sw[p] = ((p + 1) * region - 4096) / STRB_W + 32 * p + 3;
+    sw[p] = ((p + 1) * region - 4096) / STRB_W + 32 * p + 3 + 8 * k;
     write_word(p, 1, sw[p], rand_data());
     quiesce();
     stick_data_bit(sw[p], $urandom_range(DATA_W - 1));
   end
+endtask
+
+// Repairs at random times and addresses among random traffic with partial writes and
+// backpressure: commands, and stuck bits that become hard faults and automatic repairs. The
+// traffic runs three times: with automatic repair and no patrol, with the patrol and commands
+// only, and with both, where the model does not place the patrol's hard faults and leaves the
+// repair state to the repair unit's bound checker. Each round has fresh stuck words, and the
+// patrol rounds wait for PASSES passes after their traffic. Each stuck word is written by one port
+// only, so that the model keeps the order of its events and writes.
+task automatic t_random();
+  int          n;
+  int          rpct;
+  int          ppct;
+  int          ncmd;
+  int          npass;
+  longint      region;
+  longint      sw     [4];
+  int          cmds;
+  logic [31:0] passes;
+  if (!$value$plusargs("N=%d", n)) n = 200;
+  if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
+  if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
+  if (!$value$plusargs("CMDS=%d", ncmd)) ncmd = 3 * BANKS;
+  if (!$value$plusargs("PASSES=%d", npass)) npass = 1;
+  start_all();
+  region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
   set_backpressure(85, rpct, rpct);
   set_rand_knobs(15, ppct, 5);
   cmds = 0;
+  repair_auto(1);
+  rr_plant(0, region, sw);
   rr_traffic(n, region, sw, ncmd / 2, cmds);
   // the patrol, commands only
   repair_auto(0);
-  scrub_start(PATROL_PERIOD_TGT, 4);
-  rr_traffic(n / 2, region, sw, ncmd, cmds);
+  rr_plant(1, region, sw);
+  scrub_start(2, 4);
+  rr_traffic(n / 2, region, sw, 3 * ncmd / 4, cmds);
+  if (npass > 0) scrub_wait_passes(npass, 4 * npass * NWORDS, passes);
   // the patrol and automatic repair
+  rr_plant(2, region, sw);
   repair_auto(1);
   rr_traffic(n / 2, region, sw, ncmd, cmds);
+  if (npass > 0) scrub_wait_passes(npass + 2, 4 * (npass + 2) * NWORDS, passes);
   scrub_stop();
   quiesce();
   repair_wait_idle();
@@ -527,7 +540,7 @@ task automatic t_random();
   quiesce();
   check_log();
   unstick_all();
-  summary = $sformatf("%0d random bursts a port in three rounds with %0d repair commands and %0d stuck words, r and b stalled %0d%%, %0d%% partial beats, the patrol in the last two",
+  summary = $sformatf("%0d random bursts a port in three rounds with %0d repair commands and %0d stuck words a round, r and b stalled %0d%%, %0d%% partial beats, the patrol in the last two",
                       n, cmds, PORTS, 100 - rpct, ppct);
 endtask
 
