@@ -689,6 +689,8 @@ module sk_ecc_model #(
       longint fl[4];
       longint m[4];
       st_t    keep[$];
+      // repair hook: reads accepted before an install still index the writes of its states
+      if (sr_gc_held(w)) return;
       for (int q = 0; q < 4; q++) fl[q] = bcount[q];
       for (int p = 0; p < PORTS; p++)
       for (int i = 0; i < rd_q[p].size(); i++)

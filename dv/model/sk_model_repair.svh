@@ -321,6 +321,10 @@ class sk_model_repair_core;
     sb_sts.delete(w);
   endfunction
 
+  function automatic bit sr_gc_held(input longint w);
+    return sb_cyc.exists(w);
+  endfunction
+
   // an address fault on a write of a remapped row: its macro copy went to the victim
   function automatic void sr_macro_lost(input longint w, input longint ai, input int p);
     mstale[w] = 1;
@@ -674,6 +678,7 @@ class sk_model_repair_core;
             seen++;
           end
         end else in = wr_bank.exists(id) && wr_bank[id] < rd;
+        if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: copy of word 0x%0h at %0d, port %0d write %0d partial %0d banked %0d in %0d", cycle, w, rd, q, id, wrs[id].partial, wr_bank.exists(id) ? wr_bank[id] : -1, in);
         if (!in) break;
         want[q]++;
       end
@@ -1338,6 +1343,10 @@ endfunction
 
 function automatic void sr_read_done(input longint w);
   sr_core.sr_read_done(w);
+endfunction
+
+function automatic bit sr_gc_held(input longint w);
+  return sr_core.sr_gc_held(w);
 endfunction
 
 function automatic void sr_macro_lost(input longint w, input longint ai, input int p);
