@@ -145,7 +145,6 @@ bind sk_xbar sk_model_mon_xbar #(
     .bk_in_tag  (bk_in_tag)
 );
 
-`ifdef SK_HAVE_REPAIR
 // repairs handed from the repair unit to the read-modify-write engine
 module sk_model_mon_rmw #(
     parameter DATA_W = 256,
@@ -201,4 +200,3 @@ bind sk_rmw sk_model_mon_rmw #(
     .in_rep_bank (in_rep_bank),
     .in_rep_spare(in_rep_spare)
 );
-`endif

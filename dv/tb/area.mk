@@ -5,14 +5,12 @@ TB_LIST    := dv/tb/tests.list
 TB_OUT     := $(BUILD)/tb
 TB_SRC     := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/bfm/*.sv dv/model/*.sv dv/model/*.svh dv/tests/*.svh)
 TB_TABLES  := $(if $(wildcard $(RTL)/include/sk_bch_tables.vh),+define+SK_HAVE_TABLES)
-# the repair hooks of the testbench name the spare rows, which a top without SPARE_ROWS lacks
-TB_REPAIR  := $(if $(shell grep -ls SPARE_ROWS $(RTL)/sk_ecc_top.v),+define+SK_HAVE_REPAIR)
 TB_CHK     := $(wildcard dv/checkers/*.sv)
 # the model's bank-access monitor is bound into the RTL, so netlist runs leave it out
 TB_MON     := dv/model/sk_model_mon.sv
 TB_RTL     ?= -F $(RTL)/build/default.f -F $(MODELS) $(TB_CHK) $(TB_MON)
 TB_DEFS    ?=
-TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_REPAIR) $(TB_DEFS)
+TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_DEFS)
 TB_TESTS   := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$1}')
 TB_BUILDS  := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2}' | sort -u)
 

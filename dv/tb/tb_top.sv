@@ -145,11 +145,8 @@ module tb #(
       .ROWS  (ROWS),
       .PORTS (PORTS),
       .ID_W  (ID_W),
-      .ADDR_W(ADDR_W)
-`ifdef SK_HAVE_REPAIR
-      ,
+      .ADDR_W(ADDR_W),
       .SPARE_ROWS(SPARE_ROWS)
-`endif
   )
 `endif
   u_dut (
@@ -475,7 +472,6 @@ module tb #(
   bit   sp_done;
   event sp_go;
 
-`ifdef SK_HAVE_REPAIR
 `ifndef SK_NETLIST
   for (genvar b = 0; b < BANKS; b++) begin : g_spare
     always @(sp_go) begin
@@ -492,10 +488,8 @@ module tb #(
     end
   end
 `endif
-`endif
 
   task automatic sp_call(input int bank, input int spare, input int field);
-`ifdef SK_HAVE_REPAIR
 `ifndef SK_NETLIST
     sp_bank  = bank;
     sp_spare = spare;
@@ -505,9 +499,6 @@ module tb #(
     wait (sp_done);
 `else
     `SK_ERR(("tb: the netlist's remap entries are not reached by name, the test cannot run"));
-`endif
-`else
-    `SK_ERR(("tb: the design has no spare rows, the test cannot run"));
 `endif
   endtask
 
