@@ -23,7 +23,8 @@ task automatic rr_stored_fault(input longint w, input int i);
   end
   apb_wr(RR_INJ_KEY, 32'h494E4A31);
   apb_wr(RR_INJ_KEY, 32'h494E4A32);
-  for (int k = 0; k < 9; k++) apb_wr(RR_INJ_MASK0 + 12'(4 * k), (32 * k <= i && i < 32 * k + 32) ? 32'h1 << (i % 32) : 32'h0);
+  for (int k = 0; k < 9; k++)
+    apb_wr(RR_INJ_MASK0 + 12'(4 * k), (i / 32 == k) ? 32'h1 << (i % 32) : 32'h0);
   apb_wr(RR_INJ_FOLD_FLIP, 32'h0);
   apb_wr(RR_INJ_MATCH, fold_of_word(w));
   apb_wr(RR_INJ_MATCH_MASK, (32'h1 << WORD_W) - 1);
@@ -252,6 +253,29 @@ task automatic t_retained();
   c = 9 % BANKS;
   r = 21;
   start_all();
+  // a repair that becomes pending in the drain is work for the bank, so the request is denied
+  begin
+    longint            x;
+    logic [DATA_W-1:0] dx;
+    bit                acc;
+    bit                den;
+    rr_word(c, 33, x, dx);
+    fork
+      q_request_stop(c, acc, den);
+      begin
+        repeat (2) @(posedge clk);
+        repair_cmd_word(x);
+      end
+    join
+    n_checks++;
+    if (acc || !den)
+      `SK_ERR(("repair_retained: retention of bank %0d with a repair pending: accepted %0d denied %0d",
+               c, acc, den));
+    q_request_run(c);
+    repair_wait_idle();
+    repair_expect(RP_COPIED, RP_CMD, fold_of_word(x), "repair_retained: repair pending in the drain");
+    rr_read_data(0, x, dx, "repair_retained: repair pending in the drain");
+  end
   rr_word(c, r, w, d);
   retain_bank(c);
   repair_cmd_word(w);
@@ -267,7 +291,7 @@ task automatic t_retained();
   exit_bank(c, 0);
   repair_wait_idle();
   repair_expect(RP_COPIED, RP_CMD, fold_of_word(w), "repair_retained: after the exit");
-  remap_expect(c, 0, 1, r, "repair_retained");
+  remap_expect(c, 1, 1, r, "repair_retained");
   repeat (8) @(posedge clk);
   n_checks++;
   if (q_active[c] !== 1'b0) `SK_ERR(("repair_retained: QACTIVE of bank %0d high after the repair", c));
@@ -288,12 +312,13 @@ task automatic t_retained();
   exit_bank(c, 1);
   check_stored(w, "repair_retained: macro row after the zero fill");
   rr_read_data(2 % PORTS, w, '0, "repair_retained: read after the zero fill");
-  remap_expect(c, 0, 1, r, "repair_retained: entry kept by the zero fill");
+  remap_expect(c, 1, 1, r, "repair_retained: entry kept by the zero fill");
   unstick_all();
   apb_rd(REG_BANK_RUN, v);
   repair_regs();
   check_log();
-  summary = "a repair queued for a retained bank raises QACTIVE and completes after the exit; exit scrub and zero-fill passes over the remapped row";
+  summary = {"a repair pending in the drain denies retention; one queued for a retained bank raises ",
+             "QACTIVE and completes after the exit; exit scrub and zero-fill passes over the remapped row"};
 endtask
 
 // A block reset empties the map, the record and the results; the fill leaves poison of
@@ -324,7 +349,8 @@ task automatic t_reset();
     // each spare holds poison of {0, bank}: an upset entry for row 0 reads it
     for (int s = 0; s < SPARE_ROWS; s++) begin
       remap_flip(bs[k], s, REMAP_VALID);
-      rr_read_poison(k % PORTS, u_model.word_at(bs[k], 0), $sformatf("repair_reset: spare %0d after the fill", s));
+      rr_read_poison(k % PORTS, u_model.word_at(bs[k], 0),
+                     $sformatf("repair_reset: spare %0d after the fill", s));
       remap_flip(bs[k], s, REMAP_VALID);
     end
   end
