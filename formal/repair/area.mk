@@ -1,0 +1,34 @@
+# repair unit proof: make formal-repair
+
+# The pending set's size is a localparam of the shared include, so the proofs take copies of it
+# cut down to fewer entries than the build has spares, so that a full set is reachable: 3 for
+# the unbounded proof at 2 banks and 4 for the bounded one at 4 banks.
+REPAIR_FV_OUT := $(BUILD)/formal/repair
+REPAIR_FV_INC := $(BUILD)/formal/repair-include
+
+FORMAL_TARGETS += formal-repair
+.PHONY: formal-repair
+
+$(REPAIR_FV_INC)/pend%/sk_params.vh: $(RTL)/include/sk_params.vh
+	@mkdir -p $(dir $@)
+	sed -e 's/^localparam REPAIR_PEND_N *= 8;/localparam REPAIR_PEND_N = $*;/' \
+	    -e 's/^localparam REPAIR_PEND_W *= 3;/localparam REPAIR_PEND_W = 2;/' $< > $@
+	@test $$(grep -cE '^localparam (REPAIR_PEND_N = $*|REPAIR_PEND_W = 2);' $@) -eq 2 || \
+	  { echo "$@: pending set size not found in $<"; rm -f $@; exit 1; }
+
+formal-repair: $(REPAIR_FV_INC)/pend3/sk_params.vh $(REPAIR_FV_INC)/pend4/sk_params.vh
+	@mkdir -p $(REPAIR_FV_OUT)
+	@pass=0; fail=0; \
+	for t in prove wide cover; do \
+	  start=$$(date +%s); \
+	  if (cd formal/repair && FV_RTL=$(abspath $(RTL)) FV_INC=$(abspath $(REPAIR_FV_INC)) \
+	        sby -f -d $(abspath $(REPAIR_FV_OUT))/$$t repair.sby $$t) > $(REPAIR_FV_OUT)/$$t.log 2>&1 \
+	     && grep -q "DONE (PASS" $(REPAIR_FV_OUT)/$$t.log; then \
+	    pass=$$((pass+1)); echo "formal-repair $$t: pass in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    fail=$$((fail+1)); grep -E "Assert failed|Unreached|DONE" $(REPAIR_FV_OUT)/$$t.log | tail -n 5; \
+	    echo "formal-repair $$t: FAIL"; \
+	  fi; \
+	done; \
+	echo "formal-repair: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0

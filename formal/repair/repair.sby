@@ -1,0 +1,39 @@
+[tasks]
+prove
+wide
+cover
+
+[options]
+prove: mode prove
+wide: mode bmc
+wide: depth 12
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+wide: abc bmc3
+cover: smtbmc yices
+
+[script]
+prove: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_fv.sv
+wide: read_slang -G BANKS=4 -I include --top sk_repair_fv sk_repair.v sk_repair_fv.sv
+cover: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_fv.sv
+prep -top sk_repair_fv
+async2sync
+flatten
+# the bit-level engines take no x, so out-of-range index bits become free values, which only
+# adds behaviours
+prove: techmap t:$shiftx
+prove: setundef -anyseq
+wide: techmap t:$shiftx
+wide: setundef -anyseq
+
+[files]
+wide: include/sk_params.vh ${FV_INC}/pend4/sk_params.vh
+~wide: include/sk_params.vh ${FV_INC}/pend3/sk_params.vh
+include/sk_hash.vh ${FV_RTL}/include/sk_hash.vh
+include/sk_spare.vh ${FV_RTL}/include/sk_spare.vh
+include/sk_bch_stages.vh ${FV_RTL}/include/sk_bch_stages.vh
+${FV_RTL}/sk_repair.v
+sk_repair_fv.sv

@@ -1,0 +1,327 @@
+module sk_repair_fv #(
+    parameter DATA_W     = 16,
+    parameter ECC_T      = 2,
+    parameter GF_M       = 5,
+    parameter BANKS      = 2,
+    parameter ROWS       = 8,
+    parameter PORTS      = 1,
+    parameter ID_W       = 2,
+    parameter ADDR_W     = 32,
+    parameter SPARE_ROWS = 2
+) (
+    clk,
+    rst_n,
+    rq_valid,
+    rq_fold,
+    cmd_valid,
+    cmd_fold,
+    cfg_repair_auto,
+    ij_unlocked,
+    bank_run,
+    rp_ready,
+    rp_done_valid,
+    rp_done_outcome,
+    rs_dropped_clr,
+    bk_map_valid,
+    bk_map_row,
+    bk_map_par
+);
+
+  `include "sk_params.vh"
+  `include "sk_hash.vh"
+  `include "sk_spare.vh"
+
+  localparam REQ_N = LANES + 1;
+  localparam MARK_N = LANES + 2;
+  localparam PEND_N = REPAIR_PEND_N;
+  localparam USED_W = 4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [LANES-1:0] rq_valid;
+  input logic [LANES*FOLD_W-1:0] rq_fold;
+  input logic cmd_valid;
+  input logic [RP_FOLD_W-1:0] cmd_fold;
+  input logic cfg_repair_auto;
+  input logic ij_unlocked;
+  input logic [BANKS-1:0] bank_run;
+  input logic rp_ready;
+  input logic rp_done_valid;
+  input logic [RP_OUT_W-1:0] rp_done_outcome;
+  input logic rs_dropped_clr;
+  input logic [MAP_N-1:0] bk_map_valid;
+  input logic [MAP_N*ROW_W-1:0] bk_map_row;
+  input logic [MAP_N-1:0] bk_map_par;
+
+  logic rp_valid;
+  logic [WORD_W-1:0] rp_word;
+  logic [BANK_W-1:0] rp_bank;
+  logic [TAG_SPARE_W-1:0] rp_spare;
+  logic [BANKS-1:0] rp_bank_pend;
+  logic [MARK_N-1:0] mk_valid;
+  logic [MARK_N*FOLD_W-1:0] mk_fold;
+  logic [MARK_N-1:0] mk_repaired;
+  logic rs_refused;
+  logic rs_valid;
+  logic [RP_CODE_W-1:0] rs_code;
+  logic rs_trigger;
+  logic [FOLD_W-1:0] rs_fold;
+  logic rs_busy;
+  logic [3:0] rs_pend_n;
+  logic rs_inflight;
+  logic [15:0] rs_dropped;
+  logic [BANKS*USED_W-1:0] rs_spares_used;
+  logic [MAP_N-1:0] rs_map_valid;
+  logic [MAP_N*ROW_W-1:0] rs_map_row;
+  logic [MAP_N-1:0] rs_map_par;
+
+  sk_repair #(
+      .DATA_W    (DATA_W),
+      .ECC_T     (ECC_T),
+      .GF_M      (GF_M),
+      .BANKS     (BANKS),
+      .ROWS      (ROWS),
+      .PORTS     (PORTS),
+      .ID_W      (ID_W),
+      .ADDR_W    (ADDR_W),
+      .SPARE_ROWS(SPARE_ROWS)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rq_valid       (rq_valid),
+      .rq_fold        (rq_fold),
+      .cmd_valid      (cmd_valid),
+      .cmd_fold       (cmd_fold),
+      .cfg_repair_auto(cfg_repair_auto),
+      .ij_unlocked    (ij_unlocked),
+      .bank_run       (bank_run),
+      .rp_valid       (rp_valid),
+      .rp_ready       (rp_ready),
+      .rp_word        (rp_word),
+      .rp_bank        (rp_bank),
+      .rp_spare       (rp_spare),
+      .rp_done_valid  (rp_done_valid),
+      .rp_done_outcome(rp_done_outcome),
+      .rp_bank_pend   (rp_bank_pend),
+      .mk_valid       (mk_valid),
+      .mk_fold        (mk_fold),
+      .mk_repaired    (mk_repaired),
+      .rs_refused     (rs_refused),
+      .rs_valid       (rs_valid),
+      .rs_code        (rs_code),
+      .rs_trigger     (rs_trigger),
+      .rs_fold        (rs_fold),
+      .rs_busy        (rs_busy),
+      .rs_pend_n      (rs_pend_n),
+      .rs_inflight    (rs_inflight),
+      .rs_dropped     (rs_dropped),
+      .rs_dropped_clr (rs_dropped_clr),
+      .rs_spares_used (rs_spares_used),
+      .bk_map_valid   (bk_map_valid),
+      .bk_map_row     (bk_map_row),
+      .bk_map_par     (bk_map_par),
+      .rs_map_valid   (rs_map_valid),
+      .rs_map_row     (rs_map_row),
+      .rs_map_par     (rs_map_par)
+  );
+
+  // reset in the first cycle only
+  logic fv_init_q;
+  logic fv_live_q;
+
+  initial fv_init_q = 1'b1;
+  initial fv_live_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    fv_init_q <= 1'b0;
+    fv_live_q <= rst_n;
+  end
+
+  always_comb begin
+    if (fv_init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  // The intake holds what it took until the repair retires, and retires only a repair it
+  // holds. Everything else is free, including several lanes with one address in a cycle.
+  wire  take = rp_valid && rp_ready;
+  logic env_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) env_held_q <= 1'b0;
+    else env_held_q <= (env_held_q && !rp_done_valid) || take;
+  end
+
+  always_comb begin
+    if (rp_done_valid) assume (env_held_q && fv_live_q);
+  end
+
+  // spares and addresses handed to the intake since reset
+  logic [MAP_N-1:0] given_q;
+  logic [BANKS*ROWS-1:0] sent_q;
+  wire [ROW_W-1:0] offer_row = sk_row_of(rp_word);
+  wire [FOLD_W-1:0] take_fold = {offer_row, rp_bank};
+  wire [31:0] take_spare = rp_bank * SPARE_ROWS + rp_spare;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      given_q <= '0;
+      sent_q  <= '0;
+    end else if (take) begin
+      given_q[take_spare] <= 1'b1;
+      sent_q[take_fold]   <= 1'b1;
+    end
+  end
+
+  // the unit's state
+  wire [PEND_N-1:0] pend_valid = u_dut.pend_valid_q;
+  wire [PEND_N*BANK_W-1:0] pend_bank = u_dut.pend_bank_q;
+  wire [PEND_N*ROW_W-1:0] pend_row = u_dut.pend_row_q;
+  wire [PEND_N*SPARE_W-1:0] pend_spare = u_dut.pend_spare_q;
+  wire inflight = u_dut.inflight_valid_q;
+  wire [BANK_W-1:0] inflight_bank = u_dut.inflight_bank_q;
+  wire [ROW_W-1:0] inflight_row = u_dut.inflight_row_q;
+  wire [SPARE_W-1:0] inflight_spare = u_dut.inflight_spare_q;
+  wire [MAP_N-1:0] rec_used = u_dut.rec_used_q;
+  wire [MAP_N-1:0] rec_inst = u_dut.rec_installed_q;
+  wire [MAP_N*ROW_W-1:0] rec_row = u_dut.rec_row_q;
+  wire [REQ_N-1:0] ck_accept = u_dut.ck_accept;
+  wire [REQ_N*SPARE_W-1:0] ck_spare = u_dut.ck_spare;
+  wire [REQ_N*REPAIR_PEND_W-1:0] ck_slot = u_dut.ck_slot;
+  wire [REQ_N*FOLD_W-1:0] ck_fold = u_dut.rq_fold_r2;
+
+  // holders of each spare (pending entries and the repair in flight), and spares in use per bank
+  logic [MAP_N*4-1:0] held_n;
+  logic [BANKS-1:0] pend_banks;
+  logic [BANKS*4-1:0] used_n;
+
+  always_comb begin
+    held_n = '0;
+    pend_banks = '0;
+    for (int e = 0; e < PEND_N; e++) begin
+      if (pend_valid[e]) begin
+        int m;
+        m = pend_bank[e*BANK_W+:BANK_W] * SPARE_ROWS + pend_spare[e*SPARE_W+:SPARE_W];
+        held_n[m*4+:4] += 4'd1;
+        pend_banks[pend_bank[e*BANK_W+:BANK_W]] = 1'b1;
+      end
+    end
+    if (inflight) begin
+      held_n[(inflight_bank*SPARE_ROWS+inflight_spare)*4+:4] += 4'd1;
+      pend_banks[inflight_bank] = 1'b1;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      used_n[b*4+:4] = '0;
+      for (int s = 0; s < SPARE_ROWS; s++) begin
+        used_n[b*4+:4] += 4'(rec_inst[b*SPARE_ROWS+s]) + held_n[(b*SPARE_ROWS+s)*4+:4];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && fv_live_q) begin
+      // no spare given out twice: the intake gets each spare once, every reserved spare has
+      // exactly one holder and an installed one none, and an accept takes an unused spare
+      // that no other accept of its cycle takes
+      if (take) a_spare_once : assert (!given_q[take_spare] && rp_spare < SPARE_ROWS);
+      for (int m = 0; m < MAP_N; m++) begin
+        assert (held_n[m*4+:4] == ((rec_used[m] && !rec_inst[m]) ? 4'd1 : 4'd0));
+        assert (!rec_inst[m] || rec_used[m]);
+      end
+      for (int i = 0; i < REQ_N; i++) begin
+        if (ck_accept[i]) begin
+          assert (ck_spare[i*SPARE_W+:SPARE_W] < SPARE_ROWS &&
+              !rec_used[ck_fold[i*FOLD_W+:BANK_W]*SPARE_ROWS+ck_spare[i*SPARE_W+:SPARE_W]]);
+          assert (!pend_valid[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]]);
+          for (int j = i + 1; j < REQ_N; j++) begin
+            if (ck_accept[j]) begin
+              assert (ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] !=
+                  ck_slot[j*REPAIR_PEND_W+:REPAIR_PEND_W]);
+              if (ck_fold[i*FOLD_W+:BANK_W] == ck_fold[j*FOLD_W+:BANK_W])
+                assert (ck_spare[i*SPARE_W+:SPARE_W] != ck_spare[j*SPARE_W+:SPARE_W]);
+            end
+          end
+        end
+      end
+
+      // no address queued twice: pending entries and the repair in flight hold distinct
+      // addresses, none of them installed, no row is installed twice in a bank, and the
+      // intake gets each address once
+      if (take) a_addr_once : assert (!sent_q[take_fold]);
+      for (int e = 0; e < PEND_N; e++) begin
+        if (pend_valid[e]) begin
+          for (int f = e + 1; f < PEND_N; f++) begin
+            if (pend_valid[f])
+              assert ({pend_row[e*ROW_W+:ROW_W], pend_bank[e*BANK_W+:BANK_W]} !=
+                  {pend_row[f*ROW_W+:ROW_W], pend_bank[f*BANK_W+:BANK_W]});
+          end
+          if (inflight)
+            assert ({pend_row[e*ROW_W+:ROW_W], pend_bank[e*BANK_W+:BANK_W]} !=
+                {inflight_row, inflight_bank});
+          for (int s = 0; s < SPARE_ROWS; s++) begin
+            assert (!(rec_inst[pend_bank[e*BANK_W+:BANK_W]*SPARE_ROWS+s] &&
+                rec_row[(pend_bank[e*BANK_W+:BANK_W]*SPARE_ROWS+s)*ROW_W+:ROW_W] ==
+                pend_row[e*ROW_W+:ROW_W]));
+          end
+        end
+      end
+      for (int s = 0; s < SPARE_ROWS; s++) begin
+        if (inflight)
+          assert (!(rec_inst[inflight_bank*SPARE_ROWS+s] &&
+              rec_row[(inflight_bank*SPARE_ROWS+s)*ROW_W+:ROW_W] == inflight_row));
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        for (int s = 0; s < SPARE_ROWS; s++) begin
+          for (int t = s + 1; t < SPARE_ROWS; t++) begin
+            assert (!(rec_inst[b*SPARE_ROWS+s] && rec_inst[b*SPARE_ROWS+t] &&
+                rec_row[(b*SPARE_ROWS+s)*ROW_W+:ROW_W] == rec_row[(b*SPARE_ROWS+t)*ROW_W+:ROW_W]));
+          end
+        end
+      end
+
+      // spares used never above SPARE_ROWS: the installed spares of a bank and those held by
+      // its pending repairs and the one in flight, as counted for the registers
+      for (int b = 0; b < BANKS; b++) begin
+        assert (used_n[b*4+:4] <= SPARE_ROWS);
+        assert (rs_spares_used[b*USED_W+:USED_W] == used_n[b*4+:4]);
+      end
+      a_pend_count : assert (rs_pend_n == $countones(pend_valid) && rs_pend_n <= PEND_N);
+
+      // at most one repair in flight: nothing is offered while the intake holds one
+      a_one_inflight : assert (!(rp_valid && env_held_q));
+      a_inflight_held : assert (inflight == env_held_q && rs_inflight == inflight);
+
+      // the offer: a running bank, the word of a pending address, and the bank's wait flag
+      if (rp_valid) begin
+        a_offer_run : assert (bank_run[rp_bank]);
+        a_offer_hash : assert (sk_bank_of(rp_word) == rp_bank);
+        a_offer_pend :
+        assert (pend_valid[u_dut.offer_idx_q] &&
+            pend_row[u_dut.offer_idx_q*ROW_W+:ROW_W] == offer_row &&
+            pend_bank[u_dut.offer_idx_q*BANK_W+:BANK_W] == rp_bank &&
+            pend_spare[u_dut.offer_idx_q*SPARE_W+:SPARE_W] == rp_spare);
+      end
+      a_bank_pend : assert (rp_bank_pend == pend_banks);
+    end
+  end
+
+  // reachability of every check outcome, a merge, a drop and a retirement
+  always_ff @(posedge clk) begin
+    if (rst_n && fv_live_q) begin
+      c_outside : cover (rs_valid && rs_code == RP_OUTSIDE);
+      c_installed : cover (rs_valid && rs_code == RP_INSTALLED && !rs_trigger);
+      c_queued : cover (rs_valid && rs_code == RP_QUEUED);
+      c_no_spare : cover (rs_valid && rs_code == RP_NO_SPARE && !rs_trigger);
+      c_full : cover (rs_valid && rs_code == RP_FULL);
+      c_poisoned : cover (rs_valid && rs_code == RP_POISONED);
+      c_drop : cover (rs_dropped != '0);
+      c_merge : cover (|u_dut.ck_merge[LANES-1:0]);
+      c_pend_full : cover (rs_pend_n == PEND_N);
+      c_two_acc : cover ($countones(ck_accept) > 1);
+    end
+  end
+
+endmodule
