@@ -65,8 +65,10 @@ hold exactly the writes accepted at the bank before the copy read (a full write 
 accept, a partial write by the engine's write or its B), turns each into the copy's result (the
 word as read, the corrected word, or poison over the raw data), installs the entry and applies the
 writes still in flight after it. A partial write whose read-modify-write has not yet read the word
-takes its read's event from the states after the install. A port read accepted at the bank before the install write is checked
-against the states before it, and one accepted after against the states after. The copy read's
+takes its read's event from the states after the install. A port read accepted at the bank before
+the install write is checked against the states before it, which the model keeps, without pruning
+the word's states, until every such read has returned. A read accepted after the install is
+checked against the states after it. The copy read's
 event enters the error log in its decode cycle with the engine as source and no part in
 repeat-address detection, and the install write sets the rewritten flag in its own cycle. A
 monitor on the engine's repair intake gives the hand-off.
@@ -91,7 +93,8 @@ command until its result, may read 1 near a request's check stages, and must rea
 The ``REPAIRED`` and ``REFUSED`` marks of ``HARD_ADDR`` are checked where the list is settled and
 no repair step is outstanding, and an entry made within a cycle of a result may carry either mark.
 
-The model gives up the repair state for the rest of a test, or until a reset, where an automatic
+The model gives up the repair state for the rest of a test, or
+until a reset, where an automatic
 request may have come from a hard fault that it cannot place: an event whose repeat-address check
 it gave up, a hard fault of an event at an unknown cycle (a patrol or exit-pass read), the patrol
 running while ``AUTO`` is 1 and the injection unit is locked, or ``AUTO`` or the lock changing

@@ -68,6 +68,20 @@ task automatic rr_read_poison(input int p, input longint w, input string what);
              u_model.inj_rx_resp[p], u_model.inj_rx_poison[p]));
 endtask
 
+// a hard fault at word w: an error read, the word rewritten, the error again and read
+task automatic rr_hard_fault(input longint w, input int p);
+  int i;
+  i = $urandom_range(DATA_W - 1);
+  write_word(p, 1, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+  read_one(p, w);
+  write_word(p, 2, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+  read_one((p + 1) % PORTS, w);
+endtask
+
 // A stuck data bit makes a corrected read, a rewrite and a second corrected read, which is a hard
 // fault and an automatic repair. The spare then serves clean reads, the bank's correctable count
 // stays, the patrol finds nothing there, and the stuck bit is still in the macro row.
@@ -236,10 +250,56 @@ task automatic t_spares_exhaust();
   for (int k = 0; k <= SPARE_ROWS; k++) rr_read_data(k % PORTS, ws[k], ds[k], "repair_spares_exhaust");
   rr_read_data(0, x, dx, "repair_spares_exhaust");
   apb_wr(REG_STATUS, 32'h40);
+  // a hard fault in the full bank: refused with code 7, its list entry marked REFUSED
+  repair_auto(1);
+  x = u_model.word_at(b, 50);
+  rr_hard_fault(x, 1 % PORTS);
+  repair_wait_idle();
+  repair_expect(RP_NO_SPARE, RP_AUTO, fold_of_word(x), "repair_spares_exhaust: hard fault, no spare");
+  reg_expect(REG_HARD_ENTRY0, 32'hffff_ffff, 32'ha000_0000 | fold_of_word(x),
+             "repair_spares_exhaust: the hard-fault entry marked refused");
+  apb_wr(REG_STATUS, 32'h44);
   repair_regs();
   check_log();
   summary = $sformatf("%0d repairs in one bank, the last refused for want of a spare, then codes 5 and 4",
                       SPARE_ROWS + 1);
+endtask
+
+// Commands for the rows of two retained banks fill the pending set: a hard fault elsewhere is
+// then dropped and counted, and a command refused with code 8. The repairs complete after the
+// exits.
+task automatic t_pending_full();
+  int     bs[2];
+  longint x;
+  longint y;
+  bs = '{2 % BANKS, 5 % BANKS};
+  start_all();
+  repair_auto(1);
+  foreach (bs[i]) retain_bank(bs[i]);
+  for (int k = 0; k < 4; k++) foreach (bs[i]) repair_cmd_word(u_model.word_at(bs[i], 40 + k));
+  repeat (8) @(posedge clk);
+  reg_expect(REG_REPAIR_STATUS, 32'h1ff, 32'h081, "repair_pending_full: eight pending");
+  x = u_model.word_at(12 % BANKS, 7);
+  rr_hard_fault(x, 0);
+  repeat (8) @(posedge clk);
+  reg_expect(REG_REPAIR_DROPPED, 32'hffff_ffff, 32'h1, "repair_pending_full: hard fault dropped");
+  reg_expect(REG_REPAIR_STATUS, 32'h1ff, 32'h081, "repair_pending_full: still eight pending");
+  y = u_model.word_at(13 % BANKS, 9);
+  repair_cmd_word(y);
+  repeat (8) @(posedge clk);
+  repair_expect(RP_FULL, RP_CMD, fold_of_word(y), "repair_pending_full: command refused");
+  // both banks leave retention through their scrub passes, one after the other
+  foreach (bs[i]) u_model.bank_pass(bs[i], 0, 8 * ROWS + 2000);
+  foreach (bs[i]) q_request_run(bs[i]);
+  wait_running(all_banks(), 10 * ROWS + 400);
+  repair_wait_idle();
+  foreach (bs[i]) spares_expect(bs[i], 4, "repair_pending_full: after the exits");
+  apb_wr(REG_REPAIR_DROPPED, 32'h0);
+  reg_expect(REG_REPAIR_DROPPED, 32'hffff_ffff, 32'h0, "repair_pending_full: cleared");
+  apb_wr(REG_STATUS, 32'h44);
+  repair_regs();
+  check_log();
+  summary = "a full pending set drops an automatic request and refuses a command with code 8";
 endtask
 
 // A command for a retained bank is pending, raises QACTIVE and completes after the exit. Exit
@@ -578,6 +638,7 @@ task automatic t_dispatch_repair(input string name, inout bit found);
     "repair_retained": t_retained();
     "repair_reset": t_reset();
     "repair_regs": t_regs();
+    "repair_pending_full": t_pending_full();
     "repair_random", "repair_random_full", "repair_random_w128", "repair_random_t3",
         "repair_random_b4", "repair_random_b32", "repair_random_p1":
     t_random();
