@@ -1280,8 +1280,10 @@ module sk_ecc_model #(
           12'h02c: r_irq_enable = 8'(strobed({24'h0, r_irq_enable}, pwdata, pstrb));
           12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
           12'h040: begin
-            if (pstrb[0] && pwdata[2]) el_before_write("a STATUS write");  // injection hook
+            if (pstrb[0] && pwdata[2]) el_before_write("a STATUS write", 3);  // injection hook
             if (pstrb[0]) status[5:0] = status[5:0] & ~pwdata[5:0];
+            // injection hook: a hard fault counted in this cycle or later sets HARD_FAULT again
+            if (pstrb[0] && pwdata[2] && el_hard_since(cycle, 3) != 0) status[2] = 1'b1;
             if (pstrb[0]) sr_status_clear(pwdata[7:6]);  // repair hook
           end
           12'h200: begin

@@ -166,6 +166,10 @@ bit hd_ref[INJ_HARD_N];
 bit hd_amb[INJ_HARD_N];
 int hd_n;
 bit hd_ovf;
+// cycle in which the overflow was last set, and the counting cycle (D + 3) of recent hard faults
+longint hd_ovf_cyc;
+longint hf_d3[$];
+bit hf_exact[$];
 int hard_count;
 bit el_unsure;
 int hard_seen;
@@ -366,6 +370,9 @@ class sk_model_inject_core;
     end
     hd_n = 0;
     hd_ovf = 0;
+    hd_ovf_cyc = 0;
+    hf_d3.delete();
+    hf_exact.delete();
     hard_count = 0;
     el_unsure = 0;
     irq_fall = -1;
@@ -1253,10 +1260,29 @@ class sk_model_inject_core;
   endfunction
 
   // a register write that changes the list or its results acts after every earlier item
-  function automatic void el_before_write(input string what);
+  // hard faults counted (D + 3) or entered (D + 4) from cycle t on
+  function automatic int el_hard_since(input longint t, input int lag);
+    int n;
+    n = 0;
+    foreach (hf_d3[i]) if (hf_d3[i] + lag - 3 >= t) n++;
+    return n;
+  endfunction
+
+  // a register write that meets a hard fault of unknown cycle in its cycle
+  function automatic void el_near_hard(input string what, input int lag);
+    foreach (hf_d3[i])
+    if (!hf_exact[i] && hf_d3[i] + lag - 3 >= longint'(cycle) - 8) begin
+      el_lost({what, " near a hard fault of unknown cycle"});
+      return;
+    end
+  endfunction
+
+  // A hard fault is counted in D + 3 and entered in the list in D + 4, so only events decoded
+  // lag cycles or more before the write must have been taken by it.
+  function automatic void el_before_write(input string what, input int lag = 0);
     el_release();
     foreach (el_buf[i])
-    if (el_buf[i].key < 2 * longint'(cycle)) begin
+    if (el_buf[i].key < 2 * (longint'(cycle) - lag)) begin
       el_lost({what, " while earlier events were still in flight"});
       return;
     end
@@ -1368,6 +1394,13 @@ class sk_model_inject_core;
     rp_flag[hit] = 0;
     hard_seen++;
     if (hard_count < 16'hffff) hard_count++;
+    // counted in D + 3, entered in the list in D + 4
+    hf_d3.push_back((it.key - 1) / 2 + 3);
+    hf_exact.push_back(exact);
+    if (hf_d3.size() > 64) begin
+      void'(hf_d3.pop_front());
+      void'(hf_exact.pop_front());
+    end
     if (!status[2]) tb.u_safety.expect_by(2, (it.due > cycle) ? it.due : cycle + 1, "hard fault");
     status[2] = 1'b1;
     hit = -1;
@@ -1380,7 +1413,10 @@ class sk_model_inject_core;
         hd_ref[hd_n] = 0;
         hd_amb[hd_n] = !exact;
         hd_fold[hd_n++] = e.fold;
-      end else hd_ovf = 1;
+      end else begin
+        hd_ovf = 1;
+        hd_ovf_cyc = (it.key - 1) / 2 + 4;
+      end
     end
     sr_hard(it);  // repair hook: an automatic request
   endfunction
@@ -1582,17 +1618,33 @@ class sk_model_inject_core;
     el_release();
     if (pwrite) begin
       if ((a == 12'h054 && pstrb != 0) || (a == 12'h05c && pstrb[0] && pwdata[0]))
-        el_before_write("a hard-fault register write");
-      if (a == 12'h054 && pstrb != 0) hard_count = 0;
+        el_before_write("a hard-fault register write", 3);
+      // a hard fault counted or entered from the clear's cycle on stays
+      if (a == 12'h054 && pstrb != 0) begin
+        el_near_hard("a HARD_COUNT clear", 3);
+        hard_count = el_hard_since(cycle, 3);
+      end
       if (a == 12'h05c && pstrb[0] && pwdata[0]) begin
-        hd_n = 0;
-        hd_ovf = 0;
-        for (int k = 0; k < INJ_HARD_N; k++) begin
+        int n;
+        el_near_hard("a HARD_CLEAR", 4);
+        n = 0;
+        for (int k = 0; k < hd_n; k++) begin
+          if (hd_made[k] <= longint'(cycle)) continue;
+          hd_fold[n] = hd_fold[k];
+          hd_made[n] = hd_made[k];
+          hd_rep[n]  = hd_rep[k];
+          hd_ref[n]  = hd_ref[k];
+          hd_amb[n]  = hd_amb[k];
+          n++;
+        end
+        for (int k = n; k < INJ_HARD_N; k++) begin
           hd_fold[k] = '0;
           hd_rep[k]  = 0;
           hd_ref[k]  = 0;
           hd_amb[k]  = 0;
         end
+        hd_n = n;
+        if (hd_ovf_cyc <= longint'(cycle)) hd_ovf = 0;
       end
       return 1;
     end
@@ -1757,8 +1809,12 @@ function automatic void el_mark(input logic [M_FOLD_W-1:0] f, input string why =
   inj_core.el_mark(f, why);
 endfunction
 
-function automatic void el_before_write(input string what);
-  inj_core.el_before_write(what);
+function automatic void el_before_write(input string what, input int lag = 0);
+  inj_core.el_before_write(what, lag);
+endfunction
+
+function automatic int el_hard_since(input longint t, input int lag);
+  return inj_core.el_hard_since(t, lag);
 endfunction
 
 function automatic bit el_held();

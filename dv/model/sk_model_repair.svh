@@ -322,6 +322,7 @@ class sk_model_repair_core;
   endfunction
 
   function automatic bit sr_gc_held(input longint w);
+    sr_read_done(w);
     return sb_cyc.exists(w);
   endfunction
 
@@ -454,6 +455,7 @@ class sk_model_repair_core;
       if (new_s[i] >= 0) sp_word[b][new_s[i]] = w;
       dirty[w] = 1;
       expand(w);
+      gc(w);
     end
     // REMAP_PARITY and alarm_cfg follow within 3 cycles
     if (sr_map_bad()) begin
@@ -503,6 +505,7 @@ class sk_model_repair_core;
     sr_partials_after(w);
     sb_cyc[w] = c;
     sb_sts[w] = sts[w];
+    sr_read_done(w);
     pre = sts[w];
     if (rd >= 0) sr_copy_filter(w, rd, pre);
     if (sp_word[b][s] >= 0 && sp_word[b][s] != w) sr_unserve(sp_word[b][s], s);
@@ -568,6 +571,12 @@ class sk_model_repair_core;
     sts[w] = nxt;
     dirty[w] = 1;
     expand(w);
+    // the patrol's events are applied when it is settled, to the word as it then stands, which
+    // misses a visit of the macro row before the repair
+    if (scrub_live)
+      foreach (pre[i])
+      if (classify(pre[i], w) != 5'b00001)
+        make_uncertain("a repair of a word with an error while the patrol runs");
     // the copy read is counted and captured with the engine as source, and the install write
     // sets the rewritten flag
     if (ev_diff) begin
@@ -599,6 +608,7 @@ class sk_model_repair_core;
     end
     sr_push_map(c + 1, b, s);
     sr_installs++;
+    gc(w);
     if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: install word 0x%0h spare %0d copy read %0d codes %b, %0d states", cycle, w, s, rd, codes, nxt.size());
   endfunction
 
