@@ -45,7 +45,10 @@ engine on it. Other items (patrol and exit-pass write-backs, partial writes of s
 flight on one word, a stored fault meeting a partial write) are known only to lie between their
 port handshake and the cycle the model learns of them. An event at an address where such an item
 may have met another in either order ends the model's hard-fault prediction for the rest of the
-test, and the error log's bound checker then checks the hard-fault registers alone. Every test ends
+test, and the error log's bound checker then checks the hard-fault registers alone. A hard fault
+decoded in cycle D is counted in D + 3 and entered in the list in D + 4, the microarchitecture's
+cycles, so a write of ``HARD_COUNT``, ``HARD_CLEAR`` or ``STATUS.HARD_FAULT`` in cycle T keeps the
+hard faults counted or entered in T or later. Every test ends
 with a line that gives the events checked against the list, the hard faults among them and the
 events given up, and says so when none was checked.
 
