@@ -300,9 +300,9 @@ registered grant vector and an accept with its access.
      - request vector of requester r in bits ``[r*BANKS +: BANKS]``
    * - ``xb_head``
      - in
-     - ``NREQ x BANKS``
-     - head banks of the port streams, bit r x ``BANKS`` + b; the RMW engine's and the scrubber's
-       fields are not used
+     - ``2 x PORTS x BANKS``
+     - head banks of the port streams, bit r x ``BANKS`` + b. The RMW engine and the scrubber
+       have no field and count as head requesters whenever they ask.
    * - ``xb_gnt``
      - out
      - ``NREQ x BANKS``

@@ -96,7 +96,7 @@ module sk_ecc_top #(
 
   // crossbar requester buses
   wire [    NREQ*BANKS-1:0] xb_req;
-  wire [    NREQ*BANKS-1:0] xb_head;
+  wire [ STREAMS*BANKS-1:0] xb_head;
   wire [    NREQ*BANKS-1:0] xb_gnt;
   wire [          NREQ-1:0] xb_acc_valid;
   wire [   NREQ*BANK_W-1:0] xb_acc_bank;
@@ -376,9 +376,6 @@ module sk_ecc_top #(
       );
     end
   endgenerate
-
-  // the crossbar takes the engines as head requesters, so their fields stay unused
-  assign xb_head[REQ_RMW*BANKS+:2*BANKS] = {2 * BANKS{1'b0}};
 
   // crossbar
   sk_xbar #(

@@ -47,10 +47,7 @@ module sk_xbar #(
 
   // requesters
   input [NREQ*BANKS-1:0] xb_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the rmw engine and the scrubber always count as head requesters
-  input [NREQ*BANKS-1:0] xb_head;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input [STREAMS*BANKS-1:0] xb_head;
   output [NREQ*BANKS-1:0] xb_gnt;
   input [NREQ-1:0] xb_acc_valid;
   input [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -126,9 +123,10 @@ module sk_xbar #(
       genvar gr;
       for (gr = 0; gr < NREQ; gr = gr + 1) begin : g_req
         assign bank_req[gb*NREQ+gr] = xb_req[gr*BANKS+gb];
-        if (gr < REQ_RMW) begin : g_port
+        if (gr < STREAMS) begin : g_port
           assign bank_head[gb*NREQ+gr] = xb_head[gr*BANKS+gb];
         end else begin : g_engine
+          // the rmw engine and the scrubber always count as head requesters
           assign bank_head[gb*NREQ+gr] = 1'b1;
         end
       end

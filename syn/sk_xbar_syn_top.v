@@ -144,7 +144,7 @@ module sk_xbar_syn_top #(
 
   // requester side of the crossbar
   wire [    NREQ*BANKS-1:0] xb_req;
-  wire [    NREQ*BANKS-1:0] xb_head;
+  wire [    NWIN*BANKS-1:0] xb_head;
   wire [    NREQ*BANKS-1:0] xb_gnt;
   wire [          NREQ-1:0] xb_acc_valid;
   wire [   NREQ*BANK_W-1:0] xb_acc_bank;
@@ -347,7 +347,6 @@ module sk_xbar_syn_top #(
 
   // rmw engine and scrubber
   assign xb_req[REQ_RMW*BANKS+:NENG*BANKS]            = eng_req_q;
-  assign xb_head[REQ_RMW*BANKS+:NENG*BANKS]           = {NENG * BANKS{1'b0}};
   assign xb_acc_valid[REQ_RMW+:NENG]                  = eng_acc_valid_q;
   assign xb_acc_bank[REQ_RMW*BANK_W+:NENG*BANK_W]     = eng_acc_bank_q;
   assign xb_acc_we[REQ_RMW+:NENG]                     = eng_acc_we_q;

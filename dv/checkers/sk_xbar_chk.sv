@@ -45,7 +45,7 @@ module sk_xbar_chk #(
   input logic clk;
   input logic rst_n;
   input logic [NREQ*BANKS-1:0] xb_req;
-  input logic [NREQ*BANKS-1:0] xb_head;
+  input logic [STREAMS*BANKS-1:0] xb_head;
   input logic [NREQ*BANKS-1:0] xb_gnt;
   input logic [NREQ-1:0] xb_acc_valid;
   input logic [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -70,6 +70,7 @@ module sk_xbar_chk #(
   input logic [LANES*WORD_W-1:0] ln_fold;
   input logic [LANES*TAG_W-1:0] ln_tag;
 
+  logic [ NREQ*BANKS-1:0] chk_head;
   logic [ BANKS*NREQ-1:0] chk_gnt_of_bank;
   logic [ BANKS*NREQ-1:0] chk_head_req;
   logic [ NREQ*BANKS-1:0] chk_in_of_req;
@@ -89,11 +90,14 @@ module sk_xbar_chk #(
     return lane;
   endfunction
 
+  // the rmw engine and the scrubber count as head requesters of every bank
+  assign chk_head = {{(NREQ - STREAMS) * BANKS{1'b1}}, xb_head};
+
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < NREQ; r++) begin
         chk_gnt_of_bank[b*NREQ+r] = xb_gnt[r*BANKS+b];
-        chk_head_req[b*NREQ+r] = xb_req[r*BANKS+b] && (r >= REQ_RMW || xb_head[r*BANKS+b]);
+        chk_head_req[b*NREQ+r] = xb_req[r*BANKS+b] && chk_head[r*BANKS+b];
         chk_in_of_req[r*BANKS+b] = bk_in_valid[b] && int'(bk_in_src[b*REQ_W+:REQ_W]) == r;
       end
       for (int l = 0; l < LANES; l++) begin
@@ -215,7 +219,7 @@ module sk_xbar_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_head_wait <= '0;
     else begin
-      for (int r = 0; r < 2 * PORTS; r++) begin
+      for (int r = 0; r < STREAMS; r++) begin
         for (int b = 0; b < BANKS; b++) begin
           if (!xb_head[r*BANKS+b] ||
               (xb_acc_valid[r] && int'(xb_acc_bank[r*BANK_W+:BANK_W]) == b))
@@ -228,7 +232,7 @@ module sk_xbar_chk #(
   end
 
   generate
-    for (genvar hr = 0; hr < 2 * PORTS; hr++) begin : g_head
+    for (genvar hr = 0; hr < STREAMS; hr++) begin : g_head
       for (genvar hb = 0; hb < BANKS; hb++) begin : g_bank
         assert property (@(posedge clk) disable iff (!rst_n)
                          chk_head_wait[(hr*BANKS+hb)*16+:16] < 16'(HEAD_WAIT_MAX));

@@ -59,7 +59,7 @@ module tb_xbar #(
   wire [NWIN*HAZ_N-1:0] win_lock_wait;
 
   wire [NREQ*BANKS-1:0] xb_req;
-  wire [NREQ*BANKS-1:0] xb_head;
+  wire [NWIN*BANKS-1:0] xb_head;
   wire [NREQ*BANKS-1:0] xb_gnt;
   wire [NREQ-1:0] xb_acc_valid;
   wire [NREQ*BANK_W-1:0] xb_acc_bank;
@@ -143,7 +143,6 @@ module tb_xbar #(
   endgenerate
 
   assign xb_req[REQ_RMW*BANKS+:2*BANKS] = eng_req;
-  assign xb_head[REQ_RMW*BANKS+:2*BANKS] = '0;
   assign xb_acc_valid[REQ_RMW+:2] = eng_acc_valid;
   assign xb_acc_bank[REQ_RMW*BANK_W+:2*BANK_W] = eng_acc_bank;
   assign xb_acc_we[REQ_RMW+:2] = eng_acc_we;

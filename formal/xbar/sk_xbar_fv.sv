@@ -12,7 +12,7 @@ module sk_xbar_fv #(
     input logic clk,
     input logic rst_n,
     input logic [(2*PORTS+2)*BANKS-1:0] req,
-    input logic [(2*PORTS+2)*BANKS-1:0] head,
+    input logic [2*PORTS*BANKS-1:0] head,
     input logic [2*PORTS+2-1:0] acc_valid,
     input logic [(2*PORTS+2)*$clog2(BANKS)-1:0] acc_bank,
     input logic [2*PORTS+2-1:0] acc_we,

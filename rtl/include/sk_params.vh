@@ -13,6 +13,7 @@ localparam SYN_W      = GF_M * ECC_T + 1;
 
 // requester numbering
 localparam NREQ       = 2 * PORTS + 2;
+localparam STREAMS    = 2 * PORTS;
 localparam REQ_W      = $clog2(NREQ);
 localparam REQ_RD0    = 0;
 localparam REQ_WR0    = PORTS;
