@@ -464,6 +464,15 @@ the macro, and low from the first retained or stopped cycle, so the edge that en
 cycle still clocks an access held in the bank input register. A block reset clears the enable at
 once, and the bank stays stopped with its macro unclocked until QREQn is seen high.
 
+The gated clock is ``clk`` through the gate's AND while the latch holds the enable high, so its
+rising edge comes with the rising edge of ``clk``, in the same simulation step and before any
+register of that edge has taken its new value. The macro, and in a build of more than 2,048 rows a
+bank the depth-select register of ``sk_sram_1p``, therefore sample the bank input register as it
+stood before the edge, as a register on ``clk`` does. The enable flop changes only at a rising
+edge, while the latch is closed, so a change of the enable never adds or removes an edge in the
+cycle in which it happens. In the layout the path from the bank input register to the macro is a
+hold check against the gated clock.
+
 On leaving stopped, and on leaving retained when ``EXIT_MODE`` bit b is 1, ``pwr_fill_start``
 pulses and the scrubber zero-fills the bank. On leaving retained when the bit is 0,
 ``pwr_exit_start`` pulses for the exit scrub pass. The scrubber keeps one fill row counter per
