@@ -45,6 +45,7 @@ task automatic t_dispatch_scrub(input string name, inout bit found);
     "patrol_stop": t_patrol_stop();
     "patrol_late": t_patrol_late();
     "patrol_starve": t_patrol_starve();
+    "patrol_starve_short": t_patrol_starve_short();
     "scrub_wb_race": t_scrub_wb_race();
     "rmw_corrected": t_rmw_corrected();
     "qch_wb_pending": t_qch_wb_pending();
@@ -577,6 +578,71 @@ task automatic t_patrol_starve();
              last[1], st[1][5], period * NWORDS));
   summary = $sformatf("banks 0 to %0d loaded: pass %0d cycles without backlog, %0d with backlog 4 (interval %0d)",
                       LOAD_BANKS - 1, last[0], last[1], period * NWORDS);
+endtask
+
+// every port streams reads and writes to bank 0 at period 4, so a patrol read there without the
+// slot waits out the ports' whole weighted turn while the patrol earns a credit every 4 cycles
+task automatic t_patrol_starve_short();
+  localparam int PERIOD = 4;
+  localparam int BACKLOG = 4;
+  localparam longint INTERVAL = longint'(PERIOD) * NWORDS;
+  logic [31:0] passes;
+  logic [31:0] last [2];
+  logic [31:0] st   [2];
+  longint      ops  [2];
+  longint      span [2];
+  for (int run = 0; run < 2; run++) begin
+    start_all();
+    apb_wr(REG_WRR0, 32'hffff_ffff);
+    apb_wr(REG_WRR1, 32'h0000_1111);
+    apb_wr(REG_SCRUB_BACKLOG, run == 0 ? 0 : BACKLOG);
+    load_kind = 1;
+    load_ops  = 0;
+    load_on   = 1;
+    fork
+      load_run();
+    join_none
+    span[run] = cycle;
+    scrub_start(PERIOD);
+    scrub_wait_passes(1, 4 * INTERVAL, passes);
+    load_on   = 0;
+    ops[run]  = load_ops;
+    span[run] = cycle - span[run];
+    scrub_stop();
+    quiesce();
+    u_model.patrol_settle(0);
+    apb_rd(REG_PATROL_LAST, last[run]);
+    apb_rd(REG_STATUS, st[run]);
+    check_log();
+    $display("patrol_starve_short: backlog %0d, pass of %0d cycles, interval %0d (%0.3f), SCRUB_LATE %0d, %0d port transfers in %0d cycles",
+             run == 0 ? 0 : BACKLOG, last[run], INTERVAL, real'(last[run]) / real'(INTERVAL),
+             st[run][5], ops[run], span[run]);
+
+    // the load must keep bank 0 busy, or the case shows nothing
+    n_checks++;
+    if (2 * ops[run] < span[run])
+      `SK_ERR(("patrol_starve_short: %0d port transfers in %0d cycles, expected one every second cycle or more",
+               ops[run], span[run]));
+
+    // a pass is late when it runs past its interval
+    n_checks++;
+    if (st[run][5] !== (last[run] > INTERVAL))
+      `SK_ERR(("patrol_starve_short: SCRUB_LATE %0d after a pass of %0d cycles, interval %0d",
+               st[run][5], last[run], INTERVAL));
+  end
+
+  // without the slot the pass misses 110 % of its interval by at least a further 40 %; with it,
+  // it keeps within 110 %
+  n_checks += 2;
+  if (10 * last[0] < 15 * INTERVAL)
+    `SK_ERR(("patrol_starve_short: without a backlog the pass took %0d cycles, expected 1.5 x %0d or more",
+             last[0], INTERVAL));
+  if (10 * last[1] > 11 * INTERVAL)
+    `SK_ERR(("patrol_starve_short: with a backlog of %0d the pass took %0d cycles, over 1.1 x %0d",
+             BACKLOG, last[1], INTERVAL));
+  summary = $sformatf("every port on bank 0 at period %0d: pass %0d cycles (%0.3f) without backlog, %0d (%0.3f) with backlog %0d",
+                      PERIOD, last[0], real'(last[0]) / real'(INTERVAL), last[1],
+                      real'(last[1]) / real'(INTERVAL), BACKLOG);
 endtask
 
 // ---------------------------------------------------------------------------------------------
