@@ -47,7 +47,7 @@ Parameters and builds
      - spare rows per bank for spare-row repair, 1 to 8
 
 Derived values are ``STRB_W = DATA_W/8``, ``BANK_W = log2(BANKS)``, ``ROW_W = log2(ROWS)``,
-``WORD_W = ROW_W + BANK_W``, ``CHECK_W = GF_M x ECC_T`` and ``STORED_W = DATA_W + CHECK_W + 1``.
+``WORD_W = ROW_W + BANK_W``, ``FOLD_W = WORD_W``, ``CHECK_W = GF_M x ECC_T`` and ``STORED_W = DATA_W + CHECK_W + 1``.
 The cube occupies byte addresses 0 to ``CUBE_BYTES - 1`` with
 ``CUBE_BYTES = BANKS x ROWS x STRB_W``.
 
@@ -900,7 +900,9 @@ reads and writes alike. The read latency does not change.
 An address fault (see Error injection) flips the row of the macro access only. A read of a row
 with a valid entry returns the spare's word, whatever the flip, and a write of such a row writes
 the spare and lands its macro copy in the flipped row, the victim, which then reads as an address
-error. A row without a valid entry behaves as described under Error injection.
+error unless the victim row has a valid entry itself, in which case the victim keeps reading its
+spare and only its macro copy is stale. A row without a valid entry behaves as described under
+Error injection.
 
 Requests and checks
 ~~~~~~~~~~~~~~~~~~~
@@ -913,6 +915,12 @@ A repair request names a fold address. Requests have two triggers:
   read-return fault (source bit 3), or whose read had its row flipped by an address fault, makes
   no request.
 - command: a write to ``REPAIR_CMD``, whatever ``REPAIR_CTRL.AUTO`` and the injection lock.
+
+The marks cover the faults that the injection unit makes while it is unlocked. Damage that
+outlasts the lock is not marked: a stored fault's flipped bits stay in the word, and a write whose
+row an address fault moved sets the rewritten flag of a row it never wrote. A campaign therefore
+rewrites its target words with full writes before it locks the unit again, or keeps
+``REPAIR_CTRL.AUTO`` at 0 until it has.
 
 The block keeps a record of every spare of every bank: unused, reserved by an accepted request
 that has not retired, or installed by a repair that has retired since reset. Requests of one
@@ -946,23 +954,32 @@ that holds decides:
      - accepted
 
 An accepted request reserves the lowest-numbered unused spare of its bank and joins the pending
-set. A request is checked no later than 5 cycles after the error log's entry cycle of the event
-that made it (the decode, see Error log), and a command no later than 3 cycles after the access
-cycle of its APB write. A dropped request is not retried by the block. The stuck word makes a new
-hard fault at its next rewrite and error, so its request comes again.
+set. The checks use cycles counted from two events. For a read accepted at its bank in cycle A,
+D = A + 12 is the cycle in which the error log takes its decode, and its hard fault, if any, is
+counted in D + 3. An automatic request is checked in D + 5, and ``REPAIR_CTRL.AUTO`` and the
+injection lock are sampled in D + 4. A command written in the access cycle P is checked in P + 2.
+The requests "of one cycle" are those checked in the same cycle. A check sees every request
+accepted in an earlier cycle as pending, the repair that is handed off as in flight until the
+cycle in which it retires, and its address as installed from the next cycle. A bit of
+``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
+word makes a new hard fault at its next rewrite and error, so its request comes again.
 
 Repair
 ~~~~~~
 
 Repairs run one at a time. When no repair is in flight, the oldest pending request whose bank
-serves requests is handed to the read-modify-write engine. A request for a bank that does not
+serves requests is handed to the read-modify-write engine. It leaves the pending set in the cycle
+of the hand-off, so its slot is free for the checks of the next cycle, and ``REPAIR_STATUS``
+counts it as in flight and no longer as pending. A request for a bank that does not
 serve requests waits without holding back the others. The engine takes a repair as one of its
 intake sources, in turn with partial writes, patrol write-backs and stored faults, so a repair
 waits a bounded time under any load. The repair locks the word like a partial write, reads it,
 and writes it once: the spare gets the word, the remap entry becomes valid with the row in the
 same cycle, and the macro row is written with the same word. An access accepted at the bank before
 the lock was taken therefore uses the macro row, and every access accepted after the lock is
-released uses the spare. What is written depends on the outcome of the copy read:
+released uses the spare. The install writes only the spare that the request reserved, whatever
+other entry its row may match after an upset. What is written depends on the outcome of the copy
+read:
 
 .. list-table:: Repair outcomes
    :header-rows: 1
@@ -1013,8 +1030,10 @@ refusal is recorded when its request is checked. Results of one cycle are record
 retirement, then refusals in check order, and the registers keep the last. Every refusal sets
 ``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
 with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
-and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. An
-entry made after the result is not marked. A write of ``HARD_CLEAR`` empties the list with its
+and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. A
+result marks the entries that the list holds in the cycle the result is recorded, which were made
+in earlier cycles. An entry made in that cycle or later is not marked, and a ``HARD_CLEAR`` of
+that cycle removes the entry with its mark. A write of ``HARD_CLEAR`` empties the list with its
 marks and leaves pending and in-flight repairs alone.
 
 ``REPAIR_STATUS.BUSY`` is 1 while a request is being checked, pending or in flight, and reads 1 in
@@ -1026,7 +1045,11 @@ Power, reset and parity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A repair is work for its bank from the cycle its request is pending until it retires (see
-Q-channels): QACTIVE is high and a retention request on the bank is denied. A repair pending for
+Q-channels): QACTIVE is high and a retention request on the bank is denied. An automatic request
+is pending from D + 6 and a command from P + 3. The cycle in which a repair retires cannot be seen
+at the ports, so QACTIVE falls after a repair at an order of cycles that a verifier takes from the
+bank's other work. A request that becomes pending after the deny test of a drain is work for the
+retained bank, which raises QACTIVE so that the controller wakes the bank. A repair pending for
 a retained bank therefore wakes it, and is handed off after the exit pass. The drain waits long
 enough for the requests caused by the bank's last accesses to be checked.
 
@@ -1038,11 +1061,16 @@ remapped row through the lookup, and leaves the spares of empty entries as they 
 pass reads remapped rows from their spares and writes its corrections there and into the macro.
 
 The parity of every remap entry is checked every cycle. A mismatch sets ``STATUS.REMAP_PARITY``
-and ``alarm_cfg`` no later than 3 cycles after the entry changed. An entry that loses its valid
-bit lets its row read the macro row, which every write to the row has kept current. An entry that
-gains a valid bit or changes its row makes its row read a spare that holds poison or another
-row's codeword, which decodes as poison, uncorrectable or an address error, so no read returns
-wrong data without an error response.
+and ``alarm_cfg`` no later than 3 cycles after the cycle in which the entry's flop changed. A
+single upset of an entry changes its parity. If it clears the valid bit, the row reads its macro
+row, which every write to the row has kept current unless an address fault moved the write's
+macro copy. If it sets the valid bit or changes the row, the row reads a spare that holds poison
+or another row's codeword, which decodes as poison, uncorrectable or an address error, so no read
+returns wrong data without an error response. Two upsets of one entry keep its parity and are not
+detected, and a spare holding poison for fold {0, bank} read at another row can then miscorrect.
+An entry that lost its valid bit stays recorded as installed, so its address is refused with code
+5 until a reset, and ``REMAP_PARITY`` tells software to reset the block and install its repairs
+again.
 
 Races
 ~~~~~
@@ -1062,16 +1090,22 @@ Races
    * - a repair and a partial write
      - serialized by the lock, in either order; the partial bytes are never lost
    * - a repair and a patrol write-back
-     - serialized by the lock, in either order; ``HARD_COUNT`` is the same in both orders, because
-       the copy read takes no part in repeat-address detection
+     - serialized by the lock, in either order; when no other write of the word comes between the
+       patrol read and the two entries, ``HARD_COUNT`` is the same in both orders, because the copy
+       read takes no part in repeat-address detection; when a write comes between (a partial write
+       that holds the lock), the write-back's read can add a corrected event and a hard fault if it
+       goes first, and both outcomes are correct
    * - a repair and a stored fault
      - serialized by the lock, in either order; a fault taken first is in the word that the repair
        copies, and its outcome decides the word written; a fault taken after is applied to the
        spare's word (and the macro row's)
    * - a command and an automatic request for one address within 8 cycles of each other
-     - free order; the address is repaired once, and the command's result is the repair's or
-       code 6
-   * - two requests for one bank with one spare left
+     - free order; the address is repaired at most once; the command's result is the repair's,
+       code 6, or the code of a refusal that applies to both (5, 7, 8)
+   * - a hard fault of a read accepted at the bank before the repair's copy read
+     - its request can reach its check before or after the repair retires, so it is merged or
+       refused with code 5; both outcomes are correct
+   * - two requests for different addresses of one bank with one spare left
      - the first in check order is accepted, the second refused with code 7
    * - a repair and ``HARD_CLEAR``
      - independent; the repair's result marks the list only if the address was entered again

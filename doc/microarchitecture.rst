@@ -1170,8 +1170,12 @@ D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`
 applies the automatic enable and the injection lock there. Stage R1 also compares every request
 with the record of its bank (the rows of that bank's reserved and installed spares), with the
 pending set, with the repair in flight and with the earlier requests of the cycle, and registers
-the compares. Stage R2 (D + 5) resolves the requests in source order, counting the spares and the
-pending slots that earlier requests of the cycle take, reserves the spares, writes the pending set,
+the compares. R1 also compares every request with the requests then in R2, whose acceptance is
+decided in the same cycle, and R2 treats a match with a request that it accepted in the previous
+cycle as pending, so that a request one cycle behind another for the same address is merged or
+refused. Stage R2 (D + 5) reads the spare counts and the free pending slots from the live record
+and resolves the requests in source order, counting the spares and the pending slots that earlier
+requests of the cycle take, reserves the spares, writes the pending set,
 records the results and sends the list marks, so a request is pending from D + 6. The record holds
 per bank and spare a used bit, an installed bit and the row. The pending set holds
 ``REPAIR_PEND_N`` entries (bank, spare, row and trigger) with an age matrix. A registered pick
@@ -1179,9 +1183,13 @@ offers the oldest pending entry whose bank runs, while no repair is in flight, a
 source ``in_rep``. The offer can change from one cycle to the next, so a stopped bank never holds
 back the others. The word address sent with it is rebuilt from the fold address by the inverse
 hash: the row is the word's upper field, and the low field is the bank XOR the other fields.
-``rp_bank_pend`` is registered from the pending set and the repair in flight and is ORed into the
+``rp_bank_pend`` is registered from the next state of the pending set and of the repair in
+flight, so it is high from D + 6 together with the pending request and is ORed into the
 bank's waiting vector for QACTIVE and the deny test. A registered copy of every remap entry feeds
-the registers, so the 64-entry read mux starts from flops.
+the registers, so the 64-entry read mux starts from flops. ``rs_busy`` is formed without a further
+register from R1, R2, the pending set and the in-flight flag, so a register read in the cycle after
+a command write sees it. The top ORs ``rp_bank_pend`` into the bank's ``pwr_waiting`` input, which
+feeds both QACTIVE and the deny test.
 
 .. list-table:: ``sk_repair`` ports
    :header-rows: 1
