@@ -1,13 +1,14 @@
 # ordering models, run outside ci with `make model`
-RUMUR        ?= rumur
-MODEL_CC     ?= cc
-MODEL_CFLAGS := -O2 -mcx16
-MODEL_LIBS   := -lpthread
-MODEL_LIMIT  := 300
-MODEL_SRC    := model
-MODEL_BUILD  := build/model
+RUMUR         ?= rumur
+MODEL_CC      ?= cc
+MODEL_CFLAGS  := -O2 -mcx16
+MODEL_LIBS    := -lpthread
+MODEL_LIMIT   := 300
+MODEL_THREADS ?= 2
+MODEL_SRC     := model
+MODEL_BUILD   := build/model
 
-# run name, model file, constant override or -, deadlock mode,
+# run name, model file, constant overrides (KEY=VALUE joined by commas) or -, deadlock mode,
 # expected failure text or - for a clean pass. The search runs on several threads, so where a
 # switched-off rule breaks two invariants either may be reported first, and the text lists both
 # separated by +
@@ -35,14 +36,17 @@ model:
 	  dead=$$(echo $$run | cut -d: -f4); \
 	  expect=$$(echo $$run | cut -d: -f5 | tr '_+' ' |'); \
 	  base=$(MODEL_BUILD)/$$name; \
-	  if [ "$$over" = "-" ]; then \
-	    cp $(MODEL_SRC)/$$src.m $$base.m; \
-	  else \
-	    key=$${over%%=*}; value=$${over#*=}; \
-	    sed "s/^  $$key: .*;/  $$key: $$value;/" $(MODEL_SRC)/$$src.m > $$base.m; \
-	    grep -q "^  $$key: $$value;" $$base.m || { echo "$$name: no constant $$key"; status=1; continue; }; \
+	  cp $(MODEL_SRC)/$$src.m $$base.m; \
+	  missing=; \
+	  if [ "$$over" != "-" ]; then \
+	    for pair in $$(echo $$over | tr ',' ' '); do \
+	      key=$${pair%%=*}; value=$${pair#*=}; \
+	      sed -i "s/^  $$key: .*;/  $$key: $$value;/" $$base.m; \
+	      grep -q "^  $$key: $$value;" $$base.m || missing="$$missing $$key"; \
+	    done; \
 	  fi; \
-	  $(RUMUR) --quiet --deadlock-detection $$dead --counterexample-trace diff \
+	  if [ -n "$$missing" ]; then echo "$$name: no constant$$missing"; status=1; continue; fi; \
+	  $(RUMUR) --threads $(MODEL_THREADS) --quiet --deadlock-detection $$dead --counterexample-trace diff \
 	    --colour off $$base.m --output $$base.c || { echo "$$name: rumur failed"; status=1; continue; }; \
 	  $(MODEL_CC) $(MODEL_CFLAGS) -o $$base $$base.c $(MODEL_LIBS) || { echo "$$name: compile failed"; status=1; continue; }; \
 	  start=$$(date +%s); \
