@@ -11,10 +11,12 @@ MODEL_BUILD   := build/model
 # run name, model file, constant overrides (KEY=VALUE joined by commas) or -, deadlock mode,
 # expected failure text or - for a clean pass. The search runs on several threads, so where a
 # switched-off rule breaks two invariants either may be reported first, and the text lists both
-# separated by +
+# separated by +. The repair runs use smaller configurations, which keep each run within the limit
 MODEL_RUNS := \
   pipe:ordering_pipe:-:off:- \
   msgs:ordering_msgs:-:stuck:- \
+  msgs_repair:ordering_msgs:REPAIR=true,INJECT=false:stuck:- \
+  msgs_repair_two_spares:ordering_msgs:REPAIR=true,INJECT=false,SPARES=2,HARD_FAULTS=false:stuck:- \
   pipe_no_starve_rule:ordering_pipe:ANTI_STARVE=false:off:read_under_partial_writes_waits \
   pipe_no_partial_wait:ordering_pipe:PARTIAL_WAITS=false:off:write_of_the_stream_lands \
   pipe_no_handoff_hold:ordering_pipe:HANDOFF_HOLDS=false:off:younger_write_of_the_stream_lands_first \
@@ -23,7 +25,13 @@ MODEL_RUNS := \
   msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:stopped_bank_has_finished_its_fill+table_holds_only_a_running_or_draining_bank \
   msgs_no_qactive_deny:ordering_msgs:DENY_QACTIVE=false:stuck:partial_write_pending_when_qacceptn_falls \
   msgs_no_fault_deny:ordering_msgs:DENY_STORED_FAULT=false:stuck:stopped_bank_has_no_waiting_stored_fault \
-  msgs_no_withdrawal:ordering_msgs:WITHDRAW_IN_DRAIN=false:stuck:response_to_a_withdrawn_request
+  msgs_no_withdrawal:ordering_msgs:WITHDRAW_IN_DRAIN=false:stuck:response_to_a_withdrawn_request \
+  msgs_repair_no_lock:ordering_msgs:REPAIR=true,INJECT=false,REPAIR_LOCKS=false:stuck:install_loses_the_tracked_write+read_after_B_misses_the_write+tracked_write_visible_once_drained \
+  msgs_repair_entry_after_release:ordering_msgs:REPAIR=true,INJECT=false,INSTALL_AT_WRITE=false:stuck:read_after_B_misses_the_write+tracked_write_visible_once_drained \
+  msgs_repair_no_deny:ordering_msgs:REPAIR=true,INJECT=false,DENY_REPAIR=false:stuck:repair_pending_or_in_flight_when_qacceptn_falls+stopped_bank_has_no_automatic_repair_pending \
+  msgs_repair_short_drain:ordering_msgs:REPAIR=true,INJECT=false,DRAIN_WAITS_REPAIR=false:stuck:stopped_bank_has_no_automatic_repair_pending \
+  msgs_repair_no_reserve:ordering_msgs:REPAIR=true,INJECT=false,RESERVE_AT_ACCEPT=false:stuck:spare_given_to_two_words \
+  msgs_two_spares_no_reserve:ordering_msgs:REPAIR=true,INJECT=false,SPARES=2,HARD_FAULTS=false,RESERVE_AT_ACCEPT=false:stuck:word_valid_in_one_remap_entry_at_most+spare_given_to_two_words
 
 .PHONY: model
 model:

@@ -1,10 +1,18 @@
 -- message model of port writes and reads, the hazard table, the scrubber,
--- stored injection and the retention handshake of one bank with two words
+-- stored injection, spare-row repair and the retention handshake of one bank
+-- with two words
 
 const
   NWORD: 2;
   HAZ: 2;
   NPORT: 1;
+  SPARES: 1;
+  PEND_N: 1;
+
+  -- parts of the model
+  INJECT: true;
+  REPAIR: false;
+  HARD_FAULTS: true;
 
   -- design-review fixes, each switched off in one check run
   INTAKE_RUNNING_ONLY: true;
@@ -14,20 +22,32 @@ const
   DENY_STORED_FAULT: true;
   WITHDRAW_IN_DRAIN: true;
 
+  -- repair rules, each switched off in one check run
+  REPAIR_LOCKS: true;
+  INSTALL_AT_WRITE: true;
+  DENY_REPAIR: true;
+  DRAIN_WAITS_REPAIR: true;
+  RESERVE_AT_ACCEPT: true;
+
 type
-  word_t: 0..NWORD-1;
+  word_t: scalarset(NWORD);
   idx_t: 0..NWORD;
   haz_t: 0..HAZ-1;
   port_t: 0..NPORT-1;
+  spare_t: 0..SPARES-1;
+  spare_idx_t: 0..SPARES;
+  pend_idx_t: 0..PEND_N-1;
 
   wst_t: enum { W_IDLE, W_BANKQ, W_INTAKE, W_RMW };
   rst_t: enum { R_IDLE, R_BANKQ, R_LANE };
   sst_t: enum { S_IDLE, S_BANKQ, S_LANE };
   ist_t: enum { I_IDLE, I_INTAKE, I_RMW };
-  src_t: enum { SRC_PORT0, SRC_SCRUB, SRC_INJECT };
+  src_t: enum { SRC_PORT0, SRC_SCRUB, SRC_INJECT, SRC_REPAIR };
   phase_t: enum { H_READQ, H_LANE, H_WRITEQ };
   -- qdeny marks the denying variants of pass and run
   pwr_t: enum { PS_STOPPED, PS_PASS, PS_RUN, PS_DRAIN, PS_RETAINED };
+  -- installed: the remap entry is valid
+  spst_t: enum { SP_FREE, SP_RESERVED, SP_INSTALLED };
 
   wstream_t: record
     st: wst_t;
@@ -62,6 +82,33 @@ type
     src: src_t;
     phase: phase_t;
     snap: boolean;
+    spare: spare_t;
+  end;
+
+  -- record of a spare with its remap entry; has is the ghost data
+  spare_rec_t: record
+    st: spst_t;
+    word: word_t;
+    has: boolean;
+  end;
+
+  -- automatic repair request being checked
+  check_t: record
+    valid: boolean;
+    word: word_t;
+  end;
+
+  prep_t: record
+    valid: boolean;
+    word: word_t;
+    spare: spare_t;
+    cmd: boolean;
+  end;
+
+  retire_t: record
+    valid: boolean;
+    word: word_t;
+    spare: spare_t;
   end;
 
 var
@@ -71,6 +118,12 @@ var
   wbq: pend_t;
   inj: inj_t;
   haz: array[haz_t] of hentry_t;
+
+  -- repair
+  sp: array[spare_t] of spare_rec_t;
+  rq: check_t;
+  pend: array[pend_idx_t] of prep_t;
+  retiring: retire_t;
 
   -- bank power control
   ps: pwr_t;
@@ -91,10 +144,15 @@ var
   -- no new requests and no new retention request from here on
   quiet: boolean;
 
+function holds_lock(i: haz_t): boolean;
+begin
+  return haz[i].valid & (haz[i].src != SRC_REPAIR | REPAIR_LOCKS);
+end;
+
 function locked(w: word_t): boolean;
 begin
   for i: haz_t do
-    if haz[i].valid & haz[i].word = w then
+    if holds_lock(i) & haz[i].word = w then
       return true;
     end;
   end;
@@ -129,6 +187,114 @@ begin
   return false;
 end;
 
+-- remap lookup, the lowest valid entry serves
+function hit(w: word_t): spare_idx_t;
+begin
+  for s: spare_t do
+    if sp[s].st = SP_INSTALLED & sp[s].word = w then
+      return s;
+    end;
+  end;
+  return SPARES;
+end;
+
+-- the tracked write, or a later one, as a read of the tracked word sees it
+function served_has(): boolean;
+var s: spare_idx_t;
+begin
+  if !trk_set then
+    return false;
+  end;
+  s := hit(trk_word);
+  if s = SPARES then
+    return mem_has;
+  end;
+  return sp[s].has;
+end;
+
+-- a write of a remapped word writes the spare and the macro row
+procedure write_word(w: word_t; has: boolean);
+var s: spare_idx_t;
+begin
+  if is_trk_word(w) then
+    mem_has := has;
+    s := hit(w);
+    if s != SPARES then
+      sp[s].has := has;
+    end;
+  end;
+end;
+
+function repair_in_flight(): boolean;
+begin
+  for i: haz_t do
+    if haz[i].valid & haz[i].src = SRC_REPAIR then
+      return true;
+    end;
+  end;
+  return retiring.valid;
+end;
+
+function repair_work(): boolean;
+begin
+  return pend[0].valid | repair_in_flight();
+end;
+
+function repair_waits(): boolean;
+begin
+  return DENY_REPAIR & repair_work();
+end;
+
+function queued_repair(w: word_t): boolean;
+begin
+  for p: pend_idx_t do
+    if pend[p].valid & pend[p].word = w then
+      return true;
+    end;
+  end;
+  for i: haz_t do
+    if haz[i].valid & haz[i].src = SRC_REPAIR & haz[i].word = w then
+      return true;
+    end;
+  end;
+  if retiring.valid then
+    return retiring.word = w;
+  end;
+  return false;
+end;
+
+-- without reservation only installed spares count
+function spare_left(): boolean;
+begin
+  for s: spare_t do
+    if sp[s].st = SP_FREE | (!RESERVE_AT_ACCEPT & sp[s].st != SP_INSTALLED) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function free_spare(): spare_t;
+begin
+  for s: spare_t do
+    if sp[s].st != SP_INSTALLED & (sp[s].st = SP_FREE | !RESERVE_AT_ACCEPT) then
+      return s;
+    end;
+  end;
+  -- the unreserved variant finds none and overwrites spare 0
+  return 0;
+end;
+
+function auto_pending(): boolean;
+begin
+  for p: pend_idx_t do
+    if pend[p].valid & !pend[p].cmd then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 -- traffic may be granted and taken by the intake (running, or running and
 -- denying)
 function running(): boolean;
@@ -155,8 +321,8 @@ begin
   return false;
 end;
 
--- a port request from its issue, queued or in a window, or a table entry is
--- for the bank; the patrol does not count
+-- a port request from its issue, queued or in a window, a table entry or a
+-- pending repair is for the bank; the patrol does not count
 function qactive(): boolean;
 begin
   for p: port_t do
@@ -164,7 +330,7 @@ begin
       return true;
     end;
   end;
-  return rd.st = R_BANKQ | !table_empty();
+  return rd.st = R_BANKQ | !table_empty() | repair_waits();
 end;
 
 -- a stored fault waits for the intake; the design counts it with QACTIVE
@@ -191,13 +357,82 @@ begin
     end;
   end;
   return rd.st = R_IDLE & scr.st = S_IDLE & !wbq.valid & inj.st = I_IDLE
-         & table_empty();
+         & table_empty() & !rq.valid & !repair_work();
 end;
 
 procedure clear_hent(i: haz_t);
 begin
   undefine haz[i];
   haz[i].valid := false;
+end;
+
+-- a request is checked against the record, the pending set and the repair
+-- in flight; an accepted one reserves a spare and is pending
+function accepts(w: word_t): boolean;
+begin
+  return hit(w) = SPARES & !(RESERVE_AT_ACCEPT & queued_repair(w))
+         & spare_left() & !pend[PEND_N-1].valid;
+end;
+
+procedure check(w: word_t; cmd: boolean);
+var p: pend_idx_t; s: spare_t; found: boolean;
+begin
+  if accepts(w) then
+    found := false;
+    for i: pend_idx_t do
+      if !pend[i].valid & !found then
+        p := i;
+        found := true;
+      end;
+    end;
+    pend[p].valid := true;
+    pend[p].word := w;
+    pend[p].cmd := cmd;
+    if RESERVE_AT_ACCEPT then
+      s := free_spare();
+      sp[s].st := SP_RESERVED;
+      sp[s].word := w;
+      sp[s].has := false;
+      pend[p].spare := s;
+    end;
+  end;
+end;
+
+procedure pop_pend();
+begin
+  for p: pend_idx_t do
+    if p < PEND_N-1 then
+      pend[p] := pend[p+1];
+    end;
+  end;
+  undefine pend[PEND_N-1];
+  pend[PEND_N-1].valid := false;
+end;
+
+-- the install writes the copy into the spare and the macro row, and its
+-- remap entry becomes valid in the same write
+procedure install(i: haz_t);
+var w: word_t; s: spare_t;
+begin
+  w := haz[i].word;
+  s := haz[i].spare;
+  if is_trk_word(w) then
+    assert !(served_has() & !haz[i].snap) "install loses the tracked write";
+  end;
+  assert !(sp[s].st = SP_INSTALLED & sp[s].word != w)
+    "spare given to two words";
+  sp[s].word := w;
+  sp[s].has := is_trk_word(w) & haz[i].snap;
+  if is_trk_word(w) then
+    mem_has := haz[i].snap;
+  end;
+  if INSTALL_AT_WRITE then
+    sp[s].st := SP_INSTALLED;
+  else
+    retiring.valid := true;
+    retiring.word := w;
+    retiring.spare := s;
+  end;
 end;
 
 procedure rmw_write(i: haz_t);
@@ -209,16 +444,19 @@ begin
       assert !trk_done "tracked write performed twice";
       trk_done := true;
       trk_b := true;
-      mem_has := true;
+      write_word(w, true);
     elsif is_trk_word(w) then
-      assert !(mem_has & !haz[i].snap) "merge loses the tracked write";
+      assert !(served_has() & !haz[i].snap) "merge loses the tracked write";
+      write_word(w, haz[i].snap);
     end;
     wr[0].st := W_IDLE;
     wr[0].trk := false;
+  elsif haz[i].src = SRC_REPAIR then
+    install(i);
   else
     if is_trk_word(w) then
-      assert !(mem_has & !haz[i].snap) "write-back loses the tracked write";
-      mem_has := haz[i].snap;
+      assert !(served_has() & !haz[i].snap) "write-back loses the tracked write";
+      write_word(w, haz[i].snap);
     end;
     if haz[i].src = SRC_INJECT then
       undefine inj;
@@ -244,6 +482,9 @@ begin
     trk_done := false;
     trk_b := false;
     mem_has := false;
+    for s: spare_t do
+      sp[s].has := false;
+    end;
   end;
 end;
 end;
@@ -257,7 +498,7 @@ begin
     assert !trk_done "tracked write performed twice";
     trk_done := true;
     trk_b := true;
-    mem_has := true;
+    write_word(wr[p].word, true);
   end;
   wr[p].st := W_IDLE;
   wr[p].trk := false;
@@ -282,17 +523,25 @@ rule "bank grants a read"
 ==>
 begin
   if rd.must_see then
-    assert mem_has "read after B misses the write";
+    assert served_has() "read after B misses the write";
   end;
   rd.st := R_LANE;
 end;
 
+-- a hard fault of the read makes an automatic repair request
+ruleset hard: boolean do
 rule "read data leaves the lane"
   rd.st = R_LANE
+  & (!hard | (REPAIR & HARD_FAULTS & !rq.valid & accepts(rd.word)))
 ==>
 begin
+  if hard then
+    rq.valid := true;
+    rq.word := rd.word;
+  end;
   undefine rd;
   rd.st := R_IDLE;
+end;
 end;
 
 -- scrubber patrol, skipping a bank that is not running
@@ -342,7 +591,7 @@ end;
 ruleset w: word_t do
 -- fired by a port access that the bank accepts, so only while it runs
 rule "stored injection request"
-  inj.st = I_IDLE & !quiet & running()
+  INJECT & inj.st = I_IDLE & !quiet & running()
 ==>
 begin
   inj.st := I_INTAKE;
@@ -357,7 +606,9 @@ rule "rmw intake"
   !haz[k].valid & (running() | (!INTAKE_RUNNING_ONLY & clocked()))
   & (   (s = SRC_PORT0 & wr[0].st = W_INTAKE & !locked(wr[0].word))
       | (s = SRC_SCRUB & wbq.valid & !locked(wbq.word))
-      | (s = SRC_INJECT & inj.st = I_INTAKE & !locked(inj.word)))
+      | (s = SRC_INJECT & inj.st = I_INTAKE & !locked(inj.word))
+      | (s = SRC_REPAIR & pend[0].valid & !repair_in_flight()
+         & !locked(pend[0].word)))
   & (k = 0 | haz[0].valid)
 ==>
 begin
@@ -376,6 +627,17 @@ begin
     case SRC_INJECT:
       haz[k].word := inj.word;
       inj.st := I_RMW;
+    case SRC_REPAIR:
+      haz[k].word := pend[0].word;
+      if RESERVE_AT_ACCEPT then
+        haz[k].spare := pend[0].spare;
+      else
+        haz[k].spare := free_spare();
+        if sp[haz[k].spare].st = SP_FREE then
+          sp[haz[k].spare].st := SP_RESERVED;
+        end;
+      end;
+      pop_pend();
   end;
 end;
 end;
@@ -386,7 +648,7 @@ rule "bank grants an rmw read"
   & (running() | (!INTAKE_RUNNING_ONLY & clocked()))
 ==>
 begin
-  haz[k].snap := is_trk_word(haz[k].word) & mem_has;
+  haz[k].snap := is_trk_word(haz[k].word) & served_has();
   haz[k].phase := H_LANE;
 end;
 end;
@@ -412,6 +674,36 @@ rule "bank grants an rmw write"
 begin
   rmw_write(k);
 end;
+end;
+
+-- repair commands, in any bank state, and the check of automatic requests
+
+ruleset w: word_t do
+rule "repair command"
+  REPAIR & !quiet & accepts(w)
+==>
+begin
+  check(w, true);
+end;
+end;
+
+rule "repair request checked"
+  rq.valid
+==>
+begin
+  check(rq.word, false);
+  undefine rq;
+  rq.valid := false;
+end;
+
+-- only with the entry made valid after the release
+rule "repair retires"
+  retiring.valid
+==>
+begin
+  sp[retiring.spare].st := SP_INSTALLED;
+  undefine retiring;
+  retiring.valid := false;
 end;
 
 -- q-channel of the power controller; it may raise qreqn before a response
@@ -465,20 +757,23 @@ begin
   ps := PS_RUN;
 end;
 
--- the fixed drain time covers every lane, so the decision follows
--- the last access of the bank out of its lane
+-- the fixed drain time covers every lane and the check of a repair request,
+-- so the decision follows the last access of the bank out of its lane and
+-- its request into the pending set
 rule "drain ends"
   ps = PS_DRAIN & (!lanes_busy() | !DRAIN_WAITS_LANES)
+  & (!rq.valid | !DRAIN_WAITS_REPAIR)
   & (!qreqn | !WITHDRAW_IN_DRAIN)
 ==>
 begin
   assert !qreqn "response to a withdrawn request";
   if !table_empty() | wbq.valid | (DENY_QACTIVE & qactive()) | fault_waits()
-     | (DENY_UNFINISHED_PASS & pass_active) then
+     | repair_waits() | (DENY_UNFINISHED_PASS & pass_active) then
     ps := pass_active ? PS_PASS : PS_RUN;
     qdeny := true;
   else
     assert !partial_pending() "partial write pending when qacceptn falls";
+    assert !repair_work() "repair pending or in flight when qacceptn falls";
     ps := PS_RETAINED;
     qacceptn := false;
   end;
@@ -511,7 +806,7 @@ rule "pass step"
   pass_active & clocked()
 ==>
 begin
-  assert !locked(pass_idx) "exit pass meets a locked word";
+  assert table_empty() "exit pass meets a locked word";
   assert !wbq.valid "exit pass meets a queued write-back";
   if pass_idx = NWORD - 1 then
     pass_active := false;
@@ -558,6 +853,19 @@ begin
     undefine haz[i];
     haz[i].valid := false;
   end;
+  for s: spare_t do
+    undefine sp[s];
+    sp[s].st := SP_FREE;
+    sp[s].has := false;
+  end;
+  undefine rq;
+  rq.valid := false;
+  for p: pend_idx_t do
+    undefine pend[p];
+    pend[p].valid := false;
+  end;
+  undefine retiring;
+  retiring.valid := false;
   ps := PS_STOPPED;
   qreqn_pin := pin;
   qreqn := false;
@@ -576,8 +884,17 @@ end;
 
 invariant "one lock per word"
   forall i: haz_t do forall j: haz_t do
-    (i != j & haz[i].valid & haz[j].valid) -> haz[i].word != haz[j].word
+    (i != j & holds_lock(i) & holds_lock(j)) -> haz[i].word != haz[j].word
   end end;
+
+invariant "word valid in one remap entry at most"
+  forall i: spare_t do forall j: spare_t do
+    (i != j & sp[i].st = SP_INSTALLED & sp[j].st = SP_INSTALLED)
+    -> sp[i].word != sp[j].word
+  end end;
+
+invariant "stopped bank has no automatic repair pending or in flight"
+  !clocked() -> (!auto_pending() & !repair_in_flight());
 
 invariant "table holds only a running or draining bank"
   !table_empty() -> ((ps = PS_RUN | ps = PS_DRAIN) & !pass_active);
@@ -595,4 +912,4 @@ invariant "q-channel outputs"
   !(qdeny & !qacceptn) & (qacceptn = clocked());
 
 invariant "tracked write visible once drained"
-  (idle() & trk_set) -> (trk_done & mem_has);
+  (idle() & trk_set) -> (trk_done & served_has());
