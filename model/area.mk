@@ -14,12 +14,15 @@ MODEL_BUILD   := build/model
 # separated by +. The repair runs use smaller configurations, which keep each run within the limit
 MODEL_RUNS := \
   pipe:ordering_pipe:-:off:- \
+  pipe_repair:ordering_pipe:REPAIR=true,WIN=1:off:- \
   msgs:ordering_msgs:-:stuck:- \
   msgs_repair:ordering_msgs:REPAIR=true,INJECT=false:stuck:- \
   msgs_repair_two_spares:ordering_msgs:REPAIR=true,INJECT=false,SPARES=2,HARD_FAULTS=false:stuck:- \
   pipe_no_starve_rule:ordering_pipe:ANTI_STARVE=false:off:read_under_partial_writes_waits \
   pipe_no_partial_wait:ordering_pipe:PARTIAL_WAITS=false:off:write_of_the_stream_lands \
   pipe_no_handoff_hold:ordering_pipe:HANDOFF_HOLDS=false:off:younger_write_of_the_stream_lands_first \
+  pipe_repair_no_lock:ordering_pipe:REPAIR=true,WIN=1,REPAIR_LOCKS=false:off:install_loses_the_tracked_write+read_after_B_misses_the_write \
+  pipe_repair_entry_at_lock:ordering_pipe:REPAIR=true,WIN=1,INSTALL_AT_WRITE=false:off:read_after_B_misses_the_write+install_loses_the_tracked_write \
   msgs_intake_any_state:ordering_msgs:INTAKE_RUNNING_ONLY=false:stuck:table_holds_only_a_running \
   msgs_short_drain:ordering_msgs:DRAIN_WAITS_LANES=false:stuck:stopped_bank_has_no_queued_write-back \
   msgs_accept_in_pass:ordering_msgs:DENY_UNFINISHED_PASS=false:stuck:stopped_bank_has_finished_its_fill+table_holds_only_a_running_or_draining_bank \

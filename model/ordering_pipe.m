@@ -1,6 +1,7 @@
--- cycle model of bank allocation, hazard table and read-modify-write
--- one bank, two words; requesters are the port 0 write stream, the port 1
--- read stream, the rmw engine and the scrubber (patrol reads)
+-- cycle model of bank allocation, hazard table, read-modify-write and the
+-- install of a spare row; one bank, two words, one spare; requesters are the
+-- port 0 write stream, the port 1 read stream, the rmw engine and the
+-- scrubber (patrol reads)
 
 const
   WIN: 2;
@@ -12,6 +13,9 @@ const
   PATROL: true;
   PARTIAL_WAITS: true;
   HANDOFF_HOLDS: true;
+  REPAIR: false;
+  REPAIR_LOCKS: true;
+  INSTALL_AT_WRITE: true;
   STALL_MAX: 3;
 
   REQ_W0: 0;
@@ -33,16 +37,19 @@ type
   -- ghost order of a port 0 write against the tracked write to its word
   rel_t: enum { REL_NONE, REL_OLDER, REL_TRACKED, REL_YOUNGER };
   op_t: enum { OP_READ, OP_WRITE };
-  src_t: enum { SRC_PARTIAL, SRC_SCRUB, SRC_INJECT };
+  src_t: enum { SRC_PARTIAL, SRC_SCRUB, SRC_INJECT, SRC_REPAIR };
   phase_t: enum { PH_READ, PH_READING, PH_LANE, PH_WRITE };
   win_in_t: enum { WIN_NONE, WIN_FULL0, WIN_FULL1, WIN_PART0, WIN_PART1 };
-  bg_in_t: enum { BG_NONE, BG_PATROL0, BG_PATROL1, BG_INJECT0, BG_INJECT1 };
+  bg_in_t: enum { BG_NONE, BG_PATROL0, BG_PATROL1, BG_INJECT0, BG_INJECT1,
+                  BG_REPAIR0, BG_REPAIR1 };
+  -- installed: the remap entry is valid
+  spst_t: enum { SP_FREE, SP_RESERVED, SP_INSTALLED };
 
   -- at most one new request enters per cycle
   in_t: enum { IN_NONE, IN_FULL0, IN_FULL1, IN_PART0, IN_PART1,
                IN_FULL0_T, IN_FULL1_T, IN_PART0_T, IN_PART1_T,
                IN_READ0, IN_READ1, IN_PATROL0, IN_PATROL1,
-               IN_INJECT0, IN_INJECT1 };
+               IN_INJECT0, IN_INJECT1, IN_REPAIR0, IN_REPAIR1 };
 
   wentry_t: record
     valid: boolean;
@@ -109,6 +116,13 @@ var
   scr: scrub_t;
   wbq: pend_t;
   injq: pend_t;
+
+  -- pending repair, the spare and its remap entry; sp_has is the ghost data
+  repq: pend_t;
+  spst: spst_t;
+  sp_word: word_t;
+  sp_has: boolean;
+
   bir: access_t;
   wrr: req_t;
   rec: array[word_t] of array[req_t] of boolean;
@@ -124,10 +138,15 @@ var
 
 -- helpers on the table as it stands at the start of the cycle
 
+function holds_lock(e: hentry_t): boolean;
+begin
+  return e.valid & (e.src != SRC_REPAIR | REPAIR_LOCKS);
+end;
+
 function locked(h: table_t; w: word_t): boolean;
 begin
   for i: haz_t do
-    if h[i].valid & h[i].word = w then
+    if holds_lock(h[i]) & h[i].word = w then
       return true;
     end;
   end;
@@ -187,11 +206,16 @@ begin
       return false;
     end;
     w := wbq.word;
-  else
+  elsif s = SRC_INJECT then
     if !injq.valid then
       return false;
     end;
     w := injq.word;
+  else
+    if !repq.valid then
+      return false;
+    end;
+    w := repq.word;
   end;
   return !locked(haz, w) & !recorded(w);
 end;
@@ -199,7 +223,7 @@ end;
 function any_intake_ready(): boolean;
 begin
   return intake_ready(SRC_PARTIAL) | intake_ready(SRC_SCRUB)
-         | intake_ready(SRC_INJECT);
+         | intake_ready(SRC_INJECT) | intake_ready(SRC_REPAIR);
 end;
 
 function input_ok(i: in_t): boolean;
@@ -215,8 +239,10 @@ begin
       return !rwin[RWIN-1].valid;
     case IN_PATROL0, IN_PATROL1:
       return PATROL & !scr.valid & !wbq.valid & !(bir.valid & bir.req = REQ_SCRUB);
+    case IN_INJECT0, IN_INJECT1:
+      return INJECT & !injq.valid;
   else
-    return INJECT & !injq.valid;
+    return REPAIR & spst = SP_FREE;
   end;
 end;
 
@@ -247,7 +273,41 @@ begin
       return false;
     end;
   end;
-  return !scr.valid & !wbq.valid & !injq.valid & !bir.valid;
+  return !scr.valid & !wbq.valid & !injq.valid & !repq.valid & !bir.valid;
+end;
+
+-- remap lookup of the bank's input register
+function hit(w: word_t): boolean;
+begin
+  if spst = SP_INSTALLED then
+    return sp_word = w;
+  end;
+  return false;
+end;
+
+-- the tracked write, or a later one, as a read of the tracked word sees it
+function served_has(): boolean;
+begin
+  if !trk_set then
+    return false;
+  end;
+  if hit(trk_word) then
+    return sp_has;
+  end;
+  return mem_has;
+end;
+
+-- a write of a remapped word writes the spare and the macro row
+procedure write_word(w: word_t; has: boolean);
+begin
+  if trk_set then
+    if trk_word = w then
+      mem_has := has;
+      if hit(w) then
+        sp_has := has;
+      end;
+    end;
+  end;
 end;
 
 procedure clear_went(var e: wentry_t);
@@ -312,7 +372,7 @@ begin
       case REL_TRACKED:
         assert !trk_done "tracked write performed twice";
         trk_done := true;
-        mem_has := true;
+        write_word(a.word, true);
       case REL_OLDER:
         assert !trk_done "older write of the stream lands on a younger one";
       case REL_YOUNGER:
@@ -321,7 +381,7 @@ begin
     end;
   elsif a.req = REQ_R1 then
     if a.must_see then
-      assert mem_has "read after B misses the write";
+      assert served_has() "read after B misses the write";
     end;
   elsif a.req = REQ_SCRUB then
     if patrol_error then
@@ -330,14 +390,25 @@ begin
       wbq.word := a.word;
     end;
   elsif a.op = OP_READ then
-    haz[a.slot].snap := tw & mem_has;
+    haz[a.slot].snap := tw & served_has();
     haz[a.slot].phase := PH_LANE;
+  elsif a.src = SRC_REPAIR then
+    -- the install writes the copy into the spare and the macro row, and
+    -- the remap entry becomes valid in the same cycle
+    if tw then
+      assert !(served_has() & !a.snap) "install loses the tracked write";
+      mem_has := a.snap;
+    end;
+    sp_has := tw & a.snap;
+    if INSTALL_AT_WRITE then
+      spst := SP_INSTALLED;
+    end;
   else
     switch a.rel
       case REL_TRACKED:
         assert !trk_done "tracked write performed twice";
         trk_done := true;
-        mem_has := true;
+        write_word(a.word, true);
       case REL_OLDER:
         assert !trk_done "older write of the stream lands on a younger one";
       case REL_YOUNGER:
@@ -345,8 +416,8 @@ begin
         assert a.snap "merge base misses the tracked write";
     else
       if tw then
-        assert !(mem_has & !a.snap) "write-back loses the tracked write";
-        mem_has := a.snap;
+        assert !(served_has() & !a.snap) "write-back loses the tracked write";
+        write_word(a.word, a.snap);
       end;
     end;
   end;
@@ -371,6 +442,7 @@ var
   ob: access_t;
   owbq: pend_t;
   oinj: pend_t;
+  orep: pend_t;
   otrk_b: boolean;
   owrr: req_t;
   do_alloc: boolean;
@@ -412,6 +484,8 @@ begin
     case IN_PATROL1: bg_in := BG_PATROL1;
     case IN_INJECT0: bg_in := BG_INJECT0;
     case IN_INJECT1: bg_in := BG_INJECT1;
+    case IN_REPAIR0: bg_in := BG_REPAIR0;
+    case IN_REPAIR1: bg_in := BG_REPAIR1;
   else
   end;
   ow := wwin;
@@ -421,6 +495,7 @@ begin
   ob := bir;
   owbq := wbq;
   oinj := injq;
+  orep := repq;
   otrk_b := trk_b;
   owrr := wrr;
   do_alloc := any_intake_ready();
@@ -530,7 +605,7 @@ begin
     -- a foreign access to a locked word goes ahead of the engine's read
     if acc != REQ_RMW then
       for i: haz_t do
-        if oh[i].valid & oh[i].word = acc_word then
+        if holds_lock(oh[i]) & oh[i].word = acc_word then
           assert oh[i].phase = PH_READ & !oh[i].grant
             "foreign access accepted after the engine's read";
         end;
@@ -617,10 +692,17 @@ begin
         "write-back queue written and read in one cycle";
       undefine wbq;
       wbq.valid := false;
-    else
+    elsif pick = SRC_INJECT then
       alloc_word := oinj.word;
       undefine injq;
       injq.valid := false;
+    else
+      alloc_word := orep.word;
+      undefine repq;
+      repq.valid := false;
+      if !INSTALL_AT_WRITE then
+        spst := SP_INSTALLED;
+      end;
     end;
     haz[k].word := alloc_word;
     for i: haz_t do
@@ -655,7 +737,7 @@ begin
       nw := os.word;
     end;
     for i: haz_t do
-      if oh[i].valid & oh[i].word = nw then
+      if holds_lock(oh[i]) & oh[i].word = nw then
         assert oh[i].fresh "foreign grant to a locked word";
       end;
     end;
@@ -673,7 +755,7 @@ begin
   end;
 
   -- locks taken while the oldest read of port 1 waits on that word
-  if do_alloc & rwin[0].valid then
+  if do_alloc & rwin[0].valid & holds_lock(haz[k]) then
     if rwin[0].word = alloc_word & !rwin[0].grant
        & starve < STARVE_BOUND + 1 then
       starve := starve + 1;
@@ -763,6 +845,7 @@ begin
       trk_done := false;
       trk_b := false;
       mem_has := false;
+      sp_has := false;
     elsif trk_set then
       if trk_word = nw then
         wwin[nslot].rel := REL_YOUNGER;
@@ -793,6 +876,11 @@ begin
   elsif bg_in = BG_INJECT0 | bg_in = BG_INJECT1 then
     injq.valid := true;
     injq.word := (bg_in = BG_INJECT1) ? 1 : 0;
+  elsif bg_in = BG_REPAIR0 | bg_in = BG_REPAIR1 then
+    repq.valid := true;
+    repq.word := (bg_in = BG_REPAIR1) ? 1 : 0;
+    spst := SP_RESERVED;
+    sp_word := repq.word;
   end;
 
   -- cycles in which pending work makes no step
@@ -844,6 +932,11 @@ begin
   wbq.valid := false;
   undefine injq;
   injq.valid := false;
+  undefine repq;
+  repq.valid := false;
+  spst := SP_FREE;
+  undefine sp_word;
+  sp_has := false;
   undefine bir;
   bir.valid := false;
   wrr := 0;
@@ -863,14 +956,15 @@ end;
 
 invariant "one lock per word"
   forall i: haz_t do forall j: haz_t do
-    (i != j & haz[i].valid & haz[j].valid) -> haz[i].word != haz[j].word
+    (i != j & holds_lock(haz[i]) & holds_lock(haz[j]))
+    -> haz[i].word != haz[j].word
   end end;
 
 invariant "read under partial writes waits a bounded number of locks"
   starve <= STARVE_BOUND;
 
 invariant "tracked write visible once drained"
-  (idle() & trk_set) -> (trk_done & mem_has);
+  (idle() & trk_set) -> (trk_done & served_has());
 
 invariant "pending work steps within a bounded number of cycles"
   stall <= STALL_MAX;
