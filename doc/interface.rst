@@ -450,34 +450,71 @@ already make an earlier B safe for the read-after-B rule, but B must carry the o
 (SLVERR for an uncorrectable, address-error or poison word), so it waits for the write.
 
 The rules above were checked with two Murphi models before the read-modify-write engine was
-designed (``make model``), and again after the lock timing below and retention were settled. The
-pipeline model follows one bank with two words, a port write stream, a port read stream, the engine
-with a two-entry table and the scrubber, cycle by cycle. Its windows compute their eligibility from
-the table alone, and a partial word's hand-off is registered. Its scrubber also looks at the word
-allocated in its cycle, which the design's scrubber no longer does; a patrol read is a plain read,
-so that difference lets a patrol read come before the engine's read and changes no data. The message model follows port writes and reads, the table, scrub
-write-back, stored injection and one bank's Q-channel with fill, drain, withdrawal in the drain,
-deny, running while denying, retention and exit pass. Both check that a read after B returns that
-write or a later one, that no write is lost, reordered within a stream or performed twice, and that
-pending work always makes progress. The pipeline model also checks that no requester other than the
-lock owner is granted a locked word from the second cycle after allocation, and that every other
-access accepted to a locked word is accepted before the engine's own read. The message model also
-checks that the table holds only a running or draining bank, that a retained bank has nothing in
-its lanes or write-back queue and no stored fault waiting, and has finished its fill or exit pass,
-that no partial write is pending when QACCEPTn falls, and that a request seen withdrawn gets no
-response. The fixes of the design review that the models contain (its cases 1, 4, 5, 6 and 14),
-the window's hold of a handed-off entry, the deny while QACTIVE is high, the deny for a waiting
-stored fault and the withdrawal were each switched off once, and each failure was found. The pipeline model leaves out retention, a second bank, dropped grants,
-the second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It
-computes a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do.
-The message model leaves out cycle timing, so a port request counts as waiting for its bank from
-its issue, and a stored fault from its firing. The design counts a burst from the third cycle
-after its handshake and takes no burst in the last three drain cycles, and a stored fault waits
-from the second cycle after its matching access, so both are counted when the drain ends, as in
-the model. The message model also leaves out more than one outstanding access per stream, the
-anti-starvation rule, block reset and the loss of data in a fill exit. The counterexamples are top-level tests (``model_starve``,
-``model_fix1``, ``model_fix6``, ``qch_wb_pending``, ``qch_withdraw``, ``qch_toggle``,
-``qch_stored_fault_waits``).
+designed (``make model``), again after the lock timing below and retention were settled, and again
+with spare-row repair. The pipeline model follows one bank with two words, a port write stream, a
+port read stream, the engine with a two-entry table and the scrubber, cycle by cycle. Its windows
+compute their eligibility from the table alone, and a partial word's hand-off is registered. Its
+scrubber also looks at the word allocated in its cycle, which the design's scrubber no longer
+does. A patrol read is a plain read, so that difference lets a patrol read come before the
+engine's read and changes no data. The message model follows port writes and reads, the table,
+scrub write-back, stored injection and one bank's Q-channel with fill, drain, withdrawal in the
+drain, deny, running while denying, retention and exit pass. It treats its two words as
+interchangeable, so states that differ only by a swap of the words count once. Both check that a
+read after B returns that write or a later one, that no write is lost, reordered within a stream
+or performed twice, and that pending work always makes progress. The pipeline model also checks
+that no requester other than the lock owner is granted a locked word from the second cycle after
+allocation, and that every other access accepted to a locked word is accepted before the engine's
+own read. The message model also checks that the table holds only a running or draining bank,
+that a retained bank has nothing in its lanes or write-back queue and no stored fault waiting, and
+has finished its fill or exit pass, that no partial write is pending when QACCEPTn falls, and that
+a request seen withdrawn gets no response. The fixes of the design review that the models contain
+(its cases 1, 4, 5, 6 and 14), the window's hold of a handed-off entry, the deny while QACTIVE is
+high, the deny for a waiting stored fault and the withdrawal were each switched off once, and each
+failure was found. The pipeline model leaves out retention, a second bank, dropped grants, the
+second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It computes
+a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do. The
+message model leaves out cycle timing, so a port request counts as waiting for its bank from its
+issue, and a stored fault from its firing. The design counts a burst from the third cycle after
+its handshake and takes no burst in the last three drain cycles, and a stored fault waits from the
+second cycle after its matching access, so both are counted when the drain ends, as in the model.
+The message model also leaves out more than one outstanding access per stream, the
+anti-starvation rule, block reset and the loss of data in a fill exit. The counterexamples are
+top-level tests (``model_starve``, ``model_fix1``, ``model_fix6``, ``qch_wb_pending``,
+``qch_withdraw``, ``qch_toggle``, ``qch_stored_fault_waits``).
+
+Spare-row repair is checked in further configurations of both models, because the models with
+repair added to every part run longer than five minutes. In the pipeline model with repair, a
+repair of either word waits pending with the one spare reserved, the intake takes it as a fourth
+source, and the bank looks every access up in the remap entry, which the install write makes valid
+in the cycle the bank performs it. Its write window holds one entry. In the message model with
+repair, a hard fault of a port read makes an automatic request, which is checked in a later step,
+and a command makes one in any bank state. An accepted request reserves a spare and waits pending
+until the intake takes it while the bank runs and no repair is in flight. The drain waits for the
+check of a request from the bank's last read, as the fixed drain time does in the design. This
+configuration has one spare and one pending slot and leaves out stored injection, which the first
+configuration covers. A third configuration has two spares and makes requests by command only.
+Both models check that a read after B returns that write or a later one whether the macro row or
+the spare serves it, that the install loses no write, so that a write accepted before the lock is
+in the copy and one accepted after the release lands in the spare, and that pending repairs make
+progress once their bank runs. The message model also checks that a word is valid in one remap
+entry at most, that no install writes a spare installed for another word, that no repair is
+pending or in flight when QACCEPTn falls, and that a stopped or retained bank has no automatic
+repair pending or in flight. A command for a retained bank leaves its repair pending while the bank
+is retained, as specified, and the repair runs after the exit pass. Each repair rule was switched
+off once, and each failure was found. Without the repair's lock a full write between the copy read
+and the install is lost. With the remap entry made valid at allocation, in the pipeline model, a
+read accepted in the allocation cycle and the copy read return the spare's poison. With the entry
+made valid when the repair retires after its release, in the message model, a write in between
+lands in the macro row only and a later read misses it. Without the deny a bank is retained with a
+repair pending, and without the drain's wait a request from the bank's last read becomes pending
+after the bank is retained. Without the reservation at acceptance, two requests for one word are
+installed in two spares, and with one spare the install of a second word overwrites the first. The
+repair configurations leave out a second bank, so the hand-off of the oldest request whose bank
+runs is not checked. They also leave out requests that the check refuses or merges at once, a full
+pending set, hard faults of patrol and engine reads, the parity and upsets of the remap entries,
+address faults, block reset with the reset fill of the spares, and the zero-fill exit through the
+lookup. The pipeline model's one spare leaves out a second repair. The repair counterexamples are
+not yet top-level tests.
 
 The port windows compute their eligibility without the word that the read-modify-write intake
 allocates in the same cycle, so a port access requested in the cycle after an allocation can still
