@@ -6,8 +6,10 @@ arm counts once, and is hit when at least one point that holds it has a non-zero
 Branch coverage: every arm that Verilator instruments is one branch, hit when its count is
 non-zero. The arms are its branch points (if and else arms, both sides of ?:) and the line points
 that it names after an if, else, else-if or case item. Points of several builds and instances are added up by
-file, line, column and kind. Exit status 1 when a figure is below its target, an input is
-missing, or a line cannot be parsed.
+file, line, column and kind. Covergroup bins are added up by name over builds and instances. A
+bin that no test hits needs an answer, which says why it cannot be reached, and an answer that
+matches a bin that a test hits is wrong. Exit status 1 when a figure is below its target, an
+input is missing, a line cannot be parsed, or a bin and its answers disagree.
 """
 
 import argparse
@@ -95,8 +97,28 @@ def read_exclusions(path, problems):
     return rows
 
 
+def bin_pattern(text):
+    """Regular expression of a bin pattern: * stands for any text, {a,b} for a or b."""
+    out = []
+    i = 0
+    while i < len(text):
+        c = text[i]
+        if c == "*":
+            out.append(".*")
+        elif c == "{":
+            j = text.find("}", i)
+            if j < 0:
+                raise ValueError("unclosed {")
+            out.append("(?:" + "|".join(re.escape(a) for a in text[i + 1:j].split(",")) + ")")
+            i = j
+        else:
+            out.append(re.escape(c))
+        i += 1
+    return re.compile("".join(out) + "$")
+
+
 def read_answers(path, problems):
-    """Rows: bin pattern (covergroup.point.bin, where * stands for any text), answer."""
+    """Rows: bin pattern (covergroup.point.bin, see bin_pattern), answer, and the row's place."""
     rows = []
     if not os.path.isfile(path):
         problems.append(f"missing answer file {path}")
@@ -110,8 +132,12 @@ def read_answers(path, problems):
             if len(cols) != 2 or not cols[1].strip():
                 problems.append(f"{path}:{number}: expected pattern, answer: {text!r}")
                 continue
-            pattern = ".*".join(re.escape(part) for part in cols[0].split("*"))
-            rows.append((re.compile(pattern + "$"), cols[1].strip()))
+            try:
+                pattern = bin_pattern(cols[0])
+            except ValueError as err:
+                problems.append(f"{path}:{number}: bad pattern {cols[0]!r}: {err}")
+                continue
+            rows.append((pattern, cols[1].strip(), f"{path}:{number}"))
     return rows
 
 
@@ -338,7 +364,7 @@ def main():
         out.append(f"bins no test hits: {len(unhit)}")
         unanswered = 0
         for b in unhit:
-            answer = next((a for pat, a in answers if pat.match(b)), None)
+            answer = next((a for pat, a, _ in answers if pat.match(b)), None)
             if answer is None:
                 unanswered += 1
                 answer = "NO ANSWER"
@@ -347,6 +373,19 @@ def main():
             out.append(f"{unanswered} unhit bins have no answer; this subset lists them and does not check them")
         elif unanswered:
             fails.append(f"{unanswered} unhit bins have no answer in {args.answers}")
+
+        # an answer says why its bins cannot be reached, so a hit bin proves it wrong
+        answered_hit = []
+        for b in sorted(b for b, c in counts.items() if c):
+            for pat, _, where in answers:
+                if pat.match(b):
+                    answered_hit.append((where, b, counts[b]))
+        out.append("")
+        out.append(f"answers that match a bin a test hits: {len(answered_hit)}")
+        for where, b, c in answered_hit:
+            out.append(f"  {where}: {b} hit {c} times")
+        if answered_hit:
+            fails.append(f"{len(answered_hit)} hit bins match an answer in {args.answers}")
 
         if args.corners:
             out.append("")
