@@ -121,8 +121,9 @@ Coverage
 Verilator with line coverage and the covergroups (``--coverage-line --coverage-user``), runs them,
 merges the data with verilator_coverage and writes ``build/cov/report.txt`` with a table of the
 files of ``rtl/``. The top-level runs are every test of the full and small builds in
-``dv/tb/tests.list``, the random test of each sweep build and ``hard_count_saturate`` from
-``dv/tb/tests_long.list``. Up to ``COV_JOBS`` runs go side by side, ordered so that each build
+``dv/tb/tests.list``, the random test of each sweep build, the runs of ``COV_TOP_SWEEP`` whose bins
+no other build has (the stored and read-return sweeps at t = 3, where errors reach weight 4, and
+``cov_decode`` at 32 banks) and ``hard_count_saturate`` from ``dv/tb/tests_long.list``. Up to ``COV_JOBS`` runs go side by side, ordered so that each build
 serves a stretch of runs while the next one compiles: the long run, the unit runs of the default
 builds, one test of the full build, then the top-level tests build by build. Make takes up a
 run whose build was still compiling when it came to it only after the rest of the list, so those
@@ -135,12 +136,18 @@ conditional operator. Continuous assignments carry no points, so the top, the AX
 encoder, the syndrome and the Chien search have no figures of their own. The check fails when
 ``rtl/`` is below 90 % of its lines or branches, a file is below 80 % on either, a file of the RTL
 list has no data, a line of the data cannot be parsed, an exclusion matches no point (its line has
-moved), a corner case is not hit in the run of its own test, or a bin that no test hits has no
-answer.
+moved), a corner case is not hit in the run of its own test, a bin that no test hits has no
+answer, or an answer matches a bin that a test hits.
 
 Exclusions are listed with their reasons in ``dv/cov/exclusions.tsv``, the answers for bins that
 no test hits in ``dv/cov/unhit_bins.tsv``, and the corner cases with the tests that must hit them
-in ``dv/cov/corners.list``. The covergroups sit in the bound checkers: bursts by type, size,
+in ``dv/cov/corners.list``. An answer says why its bins cannot be reached: the burst or access is
+illegal by the interface specification, or the design's rules exclude it, with the argument. Every
+other bin is hit by a test. The directed tests ``cov_bursts``, ``cov_decode`` and ``cov_inject``
+cover the crosses: every legal burst type, size and length class written and read on every port,
+a clean, corrected, uncorrectable, address-error and poison word of every bank read through every
+port, a partial write, the patrol and an exit scrub pass, and every fault kind with every target
+and trigger, armed and seen to fire. The covergroups sit in the bound checkers: bursts by type, size,
 length class and port and the decodes by outcome, source and bank (``sk_top_cov``), fault kind by
 target and trigger, error weight by region and back-to-back firings (``sk_inject_chk``), Q-channel
 transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and three corner cases

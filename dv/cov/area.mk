@@ -13,10 +13,12 @@ COV_CODEC_BUILDS ?= $(CODEC_VL_BUILDS)
 COV_XB_RUNS      ?= $(XB_RUNS)
 COV_RMW_RUNS     ?= $(RMW_RUNS)
 
-# top-level runs, one coverage file per test: what Verilator runs of the test list, and the
-# long runs named here from their own list
+# top-level runs, one coverage file per test: what Verilator runs of the test list, the sweep-build
+# runs whose bins no other build has (the error weight t + 1 = 4 at t = 3, banks 16 to 31 at 32
+# banks), and the long runs named here from their own list
 COV_TOP_LONG  ?= hard_count_saturate
-COV_TOP_TESTS ?= $(TB_VL_TESTS)
+COV_TOP_SWEEP ?= inj_stored_sweep_t3 inj_return_sweep_t3 cov_decode_b32
+COV_TOP_TESTS ?= $(TB_VL_TESTS) $(COV_TOP_SWEEP)
 
 # Order of the parallel runs: the long runs, the unit runs of the default builds, one test of the
 # full build so that its compile overlaps the small build's tests, then the top-level tests build
