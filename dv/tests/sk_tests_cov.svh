@@ -116,6 +116,8 @@ task automatic t_cov_bursts();
           if (burst == B_FIXED && cls == CV_LEN_LONG) continue;
           len  = cv_len_of(cls, size);
           addr = cv_start_of(burst, len, size);
+          dq.delete();
+          sq.delete();
           for (int n = 0; n <= len; n++) begin
             dq.push_back(rand_data());
             sq.push_back(axb_lanes(addr, len, size, burst, n));
@@ -150,7 +152,8 @@ task automatic cv_unlock();
   apb_wr(CV_INJ_KEY, 32'h494E4A32);
   apb_rd(CV_INJ_KEY, v);
   n_checks++;
-  if (v[0] !== 1'b1) `SK_ERR(("cov: injection unit still locked after the keys, INJ_KEY 0x%08h", v));
+  if (v[0] !== 1'b1)
+    `SK_ERR(("cov: injection unit still locked after the keys, INJ_KEY 0x%08h", v));
 endtask
 
 function automatic logic [31:0] cv_ctrl(input int kind, input bit every, input bit lfsr,
@@ -219,7 +222,8 @@ task automatic cv_make_victim(input longint target, input longint victim, input 
     `SK_ERR(("cov: address fault on the write of word 0x%0h: INJ_FIRED %0d to %0d, expected one firing",
              target, f0, f1));
   if (oc != CV_OC_ADDR)
-    `SK_ERR(("cov: victim word 0x%0h has model outcome %0d, expected an address error", victim, oc));
+    `SK_ERR(("cov: victim word 0x%0h has model outcome %0d, expected an address error", victim,
+             oc));
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -262,15 +266,16 @@ task automatic cv_plant_set(input int b, input int base, input int p);
   u_model.dec_expect(cv_word(b, base, CV_ROW_CORR), '0, '0, oc, d);
   n_checks++;
   if (oc != CV_OC_CORR)
-    `SK_ERR(("cov: word 0x%0h planted correctable, model outcome %0d", cv_word(b, base, CV_ROW_CORR),
-             oc));
+    `SK_ERR(("cov: word 0x%0h planted correctable, model outcome %0d",
+             cv_word(b, base, CV_ROW_CORR), oc));
   cv_make_victim(cv_word(b, base, CV_ROW_TARGET), cv_word(b, base, CV_ROW_VICTIM), p);
   cv_plant_ue(cv_word(b, base, CV_ROW_UE), 11 * b + base);
   make_poison(cv_word(b, base, CV_ROW_POISON));
   u_model.dec_expect(cv_word(b, base, CV_ROW_POISON), '0, '0, oc, d);
   n_checks++;
   if (oc != CV_OC_POISON)
-    `SK_ERR(("cov: word 0x%0h made poison, model outcome %0d", cv_word(b, base, CV_ROW_POISON), oc));
+    `SK_ERR(("cov: word 0x%0h made poison, model outcome %0d", cv_word(b, base, CV_ROW_POISON),
+             oc));
 endtask
 
 // Each bank gets three sets of planted words. The first is read through every port lane and
@@ -389,9 +394,10 @@ task automatic t_cov_inject();
         if (f1 - f0 != want)
           `SK_ERR(("cov_inject: kind %0d target %0d trigger %0d (N %0d) fired %0d times, expected %0d",
                    kind, target, trigger, nth, f1 - f0, want));
-        if (last[31] !== 1'b1 || last[25:24] !== 2'(kind) || last[WORD_W-1:0] !== u_model.fold_of(w))
-          `SK_ERR(("cov_inject: INJ_LAST 0x%08h, expected kind %0d at fold address 0x%0h", last, kind,
-                   u_model.fold_of(w)));
+        if (last[31] !== 1'b1 || last[25:24] !== 2'(kind) ||
+            last[WORD_W-1:0] !== u_model.fold_of(w))
+          `SK_ERR(("cov_inject: INJ_LAST 0x%08h, expected kind %0d at fold address 0x%0h", last,
+                   kind, u_model.fold_of(w)));
         fired += f1 - f0;
         // the word as the faults left it, read on another port, then written clean
         read_one((p + 1) % PORTS, w);
