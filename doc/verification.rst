@@ -123,11 +123,11 @@ merges the data with verilator_coverage and writes ``build/cov/report.txt`` with
 files of ``rtl/``. The top-level runs are every test of the full and small builds in
 ``dv/tb/tests.list``, the random test of each sweep build, the runs of ``COV_TOP_SWEEP`` whose bins
 no other build has (the stored and read-return sweeps at t = 3, where errors reach weight 4, and
-``cov_decode`` at 32 banks) and ``hard_count_saturate`` from ``dv/tb/tests_long.list``. Up to ``COV_JOBS`` runs go side by side, ordered so that each build
-serves a stretch of runs while the next one compiles: the long run, the unit runs of the default
-builds, one test of the full build, then the top-level tests build by build. Make takes up a
-run whose build was still compiling when it came to it only after the rest of the list, so those
-runs come last.
+``cov_decode`` at 32 banks) and ``hard_count_saturate`` from ``dv/tb/tests_long.list``. Up to
+``COV_JOBS`` runs go side by side, ordered so that each build serves a stretch of runs while the
+next one compiles: the long run, the unit runs of the default builds, one test of the full build,
+then the top-level tests build by build. Make takes up a run whose build was still compiling when
+it came to it only after the rest of the list, so those runs come last.
 
 Line coverage counts a source line once when it lies in a block or an arm that Verilator
 instruments, and counts it hit when one of them ran. Branch coverage counts every arm that
@@ -147,19 +147,19 @@ other bin is hit by a test. The directed tests ``cov_bursts``, ``cov_decode`` an
 cover the crosses: every legal burst type, size and length class written and read on every port,
 a clean, corrected, uncorrectable, address-error and poison word of every bank read through every
 port, a partial write, the patrol and an exit scrub pass, and every fault kind with every target
-and trigger, armed and seen to fire. The covergroups sit in the bound checkers: bursts by type, size,
-length class and port and the decodes by outcome, source and bank (``sk_top_cov``), fault kind by
-target and trigger, error weight by region and back-to-back firings (``sk_inject_chk``), Q-channel
-transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and three corner cases
-(``sk_rmw_chk``), and a write and an event in one cycle and a saturated ``HARD_COUNT``
-(``sk_errlog_chk``). Array bins are numbered from the first value of their range, so
+and trigger, armed and seen to fire. The covergroups sit in the bound checkers: bursts by type,
+size, length class and port and the decodes by outcome, source and bank (``sk_top_cov``), fault
+kind by target and trigger, error weight by region and back-to-back firings (``sk_inject_chk``),
+Q-channel transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and three
+corner cases (``sk_rmw_chk``), a write and an event in one cycle and a saturated ``HARD_COUNT``
+(``sk_errlog_chk``), and remap lookup hits by access kind (``sk_bank_chk``). Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
 ``make coverage-ci`` is the subset for CI. It runs the 24 short top-level tests of ``COV_CI_TOP``,
 all of the small build, so one testbench build serves them, and it needs neither the unit benches
 nor the galois vectors. They include every corner-case test but ``hard_count_saturate``. The
 subset is held to the same line, branch and file targets. It lists the bins that it leaves unhit
-without checking their answers, skips the corner cases of the tests that it leaves out, and
+without checking their answers, fails on an answer that matches a bin that it hits, skips the corner cases of the tests that it leaves out, and
 counts no points for the SRAM wrapper, whose only procedural block is built for banks of more
 than 2048 rows. On the shared build machine, with other jobs keeping its load average between 33
 and 40, ``make coverage-ci COV_JOBS=3 JOBS=2`` took 12.2 minutes of wall-clock time and 11.0
