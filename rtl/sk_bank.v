@@ -139,6 +139,13 @@ module sk_bank #(
   (* keep = "true" *)
   reg [   ROW_W-1:0] bk_acc_lrow_s4;
 
+  // The spare array takes its own copies of the access flags, which otherwise drive every macro's
+  // enable pins and arrive too late for the spare's 275-bit enables.
+  (* keep = "true" *)
+  reg                bk_acc_lvalid_s4;
+  (* keep = "true" *)
+  reg                bk_acc_lwe_s4;
+
   // reset fill poisons the spares
   reg                bk_spare_init_q;
 
@@ -155,17 +162,21 @@ module sk_bank #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bk_acc_valid_s4 <= 1'b0;
-      bk_acc_we_s4    <= 1'b0;
-      bk_acc_rd_s4    <= 1'b0;
-      bk_acc_inst_s4  <= 1'b0;
-      bk_acc_init_s4  <= 1'b0;
+      bk_acc_valid_s4  <= 1'b0;
+      bk_acc_we_s4     <= 1'b0;
+      bk_acc_lvalid_s4 <= 1'b0;
+      bk_acc_lwe_s4    <= 1'b0;
+      bk_acc_rd_s4     <= 1'b0;
+      bk_acc_inst_s4   <= 1'b0;
+      bk_acc_init_s4   <= 1'b0;
     end else begin
-      bk_acc_valid_s4 <= fill_valid || bk_in_valid;
-      bk_acc_we_s4    <= fill_valid || (bk_in_valid && bk_in_we);
-      bk_acc_rd_s4    <= !fill_valid && bk_in_valid && !bk_in_we;
-      bk_acc_inst_s4  <= !fill_valid && bk_in_valid && bk_in_we && bk_in_repair;
-      bk_acc_init_s4  <= fill_valid && bk_spare_init_q && fill_row <= SPARE_LAST;
+      bk_acc_valid_s4  <= fill_valid || bk_in_valid;
+      bk_acc_we_s4     <= fill_valid || (bk_in_valid && bk_in_we);
+      bk_acc_lvalid_s4 <= fill_valid || bk_in_valid;
+      bk_acc_lwe_s4    <= fill_valid || (bk_in_valid && bk_in_we);
+      bk_acc_rd_s4     <= !fill_valid && bk_in_valid && !bk_in_we;
+      bk_acc_inst_s4   <= !fill_valid && bk_in_valid && bk_in_we && bk_in_repair;
+      bk_acc_init_s4   <= fill_valid && bk_spare_init_q && fill_row <= SPARE_LAST;
     end
   end
 
@@ -299,8 +310,8 @@ module sk_bank #(
   wire [STORED_W-1:0] bk_spare_rdata;
 
   assign bk_spare_fixed     = bk_acc_init_s4 || bk_acc_inst_s4;
-  assign bk_spare_ce        = bk_spare_fixed || (bk_acc_valid_s4 && bk_look_any_s4);
-  assign bk_spare_we        = bk_spare_fixed || (bk_acc_we_s4 && bk_look_any_s4);
+  assign bk_spare_ce        = bk_spare_fixed || (bk_acc_lvalid_s4 && bk_look_any_s4);
+  assign bk_spare_we        = bk_spare_fixed || (bk_acc_lwe_s4 && bk_look_any_s4);
   assign bk_spare_fixed_idx = bk_acc_init_s4 ? bk_acc_lrow_s4[SPARE_W-1:0] : bk_inst_idx_s4;
   assign bk_spare_addr      = bk_spare_fixed ? bk_spare_fixed_idx : bk_look_idx_s4;
   assign bk_spare_wdata     = bk_acc_init_s4 ? bk_poison_code : bk_acc_code_s4;
