@@ -218,3 +218,106 @@ or run that covers the fixed behaviour, and says so where it does not exist yet.
        among head requesters is free apart from the shares and the wait bound.
      - none needed beyond case 24's checker, because no test predicts the order among head
        requesters
+
+Spare-row repair
+----------------
+
+The plan of spare-row repair was reviewed in the same way by one reviewer who had no part in it
+and had the requirements and the whole plan. Its findings were numbered on from the first thirteen
+cases of the plan, so they are cited as repair cases 14 to 22, apart from cases 14 to 22 above. The
+top tests named below run the default build with 256 rows.
+
+.. list-table:: Findings on spare-row repair
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 14
+     - Bank 5 has one spare left when hard faults at two of its rows arrive two cycles apart. A
+       check against installed entries alone passes both, and the second install takes spare 0
+       again, so the row that held it reads another row's codeword. A command and an automatic
+       request for one row likewise both pass and give the row two entries.
+     - serious
+     - Only the repair unit allocates spares. An accepted request reserves its spare at once,
+       every request is checked against installed, pending and in-flight repairs, the repair
+       entry carries its spare number, and the requests of one cycle are checked in source order.
+     - top tests ``repair_case14_two_faults`` (two hard faults 0 to 7 cycles apart for the last
+       spare, and a command swept over 48 cycles around an automatic request for one word) and
+       ``repair_race_ports``
+   * - 15
+     - Six lanes report hard faults in one cycle and a short request queue loses some for good.
+       HARD_CLEAR during an in-flight repair lets a new fault take list entry 0, which the
+       retiring repair then marks as repaired. With the list full, a ninth hard fault only sets
+       the overflow bit and is never repaired.
+     - serious
+     - Every hard fault of a cycle is a request, whether or not it makes a new list entry. A full
+       pending set drops and counts a request, and the stuck word raises it again at its next
+       rewrite. A result marks the list entry with its own fold address, and HARD_CLEAR leaves
+       repairs alone.
+     - top test ``repair_case15_lanes`` (a hard fault on every port's lane in one cycle,
+       HARD_CLEAR at 24 points around pending and in-flight repairs, a ninth hard fault and a
+       listed one with the list full)
+   * - 16
+     - A campaign that puts a read-return fault on every access, with a full write between two
+       reads, makes a healthy word a hard fault, and automatic repair spends a spare on it. A long
+       campaign uses up every spare, and real faults found later are refused.
+     - serious
+     - Events of injected faults make no request: a read-return fault is known by its source bit
+       and a flipped row by a tag bit. No automatic request is made while the injection unit is
+       unlocked. The command still works.
+     - top test ``repair_case16_campaign`` (read-return, address and stored-fault campaigns with
+       automatic repair on, the lock swept over faulted reads, a real error repaired after the
+       lock)
+   * - 17
+     - A port read accepted as its bank's drain starts finds a hard fault. The repair request
+       comes after the deny test, so the bank is retained, raises QACTIVE at once and pays a
+       wake-up and a whole exit pass.
+     - minor
+     - The drain also waits until the repair requests caused by the bank's last accesses have been
+       checked and are pending, as it waits for patrol write-backs.
+     - top test ``repair_case17_drain`` (QREQn falling in each of 48 cycles around the read of a
+       stuck word)
+   * - 18
+     - A repair for a retained bank at the head of the hand-off blocks a repair for a running bank,
+       which then denies retention until the other bank wakes.
+     - minor
+     - The oldest pending repair whose bank runs is handed off. A repair for a stopped bank waits
+       without holding back the others.
+     - top test ``repair_case18_retained`` (exits by a scrub pass and by a zero fill)
+   * - 19
+     - A write that hits a spare still lands its macro copy in the row flipped by an address fault,
+       so the victim row reads as an address error, where the plan said that spare accesses were
+       unaffected.
+     - minor
+     - The specification states both effects of an address fault on a remapped row, and the
+       model predicts them.
+     - top test ``repair_case19_addr_fault`` (every row bit, on reads and full writes, also with
+       the repaired row as the flipped one)
+   * - 20
+     - A patrol write-back and the repair of one word run in either order. When the write-back
+       runs first, the repair's copy read finds the error again after a rewrite and makes a
+       second hard fault, so ``HARD_COUNT`` depends on an order that is free.
+     - minor
+     - The copy read is counted and captured like any read of the RMW engine but takes no part
+       in repeat-address detection.
+     - top test ``repair_case20_patrol_race`` (the command swept over the patrol's visit of a
+       stuck word, ``HARD_COUNT`` checked)
+   * - 21
+     - The valid bit of an empty remap entry flips to 1, and row 0 then reads a spare whose content
+       is stale or random.
+     - minor
+     - The reset fill writes into every spare a poison word encoded with the fold address of
+       row 0, and a parity bit on each entry raises ``STATUS.REMAP_PARITY`` and ``alarm_cfg``.
+     - top test ``repair_case21_remap_flip`` (valid and row bits of empty and installed entries
+       flipped in the bank, every affected row read)
+   * - 22
+     - The lookup compares load the bank input register, whose row bits already drive the address
+       pins of every macro, and APB reads of the 64 remap entries of 16 banks form a long path.
+     - minor
+     - The compares take a second copy of the row register, and the registers read a registered
+       copy of the remap entries in the repair unit.
+     - ``make synth`` of the default build
