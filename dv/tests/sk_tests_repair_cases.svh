@@ -1,9 +1,7 @@
 // spare-row repair: the design-review cases and the races of a repair with other requests
 
-localparam logic [11:0] RC_HARD_COUNT = 12'h054;
 localparam logic [11:0] RC_HARD_INFO = 12'h058;
 localparam logic [11:0] RC_HARD_CLEAR = 12'h05c;
-localparam logic [11:0] RC_HARD_ADDR0 = 12'h180;
 localparam logic [11:0] RC_INJ_KEY = 12'h080;
 localparam logic [11:0] RC_INJ_CTRL = 12'h084;
 localparam logic [11:0] RC_INJ_MATCH = 12'h088;
@@ -15,17 +13,8 @@ localparam logic [11:0] RC_INJ_MASK0 = 12'h0a0;
 localparam logic [11:0] RC_INJ_STATUS = 12'h0c4;
 localparam logic [11:0] RC_INJ_FIRED = 12'h0c8;
 localparam logic [11:0] RC_INJ_LAST = 12'h0cc;
-localparam logic [11:0] RC_REPAIR_CTRL = 12'h200;
-localparam logic [11:0] RC_REPAIR_CMD = 12'h204;
-localparam logic [11:0] RC_REPAIR_STATUS = 12'h208;
-localparam logic [11:0] RC_REPAIR_RESULT = 12'h20c;
-localparam logic [11:0] RC_REPAIR_ADDR = 12'h210;
-localparam logic [11:0] RC_REPAIR_DROPPED = 12'h214;
-localparam logic [11:0] RC_SPARES_USED0 = 12'h220;
-localparam logic [11:0] RC_REMAP0 = 12'h400;
 localparam logic [31:0] RC_KEY1 = 32'h494E4A31;
 localparam logic [31:0] RC_KEY2 = 32'h494E4A32;
-localparam int RC_SPARES = 4;
 localparam int RC_HARD_N = 8;
 localparam int RC_KIND_STORED = 0;
 localparam int RC_KIND_RETURN = 1;
@@ -51,6 +40,8 @@ task automatic t_dispatch_repair_cases(input string name, inout bit found);
     "repair_case17_drain": t_case17_drain();
     "repair_case18_retained": t_case18_retained();
     "repair_case19_addr_fault": t_case19_addr_fault();
+    "repair_case20_patrol_race": t_case20_patrol_race();
+    "repair_case21_remap_flip": t_case21_remap_flip();
     default: found = 0;
   endcase
 endtask
@@ -65,78 +56,36 @@ task automatic rc_start();
   rc_trig_seen = '{0, 0};
 endtask
 
-function automatic logic [31:0] rc_fold(input longint w);
-  return 32'(u_model.fold_of(w));
-endfunction
-
-function automatic logic [11:0] rc_remap_addr(input int b, input int s);
-  return RC_REMAP0 + 12'(4 * (b * RC_SPARES + s));
-endfunction
-
-task automatic rc_auto(input bit on);
-  apb_wr(RC_REPAIR_CTRL, {31'h0, on});
-endtask
-
-task automatic rc_cmd(input longint w);
-  apb_wr(RC_REPAIR_CMD, rc_fold(w));
-endtask
-
 // one REPAIR_RESULT read, noted by trigger and, for commands, by code
 task automatic rc_note_result();
   logic [31:0] v;
-  apb_rd(RC_REPAIR_RESULT, v);
+  apb_rd(REG_REPAIR_RESULT, v);
   if (v[31] === 1'b1) begin
     if (v[4] === 1'b1) rc_cmd_code[v[3:0]]++;
-    if (v[3:0] >= 1 && v[3:0] <= 3) rc_trig_seen[v[4]]++;
+    if (v[3:0] >= RP_COPIED && v[3:0] <= RP_POISONED) rc_trig_seen[v[4]]++;
   end
 endtask
 
 // The check of a request waits up to 5 cycles after its event's entry cycle, which follows the R
 // beat by a few cycles, so a short wait comes before the first poll.
-task automatic rc_wait_idle(input string what, input int limit = 20000);
-  logic [31:0] v;
-  longint      t0;
+task automatic rc_wait_idle(input int limit = 4000);
   repeat (16) @(posedge clk);
-  t0 = cycle;
-  do begin
-    apb_rd(RC_REPAIR_STATUS, v);
-    rc_note_result();
-  end while (v[0] !== 1'b0 && cycle - t0 < limit);
-  n_checks++;
-  if (v[0] !== 1'b0)
-    `SK_ERR(("%s: REPAIR_STATUS 0x%08h still busy %0d cycles on", what, v, limit));
+  repair_wait_idle(limit);
+  rc_note_result();
 endtask
 
-// every repair register, the hard-fault list and the remap entries of the banks in mask; the model
-// checks each read
-task automatic rc_regs(input logic [31:0] banks);
+// every repair register and the hard-fault registers; the model checks each read
+task automatic rc_regs();
   logic [31:0] v;
-  apb_rd(RC_REPAIR_STATUS, v);
-  apb_rd(RC_REPAIR_RESULT, v);
-  apb_rd(RC_REPAIR_ADDR, v);
-  apb_rd(RC_REPAIR_DROPPED, v);
-  for (int k = 0; k < (BANKS + 7) / 8; k++) apb_rd(RC_SPARES_USED0 + 12'(4 * k), v);
-  for (int b = 0; b < BANKS; b++)
-    if (banks[b]) for (int s = 0; s < RC_SPARES; s++) apb_rd(rc_remap_addr(b, s), v);
-  apb_rd(RC_HARD_COUNT, v);
+  repair_regs();
+  apb_rd(REG_HARD_FAULTS, v);
   apb_rd(RC_HARD_INFO, v);
-  for (int k = 0; k < RC_HARD_N; k++) apb_rd(RC_HARD_ADDR0 + 12'(4 * k), v);
-  apb_rd(REG_STATUS, v);
 endtask
 
 task automatic rc_spares(input int b, output int n);
   logic [31:0] v;
-  apb_rd(RC_SPARES_USED0 + 12'(4 * (b / 8)), v);
+  apb_rd(REG_SPARES_USED0 + 12'(4 * (b / 8)), v);
   n = int'(v[4*(b%8)+:4]);
-endtask
-
-// the count the test has kept for bank b, from the rules of request checks
-task automatic rc_spares_expect(input int b, input string what);
-  int n;
-  rc_spares(b, n);
-  n_checks++;
-  if (n != rc_used[b])
-    `SK_ERR(("%s: SPARES_USED of bank %0d reads %0d, expected %0d", what, b, n, rc_used[b]));
 endtask
 
 // the bank with the fewest spares taken, outside the banks in mask
@@ -144,35 +93,15 @@ function automatic int rc_pick_bank(input logic [31:0] mask);
   int best;
   best = -1;
   for (int b = 0; b < BANKS; b++)
-    if (!mask[b] && rc_used[b] < RC_SPARES && (best < 0 || rc_used[b] < rc_used[best])) best = b;
+    if (!mask[b] && rc_used[b] < SPARE_ROWS && (best < 0 || rc_used[b] < rc_used[best])) best = b;
   return (best < 0) ? 0 : best;
 endfunction
 
 task automatic rc_remap(input int b, input int s, output bit valid, output int row);
   logic [31:0] v;
-  apb_rd(rc_remap_addr(b, s), v);
+  apb_rd(remap_reg(b, s), v);
   valid = v[31];
   row   = int'(v[ROW_W-1:0]);
-endtask
-
-// spare s of bank b installed for word w
-task automatic rc_remap_expect(input int b, input int s, input longint w, input string what);
-  bit valid;
-  int row;
-  rc_remap(b, s, valid, row);
-  n_checks++;
-  if (valid !== 1'b1 || row != u_model.row_of(w))
-    `SK_ERR(("%s: REMAP[%0d][%0d] valid %0d row %0d, expected valid row %0d", what, b, s, valid,
-             row, u_model.row_of(w)));
-endtask
-
-task automatic rc_remap_empty(input int b, input int s, input string what);
-  bit valid;
-  int row;
-  rc_remap(b, s, valid, row);
-  n_checks++;
-  if (valid !== 1'b0)
-    `SK_ERR(("%s: REMAP[%0d][%0d] valid with row %0d, expected empty", what, b, s, row));
 endtask
 
 // the hard-fault list entry of word w: found, and its REPAIRED and REFUSED marks
@@ -183,8 +112,8 @@ task automatic rc_hard_entry(input longint w, output bit found, output bit repai
   repaired = 0;
   refused = 0;
   for (int k = 0; k < RC_HARD_N; k++) begin
-    apb_rd(RC_HARD_ADDR0 + 12'(4 * k), v);
-    if (v[31] === 1'b1 && v[WORD_W-1:0] == rc_fold(w)) begin
+    apb_rd(REG_HARD_ENTRY0 + 12'(4 * k), v);
+    if (v[31] === 1'b1 && v[WORD_W-1:0] == fold_of_word(w)) begin
       found = 1;
       repaired = v[30];
       refused = v[29];
@@ -239,7 +168,7 @@ task automatic rc_inj_mask(input int i);
 endtask
 
 task automatic rc_inj_target(input longint w, input int nth = 1);
-  apb_wr(RC_INJ_MATCH, rc_fold(w));
+  apb_wr(RC_INJ_MATCH, fold_of_word(w));
   apb_wr(RC_INJ_MATCH_MASK, 32'((longint'(1) << WORD_W) - 1));
   apb_wr(RC_INJ_NTH, nth);
 endtask
@@ -294,9 +223,9 @@ task automatic t_race_ports();
   int n_kind[6];
   n_kind = '{default: 0};
   if (!$value$plusargs("ROUNDS=%d", nround)) nround = 48;
-  if (nround > RC_SPARES * BANKS) nround = RC_SPARES * BANKS;
+  if (nround > SPARE_ROWS * BANKS) nround = SPARE_ROWS * BANKS;
   rc_start();
-  rc_auto(1'b1);
+  repair_auto(1'b1);
   for (int r = 0; r < nround; r++) begin
     int     kind;
     int     gap;
@@ -369,7 +298,7 @@ task automatic t_race_ports();
     end
     if (stored) read_word(2 % PORTS, 7, w2);
     if (!patrol) repeat (gap) @(posedge clk);
-    rc_cmd(w);
+    repair_cmd_word(w);
     wait fork;
     quiesce();
     // the words just past the position read before the stop are clean, so a visit or two more
@@ -385,13 +314,13 @@ task automatic t_race_ports();
       rc_inj_wait_taken("repair_race_ports");
       rc_inj_lock();
     end
-    rc_wait_idle("repair_race_ports");
+    rc_wait_idle();
     rc_used[b]++;
-    rc_spares_expect(b, $sformatf("repair_race_ports round %0d", r));
-    rc_remap_expect(b, rc_used[b] - 1, w, $sformatf("repair_race_ports round %0d", r));
-    if (stored) rc_spares_expect(b2, "repair_race_ports, hard fault while unlocked");
+    spares_expect(b, rc_used[b], $sformatf("repair_race_ports round %0d", r));
+    remap_expect(b, rc_used[b] - 1, 1, u_model.row_of(w), $sformatf("repair_race_ports round %0d", r));
+    if (stored) spares_expect(b2, rc_used[b2], "repair_race_ports, hard fault while unlocked");
     rc_read_all(w);
-    rc_regs(32'h1 << b);
+    rc_regs();
     n_kind[kind]++;
     if (r % 6 == 5) check_log();
   end
@@ -419,32 +348,32 @@ task automatic t_case14_two_faults();
     int row;
     logic [31:0] v;
     rc_start();
-    for (int s = 0; s < RC_SPARES - 1; s++) rc_cmd(u_model.word_at(b, ROWS - 1 - s));
-    rc_wait_idle("repair_case14_two_faults, spares taken by commands");
-    rc_used[b] = RC_SPARES - 1;
-    rc_spares_expect(b, "repair_case14_two_faults, one spare left");
+    for (int s = 0; s < SPARE_ROWS - 1; s++) repair_cmd_word(u_model.word_at(b, ROWS - 1 - s));
+    rc_wait_idle();
+    rc_used[b] = SPARE_ROWS - 1;
+    spares_expect(b, rc_used[b], "repair_case14_two_faults, one spare left");
     w1 = u_model.word_at(b, 10 + g);
     w2 = u_model.word_at(b, 40 + g);
     rc_prime(w1, 3 + 11 * g, 0);
     rc_prime(w2, 100 + 7 * g, 1 % PORTS);
-    rc_auto(1'b1);
+    repair_auto(1'b1);
     read_word(0, 1, w1);
     repeat (g) @(posedge clk);
     read_word(1 % PORTS, 1, w2);
     // the refusal is recorded at its check and the repair's result later, at its retirement
     for (int k = 0; k < 12; k++) rc_note_result();
     quiesce();
-    rc_wait_idle("repair_case14_two_faults");
-    rc_used[b] = RC_SPARES;
-    rc_spares_expect(b, $sformatf("repair_case14_two_faults, %0d cycles apart", g));
-    rc_regs(32'h1 << b);
+    rc_wait_idle();
+    rc_used[b] = SPARE_ROWS;
+    spares_expect(b, rc_used[b], $sformatf("repair_case14_two_faults, %0d cycles apart", g));
+    rc_regs();
     rc_hard_entry(w1, f1, rp1, rf1);
     rc_hard_entry(w2, f2, rp2, rf2);
     n_checks++;
     if (!f1 || !f2 || (rp1 == rp2) || (rf1 == rf2) || (rp1 && rf1) || (rp2 && rf2))
       `SK_ERR(("repair_case14_two_faults, %0d cycles apart: list entries found %0d %0d, repaired %0d %0d, refused %0d %0d; expected one repaired and one refused",
                g, f1, f2, rp1, rp2, rf1, rf2));
-    rc_remap(b, RC_SPARES - 1, valid, row);
+    rc_remap(b, SPARE_ROWS - 1, valid, row);
     n_checks++;
     if (!valid || row != u_model.row_of(rp1 ? w1 : w2))
       `SK_ERR(("repair_case14_two_faults, %0d cycles apart: last spare valid %0d row %0d, expected the repaired word's row %0d",
@@ -459,9 +388,7 @@ task automatic t_case14_two_faults();
   end
   // a command and an automatic request for one word
   rc_start();
-  rc_auto(1'b1);
-  foreach (rc_cmd_code[c]) rc_cmd_code[c] = 0;
-  rc_trig_seen = '{0, 0};
+  repair_auto(1'b1);
   n_off = 3 * BANKS < 48 ? 3 * BANKS : 48;
   for (int k = 0; k < n_off; k++) begin
     int     bk;
@@ -473,26 +400,26 @@ task automatic t_case14_two_faults();
     t0 = cycle;
     read_word(k % PORTS, 2, w);
     while (cycle < t0 + k) @(posedge clk);
-    rc_cmd(w);
+    repair_cmd_word(w);
     for (int j = 0; j < 8; j++) rc_note_result();
     quiesce();
-    rc_wait_idle("repair_case14_two_faults, command and automatic request");
+    rc_wait_idle();
     rc_used[bk]++;
-    rc_spares_expect(bk, $sformatf("repair_case14_two_faults, command %0d cycles after the read", k));
-    rc_remap_expect(bk, rc_used[bk] - 1, w, "repair_case14_two_faults, one repair");
-    if (rc_used[bk] < RC_SPARES) rc_remap_empty(bk, rc_used[bk], "repair_case14_two_faults, one repair");
+    spares_expect(bk, rc_used[bk], $sformatf("repair_case14_two_faults, command %0d cycles after the read", k));
+    remap_expect(bk, rc_used[bk] - 1, 1, u_model.row_of(w), "repair_case14_two_faults, one repair");
+    if (rc_used[bk] < SPARE_ROWS) remap_expect(bk, rc_used[bk], 0, 0, "repair_case14_two_faults, one repair");
     rc_read_all(w);
-    rc_regs(32'h1 << bk);
+    rc_regs();
     if (k % 8 == 7) check_log();
   end
   check_log();
   n_checks++;
-  if (rc_trig_seen[0] == 0 || rc_trig_seen[1] == 0 || rc_cmd_code[6] + rc_cmd_code[5] == 0)
+  if (rc_trig_seen[RP_AUTO] == 0 || rc_trig_seen[RP_CMD] == 0 || rc_cmd_code[RP_QUEUED] + rc_cmd_code[RP_INSTALLED] == 0)
     `SK_ERR(("repair_case14_two_faults: the command sweep saw repairs by request %0d and by command %0d, and %0d refused commands; each order is expected",
-             rc_trig_seen[0], rc_trig_seen[1], rc_cmd_code[6] + rc_cmd_code[5]));
+             rc_trig_seen[RP_AUTO], rc_trig_seen[RP_CMD], rc_cmd_code[RP_QUEUED] + rc_cmd_code[RP_INSTALLED]));
   summary = $sformatf(
       "two hard faults for one spare 0 to 7 cycles apart; a command %0d to %0d cycles after the read of a hard fault: repaired by request %0d, by command %0d, commands refused as queued %0d and as installed %0d",
-      0, n_off - 1, rc_trig_seen[0], rc_trig_seen[1], rc_cmd_code[6], rc_cmd_code[5]);
+      0, n_off - 1, rc_trig_seen[RP_AUTO], rc_trig_seen[RP_CMD], rc_cmd_code[RP_QUEUED], rc_cmd_code[RP_INSTALLED]);
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -503,7 +430,7 @@ task automatic t_case15_lanes();
   n_lanes = 0;
   n_clear = 0;
   rc_start();
-  rc_auto(1'b1);
+  repair_auto(1'b1);
   // Every port reads its own stuck word of its own bank in one cycle. The lanes have one depth, so
   // the hard faults reach the error log together. The last round adds a partial write to a
   // fifth stuck word, whose engine read lands close to them.
@@ -521,23 +448,23 @@ task automatic t_case15_lanes();
     if (r == 2) write_partial(0, 3, wr, rand_data(), rc_strobes(1));
     for (int p = 0; p < PORTS; p++) read_word(p, 1, ws[p]);
     quiesce();
-    rc_wait_idle("repair_case15_lanes, hard faults of one cycle");
+    rc_wait_idle();
     foreach (ws[p]) begin
       int bk;
       bk = u_model.bank_of(ws[p]);
       rc_used[bk]++;
-      rc_spares_expect(bk, $sformatf("repair_case15_lanes round %0d", r));
-      rc_remap_expect(bk, rc_used[bk] - 1, ws[p], $sformatf("repair_case15_lanes round %0d", r));
+      spares_expect(bk, rc_used[bk], $sformatf("repair_case15_lanes round %0d", r));
+      remap_expect(bk, rc_used[bk] - 1, 1, u_model.row_of(ws[p]), $sformatf("repair_case15_lanes round %0d", r));
       rc_read_all(ws[p]);
       n_lanes++;
     end
     if (r == 2) begin
       rc_used[u_model.bank_of(wr)]++;
-      rc_spares_expect(u_model.bank_of(wr), "repair_case15_lanes, partial write's read");
+      spares_expect(u_model.bank_of(wr), rc_used[u_model.bank_of(wr)], "repair_case15_lanes, partial write's read");
       rc_read_all(wr);
       n_lanes++;
     end
-    rc_regs(all_banks());
+    rc_regs();
     check_log();
   end
 
@@ -563,21 +490,21 @@ task automatic t_case15_lanes();
     bc = (ba + 5) % BANKS;
     wa = u_model.word_at(ba, 100 + it);
     wc = u_model.word_at(bc, 130 + it);
-    rc_auto(!by_cmd);
+    repair_auto(!by_cmd);
     rc_prime(wa, (19 * it + 4) % DATA_W, 0);
     rc_prime(wc, (23 * it + 6) % DATA_W, 1 % PORTS);
     if (it % 2 == 1) begin
       for (int j = 0; j < 3; j++) begin
         int bj;
         bj = rc_pick_bank((32'h1 << ba) | (32'h1 << bc));
-        rc_cmd(u_model.word_at(bj, 160 + 3 * it + j));
+        repair_cmd_word(u_model.word_at(bj, 160 + 3 * it + j));
         rc_used[bj]++;
       end
     end
     if (by_cmd) begin
       read_one(0, wa);
       t0 = cycle;
-      rc_cmd(wa);
+      repair_cmd_word(wa);
     end else begin
       t0 = cycle;
       read_word(0, 1, wa);
@@ -588,16 +515,16 @@ task automatic t_case15_lanes();
       longint t1;
       t1 = cycle;
       do rc_spares(ba, n); while (n != rc_used[ba] + 1 && cycle - t1 < 1000);
-      rc_auto(1'b0);
+      repair_auto(1'b0);
     end
     read_word(1 % PORTS, 1, wc);
     quiesce();
-    rc_wait_idle("repair_case15_lanes, HARD_CLEAR");
+    rc_wait_idle();
     rc_used[ba]++;
-    rc_spares_expect(ba, $sformatf("repair_case15_lanes, HARD_CLEAR %0d cycles after the %s", off,
+    spares_expect(ba, rc_used[ba], $sformatf("repair_case15_lanes, HARD_CLEAR %0d cycles after the %s", off,
                                    by_cmd ? "command" : "read"));
-    rc_remap_expect(ba, rc_used[ba] - 1, wa, "repair_case15_lanes, HARD_CLEAR");
-    rc_spares_expect(bc, "repair_case15_lanes, hard fault with automatic repair off");
+    remap_expect(ba, rc_used[ba] - 1, 1, u_model.row_of(wa), "repair_case15_lanes, HARD_CLEAR");
+    spares_expect(bc, rc_used[bc], "repair_case15_lanes, hard fault with automatic repair off");
     rc_hard_entry(wc, fc, rpc, rfc);
     rc_hard_entry(wa, fa, rpa, rfa);
     n_checks++;
@@ -605,7 +532,7 @@ task automatic t_case15_lanes();
       `SK_ERR(("repair_case15_lanes, HARD_CLEAR %0d cycles after the %s: entry of the unrepaired word found %0d repaired %0d refused %0d",
                off, by_cmd ? "command" : "read", fc, rpc, rfc));
     if (fa) n_clear++;
-    rc_regs((32'h1 << ba) | (32'h1 << bc));
+    rc_regs();
     apb_wr(RC_HARD_CLEAR, 32'h1);
     rc_read_all(wa);
     if (it % 4 == 3) check_log();
@@ -613,7 +540,7 @@ task automatic t_case15_lanes();
 
   // the list full, then a ninth hard fault and a repeat of a listed one with automatic repair on
   rc_start();
-  rc_auto(1'b0);
+  repair_auto(1'b0);
   begin
     longint ws[$];
     longint w9;
@@ -627,29 +554,29 @@ task automatic t_case15_lanes();
       ws.push_back(w);
     end
     reg_expect(RC_HARD_INFO, 32'h10f, RC_HARD_N, "repair_case15_lanes, list full");
-    rc_auto(1'b1);
+    repair_auto(1'b1);
     w9 = u_model.word_at((RC_HARD_N + 1) % BANKS, 210);
     rc_prime(w9, 99, 0);
     read_one(0, w9);
-    rc_wait_idle("repair_case15_lanes, ninth hard fault");
+    rc_wait_idle();
     reg_expect(RC_HARD_INFO, 32'h10f, 32'h100 | RC_HARD_N, "repair_case15_lanes, ninth hard fault");
     rc_used[u_model.bank_of(w9)]++;
-    rc_spares_expect(u_model.bank_of(w9), "repair_case15_lanes, ninth hard fault");
-    rc_remap_expect(u_model.bank_of(w9), 0, w9, "repair_case15_lanes, ninth hard fault");
+    spares_expect(u_model.bank_of(w9), rc_used[u_model.bank_of(w9)], "repair_case15_lanes, ninth hard fault");
+    remap_expect(u_model.bank_of(w9), 0, 1, u_model.row_of(w9), "repair_case15_lanes, ninth hard fault");
     rc_read_all(w9);
     // a listed word again
     rc_prime(ws[0], 150, 1 % PORTS);
     read_one(1 % PORTS, ws[0]);
-    rc_wait_idle("repair_case15_lanes, listed word again");
+    rc_wait_idle();
     rc_used[u_model.bank_of(ws[0])]++;
-    rc_spares_expect(u_model.bank_of(ws[0]), "repair_case15_lanes, listed word again");
+    spares_expect(u_model.bank_of(ws[0]), rc_used[u_model.bank_of(ws[0])], "repair_case15_lanes, listed word again");
     rc_hard_entry(ws[0], f, rp, rf);
     n_checks++;
     if (!f || !rp || rf)
       `SK_ERR(("repair_case15_lanes: listed word repaired, its entry found %0d repaired %0d refused %0d",
                f, rp, rf));
     rc_read_all(ws[0]);
-    rc_regs(all_banks());
+    rc_regs();
   end
   check_log();
   summary = $sformatf(
@@ -668,7 +595,7 @@ task automatic t_case16_campaign();
   int n_fired;
   int n_dropped;
   rc_start();
-  rc_auto(1'b1);
+  repair_auto(1'b1);
   rc_inj_unlock();
   for (int k = 0; k < 8; k++) begin
     longint w;
@@ -713,9 +640,9 @@ task automatic t_case16_campaign();
     apb_wr(RC_INJ_CTRL, 32'h0);
     quiesce();
   end
-  rc_wait_idle("repair_case16_campaign");
-  for (int b = 0; b < BANKS; b++) rc_spares_expect(b, "repair_case16_campaign");
-  rc_regs(all_banks());
+  rc_wait_idle();
+  for (int b = 0; b < BANKS; b++) spares_expect(b, rc_used[b], "repair_case16_campaign");
+  rc_regs();
   check_log();
 
   // the lock at swept points of the read whose fault makes the hard fault
@@ -752,15 +679,15 @@ task automatic t_case16_campaign();
     apb_rd(RC_INJ_FIRED, f1);
     if (f1 != f0) n_fired++;
     else n_dropped++;
-    rc_wait_idle("repair_case16_campaign, lock during the read");
-    rc_spares_expect((d + 7) % BANKS, $sformatf("repair_case16_campaign, lock %0d cycles after the read", d % 16));
+    rc_wait_idle();
+    spares_expect((d + 7) % BANKS, 0, $sformatf("repair_case16_campaign, lock %0d cycles after the read", d % 16));
     if (d % 8 == 7) check_log();
   end
   n_checks++;
   if (n_fired == 0 || n_dropped == 0)
     `SK_ERR(("repair_case16_campaign: the lock sweep fired %0d faults and dropped %0d; both are expected",
              n_fired, n_dropped));
-  rc_regs(all_banks());
+  rc_regs();
 
   // locked, a real error
   begin
@@ -770,12 +697,12 @@ task automatic t_case16_campaign();
     w = u_model.word_at(b, 90);
     rc_prime(w, 21, 0);
     read_one(1 % PORTS, w);
-    rc_wait_idle("repair_case16_campaign, real error after the lock");
+    rc_wait_idle();
     rc_used[b]++;
-    rc_spares_expect(b, "repair_case16_campaign, real error after the lock");
-    rc_remap_expect(b, 0, w, "repair_case16_campaign, real error after the lock");
+    spares_expect(b, rc_used[b], "repair_case16_campaign, real error after the lock");
+    remap_expect(b, 0, 1, u_model.row_of(w), "repair_case16_campaign, real error after the lock");
     rc_read_all(w);
-    rc_regs(32'h1 << b);
+    rc_regs();
   end
   check_log();
   summary = $sformatf(
@@ -811,7 +738,7 @@ task automatic t_case17_drain();
     bit          hard_at;
     logic [31:0] v;
     rc_start();
-    rc_auto(1'b1);
+    repair_auto(1'b1);
     w = u_model.word_at(b, 77 + (d + 1) % 8);
     rc_prime(w, (11 * (d + 1) + 3) % DATA_W, 0);
     if (d < 0) begin
@@ -849,7 +776,7 @@ task automatic t_case17_drain();
         n_acc++;
         hard_at = alarm_hard;
         repeat (40) @(posedge clk);
-        apb_rd(RC_REPAIR_STATUS, v);
+        apb_rd(REG_REPAIR_STATUS, v);
         n_checks++;
         if (v[7:4] != 0 || v[8] !== 1'b0)
           `SK_ERR(("repair_case17_drain: bank %0d retained with QREQn falling %0d cycles from the read's issue, REPAIR_STATUS 0x%0h 40 cycles later",
@@ -871,12 +798,12 @@ task automatic t_case17_drain();
       end
     end
     quiesce();
-    rc_wait_idle("repair_case17_drain");
+    rc_wait_idle();
     rc_used[b] = 1;
-    rc_spares_expect(b, $sformatf("repair_case17_drain, QREQn %0d cycles from the alarm", d - 40));
-    rc_remap_expect(b, 0, w, "repair_case17_drain");
+    spares_expect(b, rc_used[b], $sformatf("repair_case17_drain, QREQn %0d cycles from the alarm", d - 40));
+    remap_expect(b, 0, 1, u_model.row_of(w), "repair_case17_drain");
     rc_read_all(w);
-    rc_regs(32'h1 << b);
+    rc_regs();
     if (d % 8 == 7) check_log();
   end
   check_log();
@@ -922,9 +849,9 @@ task automatic t_case18_retained();
     write_word(2 % PORTS, 1, we, rand_data());
     quiesce();
     retain_bank(a);
-    rc_cmd(wa);
-    rc_cmd(wc);
-    rc_cmd(we);
+    repair_cmd_word(wa);
+    repair_cmd_word(wc);
+    repair_cmd_word(we);
     rc_used[a]++;
     rc_used[c]++;
     rc_used[e]++;
@@ -940,9 +867,9 @@ task automatic t_case18_retained();
       `SK_ERR(("repair_case18_retained round %0d: running banks' repairs not installed after %0d cycles (%0d %0d)",
                round, cycle - t0, vc, ve));
     repeat (100) @(posedge clk);
-    rc_remap_empty(a, rc_used[a] - 1, "repair_case18_retained, retained bank");
-    rc_spares_expect(a, "repair_case18_retained, reserved for the retained bank");
-    apb_rd(RC_REPAIR_STATUS, v);
+    remap_expect(a, rc_used[a] - 1, 0, 0, "repair_case18_retained, retained bank");
+    spares_expect(a, rc_used[a], "repair_case18_retained, reserved for the retained bank");
+    apb_rd(REG_REPAIR_STATUS, v);
     n_checks++;
     if (v[0] !== 1'b1 || v[7:4] != 1 || v[8] !== 1'b0)
       `SK_ERR(("repair_case18_retained round %0d: REPAIR_STATUS 0x%0h, expected busy with one pending and none in flight",
@@ -951,16 +878,16 @@ task automatic t_case18_retained();
     if (q_active[a] !== 1'b1)
       `SK_ERR(("repair_case18_retained: QACTIVE of bank %0d low with its repair pending", a));
     reg_expect(REG_RETAINED, 32'h1 << a, 32'h1 << a, "repair_case18_retained, bank still retained");
-    rc_regs((32'h1 << a) | (32'h1 << c) | (32'h1 << e));
+    rc_regs();
     exit_bank(a, round == 1);
-    rc_wait_idle("repair_case18_retained, after the exit");
-    rc_remap_expect(a, rc_used[a] - 1, wa, "repair_case18_retained, after the exit");
-    rc_spares_expect(a, "repair_case18_retained, after the exit");
+    rc_wait_idle();
+    remap_expect(a, rc_used[a] - 1, 1, u_model.row_of(wa), "repair_case18_retained, after the exit");
+    spares_expect(a, rc_used[a], "repair_case18_retained, after the exit");
     rc_read_all(wa0);
     rc_read_all(wa1);
     rc_read_all(wc);
     rc_read_all(we);
-    rc_regs((32'h1 << a) | (32'h1 << c) | (32'h1 << e));
+    rc_regs();
     check_log();
   end
   summary = "repairs of a retained bank wait without holding back those of running banks and complete after the exit, by a scrub pass and by a zero fill with a spare installed";
@@ -977,7 +904,7 @@ task automatic t_case19_addr_fault();
   int n;
   rc_start();
   n = 0;
-  for (int k = 0; k < 4 * ROW_W && k < RC_SPARES * BANKS; k++) begin
+  for (int k = 0; k < 4 * ROW_W && k < SPARE_ROWS * BANKS; k++) begin
     int               b;
     int               p;
     int               row;
@@ -999,10 +926,10 @@ task automatic t_case19_addr_fault();
     write_word(p, 1, w, rand_data());
     write_word(p, 1, v, rand_data());
     quiesce();
-    rc_cmd(w);
-    rc_wait_idle("repair_case19_addr_fault");
+    repair_cmd_word(w);
+    rc_wait_idle();
     rc_used[b]++;
-    rc_remap_expect(b, rc_used[b] - 1, w, "repair_case19_addr_fault");
+    remap_expect(b, rc_used[b] - 1, 1, u_model.row_of(w), "repair_case19_addr_fault");
     // the faulted access is to the repaired word, or in the mirror case to the other one
     at = mirror ? v : w;
     rc_inj_unlock();
@@ -1030,6 +957,154 @@ task automatic t_case19_addr_fault();
   summary = $sformatf(
       "%0d address faults over %0d row bits on reads and full writes of repaired words and of the words whose flipped row is repaired",
       n, ROW_W);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Design-review repair case 20. A stuck data bit keeps a word's error through every rewrite of its
+// macro row. The error is seen once, so the word is in the repeat list with its flag clear. The
+// patrol then runs over the word while a command repairs it, the command going out when the
+// patrol is a swept distance short of the word. In either order HARD_COUNT stays: a write-back's
+// write sets the flag, and the copy read that finds the error again takes no part in the
+// detection. For coverage the bank's correctable count tells the orders apart: three events when
+// the write-back ran first (patrol read, write-back read, copy read), one when the repair ran
+// before the patrol read, two in between.
+task automatic t_case20_patrol_race();
+  int n_order[4];
+  int n;
+  n_order = '{default: 0};
+  n = (2 * BANKS < SPARE_ROWS * BANKS) ? 2 * BANKS : SPARE_ROWS * BANKS;
+  rc_start();
+  for (int k = 0; k < n; k++) begin
+    int                b;
+    int                lead;
+    longint            w;
+    longint            t0;
+    logic [DATA_W-1:0] d;
+    logic [31:0]       h0;
+    logic [31:0]       h1;
+    logic [31:0]       c0;
+    logic [31:0]       c1;
+    logic [31:0]       v;
+    b = k % BANKS;
+    lead = (5 * k) % 16;
+    w = rc_word_near(64 + 16 * (k / BANKS), b);
+    d = rand_data();
+    write_word(0, 1, w, d);
+    quiesce();
+    stick_data_bit(w, (53 * k + 7) % DATA_W);
+    read_one(1 % PORTS, w);
+    apb_rd(REG_HARD_FAULTS, h0);
+    apb_rd(REG_CE_COUNT0 + 12'(4 * b), c0);
+    scrub_start(4, 0);
+    t0 = cycle;
+    do apb_rd(REG_PATROL_POS, v); while (longint'(v[WORD_W-1:0]) + lead < w && cycle - t0 < 4000);
+    repair_cmd_word(w);
+    t0 = cycle;
+    do apb_rd(REG_PATROL_POS, v); while (longint'(v[WORD_W-1:0]) < w + 8 && cycle - t0 < 4000);
+    apb_rd(REG_PATROL_POS, v);
+    scrub_stop();
+    quiesce();
+    u_model.patrol_settle(1, 0, longint'(v[WORD_W-1:0]));
+    rc_wait_idle();
+    rc_used[b]++;
+    spares_expect(b, rc_used[b], $sformatf("repair_case20_patrol_race, lead %0d words", lead));
+    remap_expect(b, rc_used[b] - 1, 1, u_model.row_of(w), "repair_case20_patrol_race");
+    apb_rd(REG_HARD_FAULTS, h1);
+    apb_rd(REG_CE_COUNT0 + 12'(4 * b), c1);
+    n_checks++;
+    if (h1 != h0)
+      `SK_ERR(("repair_case20_patrol_race, lead %0d words: HARD_COUNT %0d before the race and %0d after it",
+               lead, h0, h1));
+    if (c1 - c0 >= 1 && c1 - c0 <= 3) n_order[c1-c0]++;
+    rc_read_all(w);
+    rc_regs();
+    if (k % 8 == 7) check_log();
+  end
+  unstick_all();
+  check_log();
+  n_checks++;
+  if (n_order[3] == 0 || n_order[1] == 0)
+    `SK_ERR(("repair_case20_patrol_race: write-back first %0d times, repair first %0d times; both orders are expected",
+             n_order[3], n_order[1]));
+  summary = $sformatf(
+      "%0d repairs racing a patrol write-back of a stuck word: write-back first %0d, repair first %0d, between %0d; HARD_COUNT unchanged",
+      n, n_order[3], n_order[1], n_order[2]);
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// Design-review repair case 21. A remap entry of a bank with two installed entries is upset in one
+// of six ways: an empty entry turns valid (for row 0), an installed entry loses its valid bit, an
+// installed entry's row changes, an empty entry's row changes, and a row bit makes the two
+// installed entries name one row, once in each direction. STATUS.REMAP_PARITY and alarm_cfg
+// rise, and every row the entries named before or after the upset is read from every port,
+// written and read again: each read returns the row's data or an error response, as the model
+// predicts. The upset stays until reset, so each way starts from a reset.
+task automatic t_case21_remap_flip();
+  string ways[6];
+  ways = '{"empty entry made valid", "installed entry made empty", "installed entry's row changed",
+           "empty entry's row changed", "second entry moved onto the first's row",
+           "first entry moved onto the second's row"};
+  for (int c = 0; c < 6; c++) begin
+    int          b;
+    int          r0;
+    int          r1;
+    int          dbit;
+    int          kbit;
+    longint      ws[$];
+    logic [31:0] v;
+    rc_start();
+    apb_wr(REG_IRQ_ENABLE, 32'h80);
+    b = (3 + 5 * c) % BANKS;
+    dbit = (c + 3) % ROW_W;
+    kbit = (c + 5) % ROW_W;
+    r0 = 40 + c;
+    r1 = r0 ^ (1 << dbit);
+    ws = '{u_model.word_at(b, r0), u_model.word_at(b, r1), u_model.word_at(b, 0),
+           u_model.word_at(b, r0 ^ (1 << kbit)), u_model.word_at(b, 1 << kbit)};
+    foreach (ws[i]) write_word(i % PORTS, 1, ws[i], rand_data());
+    quiesce();
+    repair_cmd_word(ws[0]);
+    repair_cmd_word(ws[1]);
+    rc_wait_idle();
+    remap_expect(b, 0, 1, r0, "repair_case21_remap_flip, before the upset");
+    remap_expect(b, 1, 1, r1, "repair_case21_remap_flip, before the upset");
+    write_word(0, 2, ws[0], rand_data());
+    write_word(1 % PORTS, 2, ws[1], rand_data());
+    quiesce();
+    case (c)
+      0: remap_flip(b, 2, REMAP_VALID);
+      1: remap_flip(b, 0, REMAP_VALID);
+      2: remap_flip(b, 0, kbit);
+      3: remap_flip(b, 3, kbit);
+      4: remap_flip(b, 1, dbit);
+      default: remap_flip(b, 0, dbit);
+    endcase
+    repeat (4) @(posedge clk);
+    n_checks++;
+    if (alarm_cfg !== 1'b1)
+      `SK_ERR(("repair_case21_remap_flip, %s: alarm_cfg low 4 cycles after the upset", ways[c]));
+    apb_rd(REG_STATUS, v);
+    n_checks++;
+    if (v[RC_STATUS_PARITY] !== 1'b1)
+      `SK_ERR(("repair_case21_remap_flip, %s: STATUS 0x%0h without REMAP_PARITY", ways[c], v));
+    for (int s = 0; s < SPARE_ROWS; s++) apb_rd(remap_reg(b, s), v);
+    foreach (ws[i]) rc_read_all(ws[i]);
+    check_log();
+    foreach (ws[i]) write_word(i % PORTS, 3, ws[i], rand_data());
+    quiesce();
+    foreach (ws[i]) rc_read_all(ws[i]);
+    // the mismatch stays, so a clear of the status bit does not hold
+    apb_wr(REG_STATUS, 32'h1 << RC_STATUS_PARITY);
+    repeat (4) @(posedge clk);
+    apb_rd(REG_STATUS, v);
+    n_checks++;
+    if (v[RC_STATUS_PARITY] !== 1'b1 || alarm_cfg !== 1'b1)
+      `SK_ERR(("repair_case21_remap_flip, %s: STATUS 0x%0h alarm_cfg %b after a clear with the entry still upset",
+               ways[c], v, alarm_cfg));
+    rc_regs();
+    check_log();
+  end
+  summary = "six upsets of remap entries: REMAP_PARITY and alarm_cfg set, every affected row read, written and read again with its data or an error response";
 endtask
 
 endclass
