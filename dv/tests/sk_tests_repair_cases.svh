@@ -214,8 +214,9 @@ endfunction
 // word, and all of them together. The command follows the traffic by a swept number of cycles,
 // or, with the patrol, by a swept distance of the patrol from the word. Each port reads the word
 // again after its own B, so the model checks read-after-B across the repair, and each port keeps
-// one ID, so it checks the order within an ID. Automatic repair stays on. A word with an error
-// can make a hard fault of its own, which the model resolves, but the word gets one spare.
+// one ID, so it checks the order within an ID. Automatic repair is on but while the patrol runs,
+// whose hard faults come in cycles the model cannot place. A word with an error can make a hard
+// fault of its own, which the model resolves, but the word gets one spare.
 // While the unit is unlocked for the stored fault, a second word of another bank makes a hard
 // fault and no request.
 task automatic t_race_ports();
@@ -260,6 +261,7 @@ task automatic t_race_ports();
     if (patrol) begin
       logic [31:0] v;
       longint t0;
+      repair_auto(1'b0);
       scrub_start(2, 0);
       t0 = cycle;
       do apb_rd(REG_PATROL_POS, v); while (longint'(v[WORD_W-1:0]) + gap + 4 < w && cycle - t0 < 4000);
@@ -309,6 +311,7 @@ task automatic t_race_ports();
       scrub_stop();
       quiesce();
       u_model.patrol_settle(1, 0, longint'(v[WORD_W-1:0]));
+      repair_auto(1'b1);
     end
     if (stored) begin
       rc_inj_wait_taken("repair_race_ports");
