@@ -22,6 +22,25 @@ localparam int RC_KIND_ADDR = 2;
 localparam int RC_STATUS_REFUSED = 6;
 localparam int RC_STATUS_PARITY = 7;
 
+// The bank checker holds the rows of valid remap entries distinct, which an upset that the test
+// deposits breaks on purpose, so that one assertion is turned off in the bank until its reset.
+int   rc_chk_bank;
+bit   rc_chk_on;
+event rc_chk_go;
+
+`ifdef SK_HAVE_REPAIR
+`ifndef SK_NETLIST
+for (genvar b = 0; b < BANKS; b++) begin : g_rc_chk
+  always @(rc_chk_go) begin
+    if (rc_chk_bank == b) begin
+      if (rc_chk_on) $asserton(0, u_dut.g_bank[b].u_bank.u_bank_chk.a_map_unique);
+      else $assertoff(0, u_dut.g_bank[b].u_bank.u_bank_chk.a_map_unique);
+    end
+  end
+end
+`endif
+`endif
+
 class sk_tests_repair_cases extends sk_tb_steps;
 
 // spares each bank is known to hold, reserved or installed, since the last reset
@@ -80,6 +99,13 @@ task automatic rc_regs();
   repair_regs();
   apb_rd(REG_HARD_FAULTS, v);
   apb_rd(RC_HARD_INFO, v);
+endtask
+
+task automatic rc_map_unique_check(input int b, input bit on);
+  rc_chk_bank = b;
+  rc_chk_on   = on;
+  ->rc_chk_go;
+  #0;
 endtask
 
 task automatic rc_spares(input int b, output int n);
@@ -209,24 +235,25 @@ function automatic logic [STRB_W-1:0] rc_strobes(input int k);
 endfunction
 
 // ---------------------------------------------------------------------------------------------
-// A repair command of one word meets, in turn, reads of every port, full writes of every port,
-// partial writes of every port, a patrol visit that writes the word back, a stored fault on the
-// word, and all of them together. The command follows the traffic by a swept number of cycles,
-// or, with the patrol, by a swept distance of the patrol from the word. Each port reads the word
-// again after its own B, so the model checks read-after-B across the repair, and each port keeps
-// one ID, so it checks the order within an ID. Automatic repair is on but while the patrol runs,
-// whose hard faults come in cycles the model cannot place. A word with an error can make a hard
-// fault of its own, which the model resolves, but the word gets one spare.
-// While the unit is unlocked for the stored fault, a second word of another bank makes a hard
-// fault and no request.
+// A repair command of one word meets, in turn, a stored fault on the word, reads of every port,
+// full writes of every port, partial writes of every port, a patrol visit that writes the word
+// back, and all of them together, eight rounds of each. The command follows the traffic by a
+// swept number of cycles, or, with the patrol, goes out with it at a swept distance of the patrol
+// from the word. Each port reads the word again after its own B, so the model checks
+// read-after-B across the repair, and each port keeps one ID, so it checks the order within an
+// ID. In the stored-fault rounds, which come first while the model still places every hard
+// fault, automatic repair is on and a second word of another bank makes a hard fault while the
+// unit is unlocked, with no request. Later rounds keep automatic repair off, since their words
+// with errors and racing writes leave hard faults that the model cannot place.
 task automatic t_race_ports();
   int nround;
   int n_kind[6];
+  int order[6];
   n_kind = '{default: 0};
+  order = '{4, 0, 1, 2, 3, 5};
   if (!$value$plusargs("ROUNDS=%d", nround)) nround = 48;
   if (nround > SPARE_ROWS * BANKS) nround = SPARE_ROWS * BANKS;
   rc_start();
-  repair_auto(1'b1);
   for (int r = 0; r < nround; r++) begin
     int     kind;
     int     gap;
@@ -236,17 +263,18 @@ task automatic t_race_ports();
     bit     stored;
     longint w;
     longint w2;
-    kind = r % 6;
-    gap = 3 * ((r / 6) % 8);
+    kind = order[(r / 8) % 6];
+    gap = 3 * (r % 8);
     b = r % BANKS;
     patrol = (kind == 3 || kind == 5);
     stored = (kind == 4 || kind == 5);
+    repair_auto(kind == 4);
     // the patrol starts at word 0 when enabled, so its word lies a fixed way in
-    if (patrol) w = rc_word_near(64 + 16 * (r / 6), b);
+    if (patrol) w = rc_word_near(64 + 16 * (r % 8), b);
     else w = u_model.word_at(b, (7 * r + 3) % ROWS);
     write_word(0, 1, w, rand_data());
     quiesce();
-    if (patrol || r % 2 == 1) flip_word_bit(w, (29 * r + 5) % DATA_W);
+    if (kind % 2 == 1) flip_word_bit(w, (29 * r + 5) % DATA_W);
     b2 = (b + 1) % BANKS;
     w2 = u_model.word_at(b2, (7 * r + 5) % ROWS);
     if (stored) begin
@@ -261,7 +289,6 @@ task automatic t_race_ports();
     if (patrol) begin
       logic [31:0] v;
       longint t0;
-      repair_auto(1'b0);
       scrub_start(2, 0);
       t0 = cycle;
       do apb_rd(REG_PATROL_POS, v); while (longint'(v[WORD_W-1:0]) + gap + 4 < w && cycle - t0 < 4000);
@@ -311,7 +338,6 @@ task automatic t_race_ports();
       scrub_stop();
       quiesce();
       u_model.patrol_settle(1, 0, longint'(v[WORD_W-1:0]));
-      repair_auto(1'b1);
     end
     if (stored) begin
       rc_inj_wait_taken("repair_race_ports");
@@ -325,7 +351,7 @@ task automatic t_race_ports();
     rc_read_all(w);
     rc_regs();
     n_kind[kind]++;
-    if (r % 6 == 5) check_log();
+    if (r % 8 == 7) check_log();
   end
   check_log();
   summary = $sformatf(
@@ -966,7 +992,8 @@ endtask
 // Design-review repair case 20. A stuck data bit keeps a word's error through every rewrite of its
 // macro row. The error is seen once, so the word is in the repeat list with its flag clear. The
 // patrol then runs over the word while a command repairs it, the command going out when the
-// patrol is a swept distance short of the word. In either order HARD_COUNT stays: a write-back's
+// patrol's position is at a swept distance from the word, from 15 words short of it to 12 past
+// it, where the write-back has long been done. In either order HARD_COUNT stays: a write-back's
 // write sets the flag, and the copy read that finds the error again takes no part in the
 // detection. For coverage the bank's correctable count tells the orders apart: three events when
 // the write-back ran first (patrol read, write-back read, copy read), one when the repair ran
@@ -989,7 +1016,7 @@ task automatic t_case20_patrol_race();
     logic [31:0]       c1;
     logic [31:0]       v;
     b = k % BANKS;
-    lead = (5 * k) % 16;
+    lead = 15 - (5 * k) % 28;
     w = rc_word_near(64 + 16 * (k / BANKS), b);
     d = rand_data();
     write_word(0, 1, w, d);
@@ -1000,7 +1027,7 @@ task automatic t_case20_patrol_race();
     apb_rd(REG_CE_COUNT0 + 12'(4 * b), c0);
     scrub_start(4, 0);
     t0 = cycle;
-    do apb_rd(REG_PATROL_POS, v); while (longint'(v[WORD_W-1:0]) + lead < w && cycle - t0 < 4000);
+    do apb_rd(REG_PATROL_POS, v); while (longint'(v[WORD_W-1:0]) + lead < w && cycle - t0 < 8000);
     repair_cmd_word(w);
     t0 = cycle;
     do apb_rd(REG_PATROL_POS, v); while (longint'(v[WORD_W-1:0]) < w + 8 && cycle - t0 < 4000);
@@ -1010,13 +1037,13 @@ task automatic t_case20_patrol_race();
     u_model.patrol_settle(1, 0, longint'(v[WORD_W-1:0]));
     rc_wait_idle();
     rc_used[b]++;
-    spares_expect(b, rc_used[b], $sformatf("repair_case20_patrol_race, lead %0d words", lead));
+    spares_expect(b, rc_used[b], $sformatf("repair_case20_patrol_race, %0d words ahead", lead));
     remap_expect(b, rc_used[b] - 1, 1, u_model.row_of(w), "repair_case20_patrol_race");
     apb_rd(REG_HARD_FAULTS, h1);
     apb_rd(REG_CE_COUNT0 + 12'(4 * b), c1);
     n_checks++;
     if (h1 != h0)
-      `SK_ERR(("repair_case20_patrol_race, lead %0d words: HARD_COUNT %0d before the race and %0d after it",
+      `SK_ERR(("repair_case20_patrol_race, %0d words ahead: HARD_COUNT %0d before the race and %0d after it",
                lead, h0, h1));
     if (c1 - c0 >= 1 && c1 - c0 <= 3) n_order[c1-c0]++;
     rc_read_all(w);
@@ -1074,6 +1101,7 @@ task automatic t_case21_remap_flip();
     write_word(0, 2, ws[0], rand_data());
     write_word(1 % PORTS, 2, ws[1], rand_data());
     quiesce();
+    if (c >= 4) rc_map_unique_check(b, 1'b0);
     case (c)
       0: remap_flip(b, 2, REMAP_VALID);
       1: remap_flip(b, 0, REMAP_VALID);
@@ -1106,6 +1134,10 @@ task automatic t_case21_remap_flip();
                ways[c], v, alarm_cfg));
     rc_regs();
     check_log();
+    if (c >= 4) begin
+      rc_start();
+      rc_map_unique_check(b, 1'b1);
+    end
   end
   summary = "six upsets of remap entries: REMAP_PARITY and alarm_cfg set, every affected row read, written and read again with its data or an error response";
 endtask
