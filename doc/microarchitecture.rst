@@ -431,8 +431,8 @@ drain cycle, so no accepted burst escapes the deny test. The hold drops with the
 request is withdrawn.
 
 ``pwr_waiting`` of bank b is the OR, at the top, of bit b of every stream's ``win_pend``, of
-``haz_bank_busy``, of every stream's queued-bank vector (``rd_queued``, ``wr_queued``) and of
-``inj_valid`` decoded by ``inj_bank``. The
+``haz_bank_busy``, of every stream's queued-bank vector (``rd_queued``, ``wr_queued``), of
+``inj_valid`` decoded by ``inj_bank`` and of bit b of ``sk_repair``'s ``rp_bank_pend``. The
 queued-bank vector of a stream comes from ``sk_axi_banks``, which keeps one slot for each burst
 accepted and not yet sequenced, ``AQ_DEPTH + 1`` slots in acceptance order (the queue and the
 sequencer together hold at most that many). A slot is taken at the handshake and freed in the
@@ -489,7 +489,7 @@ bank, so every bank fills in parallel, and ends each pass with ``pwr_fill_done``
      - in
      - 1
      - work waits for the bank: a window or RMW entry, a word in a write encoder stage, a queued
-       burst or a stored fault offered to the RMW intake
+       burst, a stored fault offered to the RMW intake, or a pending or in-flight repair
    * - ``pwr_haz_busy``
      - in
      - 1
@@ -1159,20 +1159,43 @@ The error log presents its hard faults in the cycle it counts them (D + 3 for an
 D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`` or ``TAG_FLIP``.
 ``sk_repair`` registers them with the command and the configuration in stage R1 (D + 4) and
 applies the automatic enable and the injection lock there. Stage R1 also compares every request
-with the record of its bank (the rows of that bank's reserved and installed spares), with the
-pending set, with the repair in flight and with the earlier requests of the cycle, and registers
-the compares. Stage R2 (D + 5) resolves the requests in source order, counting the spares and the
-pending slots that earlier requests of the cycle take, reserves the spares, writes the pending set,
-records the results and sends the list marks, so a request is pending from D + 6. The record holds
-per bank and spare a used bit, an installed bit and the row. The pending set holds
-``REPAIR_PEND_N`` entries (bank, spare, row and trigger) with an age matrix. A registered pick
-offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW intake
-source ``in_rep``. The offer can change from one cycle to the next, so a stopped bank never holds
-back the others. The word address sent with it is rebuilt from the fold address by the inverse
-hash: the row is the word's upper field, and the low field is the bank XOR the other fields.
-``rp_bank_pend`` is registered from the pending set and the repair in flight and is ORed into the
-bank's waiting vector for QACTIVE and the deny test. A registered copy of every remap entry feeds
-the registers, so the 64-entry read mux starts from flops.
+with the record of its bank (the rows of that bank's installed spares), with the pending set, with
+the repair in flight, with the offer, with the requests then in stage R2 and with the earlier
+requests of the cycle, and registers the compares. Stage R2 (D + 5) first brings the compares up
+to date: a repair that retired in the R1 cycle or retires in the R2 cycle is installed, an offer
+taken in the R1 cycle is in flight, and a request accepted in the R1 cycle is pending. It then
+resolves the requests in source order, reserves the spares, writes the pending set, and registers
+the results and the list marks, which the registers and the error log see from D + 6. A request is
+pending from D + 6.
+
+The resolution has no chain from one request to the next. A request is a candidate when it is
+neither installed, pending, in flight nor the repeat of an earlier address of the cycle. The first
+free spares of a bank go to its first candidates, and the first free pending slots to the first
+candidates that got a spare, so each request needs only the number of earlier candidates of its
+bank and the number of earlier candidates that got a spare. The free counts come from the state:
+the bank's free spares from its used bits, the free slots from a registered count of pending
+entries. The refusal code counts only the spares that accepts took, so a request whose bank lost
+its last spare to an earlier accept of the cycle is refused with code 7, and one that finds a spare
+left by an earlier candidate that found the set full is dropped or refused with code 8. A later
+request of an address of the cycle merges with its first one when that one was accepted, and
+otherwise gets the same outcome. A retirement in the R2 cycle only turns a hit on the repair in
+flight from queued into installed, so it stays off the accept path.
+
+The record holds per bank and spare a used bit, an installed bit and the row, which is written
+when the spare is installed. The row of a reserved spare is held in its pending entry or in the
+repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
+with an age matrix. Accepts of one cycle fill the free slots in slot order, so a lower slot written
+in that cycle holds an earlier request. A registered pick offers the oldest pending entry whose
+bank runs, while no repair is in flight, as the RMW intake source ``in_rep``. The offer can change
+from one cycle to the next, so a stopped bank never holds back the others, and ``rp_valid`` is
+low while the offered bank does not run. The word address sent with it is rebuilt from the fold
+address by the inverse hash (``sk_word_of_fold`` in ``sk_hash.vh``): the row is the word's upper
+field, and the low field is the bank XOR the other fields. ``rp_bank_pend`` is registered from the
+next pending set and repair in flight, so it is high from the cycle a request is pending through
+the cycle its repair retires, and is ORed into the bank's waiting vector for QACTIVE and the deny
+test. Dropped requests are added to ``REPAIR_DROPPED`` in the cycle after their check, and a clear
+in that cycle keeps them, as the error log's counters keep the events they meet. A registered copy
+of every remap entry feeds the registers, so the 64-entry read mux starts from flops.
 
 .. list-table:: ``sk_repair`` ports
    :header-rows: 1
@@ -1241,12 +1264,17 @@ the registers, so the 64-entry read mux starts from flops.
 RMW repair entry
 ~~~~~~~~~~~~~~~~
 
-The repair is the intake's fourth source kind (``KIND_REP``), after the ports, the scrubber and
-the injection unit, in the same round-robin order, so it waits at most one turn of each other
-source. It takes no entry data, and the spare number is kept in the entry. Its read and write
-carry ``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word
-is re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the
-raw data. The engine reports the retirement in the cycle after the write is accepted with
+The repair is the intake's fourth source kind (``KIND_REP``), after the ports, the scrubber and the
+injection unit, in the same round-robin order. The round-robin alone does not bound its wait,
+because the pointer also moves on allocations made while the repair's word is locked, and a port
+that relocks the word at every release could then take it every time. A repair that could be
+allocated and was passed over is therefore taken, ahead of the round-robin order, in the next cycle
+in which it can be allocated (``rep_first_q``). Under any partial-write load it waits for at most
+two releases, each of its word or of a table slot, and for the waiters of a bar on its word. It
+takes no entry data, and the spare number is kept in the entry. Its read and write carry
+``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word is
+re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the raw
+data. The engine reports the retirement in the cycle after the write is accepted with
 ``rep_done_valid`` and the outcome, in the same way as a partial word's completion.
 
 .. list-table:: ``sk_rmw`` ports added for repair
@@ -1305,14 +1333,17 @@ Wrappers
 ``sk_sram_1p`` (one port, full-width write, synchronous read, the macro tiling for synthesis and
 the behavioural model in simulation), ``sk_rf_1r1w`` (one write and one synchronous read port),
 ``sk_sync3`` (three flops), ``sk_reset_sync`` (asynchronous assert, synchronous release) and
-``sk_clock_gate`` (latch-based enable) keep technology out of the logic. ``sk_rf_1r1w`` returns
+``sk_clock_gate`` (latch-based enable) keep technology out of the logic. ``sk_sram_1p`` builds an
+array of at most 4,096 bits from flops, with the macros' read timing (read data the cycle after the
+read, held until the next read). ``sk_rf_1r1w`` returns
 read data the cycle after ``rf_rd_en``, and a read of the address written in the same cycle is
 undefined. At depths other than 64 it is built from flops.
 
 The behavioural models of the ASAP7 macros live under ``dv/models``. The bank backdoor is the module
 ``sk_sram_backdoor``, bound into every ``sk_sram_1p`` as ``u_backdoor``, with the tasks
 ``flip_bit(row, col)``, ``peek(row, word)`` and ``poke(row, word)`` in physical columns, reached as
-``tb.u_dut.g_bank[b].u_bank.u_sram.u_backdoor``. The reorder buffer's macros have the tasks
+``tb.u_dut.g_bank[b].u_bank.u_sram.u_backdoor``. An array built from flops, such as a bank's spare
+words, has no backdoor, and its tasks stop with an error. The reorder buffer's macros have the tasks
 ``flip(addr, mask)``, ``peek`` and ``poke``, reached as
 ``tb.u_dut.g_port[p].u_rob.u_rf.g_macro.g_tile[k].u_macro``. A slot's entry sits at the address
 equal to the slot number, with data bit i in tile i / 64 at bit i mod 64 and the eight parity bits
