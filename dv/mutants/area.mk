@@ -48,3 +48,15 @@ mut-equiv-sram-pad:
 	  -e 's|@GATE@|$(abspath $(RTL))/sk_sram_1p.v|' dv/mutants/sram_pad.eqy >$(MUT_EQUIV_OUT)/sram_pad.eqy
 	@LOG_DIR=$(abspath $(MUT_EQUIV_OUT)) dv/run_test.sh mut-equiv-sram-pad -- \
 	  eqy -f -d $(MUT_EQUIV_OUT)/sram_pad $(MUT_EQUIV_OUT)/sram_pad.eqy
+
+# spare-row repair: the repair unit against its tests and proof, the bank's spares against the
+# repair tests that read through them
+MUT_REPAIR_RUNS := repair_stuck_auto repair_cmd_kinds repair_spares_exhaust repair_regs \
+  repair_random repair_case14_two_faults repair_case15_lanes
+MUT_BANK_SPARE_RUNS := repair_stuck_auto repair_cmd_kinds repair_reset repair_retained \
+  repair_case19_addr_fault repair_case21_remap_flip
+.PHONY: mut-repair mut-bank-spare mut-formal-bank mut-formal-repair
+mut-repair: formal-repair $(addprefix test-top-sim-,$(MUT_REPAIR_RUNS))
+mut-bank-spare: formal-bank $(addprefix test-top-sim-,$(MUT_BANK_SPARE_RUNS))
+mut-formal-bank: formal-bank
+mut-formal-repair: formal-repair
