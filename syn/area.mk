@@ -7,7 +7,7 @@ synth:
 
 # the reduced build keeps its units apart, so that the netlist that is laid out can be proved unit
 # by unit against the rtl
-SYNTH_UNITS   := sk_axi_port sk_rob sk_xbar sk_bank sk_pwr sk_scrub sk_bch_dec sk_inject sk_rmw \
+SYNTH_UNITS   := sk_axi_port sk_rob sk_xbar sk_bank sk_pwr sk_scrub sk_bch_dec sk_inject sk_rmw sk_repair \
                  sk_errlog sk_regs
 SYNTH_THREADS ?= 3
 
