@@ -45,9 +45,9 @@ class sk_tests_repair_cases extends sk_tb_steps;
 
 // spares each bank is known to hold, reserved or installed, since the last reset
 int rc_used     [32];
-// results seen while polling: command results by code, and repairs by trigger
-int rc_cmd_code [16];
-int rc_trig_seen[2];
+// results seen while polling since the last clear: command results by code, repairs by trigger
+bit rc_cmd_code [16];
+bit rc_trig_seen[2];
 
 task automatic t_dispatch_repair_cases(input string name, inout bit found);
   found = 1;
@@ -71,6 +71,10 @@ endtask
 task automatic rc_start();
   start_all();
   foreach (rc_used[b]) rc_used[b] = 0;
+  rc_clear_seen();
+endtask
+
+task automatic rc_clear_seen();
   foreach (rc_cmd_code[c]) rc_cmd_code[c] = 0;
   rc_trig_seen = '{0, 0};
 endtask
@@ -80,8 +84,8 @@ task automatic rc_note_result();
   logic [31:0] v;
   apb_rd(REG_REPAIR_RESULT, v);
   if (v[31] === 1'b1) begin
-    if (v[4] === 1'b1) rc_cmd_code[v[3:0]]++;
-    if (v[3:0] >= RP_COPIED && v[3:0] <= RP_POISONED) rc_trig_seen[v[4]]++;
+    if (v[4] === 1'b1) rc_cmd_code[v[3:0]] = 1'b1;
+    if (v[3:0] >= RP_COPIED && v[3:0] <= RP_POISONED) rc_trig_seen[v[4]] = 1'b1;
   end
 endtask
 
@@ -368,6 +372,10 @@ endtask
 task automatic t_case14_two_faults();
   int b;
   int n_off;
+  int n_auto;
+  int n_by_cmd;
+  int n_queued;
+  int n_installed;
   b = 5 % BANKS;
   for (int g = 0; g < 8; g++) begin
     longint w1;
@@ -418,6 +426,10 @@ task automatic t_case14_two_faults();
   // a command and an automatic request for one word
   rc_start();
   repair_auto(1'b1);
+  n_auto = 0;
+  n_by_cmd = 0;
+  n_queued = 0;
+  n_installed = 0;
   n_off = 3 * BANKS < 48 ? 3 * BANKS : 48;
   for (int k = 0; k < n_off; k++) begin
     int     bk;
@@ -426,6 +438,7 @@ task automatic t_case14_two_faults();
     bk = k % BANKS;
     w = u_model.word_at(bk, 60 + k);
     rc_prime(w, (17 * k + 1) % DATA_W, k % PORTS);
+    rc_clear_seen();
     t0 = cycle;
     read_word(k % PORTS, 2, w);
     while (cycle < t0 + k) @(posedge clk);
@@ -437,18 +450,22 @@ task automatic t_case14_two_faults();
     spares_expect(bk, rc_used[bk], $sformatf("repair_case14_two_faults, command %0d cycles after the read", k));
     remap_expect(bk, rc_used[bk] - 1, 1, u_model.row_of(w), "repair_case14_two_faults, one repair");
     if (rc_used[bk] < SPARE_ROWS) remap_expect(bk, rc_used[bk], 0, 0, "repair_case14_two_faults, one repair");
+    n_auto += rc_trig_seen[RP_AUTO];
+    n_by_cmd += rc_trig_seen[RP_CMD];
+    n_queued += rc_cmd_code[RP_QUEUED];
+    n_installed += rc_cmd_code[RP_INSTALLED];
     rc_read_all(w);
     rc_regs();
     if (k % 8 == 7) check_log();
   end
   check_log();
   n_checks++;
-  if (rc_trig_seen[RP_AUTO] == 0 || rc_trig_seen[RP_CMD] == 0 || rc_cmd_code[RP_QUEUED] + rc_cmd_code[RP_INSTALLED] == 0)
-    `SK_ERR(("repair_case14_two_faults: the command sweep saw repairs by request %0d and by command %0d, and %0d refused commands; each order is expected",
-             rc_trig_seen[RP_AUTO], rc_trig_seen[RP_CMD], rc_cmd_code[RP_QUEUED] + rc_cmd_code[RP_INSTALLED]));
+  if (n_auto == 0 || n_by_cmd == 0 || n_queued + n_installed == 0)
+    `SK_ERR(("repair_case14_two_faults: the command sweep saw a repair by request in %0d rounds and by command in %0d, and the command refused in %0d; each order is expected",
+             n_auto, n_by_cmd, n_queued + n_installed));
   summary = $sformatf(
-      "two hard faults for one spare 0 to 7 cycles apart; a command %0d to %0d cycles after the read of a hard fault: repaired by request %0d, by command %0d, commands refused as queued %0d and as installed %0d",
-      0, n_off - 1, rc_trig_seen[RP_AUTO], rc_trig_seen[RP_CMD], rc_cmd_code[RP_QUEUED], rc_cmd_code[RP_INSTALLED]);
+      "two hard faults for one spare 0 to 7 cycles apart; a command 0 to %0d cycles after the read of a hard fault, %0d rounds: the repair's result seen by request in %0d and by command in %0d, the command refused as pending in %0d and as installed in %0d",
+      n_off - 1, n_off, n_auto, n_by_cmd, n_queued, n_installed);
 endtask
 
 // ---------------------------------------------------------------------------------------------
