@@ -225,7 +225,8 @@ Spare-row repair
 The plan of spare-row repair was reviewed in the same way by one reviewer who had no part in it
 and had the requirements and the whole plan. Its findings were numbered on from the first thirteen
 cases of the plan, so they are cited as repair cases 14 to 22, apart from cases 14 to 22 above. The
-top tests named below run the default build with 256 rows.
+top tests named below run the default build with 256 rows. Cases 23 to 30 come from a later review of the
+specification of the feature by one reviewer with the requirements and the specification only.
 
 .. list-table:: Findings on spare-row repair
    :header-rows: 1
@@ -321,3 +322,71 @@ top tests named below run the default build with 256 rows.
      - The compares take a second copy of the row register, and the registers read a registered
        copy of the remap entries in the repair unit.
      - ``make synth`` of the default build
+   * - 23
+     - A command for word X is checked one cycle after an automatic request for X was accepted,
+       or two hard faults of X are checked one cycle apart. The later check compares X with the
+       pending set as it stood before the earlier accept, finds nothing, and accepts again, so X
+       gets two spares, two remap entries and two results.
+     - serious
+     - The first check stage also compares every request with the requests in the second stage,
+       and the second stage brings its compares up to date with the accepts, hand-offs and
+       retirements of the previous cycle, reading spare counts and free slots from the live state.
+     - top test ``repair_case14_two_faults`` (command swept over 48 cycles around the automatic
+       request); repair proof (``make formal-repair``): no address pending twice, no spare given
+       twice
+   * - 24
+     - A partial write holds the lock of a stuck word when the patrol finds the word and queues a
+       write-back beside the repair. If the write-back runs first, its own read finds the error
+       again after the partial write's rewrite and counts a second hard fault; if the repair runs
+       first, the write-back reads the clean spare. The specification had claimed that
+       ``HARD_COUNT`` does not depend on the order.
+     - serious (a verifier could not decide)
+     - The specification states both outcomes as correct when a write of the word comes between,
+       and the single outcome otherwise.
+     - top test ``repair_case20_patrol_race`` (repair before, between and after the write-back,
+       ``HARD_COUNT`` checked); reference model
+   * - 25
+     - A port read of X accepted before the repair's copy read finds a hard fault whose request is
+       checked near the repair's retirement. It was not specified whether it then sees X in flight
+       (merged) or installed (code 5).
+     - serious (a verifier could not decide)
+     - A check sees the repair in flight up to its retirement cycle and installed from the next,
+       and the race table accepts both outcomes for such a read.
+     - top test ``repair_race_ports``; reference model
+   * - 26
+     - An address fault on a full write moves the macro copy into a victim row that has a valid
+       remap entry of its own. The specification said the victim reads as an address error, but
+       the victim reads its spare.
+     - minor
+     - The specification states that such a victim keeps reading its spare and only its macro copy
+       is stale.
+     - top test ``repair_case19_addr_fault``
+   * - 27
+     - A write to a remapped row is moved by an address fault, so its macro row keeps the old
+       word; the entry then loses its valid bit to an upset and the row reads the old word, clean.
+     - minor
+     - The claim that every write keeps the macro row current is narrowed to writes that no
+       address fault moved; the parity alarm flags the upset.
+     - specification text only; no test
+   * - 28
+     - An entry that lost its valid bit stays recorded as installed, so every later request for
+       its row is refused with code 5 although the row reads the faulty macro.
+     - minor
+     - Documented: the parity alarm tells software to reset the block and install its repairs
+       again.
+     - top test ``repair_case21_remap_flip`` (the alarm); no test of a request after the upset
+   * - 29
+     - Two upsets of one empty entry keep its parity; its row then reads the spare's poison word
+       for fold {0, bank} at another row, which is more errors than the code detects.
+     - minor
+     - The no-wrong-data claim is limited to single upsets of an entry.
+     - specification text only; no test
+   * - 30
+     - Damage that outlasts the injection lock (a stored fault's flipped bits, the rewritten flag
+       set by a write whose row was flipped) can make an automatic request after relock and spend
+       a spare on a healthy row.
+     - minor
+     - Documented, with the campaign procedure: rewrite the target words before relocking, or keep
+       automatic repair off until then.
+     - top test ``repair_case16_campaign`` (campaign without stored faults); no test of the
+       stored-fault case
