@@ -1170,9 +1170,12 @@ D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`
 applies the automatic enable and the injection lock there. Stage R1 also compares every request
 with the record of its bank (the rows of that bank's installed spares), with the pending set, with
 the repair in flight, with the offer, with the requests then in stage R2 and with the earlier
-requests of the cycle, and registers the compares. Stage R2 (D + 5) first brings the compares up
-to date: a repair that retired in the R1 cycle or retires in the R2 cycle is installed, an offer
-taken in the R1 cycle is in flight, and a request accepted in the R1 cycle is pending. It then
+requests of the cycle, and registers the compares with the used bits of the request's bank. The
+accepts of the R2 cycle are forwarded into these registers at the end of the R1 cycle: a request
+whose address is accepted is registered as pending, and the spares taken in its bank are added to
+its used bits, so that no accept of the previous cycle starts a path in R2. Stage R2 (D + 5) first
+brings the compares up to date: a repair that retired in the R1 cycle or retires in the R2 cycle
+is installed, and an offer taken in the R1 cycle is in flight. It then
 resolves the requests in source order, reserves the spares, writes the pending set, and registers
 the results and the list marks, which the registers and the error log see from D + 6. A request is
 pending from D + 6.
@@ -1183,7 +1186,9 @@ free spares of a bank go to its first candidates, and the first free pending slo
 candidates that got a spare, so each request needs only the number of earlier candidates of its
 bank and the number of earlier candidates that got a spare. The free counts come from the state:
 the bank's free spares from its used bits, the free slots from a registered count of pending
-entries. The refusal code counts only the spares that accepts took, so a request whose bank lost
+entries. The pending set is written from the fit counts, not from the accepts: the free slot of
+rank k among the free slots takes the candidate that got a spare after k earlier ones, which is
+accepted, since the free slots are as many as the registered count leaves. The refusal code counts only the spares that accepts took, so a request whose bank lost
 its last spare to an earlier accept of the cycle is refused with code 7, and one that finds a spare
 left by an earlier candidate that found the set full is dropped or refused with code 8. A later
 request of an address of the cycle merges with its first one when that one was accepted, and

@@ -170,6 +170,9 @@ module sk_repair #(
   reg [REQ_N*REQ_N-1:0] rq_prev_r1;
   reg [REQ_N*REQ_N-1:0] rq_same_r1;
   reg [REQ_N*REQ_N-1:0] rq_bank_r1;
+  reg [REQ_N*REQ_N-1:0] rq_prev_bank_r1;
+  reg [REQ_N*SPARE_ROWS-1:0] rq_used_r1;
+  reg [REQ_N-1:0] rq_fwd_r1;
 
   // stage r2, with the hand-off, retirement and accepts of the r1 cycle
   reg [REQ_N-1:0] rq_valid_r2;
@@ -179,12 +182,17 @@ module sk_repair #(
   reg [REQ_N-1:0] rq_pend_r2;
   reg [REQ_N-1:0] rq_inflight_r2;
   reg [REQ_N-1:0] rq_offer_r2;
-  reg [REQ_N*REQ_N-1:0] rq_prev_r2;
   reg [REQ_N*REQ_N-1:0] rq_same_r2;
   reg [REQ_N*REQ_N-1:0] rq_bank_r2;
+  reg [REQ_N*SPARE_ROWS-1:0] rq_used_r2;
+  reg [REQ_N-1:0] rq_fwd_r2;
   reg rq_take_r2;
   reg rq_done_r2;
+  // kept for the checker, while the checks take the forward of the accepts
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [REQ_N*REQ_N-1:0] rq_prev_r2;
   reg [REQ_N-1:0] rq_accept_r2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // r2 checks
   reg [REQ_N-1:0] ck_installed_prior;
@@ -195,7 +203,10 @@ module sk_repair #(
   reg [REQ_N*SPARE_W-1:0] ck_spare;
   reg [REQ_N-1:0] ck_fit;
   reg [REQ_N-1:0] ck_slot_ok;
+  // the slot of each accept, for the checks
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [REQ_N*PEND_W-1:0] ck_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [REQ_N-1:0] ck_accept;
   reg [REQ_N-1:0] ck_merge;
   reg [REQ_N-1:0] ck_no_spare;
@@ -207,6 +218,8 @@ module sk_repair #(
   reg [SPARE_ROWS-1:0] ck_used;
   reg [CNT_W-1:0] ck_free;
   reg [CNT_W-1:0] ck_fit_n;
+  reg [REQ_N*CNT_W-1:0] ck_fit_pre;
+  reg [PEND_N*CNT_W-1:0] pend_rank;
   wire [CNT_W-1:0] pend_free;
   reg [REQ_N-1:0] ck_repeat_accept;
   reg [REQ_N-1:0] ck_last;
@@ -368,6 +381,8 @@ module sk_repair #(
       rq_offer_r1[i] = offer_fold == rq_fold_r1[i*FOLD_W+:FOLD_W];
       for (j = 0; j < REQ_N; j = j + 1) begin
         rq_prev_r1[i*REQ_N+j] = rq_fold_r2[j*FOLD_W+:FOLD_W] == rq_fold_r1[i*FOLD_W+:FOLD_W];
+        rq_prev_bank_r1[i*REQ_N+j] =
+            rq_fold_r2[j*FOLD_W+:BANK_W] == rq_fold_r1[i*FOLD_W+:BANK_W];
         rq_same_r1[i*REQ_N+j] = j < i && rq_valid_r1[j] &&
             rq_fold_r1[j*FOLD_W+:FOLD_W] == rq_fold_r1[i*FOLD_W+:FOLD_W];
         rq_bank_r1[i*REQ_N+j] = j < i &&
@@ -387,6 +402,7 @@ module sk_repair #(
       rq_prev_r2 <= {REQ_N * REQ_N{1'b0}};
       rq_same_r2 <= {REQ_N * REQ_N{1'b0}};
       rq_bank_r2 <= {REQ_N * REQ_N{1'b0}};
+      rq_fwd_r2 <= {REQ_N{1'b0}};
       rq_take_r2 <= 1'b0;
       rq_done_r2 <= 1'b0;
       rq_accept_r2 <= {REQ_N{1'b0}};
@@ -400,6 +416,7 @@ module sk_repair #(
       rq_prev_r2 <= rq_prev_r1;
       rq_same_r2 <= rq_same_r1;
       rq_bank_r2 <= rq_bank_r1;
+      rq_fwd_r2 <= rq_fwd_r1;
       rq_take_r2 <= take;
       rq_done_r2 <= done;
       rq_accept_r2 <= ck_accept;
@@ -408,6 +425,7 @@ module sk_repair #(
 
   always @(posedge clk) begin
     rq_fold_r2 <= rq_fold_r1;
+    rq_used_r2 <= rq_used_r1;
   end
 
   assign take = rp_valid & rp_ready;
@@ -415,16 +433,15 @@ module sk_repair #(
 
   // Stage r2 checks in source order. The r1 compares are brought up to this cycle: a repair
   // that retired in the r1 cycle or retires now is installed, the offer taken in the r1 cycle
-  // is in flight, and the accepts of the r1 cycle are pending. A retirement of this cycle only
-  // turns a hit on the repair in flight from queued into installed, so it stays off the accept
-  // path.
+  // is in flight, and the accepts of the r1 cycle are pending and hold their spares (both
+  // forwarded at the end of the r1 cycle). A retirement of this cycle only turns a hit on the
+  // repair in flight from queued into installed, so it stays off the accept path.
   always @* begin
     for (i = 0; i < REQ_N; i = i + 1) begin
       ck_installed_prior[i] = rq_installed_r2[i] || (rq_inflight_r2[i] && rq_done_r2);
       ck_installed[i] = ck_installed_prior[i] ||
           (done && (rq_take_r2 ? rq_offer_r2[i] : rq_inflight_r2[i] && !rq_done_r2));
-      ck_queued[i] = rq_pend_r2[i] || (rq_inflight_r2[i] && !rq_done_r2) ||
-          |(rq_prev_r2[i*REQ_N+:REQ_N] & rq_accept_r2);
+      ck_queued[i] = rq_pend_r2[i] || (rq_inflight_r2[i] && !rq_done_r2) || rq_fwd_r2[i];
       ck_candidate[i] = rq_valid_r2[i] && !(i == REQ_CMD && rq_out_r2) &&
           !ck_installed_prior[i] && !ck_queued[i] && !(|rq_same_r2[i*REQ_N+:REQ_N]);
     end
@@ -439,7 +456,7 @@ module sk_repair #(
       for (j = 0; j < i; j = j + 1) begin
         ck_count = ck_count + {{(CNT_W - 1) {1'b0}}, ck_candidate[j] & rq_bank_r2[i*REQ_N+j]};
       end
-      ck_used = rec_used_q[rq_fold_r2[i*FOLD_W+:BANK_W]*SPARE_ROWS+:SPARE_ROWS];
+      ck_used = rq_used_r2[i*SPARE_ROWS+:SPARE_ROWS];
       ck_free = SPARE_ROWS[CNT_W-1:0] - rp_count_spares(ck_used);
       ck_spare_ok[i] = ck_count < ck_free;
       ck_last[i] = ck_count + 1'b1 == ck_free;
@@ -451,6 +468,7 @@ module sk_repair #(
     for (i = 0; i < REQ_N; i = i + 1) begin
       ck_slot_ok[i] = ck_fit_n < pend_free;
       ck_slot[i*PEND_W+:PEND_W] = rp_nth_slot(pend_valid_q, ck_fit_n);
+      ck_fit_pre[i*CNT_W+:CNT_W] = ck_fit_n;
       ck_accept[i] = ck_fit[i] & ck_slot_ok[i];
       ck_fit_n = ck_fit_n + {{(CNT_W - 1) {1'b0}}, ck_fit[i]};
     end
@@ -488,6 +506,24 @@ module sk_repair #(
     end
   end
 
+  // The accepts of this cycle are forwarded to the requests in r1 as registered inputs of their
+  // checks, which keeps them off the start of the next check: an address accepted now is
+  // pending, and the bank's used spares read from the record gain the spares taken now.
+  always @* begin
+    for (i = 0; i < REQ_N; i = i + 1) begin
+      rq_fwd_r1[i] = |(rq_prev_r1[i*REQ_N+:REQ_N] & ck_accept);
+      rq_used_r1[i*SPARE_ROWS+:SPARE_ROWS] =
+          rec_used_q[rq_fold_r1[i*FOLD_W+:BANK_W]*SPARE_ROWS+:SPARE_ROWS];
+      for (j = 0; j < REQ_N; j = j + 1) begin
+        for (s = 0; s < SPARE_ROWS; s = s + 1) begin
+          if (ck_accept[j] && rq_prev_bank_r1[i*REQ_N+j] &&
+              ck_spare[j*SPARE_W+:SPARE_W] == s[SPARE_W-1:0])
+            rq_used_r1[i*SPARE_ROWS+s] = 1'b1;
+        end
+      end
+    end
+  end
+
   // record: accepts reserve their spares, a retirement installs
   always @* begin
     rec_used_d = rec_used_q;
@@ -519,20 +555,33 @@ module sk_repair #(
   end
 
   // Pending set: accepts fill the free slots in slot order, so a lower slot written in the same
-  // cycle holds an earlier request. The entry offered is freed when the intake takes it.
+  // cycle holds an earlier request. The free slot of rank k among the free slots takes the fit
+  // with k earlier fits, which is an accept, since the free slots number pend_free. The slot
+  // side thus waits only for the fit counts. The entry offered is freed when the intake takes
+  // it.
   always @* begin
+    for (e = 0; e < PEND_N; e = e + 1) begin
+      pend_rank[e*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      for (f = 0; f < e; f = f + 1) begin
+        pend_rank[e*CNT_W+:CNT_W] = pend_rank[e*CNT_W+:CNT_W] +
+            {{(CNT_W - 1) {1'b0}}, ~pend_valid_q[f]};
+      end
+    end
     pend_new       = {PEND_N{1'b0}};
     pend_bank_d    = pend_bank_q;
     pend_row_d     = pend_row_q;
     pend_spare_d   = pend_spare_q;
     pend_trigger_d = pend_trigger_q;
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      if (ck_accept[i]) begin
-        pend_new[ck_slot[i*PEND_W+:PEND_W]] = 1'b1;
-        pend_bank_d[ck_slot[i*PEND_W+:PEND_W]*BANK_W+:BANK_W] = rq_fold_r2[i*FOLD_W+:BANK_W];
-        pend_row_d[ck_slot[i*PEND_W+:PEND_W]*ROW_W+:ROW_W] = rq_fold_r2[i*FOLD_W+BANK_W+:ROW_W];
-        pend_spare_d[ck_slot[i*PEND_W+:PEND_W]*SPARE_W+:SPARE_W] = ck_spare[i*SPARE_W+:SPARE_W];
-        pend_trigger_d[ck_slot[i*PEND_W+:PEND_W]] = (i == REQ_CMD) ? TRIG_CMD : TRIG_AUTO;
+    for (e = 0; e < PEND_N; e = e + 1) begin
+      for (i = 0; i < REQ_N; i = i + 1) begin
+        if (!pend_valid_q[e] && ck_fit[i] &&
+            ck_fit_pre[i*CNT_W+:CNT_W] == pend_rank[e*CNT_W+:CNT_W]) begin
+          pend_new[e] = 1'b1;
+          pend_bank_d[e*BANK_W+:BANK_W] = rq_fold_r2[i*FOLD_W+:BANK_W];
+          pend_row_d[e*ROW_W+:ROW_W] = rq_fold_r2[i*FOLD_W+BANK_W+:ROW_W];
+          pend_spare_d[e*SPARE_W+:SPARE_W] = ck_spare[i*SPARE_W+:SPARE_W];
+          pend_trigger_d[e] = (i == REQ_CMD) ? TRIG_CMD : TRIG_AUTO;
+        end
       end
     end
     pend_valid_d = pend_valid_q | pend_new;

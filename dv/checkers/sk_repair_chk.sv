@@ -54,6 +54,7 @@ module sk_repair_chk #(
     rq_prev_r2,
     rq_same_r2,
     rq_accept_r2,
+    rq_fwd_r2,
     ck_accept,
     ck_spare,
     ck_slot,
@@ -121,6 +122,7 @@ module sk_repair_chk #(
   input logic [REQ_N*REQ_N-1:0] rq_prev_r2;
   input logic [REQ_N*REQ_N-1:0] rq_same_r2;
   input logic [REQ_N-1:0] rq_accept_r2;
+  input logic [REQ_N-1:0] rq_fwd_r2;
   input logic [REQ_N-1:0] ck_accept;
   input logic [REQ_N*SPARE_W-1:0] ck_spare;
   input logic [REQ_N*PEND_W-1:0] ck_slot;
@@ -320,6 +322,13 @@ module sk_repair_chk #(
     a_spare_holder :
     assert property (@(posedge clk) disable iff (!rst_n)
                      held_n[gm*CNT_W+:CNT_W] == CNT_W'(rec_used_q[gm] && !rec_installed_q[gm]));
+  end
+
+  // the forward of the accepts names the requests of the previous cycle's accepted addresses
+  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_fwd
+    a_fwd_prev :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rq_fwd_r2[gi] == |(rq_prev_r2[gi*REQ_N+:REQ_N] & rq_accept_r2));
   end
 
   // no address queued twice, none queued while installed, no row installed twice in a bank,
@@ -534,6 +543,7 @@ bind sk_repair sk_repair_chk #(
     .rq_prev_r2        (rq_prev_r2),
     .rq_same_r2        (rq_same_r2),
     .rq_accept_r2      (rq_accept_r2),
+    .rq_fwd_r2         (rq_fwd_r2),
     .ck_accept         (ck_accept),
     .ck_spare          (ck_spare),
     .ck_slot           (ck_slot),

@@ -236,6 +236,14 @@ module sk_repair_fv #(
           assert (ck_spare[i*SPARE_W+:SPARE_W] < SPARE_ROWS &&
               !rec_used[ck_fold[i*FOLD_W+:BANK_W]*SPARE_ROWS+ck_spare[i*SPARE_W+:SPARE_W]]);
           assert (!pend_valid[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]]);
+          // the slot write, made from the fit counts, lands in the accept's slot
+          assert (u_dut.pend_new[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]] &&
+              u_dut.pend_row_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*ROW_W+:ROW_W] ==
+              ck_fold[i*FOLD_W+BANK_W+:ROW_W] &&
+              u_dut.pend_bank_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*BANK_W+:BANK_W] ==
+              ck_fold[i*FOLD_W+:BANK_W] &&
+              u_dut.pend_spare_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*SPARE_W+:SPARE_W] ==
+              ck_spare[i*SPARE_W+:SPARE_W]);
           for (int j = i + 1; j < REQ_N; j++) begin
             if (ck_accept[j]) begin
               assert (ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] !=
@@ -289,6 +297,7 @@ module sk_repair_fv #(
         assert (rs_spares_used[b*USED_W+:USED_W] == used_n[b*4+:4]);
       end
       a_pend_count : assert (rs_pend_n == $countones(pend_valid) && rs_pend_n <= PEND_N);
+      a_pend_new : assert ($countones(u_dut.pend_new) == $countones(ck_accept));
 
       // at most one repair in flight: nothing is offered while the intake holds one
       a_one_inflight : assert (!(rp_valid && env_held_q));
