@@ -59,15 +59,17 @@ coverage:
 cov-runs: $$(COV_LEAF)
 
 # The CI subset: short top-level tests of the small build, chosen so that the line, branch and
-# unit targets hold with a margin, with every corner-case test but the long one. One testbench
-# build serves them all, and none needs the galois vectors. The unit benches run in make test.
+# unit targets hold with a margin, with every corner-case test but the long one. The repair
+# tests are the shortest set that hits every bin of the repair and spare-lookup covergroups that
+# the directed repair tests hit. One testbench build serves them all, and none needs the galois
+# vectors. The unit benches run in make test.
 COV_CI_TOP ?= exclusive apb_regs_small cfg_mismatch illegal decerr narrow random reset_traffic \
               scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
               write_event_same_cycle exit_scrub qch_fill_request qch_withdraw inj_dev_lock \
-              inj_dev_return inj_dev_draw hard_fault_repeat irq_spacing errlog_hard_overflow
-# the small build's 256-row banks take the wide macro branch of the SRAM wrapper, which holds no
-# procedural block
-COV_CI_NOT_BUILT := $(RTL)/sk_sram_1p.v
+              inj_dev_return inj_dev_draw hard_fault_repeat irq_spacing errlog_hard_overflow \
+              repair_cmd_kinds repair_spares_exhaust repair_regs repair_retained repair_case14_two_faults
+# every build elaborates the flop branch of the SRAM wrapper for the spare rows
+COV_CI_NOT_BUILT :=
 COV_CORNER_TESTS := $(shell sed -e 's/\#.*//' $(COV_DIR)/corners.list | awk 'NF == 2 {print $$2}')
 
 coverage-ci:
