@@ -224,16 +224,18 @@ corner cases (``sk_rmw_chk``), a write and an event in one cycle and a saturated
 (``sk_errlog_chk``), and remap lookup hits by access kind (``sk_bank_chk``). Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
-``make coverage-ci`` is the subset for CI. It runs the 24 short top-level tests of ``COV_CI_TOP``,
+``make coverage-ci`` is the subset for CI. It runs the 29 short top-level tests of ``COV_CI_TOP``,
 all of the small build, so one testbench build serves them, and it needs neither the unit benches
-nor the galois vectors. They include every corner-case test but ``hard_count_saturate``. The
-subset is held to the same line, branch and file targets. It lists the bins that it leaves unhit
-without checking their answers, fails on an answer that matches a bin that it hits, skips the corner cases of the tests that it leaves out, and
-counts no points for the SRAM wrapper, whose only procedural block is built for banks of more
-than 2048 rows. On the shared build machine, with other jobs keeping its load average between 33
-and 40, ``make coverage-ci COV_JOBS=3 JOBS=2`` took 12.2 minutes of wall-clock time and 11.0
-minutes of processor time from an empty build folder. The testbench build took 10.1 minutes of
-that, and the 24 tests ran for 5.5 minutes between them, three at a time.
+nor the galois vectors. They include every corner-case test but ``hard_count_saturate``, and five
+directed repair tests, the shortest set that hits every bin of the repair and spare-lookup
+covergroups that the directed repair tests hit. The subset is held to the same line, branch and
+file targets. It lists the bins that it leaves unhit without checking their answers, fails on an
+answer that matches a bin that it hits, and skips the corner cases of the tests that it leaves
+out. The spare rows use the flop branch of the SRAM wrapper, so every build counts the wrapper's
+points. On the shared build machine, with other jobs keeping its load average between 44 and 53,
+``make coverage-ci COV_JOBS=3 JOBS=2`` took 7.5 minutes of wall-clock time from an empty build
+folder. The testbench build took 5.9 minutes of that, and the 29 tests ran for 3.1 minutes
+between them, three at a time.
 
 ``make cov-report`` merges and checks whatever runs have left in ``build/cov/dat``.
 
