@@ -321,6 +321,11 @@ class sk_model_repair_core;
     sb_sts.delete(w);
   endfunction
 
+  function automatic bit sr_gc_held(input longint w);
+    sr_read_done(w);
+    return sb_cyc.exists(w);
+  endfunction
+
   // an address fault on a write of a remapped row: its macro copy went to the victim
   function automatic void sr_macro_lost(input longint w, input longint ai, input int p);
     mstale[w] = 1;
@@ -450,6 +455,7 @@ class sk_model_repair_core;
       if (new_s[i] >= 0) sp_word[b][new_s[i]] = w;
       dirty[w] = 1;
       expand(w);
+      gc(w);
     end
     // REMAP_PARITY and alarm_cfg follow within 3 cycles
     if (sr_map_bad()) begin
@@ -499,6 +505,7 @@ class sk_model_repair_core;
     sr_partials_after(w);
     sb_cyc[w] = c;
     sb_sts[w] = sts[w];
+    sr_read_done(w);
     pre = sts[w];
     if (rd >= 0) sr_copy_filter(w, rd, pre);
     if (sp_word[b][s] >= 0 && sp_word[b][s] != w) sr_unserve(sp_word[b][s], s);
@@ -564,6 +571,12 @@ class sk_model_repair_core;
     sts[w] = nxt;
     dirty[w] = 1;
     expand(w);
+    // the patrol's events are applied when it is settled, to the word as it then stands, which
+    // misses a visit of the macro row before the repair
+    if (scrub_live)
+      foreach (pre[i])
+      if (classify(pre[i], w) != 5'b00001)
+        make_uncertain("a repair of a word with an error while the patrol runs");
     // the copy read is counted and captured with the engine as source, and the install write
     // sets the rewritten flag
     if (ev_diff) begin
@@ -595,6 +608,7 @@ class sk_model_repair_core;
     end
     sr_push_map(c + 1, b, s);
     sr_installs++;
+    gc(w);
     if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: install word 0x%0h spare %0d copy read %0d codes %b, %0d states", cycle, w, s, rd, codes, nxt.size());
   endfunction
 
@@ -674,6 +688,7 @@ class sk_model_repair_core;
             seen++;
           end
         end else in = wr_bank.exists(id) && wr_bank[id] < rd;
+        if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: copy of word 0x%0h at %0d, port %0d write %0d partial %0d banked %0d in %0d", cycle, w, rd, q, id, wrs[id].partial, wr_bank.exists(id) ? wr_bank[id] : -1, in);
         if (!in) break;
         want[q]++;
       end
@@ -1338,6 +1353,10 @@ endfunction
 
 function automatic void sr_read_done(input longint w);
   sr_core.sr_read_done(w);
+endfunction
+
+function automatic bit sr_gc_held(input longint w);
+  return sr_core.sr_gc_held(w);
 endfunction
 
 function automatic void sr_macro_lost(input longint w, input longint ai, input int p);

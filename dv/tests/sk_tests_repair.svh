@@ -23,7 +23,8 @@ task automatic rr_stored_fault(input longint w, input int i);
   end
   apb_wr(RR_INJ_KEY, 32'h494E4A31);
   apb_wr(RR_INJ_KEY, 32'h494E4A32);
-  for (int k = 0; k < 9; k++) apb_wr(RR_INJ_MASK0 + 12'(4 * k), (32 * k <= i && i < 32 * k + 32) ? 32'h1 << (i % 32) : 32'h0);
+  for (int k = 0; k < 9; k++)
+    apb_wr(RR_INJ_MASK0 + 12'(4 * k), (i / 32 == k) ? 32'h1 << (i % 32) : 32'h0);
   apb_wr(RR_INJ_FOLD_FLIP, 32'h0);
   apb_wr(RR_INJ_MATCH, fold_of_word(w));
   apb_wr(RR_INJ_MATCH_MASK, (32'h1 << WORD_W) - 1);
@@ -65,6 +66,20 @@ task automatic rr_read_poison(input int p, input longint w, input string what);
   if (u_model.inj_rx_resp[p] !== 2'b10 || u_model.inj_rx_poison[p] !== 1'b1)
     `SK_ERR(("%s: word 0x%0h read resp %0d poison %0d, expected SLVERR with poison", what, w,
              u_model.inj_rx_resp[p], u_model.inj_rx_poison[p]));
+endtask
+
+// a hard fault at word w: an error read, the word rewritten, the error again and read
+task automatic rr_hard_fault(input longint w, input int p);
+  int i;
+  i = $urandom_range(DATA_W - 1);
+  write_word(p, 1, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+  read_one(p, w);
+  write_word(p, 2, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+  read_one((p + 1) % PORTS, w);
 endtask
 
 // A stuck data bit makes a corrected read, a rewrite and a second corrected read, which is a hard
@@ -235,10 +250,56 @@ task automatic t_spares_exhaust();
   for (int k = 0; k <= SPARE_ROWS; k++) rr_read_data(k % PORTS, ws[k], ds[k], "repair_spares_exhaust");
   rr_read_data(0, x, dx, "repair_spares_exhaust");
   apb_wr(REG_STATUS, 32'h40);
+  // a hard fault in the full bank: refused with code 7, its list entry marked REFUSED
+  repair_auto(1);
+  x = u_model.word_at(b, 50);
+  rr_hard_fault(x, 1 % PORTS);
+  repair_wait_idle();
+  repair_expect(RP_NO_SPARE, RP_AUTO, fold_of_word(x), "repair_spares_exhaust: hard fault, no spare");
+  reg_expect(REG_HARD_ENTRY0, 32'hffff_ffff, 32'ha000_0000 | fold_of_word(x),
+             "repair_spares_exhaust: the hard-fault entry marked refused");
+  apb_wr(REG_STATUS, 32'h44);
   repair_regs();
   check_log();
   summary = $sformatf("%0d repairs in one bank, the last refused for want of a spare, then codes 5 and 4",
                       SPARE_ROWS + 1);
+endtask
+
+// Commands for the rows of two retained banks fill the pending set: a hard fault elsewhere is
+// then dropped and counted, and a command refused with code 8. The repairs complete after the
+// exits.
+task automatic t_pending_full();
+  int     bs[2];
+  longint x;
+  longint y;
+  bs = '{2 % BANKS, 5 % BANKS};
+  start_all();
+  repair_auto(1);
+  foreach (bs[i]) retain_bank(bs[i]);
+  for (int k = 0; k < 4; k++) foreach (bs[i]) repair_cmd_word(u_model.word_at(bs[i], 40 + k));
+  repeat (8) @(posedge clk);
+  reg_expect(REG_REPAIR_STATUS, 32'h1ff, 32'h081, "repair_pending_full: eight pending");
+  x = u_model.word_at(12 % BANKS, 7);
+  rr_hard_fault(x, 0);
+  repeat (8) @(posedge clk);
+  reg_expect(REG_REPAIR_DROPPED, 32'hffff_ffff, 32'h1, "repair_pending_full: hard fault dropped");
+  reg_expect(REG_REPAIR_STATUS, 32'h1ff, 32'h081, "repair_pending_full: still eight pending");
+  y = u_model.word_at(13 % BANKS, 9);
+  repair_cmd_word(y);
+  repeat (8) @(posedge clk);
+  repair_expect(RP_FULL, RP_CMD, fold_of_word(y), "repair_pending_full: command refused");
+  // both banks leave retention through their scrub passes, one after the other
+  foreach (bs[i]) u_model.bank_pass(bs[i], 0, 8 * ROWS + 2000);
+  foreach (bs[i]) q_request_run(bs[i]);
+  wait_running(all_banks(), 10 * ROWS + 400);
+  repair_wait_idle();
+  foreach (bs[i]) spares_expect(bs[i], 4, "repair_pending_full: after the exits");
+  apb_wr(REG_REPAIR_DROPPED, 32'h0);
+  reg_expect(REG_REPAIR_DROPPED, 32'hffff_ffff, 32'h0, "repair_pending_full: cleared");
+  apb_wr(REG_STATUS, 32'h44);
+  repair_regs();
+  check_log();
+  summary = "a full pending set drops an automatic request and refuses a command with code 8";
 endtask
 
 // A command for a retained bank is pending, raises QACTIVE and completes after the exit. Exit
@@ -252,6 +313,29 @@ task automatic t_retained();
   c = 9 % BANKS;
   r = 21;
   start_all();
+  // a repair that becomes pending in the drain is work for the bank, so the request is denied
+  begin
+    longint            x;
+    logic [DATA_W-1:0] dx;
+    bit                acc;
+    bit                den;
+    rr_word(c, 33, x, dx);
+    fork
+      q_request_stop(c, acc, den);
+      begin
+        repeat (2) @(posedge clk);
+        repair_cmd_word(x);
+      end
+    join
+    n_checks++;
+    if (acc || !den)
+      `SK_ERR(("repair_retained: retention of bank %0d with a repair pending: accepted %0d denied %0d",
+               c, acc, den));
+    q_request_run(c);
+    repair_wait_idle();
+    repair_expect(RP_COPIED, RP_CMD, fold_of_word(x), "repair_retained: repair pending in the drain");
+    rr_read_data(0, x, dx, "repair_retained: repair pending in the drain");
+  end
   rr_word(c, r, w, d);
   retain_bank(c);
   repair_cmd_word(w);
@@ -267,7 +351,7 @@ task automatic t_retained();
   exit_bank(c, 0);
   repair_wait_idle();
   repair_expect(RP_COPIED, RP_CMD, fold_of_word(w), "repair_retained: after the exit");
-  remap_expect(c, 0, 1, r, "repair_retained");
+  remap_expect(c, 1, 1, r, "repair_retained");
   repeat (8) @(posedge clk);
   n_checks++;
   if (q_active[c] !== 1'b0) `SK_ERR(("repair_retained: QACTIVE of bank %0d high after the repair", c));
@@ -288,12 +372,13 @@ task automatic t_retained();
   exit_bank(c, 1);
   check_stored(w, "repair_retained: macro row after the zero fill");
   rr_read_data(2 % PORTS, w, '0, "repair_retained: read after the zero fill");
-  remap_expect(c, 0, 1, r, "repair_retained: entry kept by the zero fill");
+  remap_expect(c, 1, 1, r, "repair_retained: entry kept by the zero fill");
   unstick_all();
   apb_rd(REG_BANK_RUN, v);
   repair_regs();
   check_log();
-  summary = "a repair queued for a retained bank raises QACTIVE and completes after the exit; exit scrub and zero-fill passes over the remapped row";
+  summary = {"a repair pending in the drain denies retention; one queued for a retained bank raises ",
+             "QACTIVE and completes after the exit; exit scrub and zero-fill passes over the remapped row"};
 endtask
 
 // A block reset empties the map, the record and the results; the fill leaves poison of
@@ -324,7 +409,8 @@ task automatic t_reset();
     // each spare holds poison of {0, bank}: an upset entry for row 0 reads it
     for (int s = 0; s < SPARE_ROWS; s++) begin
       remap_flip(bs[k], s, REMAP_VALID);
-      rr_read_poison(k % PORTS, u_model.word_at(bs[k], 0), $sformatf("repair_reset: spare %0d after the fill", s));
+      rr_read_poison(k % PORTS, u_model.word_at(bs[k], 0),
+                     $sformatf("repair_reset: spare %0d after the fill", s));
       remap_flip(bs[k], s, REMAP_VALID);
     end
   end
@@ -552,6 +638,7 @@ task automatic t_dispatch_repair(input string name, inout bit found);
     "repair_retained": t_retained();
     "repair_reset": t_reset();
     "repair_regs": t_regs();
+    "repair_pending_full": t_pending_full();
     "repair_random", "repair_random_full", "repair_random_w128", "repair_random_t3",
         "repair_random_b4", "repair_random_b32", "repair_random_p1":
     t_random();
