@@ -47,7 +47,7 @@ Parameters and builds
      - spare rows per bank for spare-row repair, 1 to 8
 
 Derived values are ``STRB_W = DATA_W/8``, ``BANK_W = log2(BANKS)``, ``ROW_W = log2(ROWS)``,
-``WORD_W = ROW_W + BANK_W``, ``CHECK_W = GF_M x ECC_T`` and ``STORED_W = DATA_W + CHECK_W + 1``.
+``WORD_W = ROW_W + BANK_W``, ``FOLD_W = WORD_W``, ``CHECK_W = GF_M x ECC_T`` and ``STORED_W = DATA_W + CHECK_W + 1``.
 The cube occupies byte addresses 0 to ``CUBE_BYTES - 1`` with
 ``CUBE_BYTES = BANKS x ROWS x STRB_W``.
 
@@ -450,34 +450,71 @@ already make an earlier B safe for the read-after-B rule, but B must carry the o
 (SLVERR for an uncorrectable, address-error or poison word), so it waits for the write.
 
 The rules above were checked with two Murphi models before the read-modify-write engine was
-designed (``make model``), and again after the lock timing below and retention were settled. The
-pipeline model follows one bank with two words, a port write stream, a port read stream, the engine
-with a two-entry table and the scrubber, cycle by cycle. Its windows compute their eligibility from
-the table alone, and a partial word's hand-off is registered. Its scrubber also looks at the word
-allocated in its cycle, which the design's scrubber no longer does; a patrol read is a plain read,
-so that difference lets a patrol read come before the engine's read and changes no data. The message model follows port writes and reads, the table, scrub
-write-back, stored injection and one bank's Q-channel with fill, drain, withdrawal in the drain,
-deny, running while denying, retention and exit pass. Both check that a read after B returns that
-write or a later one, that no write is lost, reordered within a stream or performed twice, and that
-pending work always makes progress. The pipeline model also checks that no requester other than the
-lock owner is granted a locked word from the second cycle after allocation, and that every other
-access accepted to a locked word is accepted before the engine's own read. The message model also
-checks that the table holds only a running or draining bank, that a retained bank has nothing in
-its lanes or write-back queue and no stored fault waiting, and has finished its fill or exit pass,
-that no partial write is pending when QACCEPTn falls, and that a request seen withdrawn gets no
-response. The fixes of the design review that the models contain (its cases 1, 4, 5, 6 and 14),
-the window's hold of a handed-off entry, the deny while QACTIVE is high, the deny for a waiting
-stored fault and the withdrawal were each switched off once, and each failure was found. The pipeline model leaves out retention, a second bank, dropped grants,
-the second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It
-computes a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do.
-The message model leaves out cycle timing, so a port request counts as waiting for its bank from
-its issue, and a stored fault from its firing. The design counts a burst from the third cycle
-after its handshake and takes no burst in the last three drain cycles, and a stored fault waits
-from the second cycle after its matching access, so both are counted when the drain ends, as in
-the model. The message model also leaves out more than one outstanding access per stream, the
-anti-starvation rule, block reset and the loss of data in a fill exit. The counterexamples are top-level tests (``model_starve``,
-``model_fix1``, ``model_fix6``, ``qch_wb_pending``, ``qch_withdraw``, ``qch_toggle``,
-``qch_stored_fault_waits``).
+designed (``make model``), again after the lock timing below and retention were settled, and again
+with spare-row repair. The pipeline model follows one bank with two words, a port write stream, a
+port read stream, the engine with a two-entry table and the scrubber, cycle by cycle. Its windows
+compute their eligibility from the table alone, and a partial word's hand-off is registered. Its
+scrubber also looks at the word allocated in its cycle, which the design's scrubber no longer
+does. A patrol read is a plain read, so that difference lets a patrol read come before the
+engine's read and changes no data. The message model follows port writes and reads, the table,
+scrub write-back, stored injection and one bank's Q-channel with fill, drain, withdrawal in the
+drain, deny, running while denying, retention and exit pass. It treats its two words as
+interchangeable, so states that differ only by a swap of the words count once. Both check that a
+read after B returns that write or a later one, that no write is lost, reordered within a stream
+or performed twice, and that pending work always makes progress. The pipeline model also checks
+that no requester other than the lock owner is granted a locked word from the second cycle after
+allocation, and that every other access accepted to a locked word is accepted before the engine's
+own read. The message model also checks that the table holds only a running or draining bank,
+that a retained bank has nothing in its lanes or write-back queue and no stored fault waiting, and
+has finished its fill or exit pass, that no partial write is pending when QACCEPTn falls, and that
+a request seen withdrawn gets no response. The fixes of the design review that the models contain
+(its cases 1, 4, 5, 6 and 14), the window's hold of a handed-off entry, the deny while QACTIVE is
+high, the deny for a waiting stored fault and the withdrawal were each switched off once, and each
+failure was found. The pipeline model leaves out retention, a second bank, dropped grants, the
+second eligible bit, injection, the scrubber's guaranteed slot and multi-beat bursts. It computes
+a pushed entry's first eligible bit in the push cycle, a cycle sooner than the windows do. The
+message model leaves out cycle timing, so a port request counts as waiting for its bank from its
+issue, and a stored fault from its firing. The design counts a burst from the third cycle after
+its handshake and takes no burst in the last three drain cycles, and a stored fault waits from the
+second cycle after its matching access, so both are counted when the drain ends, as in the model.
+The message model also leaves out more than one outstanding access per stream, the
+anti-starvation rule, block reset and the loss of data in a fill exit. The counterexamples are
+top-level tests (``model_starve``, ``model_fix1``, ``model_fix6``, ``qch_wb_pending``,
+``qch_withdraw``, ``qch_toggle``, ``qch_stored_fault_waits``).
+
+Spare-row repair is checked in further configurations of both models, because the models with
+repair added to every part run longer than five minutes. In the pipeline model with repair, a
+repair of either word waits pending with the one spare reserved, the intake takes it as a fourth
+source, and the bank looks every access up in the remap entry, which the install write makes valid
+in the cycle the bank performs it. Its write window holds one entry. In the message model with
+repair, a hard fault of a port read makes an automatic request, which is checked in a later step,
+and a command makes one in any bank state. An accepted request reserves a spare and waits pending
+until the intake takes it while the bank runs and no repair is in flight. The drain waits for the
+check of a request from the bank's last read, as the fixed drain time does in the design. This
+configuration has one spare and one pending slot and leaves out stored injection, which the first
+configuration covers. A third configuration has two spares and makes requests by command only.
+Both models check that a read after B returns that write or a later one whether the macro row or
+the spare serves it, that the install loses no write, so that a write accepted before the lock is
+in the copy and one accepted after the release lands in the spare, and that pending repairs make
+progress once their bank runs. The message model also checks that a word is valid in one remap
+entry at most, that no install writes a spare installed for another word, that no repair is
+pending or in flight when QACCEPTn falls, and that a stopped or retained bank has no automatic
+repair pending or in flight. A command for a retained bank leaves its repair pending while the bank
+is retained, as specified, and the repair runs after the exit pass. Each repair rule was switched
+off once, and each failure was found. Without the repair's lock a full write between the copy read
+and the install is lost. With the remap entry made valid at allocation, in the pipeline model, a
+read accepted in the allocation cycle and the copy read return the spare's poison. With the entry
+made valid when the repair retires after its release, in the message model, a write in between
+lands in the macro row only and a later read misses it. Without the deny a bank is retained with a
+repair pending, and without the drain's wait a request from the bank's last read becomes pending
+after the bank is retained. Without the reservation at acceptance, two requests for one word are
+installed in two spares, and with one spare the install of a second word overwrites the first. The
+repair configurations leave out a second bank, so the hand-off of the oldest request whose bank
+runs is not checked. They also leave out requests that the check refuses or merges at once, a full
+pending set, hard faults of patrol and engine reads, the parity and upsets of the remap entries,
+address faults, block reset with the reset fill of the spares, and the zero-fill exit through the
+lookup. The pipeline model's one spare leaves out a second repair. The repair counterexamples are
+not yet top-level tests.
 
 The port windows compute their eligibility without the word that the read-modify-write intake
 allocates in the same cycle, so a port access requested in the cycle after an allocation can still
@@ -900,7 +937,9 @@ reads and writes alike. The read latency does not change.
 An address fault (see Error injection) flips the row of the macro access only. A read of a row
 with a valid entry returns the spare's word, whatever the flip, and a write of such a row writes
 the spare and lands its macro copy in the flipped row, the victim, which then reads as an address
-error. A row without a valid entry behaves as described under Error injection.
+error unless the victim row has a valid entry itself, in which case the victim keeps reading its
+spare and only its macro copy is stale. A row without a valid entry behaves as described under
+Error injection.
 
 Requests and checks
 ~~~~~~~~~~~~~~~~~~~
@@ -913,6 +952,12 @@ A repair request names a fold address. Requests have two triggers:
   read-return fault (source bit 3), or whose read had its row flipped by an address fault, makes
   no request.
 - command: a write to ``REPAIR_CMD``, whatever ``REPAIR_CTRL.AUTO`` and the injection lock.
+
+The marks cover the faults that the injection unit makes while it is unlocked. Damage that
+outlasts the lock is not marked: a stored fault's flipped bits stay in the word, and a write whose
+row an address fault moved sets the rewritten flag of a row it never wrote. A campaign therefore
+rewrites its target words with full writes before it locks the unit again, or keeps
+``REPAIR_CTRL.AUTO`` at 0 until it has.
 
 The block keeps a record of every spare of every bank: unused, reserved by an accepted request
 that has not retired, or installed by a repair that has retired since reset. Requests of one
@@ -946,23 +991,32 @@ that holds decides:
      - accepted
 
 An accepted request reserves the lowest-numbered unused spare of its bank and joins the pending
-set. A request is checked no later than 5 cycles after the error log's entry cycle of the event
-that made it (the decode, see Error log), and a command no later than 3 cycles after the access
-cycle of its APB write. A dropped request is not retried by the block. The stuck word makes a new
-hard fault at its next rewrite and error, so its request comes again.
+set. The checks use cycles counted from two events. For a read accepted at its bank in cycle A,
+D = A + 12 is the cycle in which the error log takes its decode, and its hard fault, if any, is
+counted in D + 3. An automatic request is checked in D + 5, and ``REPAIR_CTRL.AUTO`` and the
+injection lock are sampled in D + 4. A command written in the access cycle P is checked in P + 2.
+The requests "of one cycle" are those checked in the same cycle. A check sees every request
+accepted in an earlier cycle as pending, the repair that is handed off as in flight until the
+cycle in which it retires, and its address as installed from the next cycle. A bit of
+``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
+word makes a new hard fault at its next rewrite and error, so its request comes again.
 
 Repair
 ~~~~~~
 
 Repairs run one at a time. When no repair is in flight, the oldest pending request whose bank
-serves requests is handed to the read-modify-write engine. A request for a bank that does not
+serves requests is handed to the read-modify-write engine. It leaves the pending set in the cycle
+of the hand-off, so its slot is free for the checks of the next cycle, and ``REPAIR_STATUS``
+counts it as in flight and no longer as pending. A request for a bank that does not
 serve requests waits without holding back the others. The engine takes a repair as one of its
 intake sources, in turn with partial writes, patrol write-backs and stored faults, so a repair
 waits a bounded time under any load. The repair locks the word like a partial write, reads it,
 and writes it once: the spare gets the word, the remap entry becomes valid with the row in the
 same cycle, and the macro row is written with the same word. An access accepted at the bank before
 the lock was taken therefore uses the macro row, and every access accepted after the lock is
-released uses the spare. What is written depends on the outcome of the copy read:
+released uses the spare. The install writes only the spare that the request reserved, whatever
+other entry its row may match after an upset. What is written depends on the outcome of the copy
+read:
 
 .. list-table:: Repair outcomes
    :header-rows: 1
@@ -1014,8 +1068,10 @@ zero. A refusal is recorded when its request is checked. Results of one cycle ar
 order retirement, then refusals in check order, and the registers keep the last. Every refusal sets
 ``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
 with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
-and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. An
-entry made after the result is not marked. A write of ``HARD_CLEAR`` empties the list with its
+and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. A
+result marks the entries that the list holds in the cycle the result is recorded, which were made
+in earlier cycles. An entry made in that cycle or later is not marked, and a ``HARD_CLEAR`` of
+that cycle removes the entry with its mark. A write of ``HARD_CLEAR`` empties the list with its
 marks and leaves pending and in-flight repairs alone.
 
 ``REPAIR_STATUS.BUSY`` is 1 while a request is being checked, pending or in flight, and reads 1 in
@@ -1027,7 +1083,11 @@ Power, reset and parity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A repair is work for its bank from the cycle its request is pending until it retires (see
-Q-channels): QACTIVE is high and a retention request on the bank is denied. A repair pending for
+Q-channels): QACTIVE is high and a retention request on the bank is denied. An automatic request
+is pending from D + 6 and a command from P + 3. The cycle in which a repair retires cannot be seen
+at the ports, so QACTIVE falls after a repair at an order of cycles that a verifier takes from the
+bank's other work. A request that becomes pending after the deny test of a drain is work for the
+retained bank, which raises QACTIVE so that the controller wakes the bank. A repair pending for
 a retained bank therefore wakes it, and is handed off after the exit pass. The drain waits long
 enough for the requests caused by the bank's last accesses to be checked.
 
@@ -1039,11 +1099,16 @@ remapped row through the lookup, and leaves the spares of empty entries as they 
 pass reads remapped rows from their spares and writes its corrections there and into the macro.
 
 The parity of every remap entry is checked every cycle. A mismatch sets ``STATUS.REMAP_PARITY``
-and ``alarm_cfg`` no later than 3 cycles after the entry changed. An entry that loses its valid
-bit lets its row read the macro row, which every write to the row has kept current. An entry that
-gains a valid bit or changes its row makes its row read a spare that holds poison or another
-row's codeword, which decodes as poison, uncorrectable or an address error, so no read returns
-wrong data without an error response.
+and ``alarm_cfg`` no later than 3 cycles after the cycle in which the entry's flop changed. A
+single upset of an entry changes its parity. If it clears the valid bit, the row reads its macro
+row, which every write to the row has kept current unless an address fault moved the write's
+macro copy. If it sets the valid bit or changes the row, the row reads a spare that holds poison
+or another row's codeword, which decodes as poison, uncorrectable or an address error, so no read
+returns wrong data without an error response. Two upsets of one entry keep its parity and are not
+detected, and a spare holding poison for fold {0, bank} read at another row can then miscorrect.
+An entry that lost its valid bit stays recorded as installed, so its address is refused with code
+5 until a reset, and ``REMAP_PARITY`` tells software to reset the block and install its repairs
+again.
 
 Races
 ~~~~~
@@ -1063,16 +1128,22 @@ Races
    * - a repair and a partial write
      - serialized by the lock, in either order; the partial bytes are never lost
    * - a repair and a patrol write-back
-     - serialized by the lock, in either order; ``HARD_COUNT`` is the same in both orders, because
-       the copy read takes no part in repeat-address detection
+     - serialized by the lock, in either order; when no other write of the word comes between the
+       patrol read and the two entries, ``HARD_COUNT`` is the same in both orders, because the copy
+       read takes no part in repeat-address detection; when a write comes between (a partial write
+       that holds the lock), the write-back's read can add a corrected event and a hard fault if it
+       goes first, and both outcomes are correct
    * - a repair and a stored fault
      - serialized by the lock, in either order; a fault taken first is in the word that the repair
        copies, and its outcome decides the word written; a fault taken after is applied to the
        spare's word (and the macro row's)
    * - a command and an automatic request for one address within 8 cycles of each other
-     - free order; the address is repaired once, and the command's result is the repair's or
-       code 6
-   * - two requests for one bank with one spare left
+     - free order; the address is repaired at most once; the command's result is the repair's,
+       code 6, or the code of a refusal that applies to both (5, 7, 8)
+   * - a hard fault of a read accepted at the bank before the repair's copy read
+     - its request can reach its check before or after the repair retires, so it is merged or
+       refused with code 5; both outcomes are correct
+   * - two requests for different addresses of one bank with one spare left
      - the first in check order is accepted, the second refused with code 7
    * - a repair and ``HARD_CLEAR``
      - independent; the repair's result marks the list only if the address was entered again

@@ -300,9 +300,9 @@ registered grant vector and an accept with its access.
      - request vector of requester r in bits ``[r*BANKS +: BANKS]``
    * - ``xb_head``
      - in
-     - ``NREQ x BANKS``
-     - head banks of the port streams, bit r x ``BANKS`` + b; the RMW engine's and the scrubber's
-       fields are not used
+     - ``2 x PORTS x BANKS``
+     - head banks of the port streams, bit r x ``BANKS`` + b. The RMW engine and the scrubber
+       have no field and count as head requesters whenever they ask.
    * - ``xb_gnt``
      - out
      - ``NREQ x BANKS``
@@ -463,6 +463,15 @@ is high from the first cycle of a fill or exit pass, two cycles before the first
 the macro, and low from the first retained or stopped cycle, so the edge that ends the last drain
 cycle still clocks an access held in the bank input register. A block reset clears the enable at
 once, and the bank stays stopped with its macro unclocked until QREQn is seen high.
+
+The gated clock is ``clk`` through the gate's AND while the latch holds the enable high, so its
+rising edge comes with the rising edge of ``clk``, in the same simulation step and before any
+register of that edge has taken its new value. The macro, and in a build of more than 2,048 rows a
+bank the depth-select register of ``sk_sram_1p``, therefore sample the bank input register as it
+stood before the edge, as a register on ``clk`` does. The enable flop changes only at a rising
+edge, while the latch is closed, so a change of the enable never adds or removes an edge in the
+cycle in which it happens. In the layout the path from the bank input register to the macro is a
+hold check against the gated clock.
 
 On leaving stopped, and on leaving retained when ``EXIT_MODE`` bit b is 1, ``pwr_fill_start``
 pulses and the scrubber zero-fills the bank. On leaving retained when the bit is 0,
@@ -1161,9 +1170,12 @@ D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`
 applies the automatic enable and the injection lock there. Stage R1 also compares every request
 with the record of its bank (the rows of that bank's installed spares), with the pending set, with
 the repair in flight, with the offer, with the requests then in stage R2 and with the earlier
-requests of the cycle, and registers the compares. Stage R2 (D + 5) first brings the compares up
-to date: a repair that retired in the R1 cycle or retires in the R2 cycle is installed, an offer
-taken in the R1 cycle is in flight, and a request accepted in the R1 cycle is pending. It then
+requests of the cycle, and registers the compares with the used bits of the request's bank. The
+accepts of the R2 cycle are forwarded into these registers at the end of the R1 cycle: a request
+whose address is accepted is registered as pending, and the spares taken in its bank are added to
+its used bits, so that no accept of the previous cycle starts a path in R2. Stage R2 (D + 5) first
+brings the compares up to date: a repair that retired in the R1 cycle or retires in the R2 cycle
+is installed, and an offer taken in the R1 cycle is in flight. It then
 resolves the requests in source order, reserves the spares, writes the pending set, and registers
 the results and the list marks, which the registers and the error log see from D + 6. A request is
 pending from D + 6.
@@ -1174,7 +1186,9 @@ free spares of a bank go to its first candidates, and the first free pending slo
 candidates that got a spare, so each request needs only the number of earlier candidates of its
 bank and the number of earlier candidates that got a spare. The free counts come from the state:
 the bank's free spares from its used bits, the free slots from a registered count of pending
-entries. The refusal code counts only the spares that accepts took, so a request whose bank lost
+entries. The pending set is written from the fit counts, not from the accepts: the free slot of
+rank k among the free slots takes the candidate that got a spare after k earlier ones, which is
+accepted, since the free slots are as many as the registered count leaves. The refusal code counts only the spares that accepts took, so a request whose bank lost
 its last spare to an earlier accept of the cycle is refused with code 7, and one that finds a spare
 left by an earlier candidate that found the set full is dropped or refused with code 8. A later
 request of an address of the cycle merges with its first one when that one was accepted, and
@@ -1195,7 +1209,8 @@ next pending set and repair in flight, so it is high from the cycle a request is
 the cycle its repair retires, and is ORed into the bank's waiting vector for QACTIVE and the deny
 test. Dropped requests are added to ``REPAIR_DROPPED`` in the cycle after their check, and a clear
 in that cycle keeps them, as the error log's counters keep the events they meet. A registered copy
-of every remap entry feeds the registers, so the 64-entry read mux starts from flops.
+of every remap entry feeds the registers, so the 64-entry read mux starts from flops. The top ORs ``rp_bank_pend`` into the
+bank's ``pwr_waiting`` input, which feeds both QACTIVE and the deny test.
 
 .. list-table:: ``sk_repair`` ports
    :header-rows: 1
