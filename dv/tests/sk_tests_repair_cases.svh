@@ -28,7 +28,6 @@ int   rc_chk_bank;
 bit   rc_chk_on;
 event rc_chk_go;
 
-`ifdef SK_HAVE_REPAIR
 `ifndef SK_NETLIST
 for (genvar b = 0; b < BANKS; b++) begin : g_rc_chk
   always @(rc_chk_go) begin
@@ -38,7 +37,6 @@ for (genvar b = 0; b < BANKS; b++) begin : g_rc_chk
     end
   end
 end
-`endif
 `endif
 
 class sk_tests_repair_cases extends sk_tb_steps;
