@@ -15,7 +15,8 @@ module sk_xbar_win_fv #(
     input logic push_we,
     input logic push_partial,
     input logic [DATA_W+DATA_W/8-1:0] push_payload,
-    input logic [7:0] push_tag,
+    // free tag bits, wider than any build's access tag; the window takes the low TAG_W
+    input logic [31:0] push_tag_in,
     input logic [16-1:0] lock_valid,
     input logic [16*($clog2(ROWS)+$clog2(BANKS))-1:0] lock_word,
     input logic [BANKS-1:0] bank_run,
@@ -29,6 +30,9 @@ module sk_xbar_win_fv #(
   `include "sk_hash.vh"
 
   localparam PAY_W = DATA_W + STRB_W;
+
+  logic [TAG_W-1:0] push_tag;
+  assign push_tag = push_tag_in[TAG_W-1:0];
 
   logic push_ready;
   logic [BANKS-1:0] req;
