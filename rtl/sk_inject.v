@@ -243,6 +243,9 @@ module sk_inject #(
   reg [BANKS-1:0] ij_lt_lower;
   reg [FOLD_W-1:0] ij_lt_fold;
 
+  // address fault enable per bank, picked and gated in the match cycle
+  reg [BANKS-1:0] ij_ad_en_q;
+
   // next state
   reg ij_unlocked_d;
   reg ij_key1_d;
@@ -307,6 +310,8 @@ module sk_inject #(
 
   // matching at the bank inputs and outputs
   reg [BANKS-1:0] ij_in_hit;
+  reg [BANKS-1:0] ij_in_lower;
+  reg [BANKS-1:0] ij_ad_en_d;
   reg [BANKS-1:0] ij_out_hit;
   reg [PORTS-1:0] ij_rr_hit;
   reg [PORTS-1:0] ij_rr_pick;
@@ -410,13 +415,22 @@ module sk_inject #(
   );
   assign ij_arm_wr = ij_wr_ctrl && ij_wstrb[CT_ARM/8] && ij_wdata[CT_ARM];
 
-  // bank inputs: one compare under mask; the lowest bank is picked from the registered hits
+  // bank inputs: one compare under mask
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
       ij_in_hit[b] = bk_in_valid[b] && ij_req_sel_q[bk_in_src[b*REQ_W+:REQ_W]] &&
           ij_bank_ok_q[b] && ~|((bk_in_row[b*ROW_W+:ROW_W] ^ ij_match_q[FOLD_W-1:ROW_LO]) &
           ij_mmask_q[FOLD_W-1:ROW_LO]);
     end
+  end
+
+  // The address fault's enable is picked here and registered, because in the next cycle it
+  // drives the address of every macro of its bank. The pick of the fold waits for that cycle.
+  always @* begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      ij_in_lower[b] = |(ij_in_hit & ~({BANKS{1'b1}} << b));
+    end
+    ij_ad_en_d = ij_in_hit & ~ij_in_lower & {BANKS{ij_go_ad && inj_strap && ij_fire_next}};
   end
 
   // bank outputs: reads of a port's read stream, then the lowest lane
@@ -723,6 +737,7 @@ module sk_inject #(
       ij_lt_ad_q      <= 1'b0;
       ij_lt_disarm_q  <= 1'b0;
       ij_lt_draw_q    <= 1'b0;
+      ij_ad_en_q      <= {BANKS{1'b0}};
     end else begin
       ij_unlocked_q   <= ij_unlocked_d;
       ij_key1_q       <= ij_key1_d;
@@ -773,6 +788,7 @@ module sk_inject #(
       ij_lt_ad_q      <= ij_ad_fire;
       ij_lt_disarm_q  <= ij_lt_disarm_d;
       ij_lt_draw_q    <= ij_lt_draw_d;
+      ij_ad_en_q      <= ij_ad_en_d;
     end
   end
 
@@ -848,8 +864,8 @@ module sk_inject #(
   assign ln_flip_rep = {{((LANES - PORTS) * FLIP_REP) {1'b0}}, ij_ln_rep_q};
   assign ln_flip_code = ij_fire_mask_q;
   assign ln_flip_fold = ij_fire_fold_q;
-  // an address fault reaches its bank's macro in the cycle after the match, from the copies
-  assign bk_addr_flip_en = ij_lt_hit_q & ~ij_lt_lower & {BANKS{ij_lt_ad_q}};
+  // an address fault reaches its bank's macro in the cycle after the match
+  assign bk_addr_flip_en = ij_ad_en_q;
   assign bk_addr_flip = ij_ad_flip_q;
 
 endmodule
