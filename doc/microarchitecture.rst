@@ -892,7 +892,8 @@ everything that does not depend on the access is decided a cycle ahead and regis
 requesters selected by ``INJ_CTRL.PORTS`` as a ``2^REQ_W``-bit vector, the bank field of
 ``INJ_MATCH`` under ``INJ_MATCH_MASK`` against each bank's own number, and a gate per kind (armed,
 unlocked, no stored fault waiting, no draw running, the kind selected). The path from ``bk_in_*``
-is then one compare of the row under mask into a registered match bit per bank.
+is then one compare of the row under mask into a registered match bit per bank, and for the
+address fault also the pick of the lowest matching bank into a registered enable per bank.
 
 Everything that a bank input match triggers is booked in the next cycle from registered copies of
 the match: the
@@ -912,11 +913,14 @@ and for the values that the write would give, together with the kind of write, w
 them in the booking cycle. ``INJ_FIRED`` likewise takes one of two precomputed saturated sums,
 because the engine's take of a stored fault arrives late from the intake's pick.
 
-The address fault is applied from the same copies. In the booking cycle ``bk_addr_flip_en`` is
-high for the lowest matching bank when the match fired, and ``bk_addr_flip`` holds ``INJ_ROW_FLIP``
-as it stood in the match cycle. The bank XORs it into the macro address of the access in its input
-register, which the macro samples at the end of that cycle, so the faulty row is the same as if
-the flip had been applied at the accept.
+The address fault's enable is not formed from these copies, because in the booking cycle it drives
+the address pins of every macro of its bank. The match cycle picks the lowest matching bank, gates
+it with the address kind's gate, the strap and the firing compare, and registers one enable bit per
+bank, so ``bk_addr_flip_en`` comes from flops and is high in the booking cycle for the lowest
+matching bank when the match fired. ``bk_addr_flip`` holds ``INJ_ROW_FLIP`` as it stood in the
+match cycle. The bank XORs it into the macro address of the access in its input register, which
+the macro samples at the end of that cycle, so the faulty row is the same as if the flip had been
+applied at the accept.
 
 The stored fault's word address and fold address are taken from the registered copy, so the hash
 of its row sits in the booking cycle. The stored mask is copied into the fault register in every
