@@ -155,6 +155,8 @@ int sr_reads_checked;
 int sr_reads_skipped;
 int sr_marks_skipped;
 bit sr_nomon_told;
+// set by a test that checks its repairs itself where the bank-access monitor is missing
+bit sr_blind;
 
 class sk_model_repair_core;
 
@@ -207,7 +209,7 @@ class sk_model_repair_core;
     sr_allow.delete();
     sr_open.delete();
     sr_flip_cyc = -1000;
-    sr_lost = 0;
+    sr_lost = sr_blind;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1269,7 +1271,7 @@ class sk_model_repair_core;
     // the entries and REMAP_PARITY stay predicted when the requests are not
     if (sr_lost) begin
       if (sr_rds[id].addr == 12'h040) mask = 32'h80;
-      else if (!sr_kept(sr_rds[id].addr)) mask = 0;
+      else if (!sr_kept(sr_rds[id].addr) || sr_blind) mask = 0;
     end
     if (mask == 0) sr_reads_skipped++;
     else begin
@@ -1318,7 +1320,9 @@ class sk_model_repair_core;
         "model: repair prediction: %0d requests checked (%0d accepted, %0d refused, %0d merged, %0d dropped), %0d repairs installed, %0d repair register reads checked, %0d not checked, %0d list marks not checked, %0d times given up%s",
         sr_reqs, sr_accepted, sr_refused, sr_merged, sr_drops, sr_installs, sr_reads_checked,
         sr_reads_skipped, sr_marks_skipped, sr_given_up, sr_lost ? {" after: ", sr_why} : "");
-    if (sr_given_up != 0)
+    if (sr_blind)
+      $display("model: the repair state was left to the test, which checks it from the ports");
+    else if (sr_given_up != 0)
       $display("model: the repair state was given up %0d times; the repair unit's bound checker covered it",
                sr_given_up);
   endfunction
@@ -1451,6 +1455,14 @@ endfunction
 
 function automatic void map_flip(input int b, input int s, input int field);
   sr_core.sr_map_flip(b, s, field);
+endfunction
+
+// Without the bank-access monitor no hand-off or install can be placed. A test that predicts its
+// repairs from the specification stops the repair prediction here, the remap entries with it, for
+// the rest of the run and across resets.
+function automatic void repair_unpredicted(input string why);
+  sr_core.sr_give_up(why);
+  sr_blind = 1;
 endfunction
 
 function automatic bit map_valid(input int b, input int s);
