@@ -151,10 +151,10 @@ NL_MACROS  := dv/models/fakeram7_256x256.sv dv/models/fakeram7_256x32.sv \
 NL_FILES    = $(NL_NETLIST) $(addprefix -v ,$(NL_CELLS)) $(NL_MACROS) +incdir+$(TB_OUT)/netlist \
               -f dv/tb/tb.f $(TB_TABLES) +define+SK_NETLIST +define+SK_NO_BACKDOOR
 # test files of the netlist runs; the others name rtl signals
-NL_GROUP   := axi regs reset
+NL_GROUP   := axi regs reset nl_repair
 NL_ARGS    := -GBANKS=4 -GROWS=256
 NL_LEAF    := test-netlist-smoke test-netlist-random test-netlist-cfg_flip_netlist \
-              test-netlist-reset_state_x test-netlist-reset_state
+              test-netlist-reset_state_x test-netlist-reset_state test-netlist-nl_repair
 
 # name, seed and plusargs of each run, and the start state of its flops
 NL_RUN_smoke            := smoke 1
@@ -162,6 +162,7 @@ NL_RUN_random           := random 1 +N=300
 NL_RUN_cfg_flip_netlist := cfg_flip_netlist 42
 NL_RUN_reset_state_x    := reset_state 73
 NL_RUN_reset_state      := reset_state 73
+NL_RUN_nl_repair        := nl_repair 331
 NL_START_reset_state    = $(SIM_RAND)
 
 .PHONY: test-netlist
@@ -176,4 +177,19 @@ test-netlist-%:
 	@$(call tb_group_svh,$(NL_GROUP),$(TB_OUT)/netlist/sk_tb_group.svh)
 	@LOG_DIR=$(abspath $(TB_OUT))/netlist dv/run_test.sh netlist-$* -- \
 	  $(SIM) $(NL_FILES) --top tb $(NL_ARGS) $(SIM_NETLIST_FLAGS) $(NL_START_$*) --seed $(SEED) \
+	  +TEST=$(word 1,$(NL_RUN_$*)) +SEED=$(SEED) $(wordlist 3,9,$(NL_RUN_$*))
+
+# A netlist run on the RTL of the reduced build, with the same test files and likewise without the
+# bank-access monitor, checkers and backdoor, for runs that name no netlist flop. The RTL starts
+# from a random two-state start, as in the top-level runs.
+NL_RTL_FILES = -F $(RTL)/sk_ecc.f -F $(MODELS) +incdir+$(TB_OUT)/netlist-rtl -f dv/tb/tb.f \
+               $(TB_TABLES) +define+SK_NO_BACKDOOR
+
+test-netlist-rtl-%: SEED = $(word 2,$(NL_RUN_$*))
+test-netlist-rtl-%:
+	@test -n "$(NL_RUN_$*)" || { echo "no netlist run $*"; exit 1; }
+	@mkdir -p $(TB_OUT)/netlist-rtl
+	@$(call tb_group_svh,$(NL_GROUP),$(TB_OUT)/netlist-rtl/sk_tb_group.svh)
+	@LOG_DIR=$(abspath $(TB_OUT))/netlist-rtl dv/run_test.sh netlist-rtl-$* -- \
+	  $(SIM) $(NL_RTL_FILES) --top tb $(NL_ARGS) $(or $(NL_START_$*),$(SIM_RAND)) --seed $(SEED) \
 	  +TEST=$(word 1,$(NL_RUN_$*)) +SEED=$(SEED) $(wordlist 3,9,$(NL_RUN_$*))
