@@ -7,9 +7,10 @@ Branch coverage: every arm that Verilator instruments is one branch, hit when it
 non-zero. The arms are its branch points (if and else arms, both sides of ?:) and the line points
 that it names after an if, else, else-if or case item. Points of several builds and instances are added up by
 file, line, column and kind. Covergroup bins are added up by name over builds and instances. A
-bin that no test hits needs an answer, which says why it cannot be reached, and an answer that
-matches a bin that a test hits is wrong. Exit status 1 when a figure is below its target, an
-input is missing, a line cannot be parsed, or a bin and its answers disagree.
+bin, line or branch that no test hits needs an answer, which says why it cannot be reached, and
+an answer that matches a bin, line or branch that a test hits is wrong. Exit status 1 when a
+figure is below its target, an input is missing, a line cannot be parsed, an exclusion or an
+answer for lines matches no point, or a bin or point and its answers disagree.
 """
 
 import argparse
@@ -342,6 +343,34 @@ def main():
         out.append(f"{no_reason} unreached points have no answer; this subset lists them and does not check them")
     elif no_reason and args.unreached:
         fails.append(f"{no_reason} unreached points have no answer in {args.unreached}")
+
+    # An answer says that its points cannot be reached, so a point that a test reaches proves it
+    # wrong, and an answer that matches no point names a line that has moved. Excluded points are
+    # left to their exclusions.
+    answered_reached = []
+    for f, ls, k, _ in reasons:
+        if f not in lines:
+            if f not in not_built:
+                problems.append(f"unreached answer names {f}, which has no coverage points")
+            continue
+        matched = []
+        for ln in sorted(ls):
+            if ln in lines[f] and row_matches((f, ls, k, ""), f, ln, "line", None) and \
+                    not excluded(f, ln, "line"):
+                matched.append((f"{f}:{ln}: line", lines[f][ln]))
+        for (bf, ln, col, arm), c in sorted(branches.items()):
+            if bf == f and row_matches((f, ls, k, ""), f, ln, "branch", arm) and \
+                    not excluded(f, ln, "branch", arm):
+                matched.append((f"{f}:{ln}: branch {arm} (column {col})", c))
+        if not matched:
+            problems.append(f"unreached answer {f} lines {min(ls)}-{max(ls)} ({k}) matches no coverage point")
+        answered_reached += [(text, c) for text, c in matched if c]
+    out.append("")
+    out.append(f"unreached answers that match a point a test reaches: {len(answered_reached)}")
+    for text, c in answered_reached:
+        out.append(f"  {text} reached {c} times")
+    if answered_reached:
+        fails.append(f"{len(answered_reached)} reached points match an answer in {args.unreached}")
 
     if not args.no_bins:
         answers = read_answers(args.answers, problems)
