@@ -16,7 +16,7 @@ COV_RMW_RUNS     ?= $(RMW_RUNS)
 # top-level runs, one coverage file per test: what Verilator runs of the test list, the sweep-build
 # runs whose bins no other build has (the error weight t + 1 = 4 at t = 3, banks 16 to 31 at 32
 # banks), and the long runs named here from their own list
-COV_TOP_LONG  ?= hard_count_saturate
+COV_TOP_LONG  ?= hard_count_saturate repair_dropped_saturate
 COV_TOP_SWEEP ?= inj_stored_sweep_t3 inj_return_sweep_t3 cov_decode_b32
 COV_TOP_TESTS ?= $(TB_VL_TESTS) $(COV_TOP_SWEEP)
 
@@ -59,23 +59,27 @@ coverage:
 cov-runs: $$(COV_LEAF)
 
 # The CI subset: short top-level tests of the small build, chosen so that the line, branch and
-# unit targets hold with a margin, with every corner-case test but the long one. The repair
-# tests are the shortest set that hits every bin of the repair and spare-lookup covergroups that
-# the directed repair tests hit. One testbench build serves them all, and none needs the galois
-# vectors. The unit benches run in make test.
+# unit targets hold with a margin, with every corner-case test but hard_count_saturate. The repair
+# tests hit every bin of the repair and spare-lookup covergroups that a test hits, but an
+# automatic repair with a clean copy read (repair_case15_lanes and repair_random in the full run).
+# The saturation of REPAIR_DROPPED takes about 45,000 cycles (3 minutes in Verilator), so it runs
+# here from the long list. One testbench build serves them all, and none needs the galois vectors.
+# The unit benches run in make test.
 COV_CI_TOP ?= exclusive apb_regs_small cfg_mismatch illegal decerr narrow random reset_traffic \
               scrub_wb_race rmw_corrected inj_on_error qch_wb_pending wrap_top inj_back_to_back \
               write_event_same_cycle exit_scrub qch_fill_request qch_withdraw inj_dev_lock \
               inj_dev_return inj_dev_draw hard_fault_repeat irq_spacing errlog_hard_overflow \
-              repair_cmd_kinds repair_spares_exhaust repair_regs repair_retained repair_case14_two_faults
+              repair_cmd_kinds repair_spares_exhaust repair_regs repair_retained repair_case14_two_faults \
+              repair_pending_full repair_dropped_count cov_repair_auto cov_hard_two_lanes
+COV_CI_LONG ?= repair_dropped_saturate
 # every build elaborates the flop branch of the SRAM wrapper for the spare rows
 COV_CI_NOT_BUILT :=
 COV_CORNER_TESTS := $(shell sed -e 's/\#.*//' $(COV_DIR)/corners.list | awk 'NF == 2 {print $$2}')
 
 coverage-ci:
 	@$(MAKE) --no-print-directory coverage COV_CODEC_BUILDS= COV_XB_RUNS= COV_RMW_RUNS= \
-	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG= \
-	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP),$(COV_CORNER_TESTS))' --bins-listed-only \
+	  COV_TOP_TESTS="$(COV_CI_TOP)" COV_TOP_LONG="$(COV_CI_LONG)" \
+	  COV_REPORT_ARGS="--not-run '$(filter-out $(COV_CI_TOP) $(COV_CI_LONG),$(COV_CORNER_TESTS))' --bins-listed-only \
 	    --not-built '$(COV_CI_NOT_BUILT)'"
 
 cov-report:
