@@ -768,7 +768,8 @@ XOR the mask.
 
 Every event is counted, also when every lane reports in the same cycle. The first capture takes the
 first event found while it is empty. The last capture takes every event. Events of one cycle are
-ordered by source number, so the first capture takes the lowest and the last capture the highest.
+ordered by decoder lane, whatever their source bit 3, so the first capture takes the lowest lane and
+the last capture the highest.
 The overflow bit is set by every event that finds the first capture full.
 
 The alarms are levels. Each is set by its event, and ``alarm_cfg`` by a configuration mismatch or
@@ -785,7 +786,7 @@ had a corrected, uncorrectable or address-error event, each with a rewritten fla
 take no part. Every such event is compared with the list:
 
 - an address not in the list is entered with its flag clear, replacing the entries in round-robin
-  order; at most one address is entered a cycle, that of the lowest-numbered source;
+  order; at most one address is entered a cycle, that of the lowest lane;
 - an address in the list with its flag clear changes nothing;
 - an address in the list with its flag set is a hard fault, and the flag is cleared.
 
@@ -1173,7 +1174,7 @@ When an event and a register write meet in one cycle, a status bit set by the ev
 write-one-to-clear, a counter clear takes effect before that cycle's events are added, and an event
 wins over a capture clear. ``STATUS.CE_THRESH`` is set by every correctable event that leaves its
 bank's count at or above ``CE_THRESH``. When the first capture is empty and several events arrive in
-one cycle, the lowest-numbered source is captured and ``OVERFLOW`` is set.
+one cycle, the lowest lane is captured and ``OVERFLOW`` is set.
 
 The arbiter weights of ``WRR_WEIGHT0`` and ``WRR_WEIGHT1`` belong to the requesters of the banks:
 port p's read stream is requester p, its write stream requester ``PORTS + p``, the

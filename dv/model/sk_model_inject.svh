@@ -1201,13 +1201,13 @@ class sk_model_inject_core;
     rp_items[longint'(f)]++;
   endfunction
 
-  // queue an item in key order, events of one cycle by source
+  // queue an item in key order, events of one cycle by lane, the read-return fault bit aside
   function automatic void el_push(input el_item_t it);
     int i;
     i = el_buf.size();
     while (i > 0 && (el_buf[i-1].key > it.key ||
                      (el_buf[i-1].key == it.key && it.is_event && el_buf[i-1].is_event &&
-                      el_buf[i-1].e.source > it.e.source)))
+                      (el_buf[i-1].e.source & 7) > (it.e.source & 7))))
       i--;
     el_buf.insert(i, it);
     el_release();
