@@ -159,8 +159,11 @@ def run(args):
     if not rows:
         print("no mutants drawn")
         return 0
+    # the proof rows are the longest, so they start first and the short rows fill the end
+    order = sorted(rows, key=lambda r: 0 if "formal" in r["test"] else 1)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        done = dict((r["id"], res) for r, res in pool.map(run_one, order))
+    results = [(r, done[r["id"]]) for r in rows]
     waived = set()
     waiver = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
     if os.path.exists(waiver):
