@@ -147,7 +147,7 @@ formal-codec:
 	     > $(CODEC_OUT)/formal/$$t.log 2>&1 \
 	     && grep -q "DONE (PASS" $(CODEC_OUT)/formal/$$t.log; then \
 	    pass=$$((pass+1)); echo "formal-codec $$t: pass"; \
-	  else fail=$$((fail+1)); echo "formal-codec $$t: FAIL"; tail -n 5 $(CODEC_OUT)/formal/$$t.log; fi; \
+	  else fail=$$((fail+1)); echo "formal-codec $$t: FAIL, later tasks not run"; tail -n 5 $(CODEC_OUT)/formal/$$t.log; break; fi; \
 	done; \
 	echo "formal-codec: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0

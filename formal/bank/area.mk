@@ -15,7 +15,7 @@ formal-bank:
 	    pass=$$((pass+1)); echo "formal-bank $$t: pass in $$(( $$(date +%s) - start )) s"; \
 	  else \
 	    fail=$$((fail+1)); grep -E "Assert failed|Unreached|DONE" $(BANK_FV_OUT)/$$t.log | tail -n 5; \
-	    echo "formal-bank $$t: FAIL"; \
+	    echo "formal-bank $$t: FAIL, later tasks not run"; break; \
 	  fi; \
 	done; \
 	echo "formal-bank: $$pass passed, $$fail failed"; \

@@ -27,7 +27,7 @@ formal-repair: $(REPAIR_FV_INC)/pend3/sk_params.vh $(REPAIR_FV_INC)/pend4/sk_par
 	    pass=$$((pass+1)); echo "formal-repair $$t: pass in $$(( $$(date +%s) - start )) s"; \
 	  else \
 	    fail=$$((fail+1)); grep -E "Assert failed|Unreached|DONE" $(REPAIR_FV_OUT)/$$t.log | tail -n 5; \
-	    echo "formal-repair $$t: FAIL"; \
+	    echo "formal-repair $$t: FAIL, later tasks not run"; break; \
 	  fi; \
 	done; \
 	echo "formal-repair: $$pass passed, $$fail failed"; \

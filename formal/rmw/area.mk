@@ -26,7 +26,7 @@ formal-rmw: $(RMW_FV_INC)/sk_params.vh
 	    pass=$$((pass+1)); echo "formal-rmw $$t: pass in $$(( $$(date +%s) - start )) s"; \
 	  else \
 	    fail=$$((fail+1)); grep -E "Assert failed|Unreached|DONE" $(RMW_FV_OUT)/$$t.log | tail -n 5; \
-	    echo "formal-rmw $$t: FAIL"; \
+	    echo "formal-rmw $$t: FAIL, later tasks not run"; break; \
 	  fi; \
 	done; \
 	echo "formal-rmw: $$pass passed, $$fail failed"; \

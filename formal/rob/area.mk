@@ -33,7 +33,7 @@ formal-rob: $(ROB_FV_INC)/sk_params.vh $(ROB_FV_INC)/sk_bch_stages.vh
 	    pass=$$((pass+1)); echo "formal-rob $$t: pass in $$(( $$(date +%s) - start )) s"; \
 	  else \
 	    fail=$$((fail+1)); grep -E "Assert failed|Unreached|DONE" $(ROB_FV_OUT)/$$t.log | tail -n 5; \
-	    echo "formal-rob $$t: FAIL"; \
+	    echo "formal-rob $$t: FAIL, later tasks not run"; break; \
 	  fi; \
 	done; \
 	echo "formal-rob: $$pass passed, $$fail failed"; \
