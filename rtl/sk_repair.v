@@ -188,11 +188,6 @@ module sk_repair #(
   reg [REQ_N-1:0] rq_fwd_r2;
   reg rq_take_r2;
   reg rq_done_r2;
-  // kept for the checker, while the checks take the forward of the accepts
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [REQ_N*REQ_N-1:0] rq_prev_r2;
-  reg [REQ_N-1:0] rq_accept_r2;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // r2 checks
   reg [REQ_N-1:0] ck_installed_prior;
@@ -203,10 +198,6 @@ module sk_repair #(
   reg [REQ_N*SPARE_W-1:0] ck_spare;
   reg [REQ_N-1:0] ck_fit;
   reg [REQ_N-1:0] ck_slot_ok;
-  // the slot of each accept, for the checks
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [REQ_N*PEND_W-1:0] ck_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [REQ_N-1:0] ck_accept;
   reg [REQ_N-1:0] ck_merge;
   reg [REQ_N-1:0] ck_no_spare;
@@ -308,23 +299,6 @@ module sk_repair #(
     end
   endfunction
 
-  function automatic [PEND_W-1:0] rp_nth_slot;
-    input [PEND_N-1:0] used;
-    input [CNT_W-1:0] k;
-    reg [CNT_W-1:0] seen;
-    integer n;
-    begin
-      rp_nth_slot = {PEND_W{1'b0}};
-      seen = {CNT_W{1'b0}};
-      for (n = 0; n < PEND_N; n = n + 1) begin
-        if (!used[n]) begin
-          if (seen == k) rp_nth_slot = n[PEND_W-1:0];
-          seen = seen + 1'b1;
-        end
-      end
-    end
-  endfunction
-
   function automatic [CNT_W-1:0] rp_count_spares;
     input [SPARE_ROWS-1:0] vec;
     integer n;
@@ -399,13 +373,11 @@ module sk_repair #(
       rq_pend_r2 <= {REQ_N{1'b0}};
       rq_inflight_r2 <= {REQ_N{1'b0}};
       rq_offer_r2 <= {REQ_N{1'b0}};
-      rq_prev_r2 <= {REQ_N * REQ_N{1'b0}};
       rq_same_r2 <= {REQ_N * REQ_N{1'b0}};
       rq_bank_r2 <= {REQ_N * REQ_N{1'b0}};
       rq_fwd_r2 <= {REQ_N{1'b0}};
       rq_take_r2 <= 1'b0;
       rq_done_r2 <= 1'b0;
-      rq_accept_r2 <= {REQ_N{1'b0}};
     end else begin
       rq_valid_r2 <= rq_valid_r1;
       rq_out_r2 <= rq_out_r1;
@@ -413,13 +385,11 @@ module sk_repair #(
       rq_pend_r2 <= rq_pend_r1;
       rq_inflight_r2 <= rq_inflight_r1;
       rq_offer_r2 <= rq_offer_r1;
-      rq_prev_r2 <= rq_prev_r1;
       rq_same_r2 <= rq_same_r1;
       rq_bank_r2 <= rq_bank_r1;
       rq_fwd_r2 <= rq_fwd_r1;
       rq_take_r2 <= take;
       rq_done_r2 <= done;
-      rq_accept_r2 <= ck_accept;
     end
   end
 
@@ -467,7 +437,6 @@ module sk_repair #(
     ck_fit_n = {CNT_W{1'b0}};
     for (i = 0; i < REQ_N; i = i + 1) begin
       ck_slot_ok[i] = ck_fit_n < pend_free;
-      ck_slot[i*PEND_W+:PEND_W] = rp_nth_slot(pend_valid_q, ck_fit_n);
       ck_fit_pre[i*CNT_W+:CNT_W] = ck_fit_n;
       ck_accept[i] = ck_fit[i] & ck_slot_ok[i];
       ck_fit_n = ck_fit_n + {{(CNT_W - 1) {1'b0}}, ck_fit[i]};

@@ -41,6 +41,11 @@ module sk_repair_chk #(
     pend_row_q,
     pend_spare_q,
     pend_older_q,
+    pend_new,
+    pend_bank_d,
+    pend_row_d,
+    pend_spare_d,
+    pend_trigger_d,
     offer_idx_q,
     inflight_valid_q,
     inflight_bank_q,
@@ -51,13 +56,11 @@ module sk_repair_chk #(
     rq_fold_r2,
     rq_pend_r2,
     rq_inflight_r2,
-    rq_prev_r2,
     rq_same_r2,
-    rq_accept_r2,
+    rq_used_r2,
     rq_fwd_r2,
     ck_accept,
     ck_spare,
-    ck_slot,
     ck_merge,
     ck_refuse,
     ck_code,
@@ -109,6 +112,11 @@ module sk_repair_chk #(
   input logic [PEND_N*ROW_W-1:0] pend_row_q;
   input logic [PEND_N*SPARE_W-1:0] pend_spare_q;
   input logic [PEND_N*PEND_N-1:0] pend_older_q;
+  input logic [PEND_N-1:0] pend_new;
+  input logic [PEND_N*BANK_W-1:0] pend_bank_d;
+  input logic [PEND_N*ROW_W-1:0] pend_row_d;
+  input logic [PEND_N*SPARE_W-1:0] pend_spare_d;
+  input logic [PEND_N-1:0] pend_trigger_d;
   input logic [PEND_W-1:0] offer_idx_q;
   input logic inflight_valid_q;
   input logic [BANK_W-1:0] inflight_bank_q;
@@ -119,13 +127,11 @@ module sk_repair_chk #(
   input logic [REQ_N*FOLD_W-1:0] rq_fold_r2;
   input logic [REQ_N-1:0] rq_pend_r2;
   input logic [REQ_N-1:0] rq_inflight_r2;
-  input logic [REQ_N*REQ_N-1:0] rq_prev_r2;
   input logic [REQ_N*REQ_N-1:0] rq_same_r2;
-  input logic [REQ_N-1:0] rq_accept_r2;
+  input logic [REQ_N*SPARE_ROWS-1:0] rq_used_r2;
   input logic [REQ_N-1:0] rq_fwd_r2;
   input logic [REQ_N-1:0] ck_accept;
   input logic [REQ_N*SPARE_W-1:0] ck_spare;
-  input logic [REQ_N*PEND_W-1:0] ck_slot;
   input logic [REQ_N-1:0] ck_merge;
   input logic [REQ_N-1:0] ck_refuse;
   input logic [REQ_N*RP_CODE_W-1:0] ck_code;
@@ -142,9 +148,9 @@ module sk_repair_chk #(
   logic [BANKS*CNT_W-1:0] used_n;
   logic [MAP_N-1:0] acc_taken;
   logic [MAP_N-1:0] acc_twice;
-  logic [PEND_N-1:0] slot_taken;
-  logic slot_twice;
-  logic slot_busy;
+  logic slot_none;
+  logic slot_wrong;
+  int accept_n;
   logic addr_twice;
   logic inst_queued;
   logic row_twice;
@@ -173,24 +179,39 @@ module sk_repair_chk #(
       end
     end
 
-    // accepts of the cycle: spares and slots taken, each once and unused before
+    // Accepts of the cycle: spares taken once and unused before, and the pending slot written
+    // for each. Accepts fill the free slots in slot order, so the k-th accept of the cycle
+    // lands in the k-th free slot with its bank, row, spare and trigger.
     acc_taken  = '0;
     acc_twice  = '0;
-    slot_taken = '0;
-    slot_twice = 1'b0;
-    slot_busy  = 1'b0;
+    slot_none  = 1'b0;
+    slot_wrong = 1'b0;
+    accept_n   = 0;
     for (int i = 0; i < REQ_N; i++) begin
       if (ck_accept[i]) begin
         int m;
         int p;
+        int n;
         m = rq_fold_r2[i*FOLD_W+:BANK_W] * SPARE_ROWS + ck_spare[i*SPARE_W+:SPARE_W];
-        p = ck_slot[i*PEND_W+:PEND_W];
         if (acc_taken[m] || rec_used_q[m] || ck_spare[i*SPARE_W+:SPARE_W] >= SPARE_ROWS)
           acc_twice[m] = 1'b1;
         acc_taken[m] = 1'b1;
-        if (slot_taken[p]) slot_twice = 1'b1;
-        if (pend_valid_q[p]) slot_busy = 1'b1;
-        slot_taken[p] = 1'b1;
+        p = -1;
+        n = 0;
+        for (int e = 0; e < PEND_N; e++) begin
+          if (!pend_valid_q[e]) begin
+            if (n == accept_n) p = e;
+            n++;
+          end
+        end
+        if (p < 0) slot_none = 1'b1;
+        else if (!pend_new[p] ||
+                 pend_bank_d[p*BANK_W+:BANK_W] != rq_fold_r2[i*FOLD_W+:BANK_W] ||
+                 pend_row_d[p*ROW_W+:ROW_W] != rq_fold_r2[i*FOLD_W+BANK_W+:ROW_W] ||
+                 pend_spare_d[p*SPARE_W+:SPARE_W] != ck_spare[i*SPARE_W+:SPARE_W] ||
+                 pend_trigger_d[p] != (i == REQ_CMD))
+          slot_wrong = 1'b1;
+        accept_n++;
       end
     end
 
@@ -256,6 +277,22 @@ module sk_repair_chk #(
   logic [RP_CODE_W-1:0] retire_code_q;
   logic [MARK_N-1:0] mark_q;
   logic [MARK_N-1:0] repaired_q;
+
+  // accepts of the last cycle, and the forward they give each request now in r2
+  logic [REQ_N-1:0] acc_prev_q;
+  logic [REQ_N*FOLD_W-1:0] acc_fold_q;
+  logic [REQ_N-1:0] fwd_exp;
+
+  always_comb begin
+    for (int i = 0; i < REQ_N; i++) begin
+      fwd_exp[i] = 1'b0;
+      for (int j = 0; j < REQ_N; j++) begin
+        if (acc_prev_q[j] && acc_fold_q[j*FOLD_W+:FOLD_W] == rq_fold_r2[i*FOLD_W+:FOLD_W])
+          fwd_exp[i] = 1'b1;
+      end
+    end
+  end
+
   wire [31:0] take_spare = int'(rp_bank) * SPARE_ROWS + int'(rp_spare);
   wire [31:0] take_addr = int'({offer_row, rp_bank});
   wire [CNT_W-1:0] pend_count = CNT_W'($countones(pend_valid_q));
@@ -282,6 +319,7 @@ module sk_repair_chk #(
     if (!rst_n) begin
       given.delete();
       sent.delete();
+      acc_prev_q <= '0;
       live_q <= 1'b0;
       inflight_q <= 1'b0;
       take_q <= 1'b0;
@@ -293,6 +331,8 @@ module sk_repair_chk #(
         given[take_spare] = 1'b1;
         sent[take_addr]   = 1'b1;
       end
+      acc_prev_q <= ck_accept;
+      acc_fold_q <= rq_fold_r2;
       live_q <= 1'b1;
       inflight_q <= rs_inflight;
       take_q <= take;
@@ -324,11 +364,15 @@ module sk_repair_chk #(
                      held_n[gm*CNT_W+:CNT_W] == CNT_W'(rec_used_q[gm] && !rec_installed_q[gm]));
   end
 
-  // the forward of the accepts names the requests of the previous cycle's accepted addresses
+  // The forward of the accepts: a request in r2 is pending when the previous cycle accepted its
+  // address, and sees its bank's spares as the record holds them after those accepts.
   for (genvar gi = 0; gi < REQ_N; gi++) begin : g_fwd
     a_fwd_prev :
+    assert property (@(posedge clk) disable iff (!rst_n) rq_fwd_r2[gi] == fwd_exp[gi]);
+    a_fwd_used :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rq_fwd_r2[gi] == |(rq_prev_r2[gi*REQ_N+:REQ_N] & rq_accept_r2));
+                     rq_valid_r2[gi] |-> rq_used_r2[gi*SPARE_ROWS+:SPARE_ROWS] ==
+                     rec_used_q[rq_fold_r2[gi*FOLD_W+:BANK_W]*SPARE_ROWS+:SPARE_ROWS]);
   end
 
   // no address queued twice, none queued while installed, no row installed twice in a bank,
@@ -347,7 +391,10 @@ module sk_repair_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    rs_pend_n == pend_count && rs_pend_n <= PEND_N);
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_twice && !slot_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pend_new & pend_valid_q) == '0 && $countones(pend_new) == accept_n);
+  a_slot_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_none && !slot_wrong);
   a_older :
   assert property (@(posedge clk) disable iff (!rst_n) !older_bad);
 
@@ -480,7 +527,7 @@ module sk_repair_chk #(
           trigger = i == REQ_CMD;
           if (rq_pend_r2[i]) cov_merge.sample(MERGE_PEND, trigger);
           if (rq_inflight_r2[i]) cov_merge.sample(MERGE_INFLIGHT, trigger);
-          if (|(rq_prev_r2[i*REQ_N+:REQ_N] & rq_accept_r2)) cov_merge.sample(MERGE_PREV, trigger);
+          if (rq_fwd_r2[i]) cov_merge.sample(MERGE_PREV, trigger);
           if (|rq_same_r2[i*REQ_N+:REQ_N]) cov_merge.sample(MERGE_SAME, trigger);
         end
       end
@@ -530,6 +577,11 @@ bind sk_repair sk_repair_chk #(
     .pend_row_q        (pend_row_q),
     .pend_spare_q      (pend_spare_q),
     .pend_older_q      (pend_older_q),
+    .pend_new          (pend_new),
+    .pend_bank_d       (pend_bank_d),
+    .pend_row_d        (pend_row_d),
+    .pend_spare_d      (pend_spare_d),
+    .pend_trigger_d    (pend_trigger_d),
     .offer_idx_q       (offer_idx_q),
     .inflight_valid_q  (inflight_valid_q),
     .inflight_bank_q   (inflight_bank_q),
@@ -540,13 +592,11 @@ bind sk_repair sk_repair_chk #(
     .rq_fold_r2        (rq_fold_r2),
     .rq_pend_r2        (rq_pend_r2),
     .rq_inflight_r2    (rq_inflight_r2),
-    .rq_prev_r2        (rq_prev_r2),
     .rq_same_r2        (rq_same_r2),
-    .rq_accept_r2      (rq_accept_r2),
+    .rq_used_r2        (rq_used_r2),
     .rq_fwd_r2         (rq_fwd_r2),
     .ck_accept         (ck_accept),
     .ck_spare          (ck_spare),
-    .ck_slot           (ck_slot),
     .ck_merge          (ck_merge),
     .ck_refuse         (ck_refuse),
     .ck_code           (ck_code),

@@ -32,6 +32,7 @@ module sk_repair_fv #(
   `include "sk_spare.vh"
 
   localparam REQ_N = LANES + 1;
+  localparam REQ_CMD = LANES;
   localparam MARK_N = LANES + 2;
   localparam PEND_N = REPAIR_PEND_N;
   localparam USED_W = 4;
@@ -190,8 +191,33 @@ module sk_repair_fv #(
   wire [MAP_N*ROW_W-1:0] rec_row = u_dut.rec_row_q;
   wire [REQ_N-1:0] ck_accept = u_dut.ck_accept;
   wire [REQ_N*SPARE_W-1:0] ck_spare = u_dut.ck_spare;
-  wire [REQ_N*REPAIR_PEND_W-1:0] ck_slot = u_dut.ck_slot;
   wire [REQ_N*FOLD_W-1:0] ck_fold = u_dut.rq_fold_r2;
+
+  // Accepts fill the free slots in slot order, so the k-th accept of a cycle takes the k-th free
+  // slot.
+  logic [REQ_N*REPAIR_PEND_W-1:0] acc_slot;
+  logic [REQ_N-1:0] acc_slot_ok;
+
+  always_comb begin
+    int k;
+    k = 0;
+    for (int i = 0; i < REQ_N; i++) begin
+      int n;
+      n = 0;
+      acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] = '0;
+      acc_slot_ok[i] = 1'b0;
+      for (int e = 0; e < PEND_N; e++) begin
+        if (!pend_valid[e]) begin
+          if (n == k) begin
+            acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] = REPAIR_PEND_W'(e);
+            acc_slot_ok[i] = 1'b1;
+          end
+          n++;
+        end
+      end
+      if (ck_accept[i]) k++;
+    end
+  end
 
   // holders of each spare (pending entries and the repair in flight), and spares in use per bank
   logic [MAP_N*4-1:0] held_n;
@@ -235,22 +261,19 @@ module sk_repair_fv #(
         if (ck_accept[i]) begin
           assert (ck_spare[i*SPARE_W+:SPARE_W] < SPARE_ROWS &&
               !rec_used[ck_fold[i*FOLD_W+:BANK_W]*SPARE_ROWS+ck_spare[i*SPARE_W+:SPARE_W]]);
-          assert (!pend_valid[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]]);
-          // the slot write, made from the fit counts, lands in the accept's slot
-          assert (u_dut.pend_new[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]] &&
-              u_dut.pend_row_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*ROW_W+:ROW_W] ==
+          // the slot write, made from the fit counts, lands in the accept's free slot
+          assert (acc_slot_ok[i]);
+          assert (u_dut.pend_new[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]] &&
+              u_dut.pend_row_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*ROW_W+:ROW_W] ==
               ck_fold[i*FOLD_W+BANK_W+:ROW_W] &&
-              u_dut.pend_bank_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*BANK_W+:BANK_W] ==
+              u_dut.pend_bank_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*BANK_W+:BANK_W] ==
               ck_fold[i*FOLD_W+:BANK_W] &&
-              u_dut.pend_spare_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*SPARE_W+:SPARE_W] ==
-              ck_spare[i*SPARE_W+:SPARE_W]);
+              u_dut.pend_spare_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*SPARE_W+:SPARE_W] ==
+              ck_spare[i*SPARE_W+:SPARE_W] &&
+              u_dut.pend_trigger_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]] == (i == REQ_CMD));
           for (int j = i + 1; j < REQ_N; j++) begin
-            if (ck_accept[j]) begin
-              assert (ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] !=
-                  ck_slot[j*REPAIR_PEND_W+:REPAIR_PEND_W]);
-              if (ck_fold[i*FOLD_W+:BANK_W] == ck_fold[j*FOLD_W+:BANK_W])
-                assert (ck_spare[i*SPARE_W+:SPARE_W] != ck_spare[j*SPARE_W+:SPARE_W]);
-            end
+            if (ck_accept[j] && ck_fold[i*FOLD_W+:BANK_W] == ck_fold[j*FOLD_W+:BANK_W])
+              assert (ck_spare[i*SPARE_W+:SPARE_W] != ck_spare[j*SPARE_W+:SPARE_W]);
           end
         end
       end
@@ -297,7 +320,9 @@ module sk_repair_fv #(
         assert (rs_spares_used[b*USED_W+:USED_W] == used_n[b*4+:4]);
       end
       a_pend_count : assert (rs_pend_n == $countones(pend_valid) && rs_pend_n <= PEND_N);
-      a_pend_new : assert ($countones(u_dut.pend_new) == $countones(ck_accept));
+      a_pend_new :
+      assert ($countones(u_dut.pend_new) == $countones(ck_accept) &&
+          (u_dut.pend_new & pend_valid) == '0);
 
       // at most one repair in flight: nothing is offered while the intake holds one
       a_one_inflight : assert (!(rp_valid && env_held_q));
