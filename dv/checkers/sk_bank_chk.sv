@@ -1,4 +1,9 @@
 module sk_bank_chk #(
+    parameter DATA_W     = 256,
+    parameter ECC_T      = 2,
+    parameter GF_M       = 9,
+    parameter BANK_W     = 4,
+    parameter BANK_IDX   = 0,
     parameter ROW_W      = 13,
     parameter REQ_W      = 4,
     parameter TAG_W      = 12,
@@ -34,7 +39,12 @@ module sk_bank_chk #(
     input                        bk_map_perr,
     // fill word and the macro's read data in logical order, from inside the bank
     input [        STORED_W-1:0] bk_fill_code,
-    input [        STORED_W-1:0] bk_rd_code
+    input [        STORED_W-1:0] bk_rd_code,
+    // spare array port
+    input                        bk_spare_ce,
+    input                        bk_spare_we,
+    input [         SPARE_W-1:0] bk_spare_addr,
+    input [        STORED_W-1:0] bk_spare_wdata
 );
 
   localparam READ_LAT = 3;
@@ -183,6 +193,33 @@ module sk_bank_chk #(
   a_perr_cause :
   assert property (@(posedge clk) disable iff (!rst_n) bk_map_perr |-> $past(map_bad));
 
+  // poison word of an empty entry's row {0, bank}, encoded apart from the bank
+  localparam [BANK_W-1:0] BANK_NUM = BANK_IDX;
+  wire [STORED_W-1:0] empty_poison;
+
+  sk_bch_enc #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(ROW_W + BANK_W)
+  ) u_poison_enc (
+      .enc_data  ({DATA_W{1'b0}}),
+      .enc_fold  ({{ROW_W{1'b0}}, BANK_NUM}),
+      .enc_poison(1'b1),
+      .enc_code  (empty_poison)
+  );
+
+  // The reset fill writes that word into the spare of its row, and no other write reaches the
+  // spare of an entry that is not valid, so the spare of every empty entry keeps it.
+  a_spare_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_init_q |-> bk_spare_ce && bk_spare_we && bk_spare_addr == acc_row_q[SPARE_W-1:0] &&
+      bk_spare_wdata == empty_poison);
+
+  a_spare_empty_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bk_spare_ce && bk_spare_we && !acc_init_q && !acc_inst_q |-> bk_map_valid[bk_spare_addr]);
+
   // last word written to each entry's spare since its install
   logic [  STORED_W-1:0] shadow_q       [SPARE_ROWS];
   logic [SPARE_ROWS-1:0] shadow_known_q;
@@ -274,6 +311,11 @@ module sk_bank_chk #(
 endmodule
 
 bind sk_bank sk_bank_chk #(
+    .DATA_W    (DATA_W),
+    .ECC_T     (ECC_T),
+    .GF_M      (GF_M),
+    .BANK_W    (BANK_W),
+    .BANK_IDX  (BANK_IDX),
     .ROW_W     (ROW_W),
     .REQ_W     (REQ_W),
     .TAG_W     (TAG_W),
@@ -308,5 +350,9 @@ bind sk_bank sk_bank_chk #(
     .bk_map_par     (bk_map_par),
     .bk_map_perr    (bk_map_perr),
     .bk_fill_code   (bk_fill_code),
-    .bk_rd_code     (bk_rd_code)
+    .bk_rd_code     (bk_rd_code),
+    .bk_spare_ce    (bk_spare_ce),
+    .bk_spare_we    (bk_spare_we),
+    .bk_spare_addr  (bk_spare_addr),
+    .bk_spare_wdata (bk_spare_wdata)
 );

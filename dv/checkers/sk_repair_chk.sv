@@ -14,6 +14,12 @@ module sk_repair_chk #(
 ) (
     clk,
     rst_n,
+    rq_valid,
+    rq_fold,
+    cmd_valid,
+    cmd_fold,
+    cfg_repair_auto,
+    ij_unlocked,
     bank_run,
     rp_valid,
     rp_ready,
@@ -24,6 +30,7 @@ module sk_repair_chk #(
     rp_done_outcome,
     rp_bank_pend,
     mk_valid,
+    mk_fold,
     mk_repaired,
     rs_refused,
     rs_valid,
@@ -85,6 +92,12 @@ module sk_repair_chk #(
 
   input logic clk;
   input logic rst_n;
+  input logic [LANES-1:0] rq_valid;
+  input logic [LANES*FOLD_W-1:0] rq_fold;
+  input logic cmd_valid;
+  input logic [RP_FOLD_W-1:0] cmd_fold;
+  input logic cfg_repair_auto;
+  input logic ij_unlocked;
   input logic [BANKS-1:0] bank_run;
   input logic rp_valid;
   input logic rp_ready;
@@ -95,6 +108,7 @@ module sk_repair_chk #(
   input logic [RP_OUT_W-1:0] rp_done_outcome;
   input logic [BANKS-1:0] rp_bank_pend;
   input logic [MARK_N-1:0] mk_valid;
+  input logic [MARK_N*FOLD_W-1:0] mk_fold;
   input logic [MARK_N-1:0] mk_repaired;
   input logic rs_refused;
   input logic rs_valid;
@@ -293,6 +307,23 @@ module sk_repair_chk #(
     end
   end
 
+  // requests followed from the inputs through r1 and r2 to their marks, the addresses installed
+  // since reset, and the one the intake holds
+  bit installed[int];
+  logic [REQ_N-1:0] req_valid_r1;
+  logic [REQ_N-1:0] req_valid_r2;
+  logic [REQ_N-1:0] req_valid_mk;
+  logic [REQ_N*FOLD_W-1:0] req_fold_r1;
+  logic [REQ_N*FOLD_W-1:0] req_fold_r2;
+  logic [REQ_N*FOLD_W-1:0] req_fold_mk;
+  logic req_out_r1;
+  logic req_out_r2;
+  logic req_out_mk;
+  logic [REQ_N-1:0] req_inst_mk;
+  logic [FOLD_W-1:0] held_fold_q;
+  logic [FOLD_W-1:0] retire_fold_q;
+  wire [REQ_N-1:0] req_valid_in = {cmd_valid, rq_valid & {LANES{cfg_repair_auto && !ij_unlocked}}};
+
   wire [31:0] take_spare = int'(rp_bank) * SPARE_ROWS + int'(rp_spare);
   wire [31:0] take_addr = int'({offer_row, rp_bank});
   wire [CNT_W-1:0] pend_count = CNT_W'($countones(pend_valid_q));
@@ -320,6 +351,10 @@ module sk_repair_chk #(
       given.delete();
       sent.delete();
       acc_prev_q <= '0;
+      installed.delete();
+      req_valid_r1 <= '0;
+      req_valid_r2 <= '0;
+      req_valid_mk <= '0;
       live_q <= 1'b0;
       inflight_q <= 1'b0;
       take_q <= 1'b0;
@@ -330,7 +365,26 @@ module sk_repair_chk #(
       if (take) begin
         given[take_spare] = 1'b1;
         sent[take_addr]   = 1'b1;
+        held_fold_q <= FOLD_W'(take_addr);
       end
+      // an address retiring in the check cycle counts as installed there
+      for (int i = 0; i < REQ_N; i++) begin
+        req_inst_mk[i] <= installed.exists(int'(req_fold_r2[i*FOLD_W+:FOLD_W])) ||
+            (done && held_fold_q == req_fold_r2[i*FOLD_W+:FOLD_W]);
+      end
+      if (done) begin
+        installed[int'(held_fold_q)] = 1'b1;
+        retire_fold_q <= held_fold_q;
+      end
+      req_valid_r1 <= req_valid_in;
+      req_fold_r1 <= {cmd_fold[FOLD_W-1:0], rq_fold};
+      req_out_r1 <= |(cmd_fold >> FOLD_W);
+      req_valid_r2 <= req_valid_r1;
+      req_fold_r2 <= req_fold_r1;
+      req_out_r2 <= req_out_r1;
+      req_valid_mk <= req_valid_r2;
+      req_fold_mk <= req_fold_r2;
+      req_out_mk <= req_out_r2;
       acc_prev_q <= ck_accept;
       acc_fold_q <= rq_fold_r2;
       live_q <= 1'b1;
@@ -445,6 +499,31 @@ module sk_repair_chk #(
   a_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
                    live_q |-> mk_valid == mark_q && (mk_valid & mk_repaired) == repaired_q);
+  a_mark_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mk_valid[0] |-> mk_repaired[0] && mk_fold[0+:FOLD_W] == retire_fold_q);
+
+  // A request reaches r2 with the address and enables it entered with. Its mark carries that
+  // address and goes with a refusal (an automatic request records only codes 5 and 7, and the
+  // command is marked for no other refusal). An installed address gets the repaired mark, and
+  // only an installed one.
+  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_mark
+    a_req_r2 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     live_q |-> rq_valid_r2[gi] == req_valid_r2[gi] && (!rq_valid_r2[gi] ||
+                     rq_fold_r2[gi*FOLD_W+:FOLD_W] == req_fold_r2[gi*FOLD_W+:FOLD_W]));
+    a_mark_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     mk_valid[gi+1] |-> req_valid_mk[gi] && rs_refused &&
+                     mk_fold[(gi+1)*FOLD_W+:FOLD_W] == req_fold_mk[gi*FOLD_W+:FOLD_W]);
+    a_mark_installed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     live_q && req_valid_mk[gi] && !(gi == REQ_CMD && req_out_mk) &&
+                     req_inst_mk[gi] |-> mk_valid[gi+1] && mk_repaired[gi+1]);
+    a_mark_repaired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     mk_valid[gi+1] && mk_repaired[gi+1] |-> req_inst_mk[gi]);
+  end
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pend_valid_q != '0 || inflight_valid_q || rq_valid_r2 != '0 |-> rs_busy);
@@ -550,6 +629,12 @@ bind sk_repair sk_repair_chk #(
 ) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .rq_valid          (rq_valid),
+    .rq_fold           (rq_fold),
+    .cmd_valid         (cmd_valid),
+    .cmd_fold          (cmd_fold),
+    .cfg_repair_auto   (cfg_repair_auto),
+    .ij_unlocked       (ij_unlocked),
     .bank_run          (bank_run),
     .rp_valid          (rp_valid),
     .rp_ready          (rp_ready),
@@ -560,6 +645,7 @@ bind sk_repair sk_repair_chk #(
     .rp_done_outcome   (rp_done_outcome),
     .rp_bank_pend      (rp_bank_pend),
     .mk_valid          (mk_valid),
+    .mk_fold           (mk_fold),
     .mk_repaired       (mk_repaired),
     .rs_refused        (rs_refused),
     .rs_valid          (rs_valid),

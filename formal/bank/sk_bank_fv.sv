@@ -194,6 +194,37 @@ module sk_bank_fv #(
       .enc_code  (fv_fill_zero)
   );
 
+  // poison word of an empty entry's row {0, bank}, encoded apart from the bank
+  wire [STORED_W-1:0] fv_empty_poison;
+
+  sk_bch_enc #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_poison_enc (
+      .enc_data  ({DATA_W{1'b0}}),
+      .enc_fold  ({{ROW_W{1'b0}}, BANK_NUM}),
+      .enc_poison(1'b1),
+      .enc_code  (fv_empty_poison)
+  );
+
+  // Spares that the reset fill has poisoned, counted from the cycle after the spare write: a
+  // fill row below SPARE_ROWS before the fill of SPARE_LAST ends the poison run.
+  logic [SPARE_ROWS-1:0] init_wr_q;
+  logic [SPARE_ROWS-1:0] init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_wr_q   <= '0;
+      init_done_q <= '0;
+    end else begin
+      for (int s = 0; s < SPARE_ROWS; s++)
+        init_wr_q[s] <= fill_valid && !poison_done_q && fill_row == s;
+      init_done_q <= init_done_q | init_wr_q;
+    end
+  end
+
   // tracked row: its last word written and whether it was installed, as seen at the input
   logic [STORED_W-1:0] row_word_q;
   logic row_inst_q;
@@ -280,6 +311,12 @@ module sk_bank_fv #(
       // a row without an entry reads the macro
       if (addr_chk_q[1])
         a_macro_read : assert (bk_out_valid && bk_out_code == addr_exp_q[STORED_W+:STORED_W]);
+
+      // the spare of an entry never installed holds the poison word of fold {0, bank} once
+      // the reset fill has passed it
+      for (int s = 0; s < SPARE_ROWS; s++)
+        if (init_done_q[s] && !used_q[s])
+          assert (u_dut.u_spare.g_flop.mem_q[s] == fv_empty_poison);
     end
   end
 

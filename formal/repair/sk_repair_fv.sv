@@ -192,6 +192,8 @@ module sk_repair_fv #(
   wire [REQ_N-1:0] ck_accept = u_dut.ck_accept;
   wire [REQ_N*SPARE_W-1:0] ck_spare = u_dut.ck_spare;
   wire [REQ_N*FOLD_W-1:0] ck_fold = u_dut.rq_fold_r2;
+  wire [REQ_N*RP_CODE_W-1:0] ck_code = u_dut.ck_code;
+  wire [REQ_N-1:0] ck_valid = u_dut.rq_valid_r2;
 
   // Accepts fill the free slots in slot order, so the k-th accept of a cycle takes the k-th free
   // slot.
@@ -216,6 +218,70 @@ module sk_repair_fv #(
         end
       end
       if (ck_accept[i]) k++;
+    end
+  end
+
+  // Requests followed from the inputs to their check in r2 and their marks a cycle later, the
+  // addresses installed since reset, and the address the intake holds
+  wire [REQ_N-1:0] req_valid_in = {cmd_valid, rq_valid & {LANES{cfg_repair_auto && !ij_unlocked}}};
+  logic [REQ_N-1:0] req_valid_r1;
+  logic [REQ_N-1:0] req_valid_r2;
+  logic [REQ_N-1:0] req_valid_mk;
+  logic [REQ_N*FOLD_W-1:0] req_fold_r1;
+  logic [REQ_N*FOLD_W-1:0] req_fold_r2;
+  logic [REQ_N*FOLD_W-1:0] req_fold_mk;
+  logic req_out_r1;
+  logic req_out_r2;
+  logic req_out_mk;
+  logic [REQ_N-1:0] req_inst_r2;
+  logic [REQ_N-1:0] req_inst_mk;
+  logic [REQ_N*RP_CODE_W-1:0] req_code_mk;
+  logic [BANKS*ROWS-1:0] inst_q;
+  logic [FOLD_W-1:0] held_fold_q;
+  logic retire_mk;
+  logic [FOLD_W-1:0] retire_fold_mk;
+
+  // an address retiring in the check cycle is installed there
+  always_comb begin
+    for (int i = 0; i < REQ_N; i++) begin
+      req_inst_r2[i] = inst_q[req_fold_r2[i*FOLD_W+:FOLD_W]] ||
+          (rp_done_valid && held_fold_q == req_fold_r2[i*FOLD_W+:FOLD_W]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_r1 <= '0;
+      req_valid_r2 <= '0;
+      req_valid_mk <= '0;
+      inst_q       <= '0;
+      retire_mk    <= 1'b0;
+    end else begin
+      req_valid_r1 <= req_valid_in;
+      req_valid_r2 <= req_valid_r1;
+      req_valid_mk <= req_valid_r2;
+      if (take) held_fold_q <= take_fold;
+      if (rp_done_valid) inst_q[held_fold_q] <= 1'b1;
+      retire_mk <= rp_done_valid;
+    end
+    req_fold_r1 <= {cmd_fold[FOLD_W-1:0], rq_fold};
+    req_fold_r2 <= req_fold_r1;
+    req_fold_mk <= req_fold_r2;
+    req_out_r1 <= |(cmd_fold >> FOLD_W);
+    req_out_r2 <= req_out_r1;
+    req_out_mk <= req_out_r2;
+    req_inst_mk <= req_inst_r2;
+    req_code_mk <= ck_code;
+    retire_fold_mk <= held_fold_q;
+  end
+
+  // installed addresses as the unit records them
+  logic [BANKS*ROWS-1:0] rec_fold_inst;
+
+  always_comb begin
+    rec_fold_inst = '0;
+    for (int m = 0; m < MAP_N; m++) begin
+      if (rec_inst[m]) rec_fold_inst[{rec_row[m*ROW_W+:ROW_W], BANK_W'(m / SPARE_ROWS)}] = 1'b1;
     end
   end
 
@@ -339,6 +405,36 @@ module sk_repair_fv #(
             pend_spare[u_dut.offer_idx_q*SPARE_W+:SPARE_W] == rp_spare);
       end
       a_bank_pend : assert (rp_bank_pend == pend_banks);
+
+      // the record holds the addresses retired since reset, and the checks see them installed
+      a_rec_inst : assert (rec_fold_inst == inst_q);
+      a_req_r2 : assert (ck_valid == req_valid_r2);
+      for (int i = 0; i < REQ_N; i++) begin
+        if (ck_valid[i]) begin
+          assert (ck_fold[i*FOLD_W+:FOLD_W] == req_fold_r2[i*FOLD_W+:FOLD_W]);
+          if (!(i == REQ_CMD && req_out_r2)) assert (u_dut.ck_installed[i] == req_inst_r2[i]);
+        end
+      end
+
+      // List marks: the retirement marks its address repaired, and a request is marked for
+      // codes 5 (repaired) and 7 (refused) alone, with its address. Both are refusals of the
+      // request, and an installed address is marked repaired.
+      a_mark_retire :
+      assert (mk_valid[0] == retire_mk &&
+          (!mk_valid[0] || (mk_repaired[0] && mk_fold[0+:FOLD_W] == retire_fold_mk)));
+      for (int i = 0; i < REQ_N; i++) begin
+        assert (mk_valid[i+1] == (req_valid_mk[i] &&
+            (req_code_mk[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED ||
+             req_code_mk[i*RP_CODE_W+:RP_CODE_W] == RP_NO_SPARE)));
+        if (mk_valid[i+1]) begin
+          assert (mk_repaired[i+1] == (req_code_mk[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED));
+          assert (mk_fold[(i+1)*FOLD_W+:FOLD_W] == req_fold_mk[i*FOLD_W+:FOLD_W]);
+          assert (rs_refused);
+          if (mk_repaired[i+1]) assert (req_inst_mk[i]);
+        end
+        if (req_valid_mk[i] && !(i == REQ_CMD && req_out_mk) && req_inst_mk[i])
+          assert (mk_valid[i+1] && mk_repaired[i+1]);
+      end
     end
   end
 
@@ -355,6 +451,8 @@ module sk_repair_fv #(
       c_merge : cover (|u_dut.ck_merge[LANES-1:0]);
       c_pend_full : cover (rs_pend_n == PEND_N);
       c_two_acc : cover ($countones(ck_accept) > 1);
+      c_mark_refused : cover (|(mk_valid[MARK_N-1:1] & ~mk_repaired[MARK_N-1:1]));
+      c_mark_repaired : cover (|(mk_valid[MARK_N-1:1] & mk_repaired[MARK_N-1:1]));
     end
   end
 
