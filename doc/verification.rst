@@ -289,7 +289,9 @@ never installed, for a row that no spare holds. It tracks one row and one macro 
 inputs held from the first cycle. It asserts that no row is valid in two entries, that a read of
 the tracked row after its install returns the last word written to that row, and that a read of a
 row without a valid entry whose macro address, address faults included, is the tracked one
-returns the last word written there. ``make formal-bank`` proves the three properties unbounded
+returns the last word written there. It also asserts that the spare of an entry never installed
+holds the poison word of fold {0, bank} from the cycle after the reset fill wrote it, compared with
+the harness's own encoder. ``make formal-bank`` proves the four properties unbounded
 (abc pdr) and reaches its cover points (an install, a remapped read with a flipped macro row, a
 read of the macro with both entries valid) within 8 cycles. The bank's array holds 216 bits at
 this size, so the wrapper builds it from flops, and only the clock gate is a formal stand-in.
