@@ -32,6 +32,7 @@ module sk_repair_fv #(
   `include "sk_spare.vh"
 
   localparam REQ_N = LANES + 1;
+  localparam REQ_CMD = LANES;
   localparam MARK_N = LANES + 2;
   localparam PEND_N = REPAIR_PEND_N;
   localparam USED_W = 4;
@@ -190,8 +191,99 @@ module sk_repair_fv #(
   wire [MAP_N*ROW_W-1:0] rec_row = u_dut.rec_row_q;
   wire [REQ_N-1:0] ck_accept = u_dut.ck_accept;
   wire [REQ_N*SPARE_W-1:0] ck_spare = u_dut.ck_spare;
-  wire [REQ_N*REPAIR_PEND_W-1:0] ck_slot = u_dut.ck_slot;
   wire [REQ_N*FOLD_W-1:0] ck_fold = u_dut.rq_fold_r2;
+  wire [REQ_N*RP_CODE_W-1:0] ck_code = u_dut.ck_code;
+  wire [REQ_N-1:0] ck_valid = u_dut.rq_valid_r2;
+
+  // Accepts fill the free slots in slot order, so the k-th accept of a cycle takes the k-th free
+  // slot.
+  logic [REQ_N*REPAIR_PEND_W-1:0] acc_slot;
+  logic [REQ_N-1:0] acc_slot_ok;
+
+  always_comb begin
+    int k;
+    k = 0;
+    for (int i = 0; i < REQ_N; i++) begin
+      int n;
+      n = 0;
+      acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] = '0;
+      acc_slot_ok[i] = 1'b0;
+      for (int e = 0; e < PEND_N; e++) begin
+        if (!pend_valid[e]) begin
+          if (n == k) begin
+            acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] = REPAIR_PEND_W'(e);
+            acc_slot_ok[i] = 1'b1;
+          end
+          n++;
+        end
+      end
+      if (ck_accept[i]) k++;
+    end
+  end
+
+  // Requests followed from the inputs to their check in r2 and their marks a cycle later, the
+  // addresses installed since reset, and the address the intake holds
+  wire [REQ_N-1:0] req_valid_in = {cmd_valid, rq_valid & {LANES{cfg_repair_auto && !ij_unlocked}}};
+  logic [REQ_N-1:0] req_valid_r1;
+  logic [REQ_N-1:0] req_valid_r2;
+  logic [REQ_N-1:0] req_valid_mk;
+  logic [REQ_N*FOLD_W-1:0] req_fold_r1;
+  logic [REQ_N*FOLD_W-1:0] req_fold_r2;
+  logic [REQ_N*FOLD_W-1:0] req_fold_mk;
+  logic req_out_r1;
+  logic req_out_r2;
+  logic req_out_mk;
+  logic [REQ_N-1:0] req_inst_r2;
+  logic [REQ_N-1:0] req_inst_mk;
+  logic [REQ_N*RP_CODE_W-1:0] req_code_mk;
+  logic [BANKS*ROWS-1:0] inst_q;
+  logic [FOLD_W-1:0] held_fold_q;
+  logic retire_mk;
+  logic [FOLD_W-1:0] retire_fold_mk;
+
+  // an address retiring in the check cycle is installed there
+  always_comb begin
+    for (int i = 0; i < REQ_N; i++) begin
+      req_inst_r2[i] = inst_q[req_fold_r2[i*FOLD_W+:FOLD_W]] ||
+          (rp_done_valid && held_fold_q == req_fold_r2[i*FOLD_W+:FOLD_W]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_r1 <= '0;
+      req_valid_r2 <= '0;
+      req_valid_mk <= '0;
+      inst_q       <= '0;
+      retire_mk    <= 1'b0;
+    end else begin
+      req_valid_r1 <= req_valid_in;
+      req_valid_r2 <= req_valid_r1;
+      req_valid_mk <= req_valid_r2;
+      if (take) held_fold_q <= take_fold;
+      if (rp_done_valid) inst_q[held_fold_q] <= 1'b1;
+      retire_mk <= rp_done_valid;
+    end
+    req_fold_r1 <= {cmd_fold[FOLD_W-1:0], rq_fold};
+    req_fold_r2 <= req_fold_r1;
+    req_fold_mk <= req_fold_r2;
+    req_out_r1 <= |(cmd_fold >> FOLD_W);
+    req_out_r2 <= req_out_r1;
+    req_out_mk <= req_out_r2;
+    req_inst_mk <= req_inst_r2;
+    req_code_mk <= ck_code;
+    retire_fold_mk <= held_fold_q;
+  end
+
+  // installed addresses as the unit records them
+  logic [BANKS*ROWS-1:0] rec_fold_inst;
+
+  always_comb begin
+    rec_fold_inst = '0;
+    for (int m = 0; m < MAP_N; m++) begin
+      if (rec_inst[m]) rec_fold_inst[{rec_row[m*ROW_W+:ROW_W], BANK_W'(m / SPARE_ROWS)}] = 1'b1;
+    end
+  end
 
   // holders of each spare (pending entries and the repair in flight), and spares in use per bank
   logic [MAP_N*4-1:0] held_n;
@@ -235,22 +327,19 @@ module sk_repair_fv #(
         if (ck_accept[i]) begin
           assert (ck_spare[i*SPARE_W+:SPARE_W] < SPARE_ROWS &&
               !rec_used[ck_fold[i*FOLD_W+:BANK_W]*SPARE_ROWS+ck_spare[i*SPARE_W+:SPARE_W]]);
-          assert (!pend_valid[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]]);
-          // the slot write, made from the fit counts, lands in the accept's slot
-          assert (u_dut.pend_new[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]] &&
-              u_dut.pend_row_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*ROW_W+:ROW_W] ==
+          // the slot write, made from the fit counts, lands in the accept's free slot
+          assert (acc_slot_ok[i]);
+          assert (u_dut.pend_new[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]] &&
+              u_dut.pend_row_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*ROW_W+:ROW_W] ==
               ck_fold[i*FOLD_W+BANK_W+:ROW_W] &&
-              u_dut.pend_bank_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*BANK_W+:BANK_W] ==
+              u_dut.pend_bank_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*BANK_W+:BANK_W] ==
               ck_fold[i*FOLD_W+:BANK_W] &&
-              u_dut.pend_spare_d[ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*SPARE_W+:SPARE_W] ==
-              ck_spare[i*SPARE_W+:SPARE_W]);
+              u_dut.pend_spare_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]*SPARE_W+:SPARE_W] ==
+              ck_spare[i*SPARE_W+:SPARE_W] &&
+              u_dut.pend_trigger_d[acc_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W]] == (i == REQ_CMD));
           for (int j = i + 1; j < REQ_N; j++) begin
-            if (ck_accept[j]) begin
-              assert (ck_slot[i*REPAIR_PEND_W+:REPAIR_PEND_W] !=
-                  ck_slot[j*REPAIR_PEND_W+:REPAIR_PEND_W]);
-              if (ck_fold[i*FOLD_W+:BANK_W] == ck_fold[j*FOLD_W+:BANK_W])
-                assert (ck_spare[i*SPARE_W+:SPARE_W] != ck_spare[j*SPARE_W+:SPARE_W]);
-            end
+            if (ck_accept[j] && ck_fold[i*FOLD_W+:BANK_W] == ck_fold[j*FOLD_W+:BANK_W])
+              assert (ck_spare[i*SPARE_W+:SPARE_W] != ck_spare[j*SPARE_W+:SPARE_W]);
           end
         end
       end
@@ -297,7 +386,9 @@ module sk_repair_fv #(
         assert (rs_spares_used[b*USED_W+:USED_W] == used_n[b*4+:4]);
       end
       a_pend_count : assert (rs_pend_n == $countones(pend_valid) && rs_pend_n <= PEND_N);
-      a_pend_new : assert ($countones(u_dut.pend_new) == $countones(ck_accept));
+      a_pend_new :
+      assert ($countones(u_dut.pend_new) == $countones(ck_accept) &&
+          (u_dut.pend_new & pend_valid) == '0);
 
       // at most one repair in flight: nothing is offered while the intake holds one
       a_one_inflight : assert (!(rp_valid && env_held_q));
@@ -314,6 +405,36 @@ module sk_repair_fv #(
             pend_spare[u_dut.offer_idx_q*SPARE_W+:SPARE_W] == rp_spare);
       end
       a_bank_pend : assert (rp_bank_pend == pend_banks);
+
+      // the record holds the addresses retired since reset, and the checks see them installed
+      a_rec_inst : assert (rec_fold_inst == inst_q);
+      a_req_r2 : assert (ck_valid == req_valid_r2);
+      for (int i = 0; i < REQ_N; i++) begin
+        if (ck_valid[i]) begin
+          assert (ck_fold[i*FOLD_W+:FOLD_W] == req_fold_r2[i*FOLD_W+:FOLD_W]);
+          if (!(i == REQ_CMD && req_out_r2)) assert (u_dut.ck_installed[i] == req_inst_r2[i]);
+        end
+      end
+
+      // List marks: the retirement marks its address repaired, and a request is marked for
+      // codes 5 (repaired) and 7 (refused) alone, with its address. Both are refusals of the
+      // request, and an installed address is marked repaired.
+      a_mark_retire :
+      assert (mk_valid[0] == retire_mk &&
+          (!mk_valid[0] || (mk_repaired[0] && mk_fold[0+:FOLD_W] == retire_fold_mk)));
+      for (int i = 0; i < REQ_N; i++) begin
+        assert (mk_valid[i+1] == (req_valid_mk[i] &&
+            (req_code_mk[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED ||
+             req_code_mk[i*RP_CODE_W+:RP_CODE_W] == RP_NO_SPARE)));
+        if (mk_valid[i+1]) begin
+          assert (mk_repaired[i+1] == (req_code_mk[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED));
+          assert (mk_fold[(i+1)*FOLD_W+:FOLD_W] == req_fold_mk[i*FOLD_W+:FOLD_W]);
+          assert (rs_refused);
+          if (mk_repaired[i+1]) assert (req_inst_mk[i]);
+        end
+        if (req_valid_mk[i] && !(i == REQ_CMD && req_out_mk) && req_inst_mk[i])
+          assert (mk_valid[i+1] && mk_repaired[i+1]);
+      end
     end
   end
 
@@ -330,6 +451,8 @@ module sk_repair_fv #(
       c_merge : cover (|u_dut.ck_merge[LANES-1:0]);
       c_pend_full : cover (rs_pend_n == PEND_N);
       c_two_acc : cover ($countones(ck_accept) > 1);
+      c_mark_refused : cover (|(mk_valid[MARK_N-1:1] & ~mk_repaired[MARK_N-1:1]));
+      c_mark_repaired : cover (|(mk_valid[MARK_N-1:1] & mk_repaired[MARK_N-1:1]));
     end
   end
 
