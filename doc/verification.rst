@@ -19,7 +19,10 @@ bank output registers and the RMW engine's take of a stored fault. The specifica
 order and cycle of these accesses free, so the model uses them only to place its own predictions.
 Every observed port access must match a beat or a full write word that the model holds for that
 port, and the taken stored fault must carry the model's word and mask. The netlist runs leave the
-monitor out, and a test there that arms the injection unit for a port access fails.
+monitor out, and a test there that arms the injection unit for a port access fails. Without the
+monitor no repair hand-off or install can be placed either, so ``nl_repair``, which predicts its
+repairs from the specification at the ports, turns the model's repair prediction off with
+``repair_unpredicted`` for the whole run.
 
 The injection trigger is evaluated once a cycle on that cycle's accesses, where the interface
 specification places the match (Error injection, Targets and triggers): stored and address faults
@@ -33,7 +36,7 @@ into the word's states.
 
 Repeat-address detection and the first and last captures need the order in which events and writes
 reach the error log. The model takes them in the order of their cycles, a write first in a tie and
-the events of one cycle by source number. A write's cycle is its bank accept. An event's cycle is
+the events of one cycle by decoder lane. A write's cycle is its bank accept. An event's cycle is
 the one in which the lane's full output holds the decode, 12 cycles after the read's bank accept
 (the lane input register is loaded 3 cycles after the accept and the decision register ``DEC_LAT``
 = 8 cycles later). The microarchitecture gives the decode as no earlier than the accept plus 11,
@@ -198,7 +201,8 @@ merges the data with verilator_coverage and writes ``build/cov/report.txt`` with
 files of ``rtl/``. The top-level runs are every test of the full and small builds in
 ``dv/tb/tests.list``, the random test of each sweep build, the runs of ``COV_TOP_SWEEP`` whose bins
 no other build has (the stored and read-return sweeps at t = 3, where errors reach weight 4, and
-``cov_decode`` at 32 banks) and ``hard_count_saturate`` from ``dv/tb/tests_long.list``. Up to
+``cov_decode`` at 32 banks) and the long runs ``hard_count_saturate`` and
+``repair_dropped_saturate`` from ``dv/tb/tests_long.list``. Up to
 ``COV_JOBS`` runs go side by side, ordered so that each build serves a stretch of runs while the
 next one compiles: the long run, the unit runs of the default builds, one test of the full build,
 then the top-level tests build by build. Make takes up a run whose build was still compiling when
@@ -230,18 +234,18 @@ corner cases (``sk_rmw_chk``), a write and an event in one cycle and a saturated
 (``sk_errlog_chk``), and remap lookup hits by access kind (``sk_bank_chk``). Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
-``make coverage-ci`` is the subset for CI. It runs the 29 short top-level tests of ``COV_CI_TOP``,
-all of the small build, so one testbench build serves them, and it needs neither the unit benches
-nor the galois vectors. They include every corner-case test but ``hard_count_saturate``, and five
-directed repair tests, the shortest set that hits every bin of the repair and spare-lookup
-covergroups that the directed repair tests hit. The subset is held to the same line, branch and
+``make coverage-ci`` is the subset for CI. It runs the 33 short top-level tests of ``COV_CI_TOP``
+and the long run ``repair_dropped_saturate``, all of the small build, so one testbench build serves
+them, and it needs neither the unit benches nor the galois vectors. They include every corner-case
+test but ``hard_count_saturate``, and eight directed repair tests, the shortest set found that hits
+the repair and spare-lookup bins of the directed repair tests, the full pending set and the
+saturation of ``REPAIR_DROPPED`` among them. The subset is held to the same line, branch and
 file targets. It lists the bins that it leaves unhit without checking their answers, fails on an
 answer that matches a bin that it hits, and skips the corner cases of the tests that it leaves
 out. The spare rows use the flop branch of the SRAM wrapper, so every build counts the wrapper's
-points. On the shared build machine, with other jobs keeping its load average between 44 and 53,
-``make coverage-ci COV_JOBS=3 JOBS=2`` took 7.5 minutes of wall-clock time from an empty build
-folder. The testbench build took 5.9 minutes of that, and the 29 tests ran for 3.1 minutes
-between them, three at a time.
+points. On the shared build machine, with other jobs keeping its load average between 35 and 45,
+``make coverage-ci COV_JOBS=2 JOBS=2`` took 11.3 minutes of wall-clock time from an empty build
+folder, of which the testbench build took 8.2 minutes.
 
 ``make cov-report`` merges and checks whatever runs have left in ``build/cov/dat``.
 
