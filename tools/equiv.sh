@@ -153,12 +153,6 @@ units)
     printf '%-24s %-12s %5s %7s  %s\n' "$job" "$unit" "$rc" "$secs" "$insts" | tee -a "$out/summary.txt"
     [ "$rc" = 0 ] || grep -h "Verdict" "$out/$job/run.log" 2>/dev/null | tail -n 1 | sed 's/^/  /'
   done <"$out/queue"
-  grep -h "dont_care" "$out"/*/golden_x >/dev/null 2>&1 && {
-    echo "eqcheck: jobs with x in the reference take golden_x: dont_care (their in/findings.txt):"
-    for g in "$out"/*/golden_x; do
-      grep -q dont_care "$g" && echo "  $(basename "$(dirname "$g")")"
-    done
-  } | tee -a "$out/summary.txt"
   echo "eqcheck: $failed of $(wc -l <"$out/queue") jobs failed" | tee -a "$out/summary.txt"
   [ "$failed" -eq 0 ]
   ;;
