@@ -53,6 +53,38 @@ def last_count(text, pattern, what):
     return int(counts[-1])
 
 
+def unrouted_nets(path):
+    """Nets of the final DEF with two or more connections and no wiring."""
+    if not path.is_file():
+        raise Missing(f"no layout {path}")
+    total = open_nets = 0
+    in_nets = seen_end = False
+    pins = 0
+    wired = False
+    with path.open(errors="replace") as f:
+        for line in f:
+            if not in_nets:
+                if line.startswith("NETS "):
+                    in_nets = True
+                continue
+            if line.startswith("END NETS"):
+                seen_end = True
+                break
+            text = line.strip()
+            if text.startswith("- "):
+                pins, wired = 0, False
+                total += 1
+            if "+ ROUTED" in text or "+ FIXED" in text or "+ COVER" in text or "NEW " in text:
+                wired = True
+            if not wired:
+                pins += text.count("( ")
+            if text.endswith(";") and pins >= 2 and not wired:
+                open_nets += 1
+    if not seen_end:
+        raise Missing(f"{path.name} has no complete NETS section")
+    return total, open_nets
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: pnr_report.py WORK_HOME DESIGN_NICKNAME")
@@ -98,6 +130,10 @@ def main():
         print(f"drc: {drc} violations after detailed routing")
         if drc:
             failed.append("drc")
+        nets, open_nets = unrouted_nets(work / "results" / "asap7" / nick / "base" / "6_final.def")
+        print(f"routing: {open_nets} of {nets} nets with two or more connections unwired")
+        if open_nets:
+            failed.append("unrouted nets")
         antenna = last_count(route_log, r"Found (\d+) net violations", "antenna check")
         print(f"antenna: {antenna} nets violating")
         if antenna:
