@@ -53,11 +53,12 @@ module sk_ecc_order_chk #(
     int unsigned beats;
     int unsigned size;
     int unsigned done;
+    longint unsigned aw_mark;
     longint unsigned addr[$];
     longint unsigned span[$];
     longint unsigned wbyte[$];
     byte unsigned wval[$];
-    int unsigned beat_of[$];
+    int unsigned beat_first[$];
     bit known[$];
     bit [255:0] expect_set[$];
   } burst_t;
@@ -72,6 +73,10 @@ module sk_ecc_order_chk #(
   bit inj_seen;
   bit [255:0] visible[longint unsigned];
   int unsigned in_flight[longint unsigned];
+  // each aw takes the next number and every byte keeps the number of the last aw over it, so a
+  // read beat finds a write accepted after its ar without a search of the reads in flight
+  longint unsigned aw_count;
+  longint unsigned aw_last[longint unsigned];
 
   logic chk_stale;
   logic chk_lost;
@@ -115,6 +120,8 @@ module sk_ecc_order_chk #(
       end
       visible.delete();
       in_flight.delete();
+      aw_last.delete();
+      aw_count = 0;
       period_set.delete();
       period_bad.delete();
       inj_seen = 1'b0;
@@ -131,6 +138,7 @@ module sk_ecc_order_chk #(
           r.id = s_axi_arid[p*ID_W+:ID_W];
           r.beats = s_axi_arlen[p*8+:8] + 1;
           r.done = 0;
+          r.aw_mark = aw_count;
           for (int n = 0; n < r.beats; n++) begin
             automatic longint unsigned a = chk_beat_addr(s_axi_araddr[p*ADDR_W+:ADDR_W],
                                                          s_axi_arlen[p*8+:8],
@@ -138,10 +146,10 @@ module sk_ecc_order_chk #(
                                                          s_axi_arburst[p*2+:2], n);
             automatic longint unsigned span[$];
             r.addr.push_back(a);
+            r.beat_first.push_back(r.wbyte.size());
             chk_beat_bytes(a, s_axi_arsize[p*3+:3], span);
             foreach (span[k]) begin
               r.wbyte.push_back(span[k]);
-              r.beat_of.push_back(n);
               r.known.push_back(visible.exists(span[k]) &&
                                 !(in_flight.exists(span[k]) && in_flight[span[k]] != 0));
               r.expect_set.push_back(visible.exists(span[k]) ? visible[span[k]] : '0);
@@ -170,16 +178,11 @@ module sk_ecc_order_chk #(
             chk_beat_bytes(a, s_axi_awsize[p*3+:3], span);
           end
           w.span = span;
+          // a read that still waits for these bytes may see either value
+          aw_count++;
           foreach (span[k]) begin
             in_flight[span[k]] = in_flight.exists(span[k]) ? in_flight[span[k]] + 1 : 1;
-            // a read that still waits for this byte may see either value
-            for (int q = 0; q < PORTS; q++) begin
-              for (int r = 0; r < rq[q].size(); r++) begin
-                for (int m = 0; m < rq[q][r].wbyte.size(); m++) begin
-                  if (rq[q][r].wbyte[m] == span[k]) rq[q][r].known[m] = 1'b0;
-                end
-              end
-            end
+            aw_last[span[k]] = aw_count;
           end
           wq[p].push_back(w);
         end
@@ -237,6 +240,7 @@ module sk_ecc_order_chk #(
                 visible[x] = period_set[x];
                 period_set.delete(x);
               end
+              if (in_flight[x] == 0) in_flight.delete(x);
             end
             wq[p].delete(hit);
             wbeat_burst[p]--;
@@ -267,10 +271,13 @@ module sk_ecc_order_chk #(
             automatic longint unsigned lane_base = rq[p][hit].addr[n] & ~longint'(STRB_W - 1);
             if (s_axi_rlast[p] != (n + 1 == rq[p][hit].beats)) lost[p] = 1'b1;
             if (s_axi_rresp[p*2+:2] == RESP_OKAY && !s_axi_rpoison[p] && !inj_seen) begin
-              for (int m = 0; m < rq[p][hit].wbyte.size(); m++) begin
+              automatic int unsigned m_end = (n + 1 < rq[p][hit].beats) ?
+                  rq[p][hit].beat_first[n+1] : rq[p][hit].wbyte.size();
+              for (int unsigned m = rq[p][hit].beat_first[n]; m < m_end; m++) begin
                 automatic longint unsigned a = rq[p][hit].wbyte[m];
-                if (rq[p][hit].known[m] && rq[p][hit].beat_of[m] == n &&
-                    a >= lane_base && a < lane_base + STRB_W &&
+                automatic bit known = rq[p][hit].known[m] &&
+                    !(aw_last.exists(a) && aw_last[a] > rq[p][hit].aw_mark);
+                if (known && a >= lane_base && a < lane_base + STRB_W &&
                     !rq[p][hit].expect_set[m][s_axi_rdata[p*DATA_W+int'(a-lane_base)*8+:8]])
                   stale[p] = 1'b1;
               end
