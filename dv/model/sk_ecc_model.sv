@@ -154,6 +154,16 @@ module sk_ecc_model #(
   bit     dirty             [longint];
   int     max_states = 4096;
 
+  // Each port's writes in b order. A word's states can be pruned only once the floor of a port
+  // passes one of its writes, so pruning visits just those words. Anything else that removes
+  // states or marks a word dirty sets gc_sweep, and the next pruning visits every dirty word.
+  typedef struct packed {
+    longint bseq;
+    longint word;
+  } pend_t;
+  pend_t  pend_q            [4][$];
+  bit     gc_sweep;
+
   // per-port counts of accepted b responses, and the floor still seen by reads in flight
   longint bcount[4];
 
@@ -653,6 +663,7 @@ module sk_ecc_model #(
       nwr[key]++;
       if (x.partial) inj_rmw_partial(w, port, 1);  // injection hook
       dirty[w] = 1;
+      pend_q[port].push_back('{bseq: bseq, word: w});
       expand(w);
       if (w == trace_word) begin
         $display("trace %0d: word 0x%0h write id %0d port %0d bseq %0d mask %h data %h, %0d states",
@@ -676,34 +687,50 @@ module sk_ecc_model #(
     function automatic longint mand_index(input longint w, input int q, input longint bs);
       longint key;
       longint m;
+      longint base;
+      int     ids[$];
       key = key_of(w, q);
       if (!nwr.exists(key)) return 0;
       m = pbase.exists(key) ? pbase[key] : nwr[key];
-      for (int i = 0; i < pw[key].size(); i++) begin
-        if (wrs[pw[key][i]].bseq < bs) m = pbase[key] + i + 1;
-      end
+      ids = pw[key];
+      if (ids.size() != 0) base = pbase[key];
+      foreach (ids[i]) if (wrs[ids[i]].bseq < bs) m = base + i + 1;
       return m;
     endfunction
 
-    function automatic void gc(input longint w);
-      longint fl[4];
-      longint m[4];
-      st_t    keep[$];
-      // repair hook: reads accepted before an install still index the writes of its states
-      if (sr_gc_held(w)) return;
+    // per port, the b count still seen by reads in flight
+    function automatic void b_floor(output longint fl[4]);
       for (int q = 0; q < 4; q++) fl[q] = bcount[q];
       for (int p = 0; p < PORTS; p++)
       for (int i = 0; i < rd_q[p].size(); i++)
       for (int q = 0; q < 4; q++) if (rd_q[p][i].bsnap[q] < fl[q]) fl[q] = rd_q[p][i].bsnap[q];
+    endfunction
+
+    function automatic void gc(input longint w);
+      longint fl[4];
+      b_floor(fl);
+      gc_at(w, fl);
+    endfunction
+
+    // drop the states of word w that miss a write every read in flight must see, and the writes
+    // that no state still waits for
+    function automatic void gc_at(input longint w, input longint fl[4]);
+      longint m[4];
+      st_t    cur [$];
+      st_t    keep[$];
+      // repair hook: reads accepted before an install still index the writes of its states
+      if (sr_gc_held(w)) return;
       for (int q = 0; q < PORTS; q++) m[q] = mand_index(w, q, fl[q]);
-      for (int i = 0; i < sts[w].size(); i++) begin
+      cur = sts[w];
+      foreach (cur[i]) begin
         bit ok;
         ok = 1;
-        for (int q = 0; q < PORTS; q++) if (sts[w][i].pre[q] < m[q]) ok = 0;
-        if (ok) keep.push_back(sts[w][i]);
+        for (int q = 0; q < PORTS; q++) if (cur[i].pre[q] < m[q]) ok = 0;
+        if (ok) keep.push_back(cur[i]);
       end
       if (keep.size() == 0) begin
         `SK_ERR(("model: word 0x%0h lost every state", w));
+        gc_sweep = 1;
         return;
       end
       sts[w] = keep;
@@ -712,14 +739,14 @@ module sk_ecc_model #(
         longint lo;
         key = key_of(w, q);
         if (!nwr.exists(key)) continue;
-        lo = sts[w][0].pre[q];
-        for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo) lo = sts[w][i].pre[q];
+        lo = keep[0].pre[q];
+        foreach (keep[i]) if (keep[i].pre[q] < lo) lo = keep[i].pre[q];
         while (pw[key].size() != 0 && pbase[key] < lo) begin
           wrs.delete(pw[key].pop_front());
           pbase[key]++;
         end
       end
-      if (sts[w].size() == 1) begin
+      if (keep.size() == 1) begin
         bit busy;
         busy = 0;
         for (int q = 0; q < PORTS; q++)
@@ -728,10 +755,19 @@ module sk_ecc_model #(
       end
     endfunction
 
+    // The floor never falls and is the same for every word, since pruning changes no read or
+    // b count. A word held by a repair's reads is retried until its reads are out.
     function automatic void gc_all();
       longint ws[$];
-      foreach (dirty[w]) ws.push_back(w);
-      foreach (ws[i]) gc(ws[i]);
+      longint fl[4];
+      b_floor(fl);
+      if (gc_sweep || sb_cyc.size() != 0) begin
+        foreach (dirty[w]) ws.push_back(w);
+        gc_sweep = 0;
+      end
+      for (int q = 0; q < 4; q++)
+      while (pend_q[q].size() != 0 && pend_q[q][0].bseq < fl[q]) ws.push_back(pend_q[q].pop_front().word);
+      foreach (ws[i]) if (dirty.exists(ws[i])) gc_at(ws[i], fl);
     endfunction
 
     // weight fields of requesters that do not exist read zero
@@ -1023,13 +1059,15 @@ module sk_ecc_model #(
         w = a >> OFF_W;
         touch(w);
         begin
-          st_t seen[$];
+          st_t    seen[$];
+          longint m   [4];
           // repair hook: a read accepted at the bank before an install saw the macro row
           sr_read_states(w, inj_rx_acc[p], seen);
+          for (int q = 0; q < PORTS; q++) m[q] = mand_index(w, q, x.bsnap[q]);
           for (int i = 0; i < seen.size(); i++) begin
             bit ok;
             ok = 1;
-            for (int q = 0; q < PORTS; q++) if (seen[i].pre[q] < mand_index(w, q, x.bsnap[q])) ok = 0;
+            for (int q = 0; q < PORTS; q++) if (seen[i].pre[q] < m[q]) ok = 0;
             if (ok) cand.push_back(seen[i]);
           end
         end
@@ -1122,6 +1160,8 @@ module sk_ecc_model #(
       nwr.delete();
       wrs.delete();
       dirty.delete();
+      for (int q = 0; q < 4; q++) pend_q[q].delete();
+      gc_sweep = 0;
       bwids.delete();
       bank_run_known = 0;
       wr_next = 0;
@@ -1527,6 +1567,7 @@ module sk_ecc_model #(
                                          input longint upto = -1);
       longint ws  [$];
       st_t    cur [longint];
+      gc_sweep = 1;
       if (scrub_on()) `SK_ERR(("model: patrol settled while it is still on"));
       foreach (sts[w]) ws.push_back(w);
       foreach (ws[i]) begin
@@ -1590,6 +1631,7 @@ module sk_ecc_model #(
     // exit scrub pass of bank b done (fill: zero fill); writes waiting for the bank apply after it
     function automatic void bank_pass(input int b, input bit fill, input longint slack = 4);
       longint ws[$];
+      gc_sweep = 1;
       foreach (sts[w]) if (bank_of(w) == b) ws.push_back(w);
       foreach (ws[i]) begin
         longint w;

@@ -691,6 +691,7 @@ class sk_model_inject_core;
         `SK_ERR(("model: address fault on a write to 0x%0h, no state of the word without it", w));
       else sts[w] = keep;
       dirty[w] = 1;
+      gc_sweep = 1;
       expand(w);
     end
     victim = word_at(bank_of(w), row_of(w) ^ int'(inj_row_flip));
@@ -1092,6 +1093,7 @@ class sk_model_inject_core;
       end
     end
     dirty[w] = 1;
+    gc_sweep = 1;
     expand(w);
   endfunction
 
@@ -1145,6 +1147,7 @@ class sk_model_inject_core;
     end
     for (int i = 0; i < keep.size(); i++) keep[i].inj = 1'b0;
     sts[w] = keep;
+    gc_sweep = 1;
     gc(w);
   endfunction
 

@@ -454,6 +454,7 @@ class sk_model_repair_core;
       end
       if (new_s[i] >= 0) sp_word[b][new_s[i]] = w;
       dirty[w] = 1;
+      gc_sweep = 1;
       expand(w);
       gc(w);
     end
@@ -570,6 +571,7 @@ class sk_model_repair_core;
     end
     sts[w] = nxt;
     dirty[w] = 1;
+    gc_sweep = 1;
     expand(w);
     // the patrol's events are applied when it is settled, to the word as it then stands, which
     // misses a visit of the macro row before the repair
