@@ -21,10 +21,13 @@ module sk_sram_backdoor #(
 
   // A task cannot select a generate instance by a run-time index, so each macro has its own
   // process that serves a broadcast request. The caller waits for all of them in the same
-  // time step, which keeps the tasks free of simulation time.
+  // time step, which keeps the tasks free of simulation time. The processes sleep on req_go
+  // rather than in a wait on req_seq, because Verilator resumes a process held in a wait on an
+  // expression several times a cycle, and the full cube has 512 of them.
   /* verilator lint_off MULTIDRIVENPROC */
   // every macro process counts itself done
   int               req_seq;
+  event             req_go;
   int               req_done;
   int               req_row;
   bit               req_write;
@@ -41,7 +44,7 @@ module sk_sram_backdoor #(
       initial begin
         seen_flop = req_seq;
         forever begin
-          wait (req_seq != seen_flop);
+          while (req_seq == seen_flop) @(req_go);
           seen_flop = req_seq;
           $error("%m: %s of row %0d, the flop array of %0d words has no backdoor",
                  req_write ? "poke" : "peek", req_row, ROWS);
@@ -54,7 +57,7 @@ module sk_sram_backdoor #(
       initial begin
         seen_lo = req_seq;
         forever begin
-          wait (req_seq != seen_lo);
+          while (req_seq == seen_lo) @(req_go);
           seen_lo = req_seq;
           if (req_write) g_wide.u_macro_lo.bd_poke(req_row, req_wdata[WIDE_BITS-1:0]);
           else g_wide.u_macro_lo.bd_peek(req_row, req_rdata[WIDE_BITS-1:0]);
@@ -67,7 +70,7 @@ module sk_sram_backdoor #(
         initial begin
           seen_hi = req_seq;
           forever begin
-            wait (req_seq != seen_hi);
+            while (req_seq == seen_hi) @(req_go);
             seen_hi = req_seq;
             if (req_write)
               g_wide.g_hi.u_macro_hi.bd_poke(req_row, req_wdata[WIDE_BITS+:NARROW_BITS]);
@@ -83,7 +86,7 @@ module sk_sram_backdoor #(
           initial begin
             seen = req_seq;
             forever begin
-              wait (req_seq != seen);
+              while (req_seq == seen) @(req_go);
               seen = req_seq;
               if (req_row / TILE_ROWS == dep) begin
                 if (req_write) begin
@@ -109,6 +112,7 @@ module sk_sram_backdoor #(
     req_write = write;
     req_done  = 0;
     req_seq   = req_seq + 1;
+    ->req_go;
     wait (req_done == MACROS);
   endtask
 
