@@ -150,6 +150,7 @@ module sk_ecc_model #(
   longint pbase             [longint];
   longint nwr               [longint];
   wr_t    wrs               [int];
+  bit     wr_held           [int];
   int     wr_next;
   bit     dirty             [longint];
   int     max_states = 4096;
@@ -715,7 +716,11 @@ module sk_ecc_model #(
         lo = sts[w][0].pre[q];
         for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[q] < lo) lo = sts[w][i].pre[q];
         while (pw[key].size() != 0 && pbase[key] < lo) begin
-          wrs.delete(pw[key].pop_front());
+          int id;
+          id = pw[key].pop_front();
+          // a repair's install can take in a write before its B, which still reads the record
+          if (wrs[id].bseq < bcount[wrs[id].port]) wrs.delete(id);
+          else wr_held[id] = 1;
           pbase[key]++;
         end
       end
@@ -983,6 +988,11 @@ module sk_ecc_model #(
       foreach (wids[k]) if (wrs[wids[k]].partial) inj_rmw_partial(wrs[wids[k]].word, p, -1);  // injection hook
       foreach (wids[k]) if (wrs[wids[k]].partial) sr_write_banked(wids[k], cycle);  // repair hook
       bcount[p]++;
+      foreach (wids[k])
+      if (wr_held.exists(wids[k])) begin
+        wrs.delete(wids[k]);
+        wr_held.delete(wids[k]);
+      end
     endfunction
 
     // ---------------------------------------------------------------------------------------------
@@ -1121,6 +1131,7 @@ module sk_ecc_model #(
       pbase.delete();
       nwr.delete();
       wrs.delete();
+      wr_held.delete();
       dirty.delete();
       bwids.delete();
       bank_run_known = 0;
