@@ -319,6 +319,8 @@ class sk_model_repair_core;
     if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc < sb_cyc[w]) return;
     sb_cyc.delete(w);
     sb_sts.delete(w);
+    // pruning passed the word over while it was held
+    gc_sweep = 1;
   endfunction
 
   function automatic bit sr_gc_held(input longint w);
