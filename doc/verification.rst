@@ -154,6 +154,47 @@ minutes (37 s in Verilator) and 400 s of processor time. A single generated file
 ``-O0`` (random_bp, 16,201 cycles, 18 s against 181 s of processor time), and the 87 tests of the
 small build took 1,124 s of processor time in all.
 
+The cube load at the default build (``make test-cube-long``) runs for about 1.05 million cycles, 32
+times as long as at the small build, so its cost per cycle decides whether it finishes. Its
+testbench build is not the limit: the default configuration gives 80 MB of C++ against 66 MB for
+the small one and needs about a tenth more processor time, and the wall-clock time of either build
+follows the machine's load (6 to 27 minutes with two jobs). Three parts of the testbench set the
+cost per cycle. The read-after-B checker compared each byte of an accepted AW with every byte of
+every read in flight, and the reference model pruned the states of every word with a write in
+flight at each B and each last R beat. These two cost the same per cycle at any build size. The
+SRAM backdoor has one process per macro, 32 a bank at the default build against 2 at the small one,
+and Verilator resumed each of them several times a cycle while it waited on an expression. The
+checker now numbers the AWs and keeps for each byte the number of the last AW over it, which a read
+beat compares with the number taken at its AR. The model prunes only the words whose write a port's
+B floor has passed, and every dirty word after any other change to the states or the release of a
+word held by a repair's reads. The backdoor processes wait on an event. Every check decides as
+before: the simulator of record ran each test of ``dv/tb/tests.list`` with the former checker
+search and pruning beside the new ones and found no decision that differed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, processor time
+     - Before
+     - After
+   * - default build, ``throughput_cube`` ended by ``+WATCHDOG=30000`` (about 21,000 cycles
+       under load)
+     - 2,924 s
+     - 53 s
+   * - small build, ``throughput_cube_small`` ended by ``+WATCHDOG=30000``
+     - 4,151 s
+     - 59 s
+   * - one cycle of the load, default and small build
+     - about 140 ms each
+     - 2.2 ms each
+   * - ``make test-cube-long``, 1,057,895 cycles
+     - about 40 hours at that cost per cycle, stopped after 2 hours
+     - 2,531 s (90 minutes of wall-clock time, 1.1 GB), pass: 0.888 of 8 x 32 bytes a cycle,
+       patrol pass 1.000 of its interval
+   * - ``make test-cube-small`` in the simulator of record, wall-clock time
+     - 24.4 minutes in the dry run of the CI script
+     - 48 s, pass: 0.887, patrol pass 1.000 of its interval
+
 The simulators differ as follows.
 
 .. list-table::
