@@ -140,19 +140,76 @@ Simulators
 ----------
 
 The simulator of record runs every top-level test. Verilator runs the same testbench, because it
-measures line and branch coverage. A Verilator build holds one configuration and one test group,
-as ``dv/tb/area.mk`` describes, and is compiled at ``-O1`` (``TB_VL_OPT``), since the compiler
-takes several times longer at its usual ``-Os``. ``VL_COVERAGE=1`` builds with line and user
-coverage and writes the data of each run to ``build/tb/coverage``.
+measures line and branch coverage. ``make test-top-verilator`` runs in Verilator every test of the
+full and small builds (``TB_VL_WHOLE``) and the random and repair random tests of each sweep build,
+147 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
+``TB_VL_BUILDS`` empty, so it runs no Verilator top-level test. A Verilator build holds one
+configuration and one test group, as ``dv/tb/area.mk`` describes, and is compiled at ``-O1``
+(``TB_VL_OPT``), since the compiler takes several times longer at its usual ``-Os``.
+``VL_COVERAGE=1`` builds with line and user coverage and writes the data of each run to
+``build/tb/coverage``.
 
-The figures below were taken on the shared 8-core build machine while other jobs kept its load
-average above 30, so they are upper bounds. A build of the small configuration took 4.5 minutes
-with four compile jobs at ``-O0`` (52 s of it in Verilator itself), and 14 minutes with two jobs at
-``-O1`` beside a second build. A build of the b4 configuration at ``-O1`` with four jobs took 6.8
-minutes (37 s in Verilator) and 400 s of processor time. A single generated file compiles in 1.5 times the ``-O0`` time at
-``-O1`` and in 6 to 14 times at ``-Os``. Tests run about ten times faster at ``-O1`` than at
-``-O0`` (random_bp, 16,201 cycles, 18 s against 181 s of processor time), and the 87 tests of the
-small build took 1,124 s of processor time in all.
+The last run of ``make -k -j3 JOBS=2 test-top-verilator`` on the present tree gave the figures
+below. Make builds each configuration when the list first reaches one of its tests and runs the
+tests one at a time, so the builds and runs follow one another. The shared 8-core build machine
+ran other jobs beside it at a load average of 3 to 73, so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Build time
+     - Tests
+     - Passed
+     - Run time of the tests
+   * - full
+     - 1,120 s
+     - 11
+     - 11
+     - 240 s
+   * - small
+     - 380 s
+     - 126
+     - 126
+     - 3,625 s
+   * - w128
+     - 316 s
+     - 2
+     - 2
+     - 57 s
+   * - t3
+     - 401 s
+     - 2
+     - 2
+     - 61 s
+   * - b4
+     - 323 s
+     - 2
+     - 2
+     - 40 s
+   * - b32
+     - 359 s
+     - 2
+     - 2
+     - 69 s
+   * - p1
+     - 259 s
+     - 2
+     - 2
+     - 18 s
+   * - all
+     - 3,158 s
+     - 147
+     - 147
+     - 4,110 s
+
+The whole run took 1 hour 57 minutes. The longest tests were patrol_late (1,073 s),
+corner_turn_cube_small (524 s), patrol_starve (254 s) and throughput (226 s).
+
+Among the earlier build measurements, a build of the small configuration took 4.5 minutes with four
+compile jobs at ``-O0`` (52 s of it in Verilator itself). A single generated file compiles in 1.5
+times the ``-O0`` time at ``-O1`` and in 6 to 14 times at ``-Os``. Tests run about ten times faster
+at ``-O1`` than at ``-O0`` (random_bp, 16,201 cycles, 18 s against 181 s of processor time).
 
 The simulators differ as follows.
 
@@ -180,6 +237,29 @@ The simulators differ as follows.
      - cfg_mismatch deposits its mismatch with a non-blocking assignment at a falling clock edge.
    * - Verilator does not check the sequence operators ``or``, ``within`` and ``[->N]``.
      - No checker uses them.
+   * - A read of an associative array entry that does not exist returns the default value of the
+       element type. Verilator gives that default a random value at the start
+       (``--x-initial unique``), and the simulator of record gives X with a warning.
+     - In Verilator the read takes its branches on random fields, and in the simulator of record
+       a branch on X takes its else arm without a failure. The model read the record of a write at
+       its B after the install of a spare-row repair had taken the write into the word's states and
+       dropped its record. In Verilator ``repair_random_w128`` then saw a false uncorrectable event,
+       and in the simulator of record the same test passed with the warning. The model now keeps
+       such a record until the B, and the 23 repair tests pass in both simulators with it. A
+       missing-entry warning in a simulator-of-record log is a model fault.
+   * - Verilator warns that the remap entries of every bank have drivers of different clocking,
+       because ``remap_flip`` deposits into them from a testbench process.
+     - The warning is not fatal and the deposit acts as an upset in both simulators
+       (``repair_case21_remap_flip``).
+   * - Verilator writes a run's output to its log in blocks.
+     - A run that the wall-clock limit ends can leave its log without the last lines, or empty.
+   * - Verilator is slower than the simulator of record on tests that keep every port busy with
+       bursts. Run side by side on the same machine, patrol_late (about 9,500 cycles with every
+       port reading 16-beat bursts) took 1,333 s in Verilator and 421 s in the simulator of record,
+       compile included. In a profile of corner_turn_cube_small, three quarters of the time went
+       to the one generated function that holds the clocked blocks of the design and the bound
+       checkers.
+     - Every such test ends within the wall-clock limit of 3600 s.
 
 The cycle watchdog counts clock edges in its own process and fails a test that runs past
 ``+WATCHDOG`` cycles (2,000,000 by default). A second watchdog fails a test that makes no
@@ -196,13 +276,14 @@ Coverage
 Verilator with line coverage and the covergroups (``--coverage-line --coverage-user``), runs them,
 merges the data with verilator_coverage and writes ``build/cov/report.txt`` with a table of the
 files of ``rtl/``. The top-level runs are every test of the full and small builds in
-``dv/tb/tests.list``, the random test of each sweep build, the runs of ``COV_TOP_SWEEP`` whose bins
-no other build has (the stored and read-return sweeps at t = 3, where errors reach weight 4, and
-``cov_decode`` at 32 banks) and ``hard_count_saturate`` from ``dv/tb/tests_long.list``. Up to
-``COV_JOBS`` runs go side by side, ordered so that each build serves a stretch of runs while the
-next one compiles: the long run, the unit runs of the default builds, one test of the full build,
-then the top-level tests build by build. Make takes up a run whose build was still compiling when
-it came to it only after the rest of the list, so those runs come last.
+``dv/tb/tests.list``, the random and repair random tests of each sweep build, the runs of
+``COV_TOP_SWEEP`` whose bins no other build has (the stored and read-return sweeps at t = 3, where
+errors reach weight 4, and ``cov_decode`` at 32 banks) and ``hard_count_saturate`` from
+``dv/tb/tests_long.list``. Up to ``COV_JOBS`` runs go side by side, ordered so that each build
+serves a stretch of runs while the next one compiles: the long run, the unit runs of the default
+builds, one test of the full build, then the top-level tests build by build. Make takes up a run
+whose build was still compiling when it came to it only after the rest of the list, so those runs
+come last.
 
 Line coverage counts a source line once when it lies in a block or an arm that Verilator
 instruments, and counts it hit when one of them ran. Branch coverage counts every arm that
