@@ -1093,8 +1093,8 @@ a retained bank therefore wakes it, and is handed off after the exit pass. The d
 enough for the requests caused by the bank's last accesses to be checked.
 
 A reset empties every remap entry and the record of spares, the pending set and the results.
-The first fill after reset writes into every spare the poison word encoded with the fold address
-{0, bank}, the row of an empty entry. Software installs known repairs again with ``REPAIR_CMD``
+The first fill after reset writes into every spare the poison word of zero data encoded with the
+fold address {0, bank}, the row of an empty entry. Software installs known repairs again with ``REPAIR_CMD``
 once the bank has filled. A zero-fill exit writes the encoded zero word into the spare of every
 remapped row through the lookup, and leaves the spares of empty entries as they are. An exit scrub
 pass reads remapped rows from their spares and writes its corrections there and into the macro.
