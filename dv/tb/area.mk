@@ -138,7 +138,7 @@ $(TB_VL_DIR)-%/Vtb: $(TB_SRC) $(TB_CHK) $(TB_GROUP_LIST) $(wildcard $(RTL)/*.v $
 # than the rest of the suite, so it runs from the long list too
 .PHONY: test-cube-small test-cube-long
 test-cube-small:
-	@$(MAKE) --no-print-directory test-top-sim-throughput_cube_small TB_LIST=dv/tb/tests_long.list
+	@$(MAKE) --no-print-directory test-top-sim-throughput_cube_small
 
 test-cube-long:
 	@TEST_TIME_LIMIT=36000 $(MAKE) --no-print-directory test-top-verilator-throughput_cube \
