@@ -443,7 +443,10 @@ Ordering
 
 No request waits without bound. In particular a stream of partial writes from one port to a word
 cannot hold off a read of that word from another port or the patrol: once such a read waits only
-on the word's lock, the word is locked at most once more before the read is performed.
+on the word's lock, the word is locked at most once more before the read is performed. A partial
+write, patrol write-back or stored fault that waits on its word is taken into the read-modify-write
+engine after the word has been locked at most ``PORTS + 3`` times by other requests (7 in the
+default build), whatever the partial-write load.
 
 A partial write's B is sent once its read-modify-write is accepted at the bank. The lock alone would
 already make an earlier B safe for the read-after-B rule, but B must carry the outcome of the read

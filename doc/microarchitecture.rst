@@ -820,6 +820,32 @@ would exceed the flop-array limit of synthesis. This bars the
 livelock in which a stream of partial writes relocks a word every time it is released, so a read
 or a patrol read of the word is served within a bound.
 
+The round-robin pointer moves on every allocation, also on those made while a source's word is
+locked, so the round-robin alone does not bound a source's wait. A port that relocks a word at
+every release could win it each time against another port, the scrubber, the injection unit or a
+repair offering the same word. The intake therefore marks every source that can be allocated and
+is not picked (``src_first_q``, one bit per source, ports, scrubber, injection and repair alike).
+When a marked source can be allocated, the marked sources that can be allocated are picked ahead
+of the round-robin, the one marked earliest first, and of those marked in the same cycle the one
+earliest in source order (ports by number, then scrubber, injection and repair). The order among
+marked sources is kept as one bit per pair of sources (``src_older_q``), written when a mark is
+set, so the pick adds one and-or level to ``src_ok``. A mark is cleared when its source is
+picked. The bar for waiting reads is unchanged and applies to every source.
+
+A fixed order among marked sources would not bound the wait, because a source picked and passed
+over again is marked again and would come first once more. With four ports on a full table, the
+first two ports could then alternate and the last two wait without bound. With the order by marking
+time, a marked source is passed over only by a source marked no later than itself. That source
+is unmarked when picked and, if marked again, is marked after it. A source is therefore passed over
+at most ``PORTS + 2`` times in all (6 in the default build), once unmarked and then at most once
+by each other source, and is picked at the latest at the next chance after that. A chance is a
+cycle in which the source's word is neither locked nor barred, its bank is running and a free
+entry exists. Between two chances the source's word is locked at most once by another allocation
+(the one that passed it over), or a table slot is released. Under any partial-write load a source
+that waits on its word therefore sees its word locked at most ``PORTS + 3`` times by other
+allocations (7 in the default build): the lock it finds and one after each time it is passed
+over, each followed by the waiters of a bar on its word.
+
 .. list-table:: ``sk_rmw`` ports beyond the crossbar requester interface
    :header-rows: 1
 
@@ -1284,14 +1310,9 @@ RMW repair entry
 ~~~~~~~~~~~~~~~~
 
 The repair is the intake's fourth source kind (``KIND_REP``), after the ports, the scrubber and the
-injection unit, in the same round-robin order. The round-robin alone does not bound its wait,
-because the pointer also moves on allocations made while the repair's word is locked, and a port
-that relocks the word at every release could then take it every time. A repair that could be
-allocated and was passed over is therefore taken, ahead of the round-robin order, in the next cycle
-in which it can be allocated (``rep_first_q``). Under any partial-write load it waits for at most
-two releases, each of its word or of a table slot, and for the waiters of a bar on its word. It
-takes no entry data, and the spare number is kept in the entry. Its read and write carry
-``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word is
+injection unit, in the same round-robin order. It is marked when passed over like every other
+source, so its wait has the intake's bound. It takes no entry data, and the spare number is kept in
+the entry. Its read and write carry ``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word is
 re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the raw
 data. The engine reports the retirement in the cycle after the write is accepted with
 ``rep_done_valid`` and the outcome, in the same way as a partial word's completion.
