@@ -69,7 +69,6 @@ module sk_rmw #(
   localparam SRC_SCRUB = PORTS;
   localparam SRC_INJ = PORTS + 1;
   localparam SRC_REP = PORTS + 2;
-  localparam [NSRC-1:0] PICK_REP = {{(NSRC - 1) {1'b0}}, 1'b1} << SRC_REP;
   localparam PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   // entry kinds
@@ -181,6 +180,7 @@ module sk_rmw #(
   integer                    s;
   integer                    r;
   integer                    k;
+  integer                    n;
 
   // entry state
   reg     [  HAZ_N*ST_W-1:0] ent_st_q;
@@ -223,7 +223,14 @@ module sk_rmw #(
   reg     [        NSRC-1:0] src_pick;
   reg     [        NSRC-1:0] src_above;
   reg     [        NSRC-1:0] src_rr_q;
-  reg                        rep_first_q;
+  // bit a*NSRC+b: source a was marked before source b
+  reg     [        NSRC-1:0] src_first_q;
+  reg     [   NSRC*NSRC-1:0] src_older_q;
+  reg     [        NSRC-1:0] src_first_ok;
+  reg     [        NSRC-1:0] src_first_pick;
+  reg     [        NSRC-1:0] src_keep;
+  reg     [        NSRC-1:0] src_mark;
+  reg     [   NSRC*NSRC-1:0] src_older_d;
   reg     [       PORTS-1:0] port_ack_q;
   reg     [       HAZ_N-1:0] alloc_oh;
   reg     [       HAZ_W-1:0] alloc_idx;
@@ -460,10 +467,20 @@ module sk_rmw #(
   end
 
   // Round-robin among the sources that can be allocated. The pointer also moves on allocations
-  // made while the repair's word is locked, so a port that relocks that word at every release
-  // could win it each time. A repair passed over once is therefore taken first when it can be.
+  // made while a source's word is locked, so a port that relocks that word at every release could
+  // win it each time. Sources passed over are therefore taken first, earliest marked first.
   always @* begin
-    if (rep_first_q && src_ok[SRC_REP]) src_pick = PICK_REP;
+    src_first_ok = src_ok & src_first_q;
+    for (s = 0; s < NSRC; s = s + 1) begin
+      src_first_pick[s] = src_first_ok[s];
+      for (n = 0; n < NSRC; n = n + 1) begin
+        if (n != s && src_first_ok[n] && src_older_q[n*NSRC+s]) src_first_pick[s] = 1'b0;
+      end
+    end
+  end
+
+  always @* begin
+    if (|src_first_ok) src_pick = src_first_pick;
     else if (|(src_ok & src_rr_q)) src_pick = sk_first_src(src_ok & src_rr_q);
     else src_pick = sk_first_src(src_ok);
     src_above[0] = 1'b0;
@@ -473,6 +490,19 @@ module sk_rmw #(
   end
 
   assign alloc_fire = |src_ok;
+
+  // marks: kept until picked; sources marked in one cycle are ordered by source number
+  always @* begin
+    src_keep = src_first_q & ~src_pick;
+    src_mark = src_ok & ~src_pick & ~src_first_q;
+    for (s = 0; s < NSRC; s = s + 1) begin
+      for (n = 0; n < NSRC; n = n + 1) begin
+        if (src_keep[s] && src_keep[n]) src_older_d[s*NSRC+n] = src_older_q[s*NSRC+n];
+        else if (src_mark[s] && src_mark[n]) src_older_d[s*NSRC+n] = s < n;
+        else src_older_d[s*NSRC+n] = src_keep[s] && src_mark[n];
+      end
+    end
+  end
 
   always @* begin
     alloc_oh  = sk_first_ent(ent_free);
@@ -723,7 +753,8 @@ module sk_rmw #(
       ent_hold_q  <= {HAZ_N{1'b0}};
       ent_rel_q   <= {HAZ_N{1'b0}};
       src_rr_q    <= {NSRC{1'b0}};
-      rep_first_q <= 1'b0;
+      src_first_q <= {NSRC{1'b0}};
+      src_older_q <= {NSRC * NSRC{1'b0}};
       port_ack_q  <= {PORTS{1'b0}};
     end else begin
       ent_st_q   <= st_d;
@@ -739,7 +770,8 @@ module sk_rmw #(
       if (alloc_fire) begin
         src_rr_q <= src_above;
       end
-      rep_first_q <= (rep_first_q || src_ok[SRC_REP]) && !src_pick[SRC_REP];
+      src_first_q <= src_keep | src_mark;
+      src_older_q <= src_older_d;
       // The first free entry takes the intake's fields in every cycle, allocated or not, so the
       // late allocation decides only entry states. A free entry's fields are never read.
       for (h = 0; h < HAZ_N; h = h + 1) begin
