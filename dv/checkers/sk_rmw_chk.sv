@@ -199,7 +199,8 @@ module sk_rmw_chk #(
   logic [TAG_W-1:0] chk_tag_free;
   logic [TAG_W-1:0] chk_tag_exp;
   logic [RP_OUT_W-1:0] chk_ln_out;
-  logic chk_rep_passed_q;
+  logic [NSRC-1:0] chk_passed_q;
+  logic [2:0] chk_pass_n_q[NSRC];
   wire [HAZ_W-1:0] chk_acc_idx = rmw_acc_tag[HAZ_W-1:0];
   wire [HAZ_W-1:0] chk_ln_idx = rmw_ln_tag[HAZ_W-1:0];
 
@@ -256,9 +257,14 @@ module sk_rmw_chk #(
       chk_rep_fire_q    <= 1'b0;
       chk_own_rep_q     <= '0;
       chk_rep_open_q    <= '0;
-      chk_rep_passed_q  <= 1'b0;
+      chk_passed_q      <= '0;
+      for (int s = 0; s < NSRC; s++) chk_pass_n_q[s] <= '0;
     end else begin
-      chk_rep_passed_q <= (chk_rep_passed_q || src_ok[SRC_REP]) && !src_pick[SRC_REP];
+      chk_passed_q <= (chk_passed_q | src_ok) & ~src_pick;
+      for (int s = 0; s < NSRC; s++) begin
+        if (src_pick[s]) chk_pass_n_q[s] <= '0;
+        else if (src_ok[s] && chk_pass_n_q[s] != 3'd7) chk_pass_n_q[s] <= chk_pass_n_q[s] + 3'd1;
+      end
       chk_rep_fire_q  <= in_rep_valid && in_rep_ready;
       chk_rep_word_q  <= in_rep_word;
       chk_rep_spare_q <= in_rep_spare;
@@ -425,10 +431,20 @@ module sk_rmw_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    rep_done_valid |->
                        rep_done_outcome == chk_out_q[chk_acc_idx_q*RP_OUT_W+:RP_OUT_W]);
-  // a repair passed over once is taken when it can next be allocated, which bounds its wait
-  a_rep_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   chk_rep_passed_q && src_ok[SRC_REP] |-> src_pick[SRC_REP]);
+  // A source passed over is taken when it can next be allocated, unless another source passed
+  // over can be allocated too. It then loses only to such a source, and at most PORTS + 2 times
+  // in all, which bounds its wait.
+  for (genvar gs = 0; gs < NSRC; gs++) begin : g_first
+    a_first_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     chk_passed_q[gs] && src_ok[gs] && (src_ok & chk_passed_q) == (NSRC'(1) << gs)
+                     |-> src_pick[gs]);
+    a_first_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     chk_passed_q[gs] && src_ok[gs] |-> (src_pick & chk_passed_q) != '0);
+    a_first_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_pass_n_q[gs] <= 3'(PORTS + 2));
+  end
   a_rep_no_data :
   assert property (@(posedge clk) disable iff (!rst_n)
                    dwr_valid_q |-> ent_kind_q[dwr_idx_q*KIND_W+:KIND_W] != KIND_REP);

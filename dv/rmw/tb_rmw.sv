@@ -110,6 +110,10 @@ module tb_rmw #(
   assign alloc_valid = dut.alloc_fire;
   assign alloc_word  = dut.alloc_word;
 
+  // the source picked, to tell a source's own allocation from another's
+  wire [PORTS+2:0] src_pick;
+  assign src_pick = dut.src_pick;
+
   sk_rmw #(
       .DATA_W(DATA_W),
       .ECC_T (ECC_T),

@@ -158,6 +158,10 @@ int st_rep_pass_max;
 longint rep_offer_start;
 bit rep_offer_open;
 int rep_pass_now;
+// every intake source: offer open, allocations of its word by others while open, most in one wait
+bit src_offer_open[PORTS+3];
+int src_pass_now[PORTS+3];
+int st_src_pass_max[PORTS+3];
 
 // a port allocation waits for its registered ready, one cycle later
 bit pa_v;
@@ -302,6 +306,7 @@ task automatic model_reset();
   inj_q.delete();
   st_rep_inflight = 0;
   rep_offer_open = 1'b0;
+  for (int s = 0; s < PORTS + 3; s++) src_offer_open[s] = 1'b0;
   prev_lock_valid = '0;
   lock_wait_next = '0;
   acc_next_valid = '0;
@@ -472,14 +477,49 @@ task automatic sample_rep_offer();
   st_rep_waits++;
   st_rep_wait_sum += wait_now;
   if (wait_now > st_rep_wait_max) st_rep_wait_max = wait_now;
-  // A repair passed over once is taken when it can next be allocated, so no other source takes
-  // its word twice in cycles that offer it. Offered in every cycle with no bank stop and no
-  // waiter, it can next be allocated at the next release of its word or of a slot, which comes
-  // within the longest entry life.
-  if (rep_pass_now > 1)
-    fail($sformatf("repair's word taken %0d times by other sources while offered", rep_pass_now));
-  if (rep_load && wait_now > 2 * st_life_max + 4)
-    fail($sformatf("repair waited %0d cycles, bound %0d", wait_now, 2 * st_life_max + 4));
+  // A source passed over is passed over at most PORTS + 2 times in all, so no other source takes
+  // its word more often while it offers. Offered in every cycle with no bank stop and no waiter,
+  // it waits at most for the lock it finds and one more after each pass, each within the longest
+  // entry life and a release cycle.
+  if (rep_load && wait_now > (PORTS + 3) * (st_life_max + 2))
+    fail($sformatf("repair waited %0d cycles, bound %0d", wait_now, (PORTS + 3) * (st_life_max + 2)));
+endtask
+
+function automatic int src_pass_port_max();
+  src_pass_port_max = 0;
+  for (int p = 0; p < PORTS; p++)
+    if (st_src_pass_max[p] > src_pass_port_max) src_pass_port_max = st_src_pass_max[p];
+endfunction
+
+// allocations of a waiting source's word by the other sources, for every source kind
+task automatic sample_offers();
+  logic [PORTS+2:0] offer;
+  logic [PORTS+2:0] taken;
+  logic [WORD_W-1:0] word;
+  offer = {in_rep_valid, in_inj_valid, in_scrub_valid, in_port_valid & ~in_port_ready};
+  taken = src_pick;
+  for (int s = 0; s < PORTS + 3; s++) begin
+    if (s < PORTS) word = in_port_word[s*WORD_W+:WORD_W];
+    else if (s == PORTS) word = in_scrub_word;
+    else if (s == PORTS + 1) word = in_inj_word;
+    else word = in_rep_word;
+    if (!offer[s]) begin
+      src_offer_open[s] = 1'b0;
+      continue;
+    end
+    if (!src_offer_open[s]) begin
+      src_offer_open[s] = 1'b1;
+      src_pass_now[s] = 0;
+    end
+    if (alloc_valid && !taken[s] && alloc_word == word) begin
+      src_pass_now[s]++;
+      if (src_pass_now[s] > st_src_pass_max[s]) st_src_pass_max[s] = src_pass_now[s];
+      if (src_pass_now[s] > PORTS + 2)
+        fail($sformatf("source %0d: its word taken %0d times by other sources while offered", s,
+                       src_pass_now[s]));
+    end
+    if (taken[s]) src_offer_open[s] = 1'b0;
+  end
 endtask
 
 // the behavioural bank: accepted accesses are performed in order
@@ -891,6 +931,7 @@ always @(posedge clk) begin
     sample_release();
     sample_bar();
     sample_rep_offer();
+    sample_offers();
     sample_alloc();
     sample_access();
     sample_lane();
@@ -966,6 +1007,9 @@ task automatic report();
       st_rep_max_inflight, st_rep_wait_max,
       st_rep_waits ? real'(st_rep_wait_sum) / st_rep_waits : 0.0, st_rep_waits, st_life_max,
       st_rep_pass_word, st_rep_pass_max);
+  $display("figures: a waiting source's word taken by others, most in one wait: ports %0d scrub %0d injection %0d repair %0d",
+           src_pass_port_max(), st_src_pass_max[PORTS], st_src_pass_max[PORTS+1],
+           st_src_pass_max[PORTS+2]);
   $display("figures: outcomes clean %0d corrected %0d poison %0d bad %0d, poison writes %0d",
            st_class[CL_CLEAN], st_class[CL_CORR], st_class[CL_POISON], st_class[CL_BAD],
            st_poison_wr);

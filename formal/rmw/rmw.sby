@@ -23,6 +23,7 @@ hierarchy -top sk_rmw_fv -chparam DATA_W 16 -chparam GF_M 5 -chparam ECC_T 2 -ch
 proc
 flatten
 connect -set fv_src_ok u_dut.src_ok
+connect -set fv_src_pick u_dut.src_pick
 resp: connect -set fv_ent_kind u_dut.ent_kind_q
 resp: connect -set fv_ent_tag u_dut.ent_tag_q
 resp: connect -set fv_ent_port u_dut.ent_port_q

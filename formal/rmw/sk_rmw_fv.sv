@@ -202,10 +202,14 @@ module sk_rmw_fv #(
 `endif
   wire ln_retire_status = rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON;
 
-  // the intake sources that can be allocated, joined to this wire by the proof script, and a
-  // repair that was passed over while it could be allocated
-  wire [PORTS+2:0] fv_src_ok;
-  logic rep_passed_q;
+  // the intake sources that can be allocated and the one picked, joined to these wires by the
+  // proof script; sources passed over while they could be allocated, and the times each has
+  // been passed over since
+  localparam FV_NSRC = PORTS + 3;
+  wire [FV_NSRC-1:0] fv_src_ok;
+  wire [FV_NSRC-1:0] fv_src_pick;
+  logic [FV_NSRC-1:0] src_passed_q;
+  logic [FV_NSRC*3-1:0] src_pass_n_q;
 
   always_ff @(posedge clk) begin
     past_port_valid_q <= in_port_valid;
@@ -251,9 +255,14 @@ module sk_rmw_fv #(
       ent_rd_pend_q  <= '0;
       ent_rep_q      <= '0;
       ent_rep_open_q <= '0;
-      rep_passed_q   <= 1'b0;
+      src_passed_q   <= '0;
+      src_pass_n_q   <= '0;
     end else begin
-      rep_passed_q <= (rep_passed_q || fv_src_ok[PORTS+2]) && !in_rep_ready;
+      src_passed_q <= (src_passed_q | fv_src_ok) & ~fv_src_pick;
+      for (int s = 0; s < FV_NSRC; s++) begin
+        src_pass_n_q[s*3+:3] <= fv_src_pick[s] ? 3'd0 :
+            src_pass_n_q[s*3+:3] + 3'(fv_src_ok[s] && src_pass_n_q[s*3+:3] != 3'd7);
+      end
       if (rep_done_valid) ent_rep_open_q[past_acc_entry_q] <= 1'b0;
       for (int h = 0; h < HAZ_N; h++) begin
         if (lock_rise[h]) begin
@@ -372,8 +381,22 @@ module sk_rmw_fv #(
         a_rep_outcome : `FV_LOCK_CHECK (rep_done_outcome ==
             ent_out_q[past_acc_entry_q*RP_OUT_W+:RP_OUT_W]);
       end
-      // a repair passed over once is taken when it can next be allocated
-      if (rep_passed_q && fv_src_ok[PORTS+2]) a_rep_turn : `FV_LOCK_CHECK (in_rep_ready);
+      // A source passed over is taken when it can next be allocated, unless another source
+      // passed over can be allocated too. It then loses only to such a source, and no more than
+      // PORTS + 2 times in all.
+      a_pick_one : `FV_LOCK_CHECK ((fv_src_pick & (fv_src_pick - FV_NSRC'(1))) == '0);
+      a_pick_any : `FV_LOCK_CHECK ((fv_src_pick != '0) == (fv_src_ok != '0));
+      a_pick_ok : `FV_LOCK_CHECK ((fv_src_pick & ~fv_src_ok) == '0);
+      for (int s = 0; s < FV_NSRC; s++) begin
+        if (src_passed_q[s] && fv_src_ok[s] && (fv_src_ok & src_passed_q) == (FV_NSRC'(1) << s))
+          `FV_LOCK_CHECK (fv_src_pick[s]);
+        if (src_passed_q[s] && fv_src_ok[s])
+          `FV_LOCK_CHECK ((fv_src_pick & src_passed_q) != '0);
+        `FV_LOCK_CHECK (src_pass_n_q[s*3+:3] <= PORTS + 2);
+      end
+      if (in_rep_ready) a_rep_pick : `FV_LOCK_CHECK (fv_src_pick[PORTS+2]);
+      if (in_scrub_ready) a_scrub_pick : `FV_LOCK_CHECK (fv_src_pick[PORTS]);
+      if (in_inj_ready) a_inj_pick : `FV_LOCK_CHECK (fv_src_pick[PORTS+1]);
       for (int h = 0; h < HAZ_N; h++) begin
         if (lock_fall[h] && ent_rep_open_q[h])
           `FV_LOCK_CHECK (rep_done_valid && past_acc_entry_q == h);
