@@ -444,9 +444,14 @@ Ordering
 No request waits without bound. In particular a stream of partial writes from one port to a word
 cannot hold off a read of that word from another port or the patrol: once such a read waits only
 on the word's lock, the word is locked at most once more before the read is performed. A partial
-write, patrol write-back or stored fault that waits on its word is taken into the read-modify-write
-engine after the word has been locked at most ``PORTS + 3`` times by other requests (7 in the
-default build), whatever the partial-write load.
+write, patrol write-back, stored fault or spare-row repair that waits on its word is taken into the
+read-modify-write engine after the word has been locked at most ``PORTS + 3`` times by other
+requests (7 in the default build), whatever the partial-write load. For a partial write the count
+starts when it is its port's oldest partial word with no older write of its bank waiting, and each
+older partial word of the port taken meanwhile starts it again, at most seven times (the write
+window holds eight words). A repair's count starts when it is the oldest pending repair of a
+running bank. While the table is
+full the wait is bounded by the table's entry lifetimes, for which no figure is given.
 
 A partial write's B is sent once its read-modify-write is accepted at the bank. The lock alone would
 already make an earlier B safe for the read-after-B rule, but B must carry the outcome of the read

@@ -785,8 +785,9 @@ RMW engine and hazard table (``sk_rmw``)
 ----------------------------------------
 
 The hazard table has ``HAZ_N = 16`` entries. The intake allocates at most one entry a cycle, from
-the port windows' partial words, the scrubber's write-back requests and the injection unit's stored
-faults, in round-robin order among the sources that can be allocated. A source can be allocated
+the port windows' partial words, the scrubber's write-back requests, the injection unit's stored
+faults and the repair unit's hand-offs, in round-robin order among the sources that can be
+allocated, with the sources passed over taken first as described below. A source can be allocated
 when its word is not locked, its bank is running, a free entry exists, and the word is not barred.
 Every source sends the bank of its word with it from its own registers (``in_port_bank``,
 ``in_scrub_bank``, ``in_inj_bank``), so the bank hash is not on the pick.
@@ -830,15 +831,22 @@ of the round-robin, the one marked earliest first, and of those marked in the sa
 earliest in source order (ports by number, then scrubber, injection and repair). The order among
 marked sources is kept as one bit per pair of sources (``src_older_q``), written when a mark is
 set, so the pick adds one and-or level to ``src_ok``. A mark is cleared when its source is
-picked. The bar for waiting reads is unchanged and applies to every source.
+picked. A mark already set keeps its place when its source is passed over again, and the order
+bits of a source are written only in the cycle its mark goes from clear to set. A mark also stays
+set when its source withdraws or changes its offer (a stored fault dropped at the lock, a repair
+hand-off that moves to another pending repair, a port whose offer moves to an older partial word),
+so the next offer of that source keeps the place. The bar for waiting reads is unchanged and
+applies to every source.
 
 A fixed order among marked sources would not bound the wait, because a source picked and passed
 over again is marked again and would come first once more. With four ports on a full table, the
 first two ports could then alternate and the last two wait without bound. With the order by marking
 time, a marked source is passed over only by a source marked no later than itself. That source
 is unmarked when picked and, if marked again, is marked after it. A source is therefore passed over
-at most ``PORTS + 2`` times in all (6 in the default build), once unmarked and then at most once
-by each other source, and is picked at the latest at the next chance after that. A chance is a
+at most ``PORTS + 2`` times in all (6 in the default build): once while unmarked, and then at most
+once by each of the other ``PORTS + 1`` sources that were marked before it or in the same cycle
+ahead of it in source order (the first source to pass it over is unmarked by its pick and ranks
+after it when it is marked again), and it is picked at the latest at the next chance after that. A chance is a
 cycle in which the source's word is neither locked nor barred, its bank is running and a free
 entry exists. Between two chances the source's word is locked at most once by another allocation
 (the one that passed it over), or a table slot is released. Under any partial-write load a source
