@@ -390,3 +390,70 @@ specification of the feature by one reviewer with the requirements and the speci
        automatic repair off until then.
      - top test ``repair_case16_campaign`` (campaign without stored faults); no test of the
        stored-fault case
+
+Intake order of the RMW engine
+------------------------------
+
+Only the repair had a bound at the RMW intake: a patrol write-back, a stored fault or another
+port's partial write on a word that one port relocks at every release could lose the word to that
+port at every release, because the round-robin pointer also moves on allocations made while the
+word is locked. Every source passed over is now marked and marked sources are taken first, earliest
+marked first. The change was reviewed by one reviewer with the requirements and the specification
+only, and the table numbers its findings from 1 again, as intake cases 1 to 5.
+
+.. list-table:: Findings on the intake order
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 0
+     - The last port relocks a word with partial writes while the other ports keep the intake busy
+       on its bank. The patrol's write-back of that word (a stuck bit) and a stored fault armed on
+       it lose the word at every release: 485 and 243 locks in the tests without the marks.
+     - serious
+     - Marks for every source, taken first in order of marking. The bound is ``PORTS + 3`` locks of
+       the word by others.
+     - top tests ``intake_patrol`` and ``intake_fault`` (at most 2 locks, bound 7);
+       ``make formal-rmw`` (a marked source loses only to one marked before it, at most
+       ``PORTS + 2`` times); RMW bench ``repload``
+   * - 1
+     - Ports 0 and 1 relock word W and port 3 waits on it. If a source already marked took a new
+       place each time it was passed over, port 0 and port 1 would rank ahead of port 3 at every
+       release and port 3 would never be taken.
+     - serious, as worded
+     - The text now says a mark keeps its place and its order bits are written only when it is
+       set. The design already did so.
+     - ``make formal-rmw`` (pass-over count at most ``PORTS + 2``); a scratch copy without the
+       marks fails it
+   * - 2
+     - Port 0 is marked on word A, then offers an older partial word B of its write window when
+       that word's bank order allows, is picked for B and loses its mark. It offers A again
+       unmarked, and A is taken after 9 locks, above the bound of 7.
+     - bound wrong
+     - The count starts when the partial word is its port's oldest with no older write of its bank
+       waiting, and each older partial word taken meanwhile starts it again, at most seven times.
+     - specification text only; no test of the restarted count
+   * - 3
+     - The repair's wait was specified as two releases of its word or a slot. It is now under the
+       intake's bound, which the interface did not name for a repair.
+     - wording
+     - The interface names the repair among the sources under the bound. The RMW bench's bound for
+       ``repload`` is ``(PORTS + 3)`` entry lifetimes.
+     - RMW bench ``repload`` (198 cycles at most)
+   * - 4
+     - The text counted "once unmarked and then once by each other source", which reads as
+       ``PORTS + 3`` passes, and the section opening listed three sources without the marks.
+     - wording
+     - Reworded; the opening names the repair and the marked-first pick.
+     - specification text only
+   * - 5
+     - A mark whose source withdraws its offer (a stored fault dropped at the lock, a repair
+       hand-off that moves to another pending repair) was not specified.
+     - question
+     - The mark stays and the next offer of that source keeps its place, which stays within the
+       bound of one pass by each other source.
+     - specification text only
