@@ -323,11 +323,14 @@ files of ``rtl/``. The top-level runs are every test of the full and small build
 ``dv/tb/tests.list``, the random and repair random tests of each sweep build, the runs of
 ``COV_TOP_SWEEP`` whose bins no other build has (the stored and read-return sweeps at t = 3, where
 errors reach weight 4, and ``cov_decode`` at 32 banks) and the long runs ``hard_count_saturate``
-and ``repair_dropped_saturate`` from ``dv/tb/tests_long.list``. Up to ``COV_JOBS`` runs go side by
-side, ordered so that each build serves a stretch of runs while the next one compiles: the long
-run, the unit runs of the default builds, one test of the full build, then the top-level tests
-build by build. Make takes up a run whose build was still compiling when it came to it only after
-the rest of the list, so those runs come last.
+and ``repair_dropped_saturate`` from ``dv/tb/tests_long.list``.
+
+Up to ``COV_JOBS`` builds and runs go side by side. Each Verilator build starts its own runs in a
+sub-make once it is built, so the runs of one build go ahead while the next build compiles. The
+testbench builds compile one at a time (``COV_BUILDS``) in the order small, full, w128, t3, b4,
+b32 and p1, because one compile can take several GB, and the unit bench builds compile one at a
+time beside them, the default builds first. A build runs its long runs first and then its tests
+in list order. A failed build stops only its own runs, which the output lists as not run.
 
 Line coverage counts a source line once when it lies in a block or an arm that Verilator
 instruments, and counts it hit when one of them ran. Branch coverage counts every arm that

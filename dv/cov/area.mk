@@ -20,30 +20,41 @@ COV_TOP_LONG  ?= hard_count_saturate repair_dropped_saturate
 COV_TOP_SWEEP ?= inj_stored_sweep_t3 inj_return_sweep_t3 cov_decode_b32
 COV_TOP_TESTS ?= $(TB_VL_TESTS) $(COV_TOP_SWEEP)
 
-# Order of the parallel runs: the long runs, the unit runs of the default builds, one test of the
-# full build so that its compile overlaps the small build's tests, then the top-level tests build
-# by build (small, full, the sweep builds), then the other unit runs. Make takes up a run whose
-# build was still compiling when it came to it only after the rest of the list.
+# Runs go by build. Each Verilator build is a stage, and its runs start in a sub-make of their
+# own once it is built, so one build's runs go ahead while the next build compiles. Testbench
+# builds compile COV_BUILDS at a time in COV_BUILD_ORDER, because one compile can take several GB,
+# and the unit bench builds compile one at a time beside them, the default builds first. A stage
+# runs its long runs first, then its top-level tests in list order.
+# One make over every run cannot keep this order. It looks at each target once per pass over its
+# prerequisites and waits for a job slot at every job that it starts, so it had started every
+# build before it came back to the runs of the first one.
+COV_BUILDS      ?= 1
 COV_BUILD_ORDER := small full w128 t3 b4 b32 p1
-cov_is_default   = $(foreach r,$(1),$(if $(findstring .default.,$(r)),$(r)))
-cov_by_build     = $(filter $(1),$(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2, $$1}' | \
-                     awk 'BEGIN {n = split("$(COV_BUILD_ORDER)", o); for (i = 1; i <= n; i++) r[o[i]] = i} \
-                     {print (($$1 in r) ? r[$$1] : 99), NR, $$2}' | sort -n -k1,1 -k2,2 | awk '{print $$3}'))
-cov_full_first   = $(firstword $(foreach t,$(1),$(if $(filter full,$(call tb_build,$(t))),$(t))))
-COV_TOP_ORDER    = $(call cov_full_first,$(COV_TOP_TESTS)) \
-                   $(filter-out $(call cov_full_first,$(COV_TOP_TESTS)),$(call cov_by_build,$(COV_TOP_TESTS))) \
-                   $(filter-out $(call cov_by_build,$(COV_TOP_TESTS)),$(COV_TOP_TESTS))
-COV_LEAF = $(addprefix cov-long-,$(COV_TOP_LONG)) \
-           $(addprefix cov-codec-,$(filter default,$(COV_CODEC_BUILDS))) \
-           $(addprefix cov-xbar-,$(call cov_is_default,$(COV_XB_RUNS))) \
-           $(addprefix cov-rmw-,$(call cov_is_default,$(COV_RMW_RUNS))) \
-           $(addprefix cov-top-,$(COV_TOP_ORDER)) \
-           $(addprefix cov-codec-,$(filter-out default,$(COV_CODEC_BUILDS))) \
-           $(addprefix cov-xbar-,$(filter-out $(call cov_is_default,$(COV_XB_RUNS)),$(COV_XB_RUNS))) \
-           $(addprefix cov-rmw-,$(filter-out $(call cov_is_default,$(COV_RMW_RUNS)),$(COV_RMW_RUNS)))
+
+# runs keyed by stage (tb-BUILD-GROUP, codec-BUILD, xbar-BUILD, rmw-BUILD), worked out once
+cov_tb_key  = tb-$(1)-$(call tb_group,$(2))
+COV_KEYED   = $(if $(COV_KEYED_),,$(eval COV_KEYED_ := \
+                $(foreach t,$(COV_TOP_LONG),$(call cov_tb_key,$(call cov_long_build,$(t)),$(t)):cov-long-$(t)) \
+                $(foreach t,$(COV_TOP_TESTS),$(call cov_tb_key,$(call tb_build,$(t)),$(t)):cov-top-$(t)) \
+                $(foreach b,$(COV_CODEC_BUILDS),codec-$(b):cov-codec-$(b)) \
+                $(foreach r,$(COV_XB_RUNS),xbar-$(call xb_build,$(r)):cov-xbar-$(r)) \
+                $(foreach r,$(COV_RMW_RUNS),rmw-$(call rmw_build,$(r)):cov-rmw-$(r))))$(COV_KEYED_)
+cov_keys       = $(sort $(foreach k,$(COV_KEYED),$(firstword $(subst :, ,$(k)))))
+cov_tb_all     = $(filter tb-%,$(cov_keys))
+COV_TB_KEYS    = $(foreach b,$(COV_BUILD_ORDER),$(filter tb-$(b)-%,$(cov_tb_all))) \
+                 $(filter-out $(foreach b,$(COV_BUILD_ORDER),tb-$(b)-%),$(cov_tb_all))
+cov_unit_all   = $(filter codec-% xbar-% rmw-%,$(cov_keys))
+COV_UNIT_KEYS  = $(foreach u,codec xbar rmw,$(filter $(u)-default,$(cov_unit_all))) \
+                 $(foreach u,codec xbar rmw,$(filter-out %-default,$(filter $(u)-%,$(cov_unit_all))))
+COV_STAGES     = $(COV_TB_KEYS) $(COV_UNIT_KEYS)
+cov_stage_runs = $(patsubst $(1):%,%,$(filter $(1):%,$(COV_KEYED)))
+cov_vtb        = $(if $(filter tb-%,$(1)),$(TB_VL_DIR)-$(patsubst tb-%,%,$(1))/Vtb,$(COV_OUT)/$(1)/Vtb)
+cov_back       = $(shell echo $(2) | tr ' ' '\n' | awk -v k=$(3) '{a[NR] = $$0} $$0 == "$(1)" {if (NR > k) print a[NR - k]; exit}')
+cov_prev       = $(if $(filter tb-%,$(1)),$(call cov_back,$(1),$(COV_TB_KEYS),$(COV_BUILDS)),$(call cov_back,$(1),$(COV_UNIT_KEYS),1))
+cov_dry_run    = $(findstring n,$(firstword -$(MAKEFLAGS)))
 
 .SECONDEXPANSION:
-.PHONY: coverage coverage-ci cov-runs cov-report
+.PHONY: coverage coverage-ci cov-runs cov-report cov-vectors
 
 # every run goes ahead when one fails, then the merge and the check decide
 coverage:
@@ -56,7 +67,23 @@ coverage:
 
 .PRECIOUS: $(COV_OUT)/codec-%/Vtb $(COV_OUT)/xbar-%/Vtb $(COV_OUT)/rmw-%/Vtb $(BUILD)/tb/vlcov-%/Vtb
 
-cov-runs: $$(COV_LEAF)
+cov-runs: $$(addprefix cov-stage-,$$(COV_STAGES))
+
+# A build's failure is ignored here so that the builds after it still compile, and its stage
+# fails instead, naming the runs that did not run.
+cov-build-%: | $$(addprefix cov-build-,$$(call cov_prev,$$*))
+	-@$(MAKE) --no-print-directory $(call cov_vtb,$*)
+
+cov-stage-%: cov-build-% cov-vectors
+	$(if $(cov_dry_run),,@$(MAKE) --no-print-directory -q $(call cov_vtb,$*) || \
+	  { echo "cov-stage-$*: no build; not run: $(call cov_stage_runs,$*)"; exit 1; })
+	@echo "cov-stage-$*: $(words $(call cov_stage_runs,$*)) runs from $$(date +%T)"
+	@$(MAKE) --no-print-directory $(call cov_stage_runs,$*)
+
+# written once before the runs, because the codec runs and two top-level tests read them; a
+# failure shows again in those runs
+cov-vectors:
+	-@$(MAKE) --no-print-directory vectors
 
 # The CI subset: short top-level tests of the small build, chosen so that the line, branch and
 # unit targets hold with a margin, with every corner-case test but hard_count_saturate. The repair
@@ -136,7 +163,7 @@ cov-top-%: $$(TB_VL_DIR)-$$(call tb_build,$$*)-$$(call tb_group,$$*)/Vtb
 	@rm -f $(TB_OUT)/coverage/top-$*.dat
 	@$(MAKE) --no-print-directory test-top-verilator-$*; rc=$$?; \
 	if [ -f $(TB_OUT)/coverage/top-$*.dat ]; then cp $(TB_OUT)/coverage/top-$*.dat $(COV_DAT)/$*.dat; \
-	else echo "cov-top-$*: no coverage file"; rc=1; fi; \
+	elif [ -z "$(cov_dry_run)" ]; then echo "cov-top-$*: no coverage file"; rc=1; fi; \
 	exit $$rc
 
 # long runs from their own list, each a leaf of the parallel runs; the build is a prerequisite
@@ -151,5 +178,5 @@ cov-long-%: $$(TB_VL_DIR)-$$(call cov_long_build,$$*)-$$(call tb_group,$$*)/Vtb
 	@TEST_TIME_LIMIT=$(COV_LONG_LIMIT) $(MAKE) --no-print-directory test-top-verilator-$* \
 	  TB_LIST=$(COV_LONG_LIST); rc=$$?; \
 	if [ -f $(TB_OUT)/coverage/top-$*.dat ]; then cp $(TB_OUT)/coverage/top-$*.dat $(COV_DAT)/$*.dat; \
-	else echo "cov-long-$*: no coverage file"; rc=1; fi; \
+	elif [ -z "$(cov_dry_run)" ]; then echo "cov-long-$*: no coverage file"; rc=1; fi; \
 	exit $$rc
