@@ -35,6 +35,8 @@ module sk_repair_chk #(
     rs_refused,
     rs_valid,
     rs_code,
+    rs_trigger,
+    rs_fold,
     rs_busy,
     rs_pend_n,
     rs_inflight,
@@ -113,6 +115,8 @@ module sk_repair_chk #(
   input logic rs_refused;
   input logic rs_valid;
   input logic [RP_CODE_W-1:0] rs_code;
+  input logic rs_trigger;
+  input logic [FOLD_W-1:0] rs_fold;
   input logic rs_busy;
   input logic [CNT_W-1:0] rs_pend_n;
   input logic rs_inflight;
@@ -530,6 +534,188 @@ module sk_repair_chk #(
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(known));
 
+  // The checks redone from the ports. A request presented in cycle X is checked in X + 2 and
+  // its result and marks are seen from X + 3. A check in the cycle of a retirement sees the
+  // retiring address installed. Spares are never freed before a reset, so the spares used in a
+  // bank are its accepts since reset, and an accept takes the spare numbered by that count.
+  bit sh_acc[int];
+  bit sh_trig[int];
+  int sh_spare[int];
+  bit sh_inst[int];
+  bit sh_taken[int];
+  int sh_used[BANKS];
+  int sh_work[BANKS];
+  int sh_pend;
+  bit sh_held_trig;
+  logic [FOLD_W-1:0] sh_held_fold;
+  logic sh_res_valid_q;
+  logic [RP_CODE_W-1:0] sh_res_code_q;
+  logic sh_res_trig_q;
+  logic [FOLD_W-1:0] sh_res_fold_q;
+  logic sh_refused_q;
+  logic [REQ_N-1:0] sh_mark_q;
+  logic [REQ_N-1:0] sh_mark_rep_q;
+  logic [CNT_W-1:0] sh_pend_q;
+  logic [BANKS*USED_W-1:0] sh_used_q;
+  logic [BANKS-1:0] sh_work_q;
+  logic sh_take_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_acc.delete();
+      sh_trig.delete();
+      sh_spare.delete();
+      sh_inst.delete();
+      sh_taken.delete();
+      for (int b = 0; b < BANKS; b++) begin
+        sh_used[b] = 0;
+        sh_work[b] = 0;
+      end
+      sh_pend = 0;
+      sh_held_trig = 1'b0;
+      sh_res_valid_q <= 1'b0;
+      sh_res_code_q <= RP_NONE;
+      sh_res_trig_q <= 1'b0;
+      sh_res_fold_q <= '0;
+      sh_refused_q <= 1'b0;
+      sh_mark_q <= '0;
+      sh_mark_rep_q <= '0;
+      sh_pend_q <= '0;
+      sh_used_q <= '0;
+      sh_work_q <= '0;
+      sh_take_bad_q <= 1'b0;
+    end else begin
+      logic res_valid;
+      logic [RP_CODE_W-1:0] res_code;
+      logic res_trig;
+      logic [FOLD_W-1:0] res_fold;
+      logic refused;
+      int take_n;
+
+      res_valid = sh_res_valid_q;
+      res_code = sh_res_code_q;
+      res_trig = sh_res_trig_q;
+      res_fold = sh_res_fold_q;
+      refused = 1'b0;
+
+      // a hand-off takes an address accepted in an earlier cycle, with its spare
+      sh_take_bad_q <= take && !(sh_acc.exists(take_addr) && !sh_taken.exists(take_addr) &&
+          sh_spare.exists(take_addr) && TAG_SPARE_W'(sh_spare[take_addr]) == rp_spare);
+
+      // the retirement is recorded first
+      if (done) begin
+        res_valid = 1'b1;
+        res_code = RP_COPIED + RP_CODE_W'(rp_done_outcome);
+        res_trig = sh_held_trig;
+        res_fold = sh_held_fold;
+      end
+
+      // then the requests in check order, each after the ones before
+      for (int i = 0; i < REQ_N; i++) begin
+        int a;
+        int b;
+        logic [RP_CODE_W-1:0] code;
+        bit refuse;
+        a = int'(req_fold_r2[i*FOLD_W+:FOLD_W]);
+        b = int'(req_fold_r2[i*FOLD_W+:BANK_W]);
+        code = RP_NONE;
+        refuse = 1'b0;
+        if (req_valid_r2[i]) begin
+          if (i == REQ_CMD && req_out_r2) begin
+            code = RP_OUTSIDE;
+            refuse = 1'b1;
+          end else if (sh_inst.exists(a) || (done && int'(sh_held_fold) == a)) begin
+            code = RP_INSTALLED;
+            refuse = 1'b1;
+          end else if (sh_acc.exists(a)) begin
+            if (i == REQ_CMD) begin
+              code = RP_QUEUED;
+              refuse = 1'b1;
+            end
+          end else if (sh_used[b] >= SPARE_ROWS) begin
+            code = RP_NO_SPARE;
+            refuse = 1'b1;
+          end else if (sh_pend >= PEND_N) begin
+            if (i == REQ_CMD) begin
+              code = RP_FULL;
+              refuse = 1'b1;
+            end
+          end else begin
+            sh_acc[a] = 1'b1;
+            sh_trig[a] = i == REQ_CMD;
+            sh_spare[a] = sh_used[b];
+            sh_used[b]++;
+            sh_work[b]++;
+            sh_pend++;
+          end
+        end
+        if (refuse) begin
+          res_valid = 1'b1;
+          res_code = code;
+          res_trig = i == REQ_CMD;
+          res_fold = req_fold_r2[i*FOLD_W+:FOLD_W];
+          refused = 1'b1;
+        end
+        sh_mark_q[i] <= refuse && code inside {RP_INSTALLED, RP_NO_SPARE};
+        sh_mark_rep_q[i] <= refuse && code == RP_INSTALLED;
+      end
+
+      // the hand-off and the retirement
+      take_n = 0;
+      if (take) begin
+        sh_taken[take_addr] = 1'b1;
+        sh_held_trig = sh_trig.exists(take_addr) ? sh_trig[take_addr] : 1'b0;
+        sh_held_fold <= FOLD_W'(take_addr);
+        take_n = 1;
+      end
+      if (done) begin
+        sh_inst[int'(sh_held_fold)] = 1'b1;
+        sh_work[int'(sh_held_fold[BANK_W-1:0])]--;
+      end
+      sh_pend -= take_n;
+
+      sh_res_valid_q <= res_valid;
+      sh_res_code_q <= res_code;
+      sh_res_trig_q <= res_trig;
+      sh_res_fold_q <= res_fold;
+      sh_refused_q <= refused;
+      sh_pend_q <= CNT_W'(sh_pend);
+      for (int b = 0; b < BANKS; b++) begin
+        sh_used_q[b*USED_W+:USED_W] <= USED_W'(sh_used[b]);
+        sh_work_q[b] <= sh_work[b] != 0;
+      end
+    end
+  end
+
+  // REPAIR_RESULT, REPAIR_ADDR, the refusal status and the marks as the checks give them
+  a_res_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_valid == sh_res_valid_q);
+  a_res_code :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_code == sh_res_code_q);
+  a_res_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_trigger == sh_res_trig_q);
+  a_res_fold :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_fold == sh_res_fold_q);
+  a_res_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_refused == sh_refused_q);
+  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_shadow_mark
+    a_mark_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     live_q |-> mk_valid[gi+1] == sh_mark_q[gi] && (!sh_mark_q[gi] ||
+                     mk_repaired[gi+1] == sh_mark_rep_q[gi] &&
+                     mk_fold[(gi+1)*FOLD_W+:FOLD_W] == req_fold_mk[gi*FOLD_W+:FOLD_W]));
+  end
+
+  // counts, banks with work and the hand-off against the shadow
+  a_sh_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_pend_n == sh_pend_q);
+  a_sh_used :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_spares_used == sh_used_q);
+  a_sh_bank_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rp_bank_pend == sh_work_q);
+  a_sh_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !sh_take_bad_q);
+
   // coverage: every legal result with its trigger, the copy outcome by trigger, drops, merges
   localparam int RES_AUTO = 0;
   localparam int RES_CMD = 16;
@@ -650,6 +836,8 @@ bind sk_repair sk_repair_chk #(
     .rs_refused        (rs_refused),
     .rs_valid          (rs_valid),
     .rs_code           (rs_code),
+    .rs_trigger        (rs_trigger),
+    .rs_fold           (rs_fold),
     .rs_busy           (rs_busy),
     .rs_pend_n         (rs_pend_n),
     .rs_inflight       (rs_inflight),
