@@ -3,6 +3,11 @@
 # The pending set's size is a localparam of the shared include, so the proofs take copies of it
 # cut down to fewer entries than the build has spares, so that a full set is reachable: 3 for
 # the unbounded proof at 2 banks and 4 for the bounded one at 4 banks.
+#
+# The shadow task checks REPAIR_RESULT, REPAIR_ADDR, the refusal status and the list marks of
+# every request and retirement against the checks redone from the ports. It is bounded at depth 9,
+# the first depth that holds a retired repair's result: PDR left it undecided after 9 minutes,
+# and each further BMC step costs about five times the one before.
 REPAIR_FV_OUT := $(BUILD)/formal/repair
 REPAIR_FV_INC := $(BUILD)/formal/repair-include
 
@@ -19,7 +24,7 @@ $(REPAIR_FV_INC)/pend%/sk_params.vh: $(RTL)/include/sk_params.vh
 formal-repair: $(REPAIR_FV_INC)/pend3/sk_params.vh $(REPAIR_FV_INC)/pend4/sk_params.vh
 	@mkdir -p $(REPAIR_FV_OUT)
 	@pass=0; fail=0; \
-	for t in prove wide cover; do \
+	for t in prove wide shadow cover; do \
 	  start=$$(date +%s); \
 	  if (cd formal/repair && FV_RTL=$(abspath $(RTL)) FV_INC=$(abspath $(REPAIR_FV_INC)) \
 	        sby -f -d $(abspath $(REPAIR_FV_OUT))/$$t repair.sby $$t) > $(REPAIR_FV_OUT)/$$t.log 2>&1 \

@@ -438,6 +438,228 @@ module sk_repair_fv #(
     end
   end
 
+  // The checks redone from the ports alone. A request presented in cycle X is checked in
+  // X + 2 (stage r2 of the pipeline above) and its result and marks are seen from X + 3. A check
+  // in the cycle of a retirement sees the retiring address installed. Spares are never freed
+  // before a reset, so the spares used in a bank are its accepts since reset, and an accept
+  // takes the spare numbered by that count.
+  localparam ADDR_N = BANKS * ROWS;
+
+  wire rp_out_ok = rp_done_outcome == RP_OUT_CLEAN || rp_done_outcome == RP_OUT_CORR ||
+      rp_done_outcome == RP_OUT_POISON;
+
+  always_comb begin
+    if (rp_done_valid) assume (rp_out_ok);
+  end
+
+  logic [ADDR_N-1:0] sh_acc_q;
+  logic [ADDR_N-1:0] sh_trig_q;
+  logic [ADDR_N*SPARE_W-1:0] sh_spare_q;
+  logic [BANKS*USED_W-1:0] sh_used_q;
+  logic [3:0] sh_pend_q;
+  logic sh_held_trig_q;
+  logic sh_res_valid_q;
+  logic [RP_CODE_W-1:0] sh_res_code_q;
+  logic sh_res_trig_q;
+  logic [FOLD_W-1:0] sh_res_fold_q;
+  logic sh_refused_q;
+  logic [REQ_N-1:0] sh_mark_q;
+  logic [REQ_N-1:0] sh_mark_rep_q;
+
+  logic [ADDR_N-1:0] sh_acc_d;
+  logic [ADDR_N-1:0] sh_trig_d;
+  logic [ADDR_N*SPARE_W-1:0] sh_spare_d;
+  logic [BANKS*USED_W-1:0] sh_used_d;
+  logic [3:0] sh_pend_d;
+  logic [REQ_N-1:0] sh_accept;
+  logic [REQ_N*SPARE_W-1:0] sh_acc_spare;
+  logic [REQ_N*RP_CODE_W-1:0] sh_code;
+  logic [REQ_N-1:0] sh_refuse;
+  logic sh_res_valid_d;
+  logic [RP_CODE_W-1:0] sh_res_code_d;
+  logic sh_res_trig_d;
+  logic [FOLD_W-1:0] sh_res_fold_d;
+  logic [BANKS-1:0] sh_bank_work;
+
+  // Requests of the cycle in check order, each after the ones before: an earlier accept of the
+  // cycle makes its address queued and adds to its bank's spares and to the pending count.
+  always_comb begin
+    sh_accept    = '0;
+    sh_acc_spare = '0;
+    sh_code      = '0;
+    sh_refuse    = '0;
+    for (int i = 0; i < REQ_N; i++) begin
+      logic [FOLD_W-1:0] a;
+      logic installed;
+      logic queued;
+      logic [USED_W-1:0] used;
+      logic [3:0] pend;
+      a = req_fold_r2[i*FOLD_W+:FOLD_W];
+      installed = inst_q[a] || (rp_done_valid && held_fold_q == a);
+      queued = sh_acc_q[a];
+      used = sh_used_q[a[BANK_W-1:0]*USED_W+:USED_W];
+      pend = sh_pend_q;
+      for (int j = 0; j < i; j++) begin
+        if (sh_accept[j] && req_fold_r2[j*FOLD_W+:FOLD_W] == a) queued = 1'b1;
+        if (sh_accept[j] && req_fold_r2[j*FOLD_W+:BANK_W] == a[BANK_W-1:0]) used = used + 1'b1;
+        if (sh_accept[j]) pend = pend + 1'b1;
+      end
+      if (req_valid_r2[i]) begin
+        if (i == REQ_CMD && req_out_r2) begin
+          sh_code[i*RP_CODE_W+:RP_CODE_W] = RP_OUTSIDE;
+          sh_refuse[i] = 1'b1;
+        end else if (installed) begin
+          sh_code[i*RP_CODE_W+:RP_CODE_W] = RP_INSTALLED;
+          sh_refuse[i] = 1'b1;
+        end else if (queued) begin
+          if (i == REQ_CMD) begin
+            sh_code[i*RP_CODE_W+:RP_CODE_W] = RP_QUEUED;
+            sh_refuse[i] = 1'b1;
+          end
+        end else if (used >= SPARE_ROWS) begin
+          sh_code[i*RP_CODE_W+:RP_CODE_W] = RP_NO_SPARE;
+          sh_refuse[i] = 1'b1;
+        end else if (pend >= PEND_N) begin
+          if (i == REQ_CMD) begin
+            sh_code[i*RP_CODE_W+:RP_CODE_W] = RP_FULL;
+            sh_refuse[i] = 1'b1;
+          end
+        end else begin
+          sh_accept[i] = 1'b1;
+          sh_acc_spare[i*SPARE_W+:SPARE_W] = SPARE_W'(used);
+        end
+      end
+    end
+
+    // the state after the accepts
+    sh_acc_d   = sh_acc_q;
+    sh_trig_d  = sh_trig_q;
+    sh_spare_d = sh_spare_q;
+    for (int a = 0; a < ADDR_N; a++) begin
+      for (int i = 0; i < REQ_N; i++) begin
+        if (sh_accept[i] && req_fold_r2[i*FOLD_W+:FOLD_W] == FOLD_W'(a)) begin
+          sh_acc_d[a] = 1'b1;
+          sh_trig_d[a] = i == REQ_CMD;
+          sh_spare_d[a*SPARE_W+:SPARE_W] = sh_acc_spare[i*SPARE_W+:SPARE_W];
+        end
+      end
+    end
+    sh_used_d = sh_used_q;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < REQ_N; i++) begin
+        if (sh_accept[i] && req_fold_r2[i*FOLD_W+:BANK_W] == BANK_W'(b))
+          sh_used_d[b*USED_W+:USED_W] = sh_used_d[b*USED_W+:USED_W] + 1'b1;
+      end
+    end
+    sh_pend_d = sh_pend_q + 4'($countones(sh_accept));
+
+    // the retirement is recorded first, then the refusals, and the last one stays
+    sh_res_valid_d = sh_res_valid_q;
+    sh_res_code_d  = sh_res_code_q;
+    sh_res_trig_d  = sh_res_trig_q;
+    sh_res_fold_d  = sh_res_fold_q;
+    if (rp_done_valid) begin
+      sh_res_valid_d = 1'b1;
+      sh_res_code_d  = RP_COPIED + RP_CODE_W'(rp_done_outcome);
+      sh_res_trig_d  = sh_held_trig_q;
+      sh_res_fold_d  = held_fold_q;
+    end
+    for (int i = 0; i < REQ_N; i++) begin
+      if (sh_refuse[i]) begin
+        sh_res_valid_d = 1'b1;
+        sh_res_code_d  = sh_code[i*RP_CODE_W+:RP_CODE_W];
+        sh_res_trig_d  = i == REQ_CMD;
+        sh_res_fold_d  = req_fold_r2[i*FOLD_W+:FOLD_W];
+      end
+    end
+
+    // banks with an accepted repair not yet retired
+    sh_bank_work = '0;
+    for (int a = 0; a < ADDR_N; a++) begin
+      if (sh_acc_q[a] && !inst_q[a]) sh_bank_work[a%BANKS] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sh_acc_q       <= '0;
+      sh_trig_q      <= '0;
+      sh_spare_q     <= '0;
+      sh_used_q      <= '0;
+      sh_pend_q      <= '0;
+      sh_held_trig_q <= 1'b0;
+      sh_res_valid_q <= 1'b0;
+      sh_res_code_q  <= RP_NONE;
+      sh_res_trig_q  <= 1'b0;
+      sh_res_fold_q  <= '0;
+      sh_refused_q   <= 1'b0;
+      sh_mark_q      <= '0;
+      sh_mark_rep_q  <= '0;
+    end else begin
+      sh_acc_q       <= sh_acc_d;
+      sh_trig_q      <= sh_trig_d;
+      sh_spare_q     <= sh_spare_d;
+      sh_used_q      <= sh_used_d;
+      sh_pend_q      <= sh_pend_d - 4'(take);
+      if (take) sh_held_trig_q <= sh_trig_q[take_fold];
+      sh_res_valid_q <= sh_res_valid_d;
+      sh_res_code_q  <= sh_res_code_d;
+      sh_res_trig_q  <= sh_res_trig_d;
+      sh_res_fold_q  <= sh_res_fold_d;
+      sh_refused_q   <= |sh_refuse;
+      for (int i = 0; i < REQ_N; i++) begin
+        sh_mark_q[i] <= sh_refuse[i] && (sh_code[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED ||
+            sh_code[i*RP_CODE_W+:RP_CODE_W] == RP_NO_SPARE);
+        sh_mark_rep_q[i] <= sh_code[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED;
+      end
+    end
+  end
+
+`ifdef FV_SHADOW
+  always_ff @(posedge clk) begin
+    if (rst_n && fv_live_q) begin
+      // REPAIR_RESULT, REPAIR_ADDR and the refusal status as the checks give them
+      a_res_valid : assert (rs_valid == sh_res_valid_q);
+      a_res_code : assert (rs_code == sh_res_code_q);
+      a_res_trigger : assert (rs_trigger == sh_res_trig_q);
+      a_res_fold : assert (rs_fold == sh_res_fold_q);
+      a_res_refused : assert (rs_refused == sh_refused_q);
+
+      // list marks of the requests by the shadow's code
+      for (int i = 0; i < REQ_N; i++) begin
+        assert (mk_valid[i+1] == sh_mark_q[i]);
+        if (sh_mark_q[i])
+          assert (mk_repaired[i+1] == sh_mark_rep_q[i] &&
+              mk_fold[(i+1)*FOLD_W+:FOLD_W] == req_fold_mk[i*FOLD_W+:FOLD_W]);
+      end
+
+      // counts, the offer and the banks with work against the shadow
+      a_sh_pend : assert (rs_pend_n == sh_pend_q);
+      a_sh_used : assert (rs_spares_used == sh_used_q);
+      a_sh_bank_pend : assert (rp_bank_pend == sh_bank_work);
+      if (take)
+        a_sh_take :
+        assert (sh_acc_q[take_fold] && !sent_q[take_fold] &&
+            rp_spare == TAG_SPARE_W'(sh_spare_q[take_fold*SPARE_W+:SPARE_W]));
+    end
+  end
+`endif
+
+  // every result code at rs_valid, with both triggers where both can record it
+  always_ff @(posedge clk) begin
+    if (rst_n && fv_live_q) begin
+      c_res_copied : cover (rs_valid && rs_code == RP_COPIED);
+      c_res_corrected : cover (rs_valid && rs_code == RP_CORRECTED);
+      c_res_poisoned : cover (rs_valid && rs_code == RP_POISONED && rs_trigger);
+      c_res_outside : cover (rs_valid && rs_code == RP_OUTSIDE && rs_trigger);
+      c_res_installed : cover (rs_valid && rs_code == RP_INSTALLED && rs_trigger);
+      c_res_queued : cover (rs_valid && rs_code == RP_QUEUED && rs_trigger);
+      c_res_no_spare : cover (rs_valid && rs_code == RP_NO_SPARE && rs_trigger);
+      c_res_full : cover (rs_valid && rs_code == RP_FULL && rs_trigger);
+      c_res_copied_auto : cover (rs_valid && rs_code == RP_COPIED && !rs_trigger);
+    end
+  end
+
   // reachability of every check outcome, a merge, a drop and a retirement
   always_ff @(posedge clk) begin
     if (rst_n && fv_live_q) begin
