@@ -1005,8 +1005,8 @@ D = A + 12 is the cycle in which the error log takes its decode, and its hard fa
 counted in D + 3. An automatic request is checked in D + 5, and ``REPAIR_CTRL.AUTO`` and the
 injection lock are sampled in D + 4. A command written in the access cycle P is checked in P + 2.
 The requests "of one cycle" are those checked in the same cycle. A check sees every request
-accepted in an earlier cycle as pending, the repair that is handed off as in flight until the
-cycle in which it retires, and its address as installed from the next cycle. A bit of
+accepted in an earlier cycle as pending, the repair that is handed off as in flight up to the
+cycle before the one in which it retires, and its address as installed from that cycle on. A bit of
 ``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
 word makes a new hard fault at its next rewrite and error, so its request comes again.
 
