@@ -1466,8 +1466,21 @@ module sk_ecc_model #(
 
     // ue and addr counters read together
     function automatic void check_ue_sum(input int ue, input int ad);
+      bit split;
       if (uncertain || scrub_unsettled) return;
-      if (ue < ue_count || ad < addr_count || ue + ad != ue_count + addr_count + amb_count)
+      // each count saturates on its own, so some split of the events of either outcome must
+      // give both values
+      split = 0;
+      for (int x = 0; x <= amb_count && !split; x++) begin
+        int u;
+        int d;
+        u = ue_count + x;
+        d = addr_count + amb_count - x;
+        if (u > 16'hffff) u = 16'hffff;
+        if (d > 16'hffff) d = 16'hffff;
+        if (u == ue && d == ad) split = 1;
+      end
+      if (!split)
         `SK_ERR(
             ("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
                ad, ue_count, addr_count, amb_count));
