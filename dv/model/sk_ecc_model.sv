@@ -198,6 +198,9 @@ module sk_ecc_model #(
   int           addr_count;
   int           poison_count;
   int           amb_count;
+  // events of either outcome that one of the two counts may hold alone, after the other's clear
+  int           amb_ue;
+  int           amb_addr;
   bit           first_valid;
   ev_t          first_ev;
   bit           last_valid;
@@ -809,6 +812,8 @@ module sk_ecc_model #(
       addr_count   = 0;
       poison_count = 0;
       amb_count    = 0;
+      amb_ue       = 0;
+      amb_addr     = 0;
       first_valid  = 0;
       last_valid   = 0;
       first_ev     = '0;
@@ -1355,7 +1360,17 @@ module sk_ecc_model #(
           default:
           if (a >= 12'h100 && a < 12'h100 + 4 * BANKS && pstrb != 0) ce_count[(a-12'h100)>>2] = 0;
         endcase
-        if ((a == 12'h048 || a == 12'h04c) && pstrb != 0) amb_count = 0;
+        // a clear of one count leaves the other's share of the events of either outcome
+        if (a == 12'h048 && pstrb != 0) begin
+          amb_addr += amb_count;
+          amb_ue    = 0;
+          amb_count = 0;
+        end
+        if (a == 12'h04c && pstrb != 0) begin
+          amb_ue   += amb_count;
+          amb_addr  = 0;
+          amb_count = 0;
+        end
         if (a == 12'h030 || a == 12'h01c) scrub_update();
         return;
       end
@@ -1419,12 +1434,14 @@ module sk_ecc_model #(
           chk = 0;
           if (quiet() && !uncertain && !scrub_unsettled) begin
             int v;
-            int lo;
-            v = (a == 12'h048) ? ue_count : addr_count;
-            if (prdata[31:16] != 0 || prdata[15:0] < v || prdata[15:0] > v + amb_count)
+            int hi;
+            v  = (a == 12'h048) ? ue_count : addr_count;
+            hi = v + amb_count + ((a == 12'h048) ? amb_ue : amb_addr);
+            if (hi > 16'hffff) hi = 16'hffff;
+            if (prdata[31:16] != 0 || prdata[15:0] < v || prdata[15:0] > hi)
               `SK_ERR(
                   ("model: %s read %0d, expected %0d to %0d", a == 12'h048 ? "UE_COUNT" : "ADDR_COUNT",
-                     prdata, v, v + amb_count));
+                     prdata, v, hi));
           end
         end
         12'h050: begin
@@ -1474,16 +1491,22 @@ module sk_ecc_model #(
       for (int x = 0; x <= amb_count && !split; x++) begin
         int u;
         int d;
-        u = ue_count + x;
-        d = addr_count + amb_count - x;
+        int uh;
+        int dh;
+        u  = ue_count + x;
+        d  = addr_count + amb_count - x;
+        uh = u + amb_ue;
+        dh = d + amb_addr;
         if (u > 16'hffff) u = 16'hffff;
         if (d > 16'hffff) d = 16'hffff;
-        if (u == ue && d == ad) split = 1;
+        if (uh > 16'hffff) uh = 16'hffff;
+        if (dh > 16'hffff) dh = 16'hffff;
+        if (ue >= u && ue <= uh && ad >= d && ad <= dh) split = 1;
       end
       if (!split)
         `SK_ERR(
-            ("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way", ue,
-               ad, ue_count, addr_count, amb_count));
+            ("model: UE_COUNT %0d + ADDR_COUNT %0d, expected %0d + %0d with %0d either way, %0d and %0d in one alone",
+               ue, ad, ue_count, addr_count, amb_count, amb_ue, amb_addr));
     endfunction
 
     // alarm pins against the prediction, when nothing is in flight
