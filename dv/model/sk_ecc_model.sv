@@ -1686,7 +1686,8 @@ module sk_ecc_model #(
         st_t    nb;
         w = ws[i];
         bank_bases(w, base);
-        if (base.size() != 1) begin
+        // a zero fill writes the same word whatever the row held, so only a scrub pass needs one
+        if (base.size() != 1 && !fill) begin
           make_uncertain("an exit pass over a word with several possible states");
           continue;
         end
