@@ -85,9 +85,14 @@ task automatic hu_make_addr(input longint w);
              w, hu_outcome(w)));
 endtask
 
-// kind 0 uncorrectable, 1 poison, 2 address error
+// kind 0 uncorrectable, 1 poison, 2 address error, 3 corrected
 task automatic hu_make_bad(input longint w, input int kind);
   case (kind)
+    3: begin
+      write_word(0, 7, w, rand_data());
+      quiesce();
+      flip_word_bit(w, $urandom_range(DATA_W - 1));
+    end
     0: hu_make_ue(w);
     1: begin
       make_poison(w);
@@ -142,12 +147,14 @@ endtask
 // Under the same stream, a counter clear takes effect before the events of its cycle are added,
 // and a status bit set by an event wins over its write-one-to-clear. A read whose setup cycle is
 // two cycles after the clear's access cycle holds the events of those two cycles alone, at least
-// one and at most 2 x HU_LANES, and never the saturated value or zero. A W1C of STATUS.UE in a
-// cycle with an event leaves the bit set, so alarm_ue, which stays set until the bit is cleared,
-// never falls while every cycle has an event. Every cycle of a window has an event when at
+// one and at most 2 x HU_LANES (2 for a bank's CE_COUNT), and never the saturated value or zero.
+// A W1C of STATUS.UE, or of STATUS.CE_THRESH at a threshold of 1, in a cycle with an event leaves
+// the bit set, so its alarm, which stays set until the bit is cleared, never falls while every
+// cycle has an event. Every cycle of a window has an event when at
 // least PORTS - 1 ports take an R beat in each of its cycles; other samples are not counted.
 int     hu_rb_at   [longint];
 bit     hu_ue_at   [longint];
+bit     hu_ce_at   [longint];
 bit     hu_rec_on;
 // shared with the forked streams, so kept in the object rather than in the task
 bit     hu_stop;
@@ -162,6 +169,7 @@ task automatic hu_record();
     for (int p = 0; p < PORTS; p++) if (s_axi_rvalid[p] === 1'b1 && s_axi_rready[p] === 1'b1) n++;
     hu_rb_at[cycle] = n;
     hu_ue_at[cycle] = alarm_ue;
+    hu_ce_at[cycle] = alarm_ce;
   end
 endtask
 
@@ -174,16 +182,16 @@ function automatic bit hu_dense(input longint lo, input longint hi);
 endfunction
 
 task automatic t_count_saturate();
-  logic   [11:0] regs [3];
-  string         names[3];
+  logic   [11:0] regs [4];
+  string         names[4];
   longint        words[4];
   int            bursts;
   int            races;
   int            w1c_samples;
   int            clr_samples;
   if (!$value$plusargs("BURSTS=%d", bursts)) bursts = 65536 / (16 * PORTS) + 8;
-  regs  = '{REG_UE_COUNT, REG_POISON_COUNT, REG_ADDR_COUNT};
-  names = '{"UE_COUNT", "POISON_COUNT", "ADDR_COUNT"};
+  regs  = '{REG_UE_COUNT, REG_POISON_COUNT, REG_ADDR_COUNT, REG_CE_COUNT0};
+  names = '{"UE_COUNT", "POISON_COUNT", "ADDR_COUNT", "CE_COUNT[0]"};
   start_all();
   races = 0;
   w1c_samples = 0;
@@ -192,8 +200,15 @@ task automatic t_count_saturate();
   fork
     hu_record();
   join_none
-  for (int kind = 0; kind < 3; kind++) begin
+  // CE_THRESH of 1, so that every corrected event sets STATUS.CE_THRESH
+  apb_wr(REG_CE_THRESH, 32'h1);
+  for (int kind = 0; kind < 4; kind++) begin
     logic [31:0] v;
+    int          most;
+    int          first;
+    // one bank takes one access a cycle, so a bank's CE_COUNT gains one event a cycle at most
+    most  = (kind == 3) ? 2 : 2 * HU_LANES;
+    first = (kind == 3) ? 40 : bursts;
     for (int p = 0; p < PORTS; p++) begin
       words[p] = u_model.word_at(p % BANKS, 40 + 9 * kind + p);
       hu_make_bad(words[p], kind);
@@ -216,7 +231,7 @@ task automatic t_count_saturate();
       join_none
     end
     // saturation
-    while (hu_sent[0] < bursts) @(posedge clk);
+    while (hu_sent[0] < first) @(posedge clk);
     hu_rec_on = 1;
     repeat (300) @(posedge clk);
     // clears and W1C under the stream
@@ -231,22 +246,22 @@ task automatic t_count_saturate();
       if (hu_dense(t - 30, t + 8)) begin
         clr_samples++;
         n_checks++;
-        if (c < 1 || c > 2 * HU_LANES)
+        if (c < 1 || c > most)
           `SK_ERR(("count_saturate: %s read 0x%0h two cycles after a clear under a stream of events, expected 1 to %0d",
-                   names[kind], c, 2 * HU_LANES));
+                   names[kind], c, most));
       end
       if (kind == 1) continue;
       repeat ($urandom_range(40, 90)) @(posedge clk);
-      apb_wr(REG_STATUS, 32'h2);
+      apb_wr(REG_STATUS, (kind == 3) ? 32'h1 : 32'h2);
       t = cycle;
       repeat (12) @(posedge clk);
       if (hu_dense(t - 30, t + 8)) begin
         w1c_samples++;
         for (longint x = t - 4; x <= t + 8; x++) begin
           n_checks++;
-          if (hu_ue_at[x] !== 1'b1) begin
-            `SK_ERR(("count_saturate: alarm_ue low in cycle %0d after a W1C of STATUS.UE in cycle %0d under a stream of events",
-                     x, t));
+          if (((kind == 3) ? hu_ce_at[x] : hu_ue_at[x]) !== 1'b1) begin
+            `SK_ERR(("count_saturate: %s low in cycle %0d after a W1C of its STATUS bit in cycle %0d under a stream of events",
+                     (kind == 3) ? "alarm_ce" : "alarm_ue", x, t));
             break;
           end
         end
@@ -262,6 +277,8 @@ task automatic t_count_saturate();
     for (int p = 0; p < PORTS; p++) write_word(p, 3, words[p], rand_data());
     quiesce();
     check_log();
+    // a bank's CE_COUNT would need 65,535 cycles of one bank to saturate
+    if (kind == 3) continue;
     // saturation from zero with the whole stream checked by the model
     for (int p = 0; p < PORTS; p++) begin
       hu_make_bad(words[p], kind);
@@ -298,7 +315,7 @@ task automatic t_count_saturate();
     `SK_ERR(("count_saturate: only %0d clear and %0d W1C samples with an event in every cycle",
              clr_samples, w1c_samples));
   summary = $sformatf(
-      "UE, poison and address-error counts saturated by %0d ports at once; %0d clears and %0d W1C of STATUS.UE under an event every cycle",
+      "UE, poison and address-error counts saturated by %0d ports at once; %0d clears and %0d W1C of STATUS.UE and CE_THRESH under an event every cycle",
       PORTS, clr_samples, w1c_samples);
 endtask
 
