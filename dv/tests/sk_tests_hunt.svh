@@ -1,7 +1,4 @@
-// races and corner cases of the interface specification without a directed test elsewhere:
-// counter saturation under several events a cycle, beat merging, wrap bursts over bad words at
-// the top of the cube, resets of every kind of work in flight, a zero-fill exit under waiting
-// accesses of remapped rows, and the register lock against every writable register
+// races and rules of the interface specification that no other directed test reaches
 
 localparam logic [11:0] HU_HARD_COUNT = 12'h054;
 localparam logic [11:0] HU_HARD_INFO = 12'h058;
@@ -150,9 +147,10 @@ endtask
 // one and at most 2 x HU_LANES (2 for a bank's CE_COUNT), and never the saturated value or zero.
 // A W1C of STATUS.UE, or of STATUS.CE_THRESH at a threshold of 1, in a cycle with an event leaves
 // the bit set, so its alarm, which stays set until the bit is cleared, never falls while every
-// cycle has an event. Every cycle of a window has an event when at
-// least PORTS - 1 ports take an R beat in each of its cycles; other samples are not counted.
+// cycle has an event. Every cycle of a window has an event when at least PORTS - 1 ports, port 0
+// among them for CE_COUNT[0], take an R beat in each of its cycles; other samples are not counted.
 int     hu_rb_at   [longint];
+bit     hu_r0_at   [longint];
 bit     hu_ue_at   [longint];
 bit     hu_ce_at   [longint];
 bit     hu_rec_on;
@@ -168,15 +166,17 @@ task automatic hu_record();
     n = 0;
     for (int p = 0; p < PORTS; p++) if (s_axi_rvalid[p] === 1'b1 && s_axi_rready[p] === 1'b1) n++;
     hu_rb_at[cycle] = n;
+    hu_r0_at[cycle] = s_axi_rvalid[0] === 1'b1 && s_axi_rready[0] === 1'b1;
     hu_ue_at[cycle] = alarm_ue;
     hu_ce_at[cycle] = alarm_ce;
   end
 endtask
 
-function automatic bit hu_dense(input longint lo, input longint hi);
+function automatic bit hu_dense(input longint lo, input longint hi, input bit port0);
   for (longint c = lo; c <= hi; c++) begin
     if (!hu_rb_at.exists(c)) return 0;
     if (hu_rb_at[c] < ((PORTS > 1) ? PORTS - 1 : 1)) return 0;
+    if (port0 && !hu_r0_at[c]) return 0;
   end
   return 1;
 endfunction
@@ -243,7 +243,7 @@ task automatic t_count_saturate();
       t = cycle;
       apb_rd(regs[kind], c);
       repeat (12) @(posedge clk);
-      if (hu_dense(t - 30, t + 8)) begin
+      if (hu_dense(t - 30, t + 8, kind == 3)) begin
         clr_samples++;
         n_checks++;
         if (c < 1 || c > most)
@@ -255,7 +255,7 @@ task automatic t_count_saturate();
       apb_wr(REG_STATUS, (kind == 3) ? 32'h1 : 32'h2);
       t = cycle;
       repeat (12) @(posedge clk);
-      if (hu_dense(t - 30, t + 8)) begin
+      if (hu_dense(t - 30, t + 8, kind == 3)) begin
         w1c_samples++;
         for (longint x = t - 4; x <= t + 8; x++) begin
           n_checks++;
@@ -989,6 +989,80 @@ task automatic t_irq_hard_clear();
                       u_model.irq_rises - rises0, u_model.irq_spacing_checked);
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// A repair command that arrives while its bank runs an exit pass waits, since a repair is handed
+// off only to a bank that serves requests, so its copy read sees the word the pass left: the zero
+// word after a fill, and the corrected word after a scrub pass, both clean (code 1). A retention
+// request in the middle of the pass is denied at once and withdrawn, and the pass goes on.
+task automatic hu_exit_with_repair(input int c, input bit fill, input longint w, input string what);
+  logic [31:0] m;
+  bit          acc;
+  bit          den;
+  retain_bank(c);
+  apb_rd(REG_EXIT_MODE, m);
+  m[c] = fill;
+  apb_wr(REG_EXIT_MODE, m);
+  u_model.bank_pass(c, fill, 5 * ROWS + 2000);
+  @(posedge clk);
+  qreqn_set[c] <= 1'b1;
+  while (q_acceptn[c] !== 1'b1) @(posedge clk);
+  repeat (ROWS / 4) @(posedge clk);
+  repair_cmd_word(w);
+  repeat (8) @(posedge clk);
+  n_checks++;
+  if (q_active[c] !== 1'b1)
+    `SK_ERR(("%s: QACTIVE of bank %0d low with a repair pending in its exit pass", what, c));
+  q_request_stop(c, acc, den);
+  n_checks++;
+  if (acc || !den) `SK_ERR(("%s: retention asked in the exit pass: accepted %0d denied %0d", what, acc, den));
+  q_request_run(c, 5 * ROWS + 200);
+  wait_running(all_banks(), 5 * ROWS + 200);
+  repair_wait_idle();
+  repair_expect(RP_COPIED, RP_CMD, fold_of_word(w), what);
+endtask
+
+task automatic t_repair_exit();
+  int                c;
+  longint            w [3];
+  logic [DATA_W-1:0] d [3];
+  start_all();
+  c = 13 % BANKS;
+  for (int k = 0; k < 3; k++) begin
+    w[k] = u_model.word_at(c, 60 + 7 * k);
+    d[k] = rand_data();
+    write_word(k % PORTS, 1, w[k], d[k]);
+  end
+  quiesce();
+  // zero fill
+  hu_exit_with_repair(c, 1, w[0], "repair_exit: command in a zero fill");
+  remap_expect(c, 0, 1, u_model.row_of(w[0]), "repair_exit: after the fill");
+  for (int p = 0; p < PORTS; p++) read_word(p, 2, w[0]);
+  quiesce();
+  check_log();
+  // scrub pass over a corrected word and the remapped row
+  write_word(1 % PORTS, 1, w[1], d[1]);
+  write_word(2 % PORTS, 1, w[0], d[0]);
+  quiesce();
+  flip_word_bit(w[1], 77);
+  hu_exit_with_repair(c, 0, w[1], "repair_exit: command in a scrub pass");
+  remap_expect(c, 1, 1, u_model.row_of(w[1]), "repair_exit: after the scrub pass");
+  for (int p = 0; p < PORTS; p++) begin
+    read_word(p, 2, w[0]);
+    read_word(p, 2, w[1]);
+  end
+  quiesce();
+  check_log();
+  // a second fill with two rows remapped and a third repair waiting
+  hu_exit_with_repair(c, 1, w[2], "repair_exit: command in a fill with rows remapped");
+  spares_expect(c, 3, "repair_exit: three spares");
+  for (int p = 0; p < PORTS; p++)
+    for (int k = 0; k < 3; k++) read_word(p, 3, w[k]);
+  quiesce();
+  repair_regs();
+  check_log();
+  summary = "repair commands during zero-fill and scrub exit passes wait for the pass and copy the word it left";
+endtask
+
 task automatic t_dispatch_hunt(input string name, inout bit found);
   case (name)
     "hunt_count_saturate": t_count_saturate();
@@ -999,6 +1073,7 @@ task automatic t_dispatch_hunt(input string name, inout bit found);
     "hunt_lock_all": t_lock_all();
     "hunt_reset_apb": t_reset_apb();
     "hunt_irq_hard_clear": t_irq_hard_clear();
+    "hunt_repair_exit": t_repair_exit();
     default: return;
   endcase
   found = 1;
