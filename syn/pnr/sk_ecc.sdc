@@ -3,7 +3,11 @@ set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk]
 
 set async_in [get_ports {rst_n q_reqn* inj_strap}]
-set sync_in [get_ports {s_axi_* apb_*} -filter "direction == in"]
+set sync_in [get_ports {s_axi_* apb_*} -filter "direction == input"]
+# a filter that keeps nothing would leave every axi and apb input untimed without an error
+if {[llength $sync_in] == 0} {
+  error "no axi or apb input port found"
+}
 set all_out [all_outputs]
 
 # axi and apb masters launch from a register and reach the block through the interconnect, which
