@@ -625,8 +625,8 @@ never dropped or answered with an error.
 
 In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 12`` cycles, so that every access it was
 granted before has left the decoder lanes, every patrol write-back that such an access caused is
-queued, and every repair request that such an access caused has been checked and, if accepted, is
-pending (see Spare-row repair). In the last drain cycle it then denies when any of these holds: the read-modify-write
+queued, and every hard fault that such an access caused has reached its repair holder (see
+Spare-row repair), read-modify-write reads accepted in the drain cycles included. In the last drain cycle it then denies when any of these holds: the read-modify-write
 table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
 waits for the bank in that cycle (below), or QACTIVE is high. Otherwise it accepts, QACCEPTn falls
 and the macro clock is gated. No port burst accepted before QACCEPTn falls, no partial write, no
@@ -645,8 +645,8 @@ Work waits for bank b in cycle t when any of the following is for b in that cycl
 - a merged write word, full or partial, in a write stream's encoder stage
 - a stored fault that the injection unit offers to the read-modify-write engine, from the cycle
   after ``INJ_STATUS`` bit 4 rises until the engine takes it
-- a repair of a word of the bank, from the cycle in which its request is pending until the cycle
-  in which the repair retires
+- a repair request for a word of the bank, from the cycle in which it is held until the cycle in
+  which it is checked and, if accepted, until the cycle in which its repair retires
 - an accepted burst whose AR or AW handshake was in cycle t - 3 or earlier and which has not yet
   been sequenced, meaning that its last read beat enters the read window, or the W beat that ends
   it is taken, in cycle t or later
@@ -941,7 +941,8 @@ read-modify-write engine's reads and writes, patrol reads, fill rows and exit-pa
 writes. A read whose row matches a valid entry returns the spare's word instead of the macro
 row's. A write whose row matches a valid entry writes the spare and the macro row. If two valid
 entries hold one row, which only an upset of an entry can cause, the lowest-numbered entry serves
-reads and writes alike. The read latency does not change.
+reads and writes alike. The read latency does not change. A read that a valid entry served is
+marked as served by a spare, and its hard fault, if any, carries the mark to its repair request.
 
 An address fault (see Error injection) flips the row of the macro access only. A read of a row
 with a valid entry returns the spare's word, whatever the flip, and a write of such a row writes
@@ -969,10 +970,40 @@ rewrites its target words with full writes before it locks the unit again, or ke
 ``REPAIR_CTRL.AUTO`` at 0 until it has.
 
 The block keeps a record of every spare of every bank: unused, reserved by an accepted request
-that has not retired, or installed by a repair that has retired since reset. Requests of one
-cycle are checked in source order, the command after the lanes, each as if the earlier ones had
-been applied. A request is checked against the following conditions in this order, and the first
-that holds decides:
+that has not retired, or installed by a repair that has retired since reset.
+
+Requests are checked one a cycle. Each decoder lane has a holding register for one automatic
+request, and ``REPAIR_CMD`` has one for the command. A hard fault that makes an automatic request
+in cycle t meets its lane's holder as follows, in this order:
+
+- the holder holds a request for the same fold address in t: the hard fault is merged with it;
+- the holder is empty in t, or its request is picked in t (below): the hard fault is held from
+  t + 1;
+- otherwise the hard fault is dropped and ``REPAIR_DROPPED`` counts it.
+
+A command written in the access cycle P is held from P + 1. APB writes are at least two cycles
+apart, so the command holder is always empty when a command arrives and no command is dropped.
+
+In every cycle in which any holder holds a request, one request is picked, and its holder is
+empty from the next cycle unless a hard fault of that cycle is held in it. The command is picked
+first. Otherwise the lanes are picked round robin: the first lane that holds a request, in lane
+order (port 0 to ``PORTS - 1``, then the read-modify-write engine, then the scrubber), starting
+after the lane picked last and wrapping around, with the last lane taken as picked last after
+reset. A request picked in cycle k is checked in cycle k + 2. A command is therefore checked in
+P + 3. For a read accepted at its bank in cycle A, D = A + 12 is the cycle in which the error log
+takes its decode, and its hard fault, if any, is counted in D + 3 and makes its automatic request
+in that cycle, so an uncontended automatic request is held from D + 4 and checked in D + 6. With
+every holder busy and a command every two cycles, a lane's request is checked no later than
+t + 2 x ``LANES`` + 2 for its hard fault in t. ``REPAIR_CTRL.AUTO`` and the injection lock are
+sampled in t, the cycle of the hard fault.
+
+A held request carries its fold address and a served-by-spare mark. The bank marks every read
+that a valid remap entry served (see Lookup), and the hard fault of such a read carries the mark.
+A hard fault merged into a held request adds its mark to the request's. A command carries no mark.
+
+A check in cycle k sees every accept, hand-off and retirement of the cycles before k and none of
+cycle k. A request is checked against the following conditions in this order, and the first that
+holds decides:
 
 .. list-table:: Repair request checks
    :header-rows: 1
@@ -984,9 +1015,10 @@ that holds decides:
      - cannot occur
      - refused, code 4
    * - the address is installed in its bank
+     - refused, code 5, if the request carries the served-by-spare mark; otherwise merged,
+       nothing recorded
      - refused, code 5
-     - refused, code 5
-   * - the address is pending or in flight, or was accepted earlier in the cycle
+   * - the address is pending or in flight
      - merged with it, nothing recorded
      - refused, code 6
    * - every spare of the bank is reserved or installed
@@ -1000,15 +1032,13 @@ that holds decides:
      - accepted
 
 An accepted request reserves the lowest-numbered unused spare of its bank and joins the pending
-set. The checks use cycles counted from two events. For a read accepted at its bank in cycle A,
-D = A + 12 is the cycle in which the error log takes its decode, and its hard fault, if any, is
-counted in D + 3. An automatic request is checked in D + 5, and ``REPAIR_CTRL.AUTO`` and the
-injection lock are sampled in D + 4. A command written in the access cycle P is checked in P + 2.
-The requests "of one cycle" are those checked in the same cycle. A check sees every request
-accepted in an earlier cycle as pending, the repair that is handed off as in flight up to the
-cycle before the one in which it retires, and its address as installed from that cycle on. A bit of
+set. A request merged silently for an installed address is a read that the macro row served
+before the repair's lock was taken, whose hard fault reached its check after the repair retired.
+A request whose read a spare served reports a fault of the spare itself, so it is refused. A bit of
 ``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
 word makes a new hard fault at its next rewrite and error, so its request comes again.
+``REPAIR_DROPPED`` counts a hard fault dropped at its holder in cycle t and a request dropped at
+its check in cycle k from t + 1 and k + 1, and a write of its clear in that cycle keeps the drop.
 
 Repair
 ~~~~~~
@@ -1073,8 +1103,8 @@ Results
 
 ``REPAIR_RESULT`` and ``REPAIR_ADDR`` hold the last result with its trigger and fold address. For
 code 4 ``REPAIR_ADDR`` holds only the bits of the command's value below ``FOLD_W``, the others read
-zero. A refusal is recorded when its request is checked. Results of one cycle are recorded in the
-order retirement, then refusals in check order, and the registers keep the last. Every refusal sets
+zero. A refusal is recorded when its request is checked. A cycle records at most one retirement
+and one refusal, in that order, and the registers keep the last. Every refusal sets
 ``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
 with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
 and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. A
@@ -1083,7 +1113,7 @@ in earlier cycles. An entry made in that cycle or later is not marked, and a ``H
 that cycle removes the entry with its mark. A write of ``HARD_CLEAR`` empties the list with its
 marks and leaves pending and in-flight repairs alone.
 
-``REPAIR_STATUS.BUSY`` is 1 while a request is being checked, pending or in flight, and reads 1 in
+``REPAIR_STATUS.BUSY`` is 1 while a request is held, being checked, pending or in flight, and reads 1 in
 every read whose setup cycle comes after the access cycle of a command write until that command's
 result is recorded and no repair is pending or in flight. ``SPARES_USED`` counts each bank's
 reserved and installed spares. ``REMAP`` shows each remap entry as it stands in the bank.
@@ -1091,14 +1121,16 @@ reserved and installed spares. ``REMAP`` shows each remap entry as it stands in 
 Power, reset and parity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A repair is work for its bank from the cycle its request is pending until it retires (see
-Q-channels): QACTIVE is high and a retention request on the bank is denied. An automatic request
-is pending from D + 6 and a command from P + 3. The cycle in which a repair retires cannot be seen
+A repair request is work for its bank (see Q-channels) from the cycle in which it is held until
+the cycle in which it is checked, and, if accepted, until the cycle in which its repair retires:
+QACTIVE is high and a retention request on the bank is denied. An automatic request is held from
+t + 1 for its hard fault in t (D + 4 when uncontended) and a command from P + 1. A hard fault that
+is merged or dropped at its holder adds no work. The cycle in which a repair retires cannot be seen
 at the ports, so QACTIVE falls after a repair at an order of cycles that a verifier takes from the
-bank's other work. A request that becomes pending after the deny test of a drain is work for the
-retained bank, which raises QACTIVE so that the controller wakes the bank. A repair pending for
-a retained bank therefore wakes it, and is handed off after the exit pass. The drain waits long
-enough for the requests caused by the bank's last accesses to be checked.
+bank's other work. The drain waits until every hard fault caused by the bank's last accesses,
+read-modify-write reads accepted in its drain cycles included, has reached its holder, so such a
+request is seen by the deny test. A command for a retained bank is work for it and raises QACTIVE,
+so that the controller wakes the bank, and its repair is handed off after the exit pass.
 
 A reset empties every remap entry and the record of spares, the pending set and the results.
 The first fill after reset writes into every spare the poison word of zero data encoded with the
@@ -1146,14 +1178,18 @@ Races
      - serialized by the lock, in either order; a fault taken first is in the word that the repair
        copies, and its outcome decides the word written; a fault taken after is applied to the
        spare's word (and the macro row's)
-   * - a command and an automatic request for one address within 8 cycles of each other
-     - free order; the address is repaired at most once; the command's result is the repair's,
-       code 6, or the code of a refusal that applies to both (5, 7, 8)
-   * - a hard fault of a read accepted at the bank before the repair's copy read
-     - its request can reach its check before or after the repair retires, so it is merged or
-       refused with code 5; both outcomes are correct
+   * - a command and an automatic request for one address
+     - checked in pick order; the address is repaired at most once; the command's result is the
+       repair's, code 6, or the code of a refusal that applies to both (5, 7, 8)
+   * - a hard fault of a read that the macro row served before the repair's lock was taken
+     - its request is merged, with the repair pending or in flight or silently with the
+       installed address, whether it is checked before or after the repair retires
+   * - a hard fault of a read that the spare served
+     - refused with code 5 once the address is installed
    * - two requests for different addresses of one bank with one spare left
-     - the first in check order is accepted, the second refused with code 7
+     - the first in pick order is accepted, the second refused with code 7
+   * - two hard faults for different addresses on one lane while its holder is full
+     - the first is held, the second dropped and counted
    * - a repair and ``HARD_CLEAR``
      - independent; the repair's result marks the list only if the address was entered again
    * - a repair and a retention request on its bank
