@@ -31,8 +31,8 @@ MODEL_RUNS := \
   msgs_no_withdrawal:ordering_msgs:WITHDRAW_IN_DRAIN=false:stuck:response_to_a_withdrawn_request \
   msgs_repair_no_lock:ordering_msgs:REPAIR=true,INJECT=false,REPAIR_LOCKS=false:stuck:install_loses_the_tracked_write+read_after_B_misses_the_write+tracked_write_visible_once_drained \
   msgs_repair_entry_after_release:ordering_msgs:REPAIR=true,INJECT=false,INSTALL_AT_WRITE=false:stuck:read_after_B_misses_the_write+tracked_write_visible_once_drained \
-  msgs_repair_no_deny:ordering_msgs:REPAIR=true,INJECT=false,DENY_REPAIR=false:stuck:repair_pending_or_in_flight_when_qacceptn_falls+stopped_bank_has_no_automatic_repair_pending \
-  msgs_repair_short_drain:ordering_msgs:REPAIR=true,INJECT=false,DRAIN_WAITS_REPAIR=false:stuck:stopped_bank_has_no_automatic_repair_pending \
+  msgs_repair_no_deny:ordering_msgs:REPAIR=true,INJECT=false,DENY_REPAIR=false:stuck:repair_pending_or_in_flight_when_qacceptn_falls+stopped_bank_has_no_automatic_repair_held \
+  msgs_repair_held_not_work:ordering_msgs:REPAIR=true,INJECT=false,HELD_IS_WORK=false:stuck:stopped_bank_has_no_automatic_repair_held \
   msgs_repair_no_reserve:ordering_msgs:REPAIR=true,INJECT=false,RESERVE_AT_ACCEPT=false:stuck:spare_given_to_two_words \
   msgs_two_spares_no_reserve:ordering_msgs:REPAIR=true,INJECT=false,SPARES=2,HARD_FAULTS=false,RESERVE_AT_ACCEPT=false:stuck:word_valid_in_one_remap_entry_at_most+spare_given_to_two_words
 

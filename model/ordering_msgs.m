@@ -26,7 +26,7 @@ const
   REPAIR_LOCKS: true;
   INSTALL_AT_WRITE: true;
   DENY_REPAIR: true;
-  DRAIN_WAITS_REPAIR: true;
+  HELD_IS_WORK: true;
   RESERVE_AT_ACCEPT: true;
 
 type
@@ -235,9 +235,10 @@ begin
   return retiring.valid;
 end;
 
+-- a held or checked request is work for its bank like a pending one
 function repair_work(): boolean;
 begin
-  return pend[0].valid | repair_in_flight();
+  return pend[0].valid | repair_in_flight() | (HELD_IS_WORK & rq.valid);
 end;
 
 function repair_waits(): boolean;
@@ -757,12 +758,10 @@ begin
   ps := PS_RUN;
 end;
 
--- the fixed drain time covers every lane and the check of a repair request,
--- so the decision follows the last access of the bank out of its lane and
--- its request into the pending set
+-- the fixed drain time covers every lane, so the decision follows the last
+-- access of the bank out of its lane and its hard fault into its holder
 rule "drain ends"
   ps = PS_DRAIN & (!lanes_busy() | !DRAIN_WAITS_LANES)
-  & (!rq.valid | !DRAIN_WAITS_REPAIR)
   & (!qreqn | !WITHDRAW_IN_DRAIN)
 ==>
 begin
@@ -893,8 +892,8 @@ invariant "word valid in one remap entry at most"
     -> sp[i].word != sp[j].word
   end end;
 
-invariant "stopped bank has no automatic repair pending or in flight"
-  !clocked() -> (!auto_pending() & !repair_in_flight());
+invariant "stopped bank has no automatic repair held, pending or in flight"
+  !clocked() -> (!rq.valid & !auto_pending() & !repair_in_flight());
 
 invariant "table holds only a running or draining bank"
   !table_empty() -> ((ps = PS_RUN | ps = PS_DRAIN) & !pass_active);
