@@ -495,27 +495,28 @@ repair added to every part run longer than five minutes. In the pipeline model w
 repair of either word waits pending with the one spare reserved, the intake takes it as a fourth
 source, and the bank looks every access up in the remap entry, which the install write makes valid
 in the cycle the bank performs it. Its write window holds one entry. In the message model with
-repair, a hard fault of a port read makes an automatic request, which is checked in a later step,
-and a command makes one in any bank state. An accepted request reserves a spare and waits pending
-until the intake takes it while the bank runs and no repair is in flight. The drain waits for the
-check of a request from the bank's last read, as the fixed drain time does in the design. This
-configuration has one spare and one pending slot and leaves out stored injection, which the first
-configuration covers. A third configuration has two spares and makes requests by command only.
+repair, a hard fault of a port read makes an automatic request, which is held and checked in a
+later step, and a command makes one in any bank state. A held request is work for its bank. An
+accepted request reserves a spare and waits pending until the intake takes it while the bank runs
+and no repair is in flight. The drain waits until the hard fault of the bank's last read is held,
+as the fixed drain time does in the design. This configuration has one spare, one holder and one
+pending slot and leaves out stored injection, which the first configuration covers, and the pick
+order, holder drops and the served-by-spare mark, which change no ownership or order. A third configuration has two spares and makes requests by command only.
 Both models check that a read after B returns that write or a later one whether the macro row or
 the spare serves it, that the install loses no write, so that a write accepted before the lock is
 in the copy and one accepted after the release lands in the spare, and that pending repairs make
 progress once their bank runs. The message model also checks that a word is valid in one remap
 entry at most, that no install writes a spare installed for another word, that no repair is
 pending or in flight when QACCEPTn falls, and that a stopped or retained bank has no automatic
-repair pending or in flight. A command for a retained bank leaves its repair pending while the bank
+repair held, pending or in flight. A command for a retained bank leaves its repair pending while the bank
 is retained, as specified, and the repair runs after the exit pass. Each repair rule was switched
 off once, and each failure was found. Without the repair's lock a full write between the copy read
 and the install is lost. With the remap entry made valid at allocation, in the pipeline model, a
 read accepted in the allocation cycle and the copy read return the spare's poison. With the entry
 made valid when the repair retires after its release, in the message model, a write in between
 lands in the macro row only and a later read misses it. Without the deny a bank is retained with a
-repair pending, and without the drain's wait a request from the bank's last read becomes pending
-after the bank is retained. Without the reservation at acceptance, two requests for one word are
+repair pending, and with a held request not counted as work a request from the bank's last read
+is held while the bank is retained. Without the reservation at acceptance, two requests for one word are
 installed in two spares, and with one spare the install of a second word overwrites the first. The
 repair configurations leave out a second bank, so the hand-off of the oldest request whose bank
 runs is not checked. They also leave out requests that the check refuses or merges at once, a full
@@ -750,7 +751,7 @@ Error log, alarms and interrupt
 Every decode on a port read, a read-modify-write read, a patrol read or an exit-pass read that is
 not clean is an event with its bank, fold address, syndrome, outcome and source. The sources are
 numbered as the decoder lanes: port 0 to ``PORTS - 1``, then the read-modify-write engine, then the
-scrubber. Source bit 3 is set when a read-return fault was injected into the word (see Error
+scrubber, ``LANES = PORTS + 2`` in all. Source bit 3 is set when a read-return fault was injected into the word (see Error
 injection), so an injected event reads as source ``8 + p``. The event's fold address is the one the
 lane decoded against, so a read-return fault with a fold mask is captured at the word's fold address
 XOR the mask.
@@ -1032,9 +1033,13 @@ holds decides:
      - accepted
 
 An accepted request reserves the lowest-numbered unused spare of its bank and joins the pending
-set. A request merged silently for an installed address is a read that the macro row served
-before the repair's lock was taken, whose hard fault reached its check after the repair retired.
-A request whose read a spare served reports a fault of the spare itself, so it is refused. A bit of
+set. A request accepted in its check cycle k is pending from k + 1 (D + 7 for an uncontended
+automatic request, P + 4 for a command) and can be handed off from k + 1. A request merged
+silently for an installed address comes from a read that the macro row served, either before the
+repair's lock was taken, with its hard fault checked after the repair retired, or after an upset
+cleared the entry's valid bit (see Power, reset and parity). It records no result but marks the
+hard-fault list like code 5. A request whose read a spare served reports a fault of the spare
+itself, so it is refused. A bit of
 ``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
 word makes a new hard fault at its next rewrite and error, so its request comes again.
 ``REPAIR_DROPPED`` counts a hard fault dropped at its holder in cycle t and a request dropped at
@@ -1107,13 +1112,16 @@ zero. A refusal is recorded when its request is checked. A cycle records at most
 and one refusal, in that order, and the registers keep the last. Every refusal sets
 ``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
 with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
-and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. A
+and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. An
+automatic request merged silently with an installed address marks the entry as code 5 does, in its
+check cycle, without a result. A
 result marks the entries that the list holds in the cycle the result is recorded, which were made
 in earlier cycles. An entry made in that cycle or later is not marked, and a ``HARD_CLEAR`` of
 that cycle removes the entry with its mark. A write of ``HARD_CLEAR`` empties the list with its
 marks and leaves pending and in-flight repairs alone.
 
-``REPAIR_STATUS.BUSY`` is 1 while a request is held, being checked, pending or in flight, and reads 1 in
+``REPAIR_STATUS.BUSY`` is 1 from the cycle in which a request is held through the cycle in which
+it is checked, and while a request is pending or in flight, and reads 1 in
 every read whose setup cycle comes after the access cycle of a command write until that command's
 result is recorded and no repair is pending or in flight. ``SPARES_USED`` counts each bank's
 reserved and installed spares. ``REMAP`` shows each remap entry as it stands in the bank.
@@ -1124,15 +1132,17 @@ Power, reset and parity
 A repair request is work for its bank (see Q-channels) from the cycle in which it is held until
 the cycle in which it is checked, and, if accepted, until the cycle in which its repair retires:
 QACTIVE is high and a retention request on the bank is denied. An automatic request is held from
-t + 1 for its hard fault in t (D + 4 when uncontended) and a command from P + 1. A hard fault that
-is merged or dropped at its holder adds no work. The cycle in which a repair retires cannot be seen
-at the ports, so QACTIVE falls after a repair at an order of cycles that a verifier takes from the
-bank's other work. The drain waits until every hard fault caused by the bank's last accesses,
-read-modify-write reads accepted in its drain cycles included, has reached its holder, so such a
-request is seen by the deny test. A command for a retained bank is work for it and raises QACTIVE,
-so that the controller wakes the bank, and its repair is handed off after the exit pass.
+t + 1 = D + 4 for its hard fault in t, and a command from P + 1. A hard fault that is merged or
+dropped at its holder adds no work, and a command refused with code 4 is work for no bank. A
+command for a retained bank is work for it from P + 1, so QACTIVE rises for it even when it is
+refused. A repair accepted for a retained bank wakes it through QACTIVE and is handed off after the
+exit pass. The cycle in which a repair retires cannot be seen at the ports, so QACTIVE falls after
+a repair at an order of cycles that a verifier takes from the bank's other work. The drain waits
+until every hard fault caused by the bank's last accesses, read-modify-write reads accepted in its
+drain cycles included, has reached its holder, so such a request is seen by the deny test.
 
-A reset empties every remap entry and the record of spares, the pending set and the results.
+A reset empties every remap entry and the record of spares, the holders and the requests being
+checked, the pending set, the repair in flight and the results.
 The first fill after reset writes into every spare the poison word of zero data encoded with the
 fold address {0, bank}, the row of an empty entry. Software installs known repairs again with ``REPAIR_CMD``
 once the bank has filled. A zero-fill exit writes the encoded zero word into the spare of every
@@ -1147,8 +1157,9 @@ macro copy. If it sets the valid bit or changes the row, the row reads a spare t
 or another row's codeword, which decodes as poison, uncorrectable or an address error, so no read
 returns wrong data without an error response. Two upsets of one entry keep its parity and are not
 detected, and a spare holding poison for fold {0, bank} read at another row can then miscorrect.
-An entry that lost its valid bit stays recorded as installed, so its address is refused with code
-5 until a reset, and ``REMAP_PARITY`` tells software to reset the block and install its repairs
+An entry that lost its valid bit stays recorded as installed, so until a reset a command for its
+address is refused with code 5 and an automatic request for it, which the macro row served, is
+merged silently, and ``REMAP_PARITY`` tells software to reset the block and install its repairs
 again.
 
 Races
@@ -1179,8 +1190,9 @@ Races
        copies, and its outcome decides the word written; a fault taken after is applied to the
        spare's word (and the macro row's)
    * - a command and an automatic request for one address
-     - checked in pick order; the address is repaired at most once; the command's result is the
-       repair's, code 6, or the code of a refusal that applies to both (5, 7, 8)
+     - checked in pick order; the address is repaired at most once; the command's result is that
+       of its own check, the repair's, code 6 or a refusal (5, 7, 8), and a code 8 does not
+       exclude a repair by the automatic request checked after it
    * - a hard fault of a read that the macro row served before the repair's lock was taken
      - its request is merged, with the repair pending or in flight or silently with the
        installed address, whether it is checked before or after the repair retires
@@ -1189,7 +1201,8 @@ Races
    * - two requests for different addresses of one bank with one spare left
      - the first in pick order is accepted, the second refused with code 7
    * - two hard faults for different addresses on one lane while its holder is full
-     - the first is held, the second dropped and counted
+     - the first is held; the second is dropped and counted, unless the held request is picked in
+       the second's cycle, which holds the second from the next cycle
    * - a repair and ``HARD_CLEAR``
      - independent; the repair's result marks the list only if the address was entered again
    * - a repair and a retention request on its bank
@@ -1502,7 +1515,8 @@ Every configuration register is held in two copies that are compared every cycle
      - REPAIR_DROPPED
      - RW
      - 0
-     - [15:0] automatic requests dropped with the pending set full, saturating, a write clears
+     - [15:0] hard faults dropped at a full holder and automatic requests dropped with the pending
+       set full, every drop of a cycle counted, saturating, a write clears
    * - 0x220 + 4k
      - SPARES_USED[k], k = 0 to 3
      - RO
