@@ -460,3 +460,411 @@ no undefined value, so its runs turn every undefined bit of the netlist into a f
 only adds behaviours. The variable with the anyconst attribute is not used for the tracked word,
 because the formal front end ties it to an undefined value that the solver may choose afresh in
 every cycle.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs what the tests need and then runs its steps side by side, each into its
+own log under ``build/ci``. Lint, elab, the proofs of ``make formal`` and the coverage subset
+(``make coverage-ci``) start at once, beside the galois vectors, which are written for the six
+codec builds side by side. Once the vectors are written, the leaf runs of the test command start.
+These are the top-level tests in the simulator of record, the unit benches, and the RMW bench in
+Verilator at the default build only. The mutants start with them, three rows at a time with the
+proof rows first. The proofs run two at a time, and the test step starts its longest top-level
+tests first, because a long test started late in the list set the step's end. The script prints
+the counts when every step has ended. Outside CI, ``make test`` also runs the Verilator top-level
+tests given under Simulators.
+
+The CI run of the last landing took 40 minutes (2,402 s), against the aim of half an hour. A dry
+run of the script on a clean clone of commit ``9747429``, made after the longest tests were moved
+to the front, passed every step with 439 runs and one known failure. It took 78 minutes beside a
+coverage run, a layout and a Verilator cube load at a load average of 18 to 50, so CI has not been
+timed on an idle machine.
+
+Results and runs
+----------------
+
+The README gives every measured figure with its target, the make target that measured it and the
+commit of the run. The older figures were recorded without the commit of their run, and for them
+the README gives the commit that recorded the figure in its present form. The runs were made on the shared 8-core build machine beside other jobs, so wall-clock times are
+upper bounds, and the load average is given where it was recorded.
+
+Throughput
+~~~~~~~~~~
+
+The cube load has four ports writing 16-beat range lines and reading 16-beat INCR bursts a chirp
+stride apart, with the patrol at ``SCRUB_PERIOD`` 8. Its throughput is taken from the first beat
+to the last. On the small build (``make test-cube-small``) commit ``63782a4`` gave 0.887 of
+8 x 32 bytes a cycle and a patrol pass of 1.000 of its interval of 32,768 cycles, in 129 s. At the
+default build the run lasts one full pass of 1,048,576 cycles. In the simulator of record
+(``make test-top-sim-throughput_cube TB_LIST=dv/tb/tests_long.list``) it gave 0.888 and a pass of
+1.000 of its interval.
+
+In Verilator (``make test-cube-long``) the default-build run gave 0.888 over 1,057,895 cycles and
+a pass of 1.000 of its interval on two commits. On ``63782a4`` it took 137 minutes at a load
+average of up to 50, of which the build took 27 minutes and the run 6,653 s. On ``25045ea`` it
+took 42 minutes at a load average of 17 to 37, with a build of 3 minutes and a run of 2,362 s. The
+testbench changes that made this run possible are described under Simulators.
+
+The corner-turn load (``corner_turn_cube_small``) reads one word down 16 chirps as 16 single-beat
+reads and is otherwise the cube load on the small build. It has no target, and gave 0.884 with a
+patrol pass of 1.000 of its interval. ``throughput`` writes 16-beat range lines and reads 16-beat
+bursts 4 KiB apart with the patrol off, and gave 0.883 over the whole run. ``stuck_bit_stream``
+streams reads with a stuck bit in one bank and gave 0.993 over the whole run.
+
+Arbitration and waits
+~~~~~~~~~~~~~~~~~~~~~
+
+In ``rmw_starve`` the reads of a word under a stream of partial writes waited 30 cycles at worst,
+where the target asks only for a bound. ``intake_patrol`` and ``intake_fault`` put a patrol
+write-back and a stored fault on a word that one port relocks with partial writes at every
+release. Each was taken after at most 2 locks of the word by others, against the bound of
+``PORTS + 3`` (7). In ``wrr_shares`` two ports saturating one bank at weights 15:1, 8:8 and 1:15
+got shares of 0.9375/0.0625, 0.5/0.5 and 0.0625/0.9375, and one port streaming one bank got one
+access a cycle (1.000).
+
+The RMW bench runs ``repload.default.21`` and ``repload.b4.23`` hold a continuous partial-write
+load on the word of a repair. The repair waited at most 110 cycles at the RMW intake at the
+default build and 129 at four banks. The bench's bounds were 420 and 455 cycles, which is
+``PORTS + 3`` times the longest entry life of the run plus two.
+
+Patrol slot
+~~~~~~~~~~~
+
+The guaranteed slot is shown by a wide margin only below the patrol period of the targets. At
+``SCRUB_PERIOD`` 8 with 16 banks the patrol reaches a loaded bank once in 16 credits, that is 128
+cycles. Ports at weight 15 against the scrubber's 1 hold its read there for about one weighted
+turn of 121 accesses, so without the slot the pass is late by only 36 cycles (``patrol_starve``).
+With every port streaming reads and writes to bank 0 at ``SCRUB_PERIOD`` 4, the pass takes 1.892
+of its interval without the slot and 1.000 with a backlog of 4 (``patrol_starve_short``).
+
+Drain margin
+~~~~~~~~~~~~
+
+A read-modify-write read accepted in the third or fourth drain cycle, whose entry writes back
+quickly, can bring a repair request to the pending set after the deny test. The bank then retains
+and QACTIVE wakes it again, which costs an extra exit pass but loses nothing. The drain covers port
+and patrol reads with a margin of one cycle.
+
+Ordering models
+~~~~~~~~~~~~~~~
+
+``make model`` runs the pipeline and message models, each also with spare-row repair, and every
+property holds. The pipeline model explores 1,207,064 states, and 1,485,090 with repair. The
+message model explores 1,237,930, then 5,758,406 with repair and 3,734,842 with two spares. The
+longest run took 142 s on two threads. Each of the 17 runs with a rule switched off finds its
+counterexample.
+
+Unit proofs
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Size and properties
+     - Result
+   * - ``formal-codec``
+     - 16 data and 4 address bits, t = 2 over GF(2^5) and t = 3 over GF(2^6).
+     - bounded at depth 9 after an unbounded encoder lemma
+   * - ``formal-rob``
+     - 8 slots and a 3-cycle full path. Every allocated beat leaves R once, in allocation order,
+       with its own ID, RLAST, response and data.
+     - unbounded, k-induction at depth 6
+   * - ``formal-rmw``
+     - 4 entries, repair entries included. There is one lock per word and no grant to a locked
+       word. A lock is released only after its write is accepted, and B comes exactly after it.
+       The accesses of a repair carry its tag and spare, and its completion comes once and
+       exactly after its write. An intake source that is passed over loses only to one passed
+       over earlier, at most ``PORTS + 2`` times.
+     - unbounded, PDR and k-induction at depth 4
+   * - ``formal-bank``
+     - 16-bit words, 8 rows and 2 spares. No row is valid in two remap entries, a remapped row
+       reads the last word written to it, and a row without an entry reads the macro. The spare
+       of an entry never installed holds the poison word of fold {0, bank} after the reset fill.
+     - unbounded, PDR
+   * - ``formal-repair``
+     - 2 banks, 8 rows, 2 spares, one port and a pending set cut to 3. No spare is given out
+       twice, no address is pending twice or both pending and in flight, the spares in use never
+       exceed ``SPARE_ROWS``, at most one repair is in flight, and every accept is written into
+       its slot. In the hard-fault list a request is marked only with code 5 or 7 and with its
+       own address, an entry is marked repaired exactly when its address is installed, and a
+       retirement is marked repaired.
+     - unbounded, PDR, and bounded at depth 12 with 4 banks and a pending set of 4
+   * - ``formal-repair``
+     - The same unit against a shadow of the request checks built from its ports. The shadow
+       predicts the result code, trigger, address and refusal status of ``REPAIR_RESULT`` and
+       ``REPAIR_ADDR``, the marks of codes 5 and 7, the pending count, the spares in use, the
+       banks pending and the spare of each hand-off.
+     - bounded at depth 9 (95 s), the first depth that holds the result of a retired repair,
+       with every result code reached by a cover point
+   * - ``formal-xbar-win``
+     - 4 entries. Per bank, entries leave in push order, each once, and a partial word is
+       offered only with no older entry of its bank.
+     - unbounded, k-induction at depth 4, and bounded at depth 9 with 8 entries
+       (``formal-xbar-win8``)
+   * - ``formal-xbar``
+     - One access a bank and a requester a cycle, with the fields of the accepting requester,
+       the guaranteed slot of the scrubber, and returns to the right lane.
+     - unbounded, k-induction at depth 4
+
+Unbounded PDR did not settle the shadow properties in about 9 minutes, and each further step of
+the bounded proof costs four to five times the one before. The same properties run as assertions
+in every top-level simulation. The shadow does not check ``REPAIR_DROPPED`` or the busy bit. At
+the ports a clean word read from its spare looks the same as one read from the macro row, so
+``nl_repair`` sees the spare in use only through the registers.
+
+The 8-entry window is proved to depth 9 only, the unbounded window proof runs at 4 entries, and
+the reorder buffer and hazard table proofs run at reduced sizes. The proofs read a copy of the RTL
+in which every function is automatic, because the formal front end keeps the variables of a static
+function called in a clocked block as shared registers.
+
+Whole-design proofs
+~~~~~~~~~~~~~~~~~~~
+
+The whole-design proofs use the harness described under Formal proofs, at 16-bit words, 4 banks of
+8 rows and one port. They check that every B and R answers an outstanding request of its ID, that
+a write to the cube is answered OKAY, that no macro is accessed with its clock gated, and read
+after B.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+     - Time
+   * - ``formal-top``
+     - bounded at depth 12, which ends during the zero fill and does not reach a read after B
+     - 48 s
+   * - ``formal-top-cover``
+     - shortest trace to an R that follows the B of a write to the same word, at step 33
+     - 653 s
+   * - ``formal-top-single``
+     - bounded at depth 36, past the read after B at step 33
+     - 724 s
+   * - ``formal-top-deep``
+     - bounded at depth 28, nine cycles of traffic after the fill, which do not reach a read
+       after B
+     - 395 s
+
+Read after B is therefore proved only with at most one write and one read. The shortest trace,
+found with one write and one read, spends steps up to 8 in the reset and QREQn synchronizers and
+steps 9 to 16 in the zero fill. The banks run from step 18, B comes at step 22, AR at 23 and R at
+33. A trial run with two writes and two reads reached step 25 in 409 s, with each further step
+taking about a third longer than the one before, so it was stopped. With unconstrained traffic the
+solver time grows about fourfold with every cycle of traffic past the eighth. ``formal-top``, which
+CI runs, stops inside the fill. ``formal-top-deep`` holds requests back until every bank has
+filled and stops nine cycles later, while the shortest trace needs 15 cycles after the fill to
+return the read. In the deep environment the fill cycles cost the solver almost nothing, so fewer
+rows would not take the proof further, and every proof keeps 8 rows. An unbounded PDR run on the
+deep environment, made outside the make targets, gave no answer within 900 s.
+
+With more than one request in flight, read after B rests on the proofs of its parts (hazard
+table, reorder buffer, window order) and on a bound checker in every top-level simulation at full
+size. That checker skips a byte while a write to it is in flight and stops once the injection unit
+is unlocked.
+
+Codec sweep
+~~~~~~~~~~~
+
+``make test-codec`` checks against galois every single and double error at the default build and
+at 128-bit words, every double error at t = 3, and random t + 1 errors at every build. Every error
+up to t was corrected and every t + 1 error detected.
+
+Model limits
+~~~~~~~~~~~~
+
+In random traffic the hard-fault prediction of the model checked 349 events against the repeat
+list in ``random_flips``, with no hard fault and none given up. In ``random_hard`` it checked 766
+events with 37 hard faults, and gave up none.
+
+The reference model keeps at most 4096 possible states per word. It places injection triggers and
+the order of events and writes at the error log from a monitor of the bank accesses, which the
+netlist runs leave out. Its hard-fault prediction stops for the rest of a test at an address where
+an event and a write may have met in either order. That remains possible with patrol and exit-pass
+write-backs, with partial writes of several ports in flight on one word, and with a stored fault
+meeting a partial write. The bound checker of the error log then checks the hard-fault registers
+alone, and ``inj_race`` and ``inj_race_patrol`` are checked that way throughout. An event of more
+than ``ECC_T + 1`` errors, whose outcome the code does not fix, stops the prediction as well
+(``errlog_counters``, ``inj_on_error``). Every test prints how many events the model checked
+against the repeat list and how many it gave up.
+
+APB transfer at the end of reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An APB transfer whose setup cycle is the last cycle of reset is answered one cycle late. PREADY is
+low in its access cycle, the first cycle after the block has left reset, and high in the next.
+``hunt_reset_apb`` fails on this in both simulators, and the zero-wait assertion of the register
+checker reports it as well. The register block captures the decode of an access in its setup
+phase, which a setup cycle in reset cannot do. The wait is legal APB, but the interface
+specification promises completion in the first access cycle to every access whose access phase
+starts after reset, so the design or the specification must change. Neither has been changed.
+
+Coverage runs
+~~~~~~~~~~~~~
+
+The whole run (``make coverage``) on commit ``63782a4`` took every top-level test of the small
+and full builds, the random tests and sweeps of the sweep builds, the long runs, and the codec,
+crossbar and RMW benches at every build, in 21 Verilator builds and 204 runs. It reached 100 % of
+the 2,812 lines and of the 990 branches of ``rtl/``, with every file at 100 %. It hit 1,549 of the
+1,644 covergroup bins, and the other 95 are answered in ``dv/cov/unhit_bins.tsv``. Every corner
+case was hit. All 204 runs (160 top-level and 44 unit bench) passed at their first start, and the
+run took 91.5 minutes at a load average of 13 to 53. The nine ``hunt_*`` tests added after that
+commit were not in the run.
+
+The CI subset (``make coverage-ci COV_JOBS=2 JOBS=2``) runs 33 short top-level tests and the long
+run ``repair_dropped_saturate`` of the small build from one testbench build. On the RTL of commit
+``63782a4``, in a dry run of the CI script, it reached 99.8 % of lines (2,786 of 2,789) and 99.8 %
+of branches (985 of 986). The lowest file was ``sk_regs.v`` at 98.9 % of lines and 98.8 % of
+branches, and every other file was at 100 %. It hit 560 of 1,063 bins. It took 65 minutes beside
+the other CI steps at a load average of 18 to 50, against the 11.3 minutes of a run alone on an
+earlier commit (Coverage).
+
+Verilator runs
+~~~~~~~~~~~~~~
+
+The Verilator run of every listed top-level test given under Simulators was made on commit
+``bdac0ed``, whose RTL is that of ``171ebef`` and whose testbench predates its three performance
+changes. All 147 tests passed in 1 hour 57 minutes at a load average of 3 to 73.
+
+Mutant runs
+~~~~~~~~~~~
+
+Before spare-row repair 80 rows were drawn, at least four a unit. Of these 77 were killed, 2 are
+waived with their reasons and 1 (row 87) was proved equivalent in a run of its own, and none
+survives. Row 74 was killed after the bank checker gained its clock check, row 96 was drawn when
+the line of row 75 left the design, and row 95 is killed by ``make formal-top-single``, each in a
+run of its own.
+
+For spare-row repair 11 rows were drawn, for the repair unit (97 to 100), the spares of the bank
+(101 to 104) and the bank, repair and hazard-table proofs (105, 106 and 107). In a run of their own,
+which took 64 minutes with two jobs, all 11 were killed. Row 97 is killed by the cover points of
+the repair proof, rows 98, 99, 100 and 106 by its assertions, rows 101, 102 and 105 by the bank
+proof, rows 103 and 104 by ``repair_stuck_auto`` and row 107 by the hazard-table proof. Rows 41 and
+90, whose lines a comment moved or realigned, were killed again.
+
+The equivalence flow could not partition the RMW engine, because of a multiple-driver report on a
+function variable, so a survivor there would be argued and not proved equivalent.
+
+Synthesis and timing
+~~~~~~~~~~~~~~~~~~~~
+
+Synthesis uses the ASAP7 slow-corner regular-threshold cells at 480 MHz with ``syn/sk_ecc.sdc``.
+It is timed before layout, with an ideal clock and wires estimated from fan-out. Synthesis gives
+the same netlist for the same RTL, so a repeated run repeats the figure. Runs of nearly the same
+RTL differ by up to about 150 ps in worst slack, and the worst path moves between them, so no
+margin is claimed below that spread.
+
+Alone, the decoder has a worst stage slack at the slow corner of +887 ps at t = 2 and +634 ps at
+t = 3 (``make synth-codec``), and the crossbar with its windows +381.4 ps (``make synth-xbar``).
+
+The default build (``make synth``) gave -92.9 ps on commit ``63782a4``, at 24 failing endpoints,
+all in the pending set of the repair unit. The layout estimate of that run met the clock by 3 ps.
+The best figure with spare-row repair was -67.0 ps on commit ``171ebef``, whose repair unit is the
+present one, and the intake change between the two commits touches no path of the repair unit.
+Before repair the same target gave +129.7 ps. Four rounds of changes were made for the new logic:
+
+- The spare array of the bank takes its own copies of the access flags. The first run with repair
+  failed there by 71.9 ps.
+- The repair unit selects the bank record of each request in its first check stage and passes the
+  accepts of each cycle to the requests behind them. It had failed by up to 195 ps.
+- The injection unit registers the per-bank enable of the address fault in its match cycle, which
+  was the worst path of the second round at -83.2 ps.
+- Six versions of the check stages of the repair unit were synthesized and none was kept, because
+  each was worse, from -136 to -294 ps. They registered the free-spare count of each request in
+  the first check stage, forwarded it one-hot, built the age rows of the pending set from its
+  valid bits, or did both. Each version took one path off and left two others of the unit longer.
+
+Those two paths are the rank of each free slot of the pending set, a count of the free slots below
+it that synthesis builds as a ripple of adders from ``pend_valid_q``, and the count of earlier
+candidates of the bank of a request. Every failing endpoint is in the repair unit, from
+``pend_valid_q`` through the slot ranks into the fields and age matrix of the pending set. The next
+step named is to register the rank of each free slot and to give the candidate count a shallow
+form. The default build has not been laid out.
+
+The reduced build is synthesized with its units (ports, reorder buffers, crossbar, banks, power
+controllers, scrubber, decoders, injection unit, RMW engine, error log and register block) kept as
+modules of their own, so that its netlist can be proved unit by unit, and that netlist is laid out
+and simulated. On the RTL of commit ``63782a4`` it gives -47.2 ps before layout at 20 endpoints,
+all in the pending set of the repair unit, and the layout estimate meets the clock by 19 ps
+(``make synth-pnr4``). The layout then meets every target. Before repair, on commit ``ba9ce21``,
+it gave +119.3 ps.
+
+Layout
+~~~~~~
+
+The layout uses ``syn/pnr/config.mk`` and ``syn/pnr/sk_ecc.sdc`` with the stock flow.
+``syn/pnr/pnr_report.py`` prints the corner figures, counts the nets of the final layout with two
+or more connections and no wiring, and fails on a missing report or a missed target.
+
+The layout of commit ``0731ff3``, which holds the RTL of ``63782a4`` and the layout constraints
+that time every AXI and APB input, gave a setup slack of +126.3 ps at WC and +666.3 ps at BC and a
+hold slack of +27.1 ps at WC and +7.6 ps at BC. It has no DRC or antenna violation, and none of
+its 512,306 nets is unwired. Cells and macros take 83,857 um2 at 45 % utilization, and the power
+is 156 mW at WC and 216 mW at BC.
+
+The layout, the netlist tests and both equivalence checks were run with::
+
+    make pnr test-netlist equiv-synth equiv-route
+
+The netlist tests and the unit-by-unit check read only the synthesized netlist, so they ran beside
+the layout once ``make synth-pnr4`` had finished. At a load average of 28 to 47 the synthesis took
+127 s, the layout 30 minutes on four cores (6.5 GB at its peak), the netlist tests 12 minutes, the
+unit-by-unit check 6 minutes with two jobs at a time, and the routed check 46 s.
+
+The clock-tree stage of the layout inserts about 45,000 hold buffers for the port inputs and warns
+that it could not repair every hold check within its 20 ps margin. The final layout meets hold at
+both corners. The fast-corner library leaves the A to Y arcs of the XOR2 and XNOR2 cells untimed,
+with a warning at every layout stage. The worst fast-corner hold path runs through the decoder,
+which is built of those cells, so that hold figure may miss some paths.
+
+Every layout before commit ``0731ff3`` left the AXI and APB inputs untimed. The layout constraints
+selected those ports with a filter that the timer of the router does not know, which it reported
+only as a warning, and it dropped both input delays of all 1,646 ports. Timed again with the
+intended delays, the layout of commit ``63782a4`` failed hold by 389.8 ps at WC and 227.6 ps at BC
+on port registers fed straight from inputs. The constraints now select the ports with the filter
+that the timer knows and stop when none is found. The new layout meets every target with
+5,300 um2 more cells and 33 ps less setup slack at WC than the untimed one. The layout figures of
+earlier commits are not comparable.
+
+Netlist tests
+~~~~~~~~~~~~~
+
+``make test-netlist`` runs six tests on the synthesized netlist of the reduced build: smoke,
+random, a flip of one flop of a configuration copy, reset from X and from a random start, and
+command repairs checked at the ports (``nl_repair``). All 6 passed on commit ``63782a4`` in 705 s,
+598 s of them in the reset from a random start. The flip raises the mismatch alarm one cycle
+later.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv-synth`` proves the synthesized netlist of the reduced build equal to the RTL unit by
+unit. Each of the 29 modules of 12 units in the netlist is checked against its RTL module with
+the parameters of its instance, and the top with its units as black boxes. On commit ``63782a4``
+all 30 jobs were proved (exit 0), the repair unit among them, each in 2 to 96 s and all in 371 s
+with two jobs at a time. ``make equiv-route`` proved the routed netlist of the layout above equal
+to the synthesized one (exit 0) in 46 s.
+
+The routed netlist is proved equal to the RTL only in these two steps, because the router writes a
+flat netlist. Each job starts from a reset of four clocks with ``rst_n`` low, and registers need
+not pair one to one. The references of the four AXI ports and the four reorder buffers hold x
+constants, which the reference writer puts in the unused arm of a multiplexer that it builds from a
+case statement or an if chain. Every job runs with the strict setting, in which the netlist must
+agree whatever value the x takes, so the x reaches no output of those units. In the job of the top
+the rule against pulses on clocks and resets found no partner for the last flop of the reset
+synchronizer, so that job checks instead that every clock and clear of the netlist comes through
+buffers, clock gates or a synchronizer.
+
+Elaboration warning
+~~~~~~~~~~~~~~~~~~~
+
+The synthesis lint (``make elab``) warns that the macro clock enable of each bank clocks a block
+that reads registers of the same edge. The block is the depth-select register of ``sk_sram_1p``,
+built only with more than 2,048 rows a bank, which reads the bank input register on the gated
+macro clock. The warning is false for this structure. The lint takes the clock gate, a black box
+there, for a clock made by the enable flop. The gate ANDs ``clk`` with a latch that holds the
+enable while ``clk`` is high, so the gated edge is the edge of ``clk`` itself, and the bank input
+register still holds its old value when the macro and the depth-select register sample it. In the
+layout the path is a hold check against the gated clock. The reduced build, where the macros are
+the only loads of that clock, meets hold at both corners.
