@@ -668,8 +668,8 @@ Codec sweep
 ~~~~~~~~~~~
 
 ``make test-codec`` checks against galois every single and double error at the default build and
-at 128-bit words, every double error at t = 3, and random t + 1 errors at every build. Every error
-up to t was corrected and every t + 1 error detected.
+at 128-bit words, every double error at t = 3, and random t + 1 errors at every build. It passed,
+with every error of up to t bits corrected and every t + 1 error tried detected.
 
 Model limits
 ~~~~~~~~~~~~
