@@ -74,14 +74,18 @@ cov-runs: $$(addprefix cov-stage-,$$(COV_STAGES))
 cov-build-%: | $$(addprefix cov-build-,$$(call cov_prev,$$*))
 	-@$(MAKE) --no-print-directory $(call cov_vtb,$*)
 
-cov-stage-%: cov-build-% cov-vectors
+cov-stage-%: cov-build-% $$(COV_NEEDS_VECTORS)
 	$(if $(cov_dry_run),,@$(MAKE) --no-print-directory -q $(call cov_vtb,$*) || \
 	  { echo "cov-stage-$*: no build; not run: $(call cov_stage_runs,$*)"; exit 1; })
 	@echo "cov-stage-$*: $(words $(call cov_stage_runs,$*)) runs from $$(date +%T)"
 	@$(MAKE) --no-print-directory $(call cov_stage_runs,$*)
 
 # written once before the runs, because the codec runs and two top-level tests read them; a
-# failure shows again in those runs
+# failure shows again in those runs. A run set without them, such as the CI subset, leaves them
+# to the test runs, so that two makes never write the same files.
+COV_VECTOR_TESTS  := vectors inj_model_decode
+COV_NEEDS_VECTORS  = $(if $(strip $(COV_CODEC_BUILDS) $(filter $(COV_VECTOR_TESTS),$(COV_TOP_TESTS))),cov-vectors)
+
 cov-vectors:
 	-@$(MAKE) --no-print-directory vectors
 
