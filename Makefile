@@ -67,7 +67,7 @@ print-formal-targets:
 	@echo $(FORMAL_TARGETS)
 
 mutants:
-	dv/mutants/mutants.py run --jobs $(JOBS)
+	dv/mutants/mutants.py run --jobs $(JOBS) --long "$(MUT_LONG)"
 
 clean:
 	rm -rf $(BUILD)

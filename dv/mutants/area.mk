@@ -1,4 +1,8 @@
 # the tests that each unit's mutants run against: make mutants runs every row of table.tsv
+
+# targets whose rows run a proof before their tests or start with a long top-level test; the run
+# starts them right after the proof rows
+MUT_LONG := mut-repair mut-bank-spare mut-top
 MUT_XBAR_RUNS := random.default.1 dead.default.1 share.default.1 stop.default.1 hash.default.1 \
   wrr.default.1
 MUT_TOP_RUNS  := random rmw_random flips flip_fold apb_regs illegal bursts

@@ -159,8 +159,10 @@ def run(args):
     if not rows:
         print("no mutants drawn")
         return 0
-    # the proof rows are the longest, so they start first and the short rows fill the end
-    order = sorted(rows, key=lambda r: 0 if "formal" in r["test"] else 1)
+    # the proof rows are the longest, so they start first, then the rows of the targets named
+    # long in their order, and the short rows fill the end
+    rank = {target: n + 1 for n, target in enumerate(args.long.split())}
+    order = sorted(rows, key=lambda r: 0 if "formal" in r["test"] else rank.get(r["test"], len(rank) + 1))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         done = dict((r["id"], res) for r, res in pool.map(run_one, order))
     results = [(r, done[r["id"]]) for r in rows]
@@ -202,6 +204,7 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--only", default="")
+    r.add_argument("--long", default="", help="targets whose rows start right after the proof rows, in this order")
     args = ap.parse_args()
     if args.cmd == "draw":
         draw(args)
