@@ -469,17 +469,60 @@ own log under ``build/ci``. Lint, elab, the proofs of ``make formal`` and the co
 (``make coverage-ci``) start at once, beside the galois vectors, which are written for the six
 codec builds side by side. Once the vectors are written, the leaf runs of the test command start.
 These are the top-level tests in the simulator of record, the unit benches, and the RMW bench in
-Verilator at the default build only. The mutants start with them, three rows at a time with the
-proof rows first. The proofs run two at a time, and the test step starts its longest top-level
-tests first, because a long test started late in the list set the step's end. The script prints
-the counts when every step has ended. Outside CI, ``make test`` also runs the Verilator top-level
-tests given under Simulators.
+Verilator at the default build only. The mutants start with them, three rows at a time. The proof
+rows go first, then the rows of the repair, bank-spare and top-level targets (``MUT_LONG`` in
+``dv/mutants/area.mk``), and the short unit rows fill the end. The proofs run two at a time. The
+test step starts its twenty slowest top-level tests first and the runs behind a Verilator build
+or a full codec sweep file next, so that the crossbar, RMW and codec builds no longer start at the
+end of the list. The coverage subset writes no galois vectors, since none of its runs reads them.
+The script prints the counts and the wall-clock and processor time of every step when every step
+has ended. Outside CI, ``make test`` also runs the Verilator top-level tests given under
+Simulators.
 
-The CI run of the last landing took 40 minutes (2,402 s), against the aim of half an hour. A dry
-run of the script on a clean clone of commit ``9747429``, made after the longest tests were moved
-to the front, passed every step with 439 runs and one known failure. It took 78 minutes beside a
-coverage run, a layout and a Verilator cube load at a load average of 18 to 50, so CI has not been
-timed on an idle machine.
+CI is bound by processor time. The steps need about 8,000 to 9,500 s of it, depending on the
+machine's load, of which the test step takes 60 % and the mutants 24 %. The longest chain of work
+that must run in order is the coverage subset's testbench build and its runs, about 5 minutes on
+an idle machine, so the run ends when the test step has worked through its share. On an idle
+8-core machine the script is estimated at 17 to 19 minutes, from the processor time of every run
+spread over eight cores in the order that the script starts them. Two profiled runs of the script
+on clean clones, at ``nice -n 10`` beside other jobs, gave these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before the present order (commit ``19863cb``), load average 30 to 90
+     - Present order (commit ``c3ddd46``), load average 30 to 54
+   * - galois vectors
+     - 50 s, 146 s of processor time
+     - 76 s, 110 s
+   * - lint
+     - 2,827 s, 259 s
+     - 1,168 s, 209 s
+   * - elab
+     - 3 s, 2 s
+     - 5 s, 1 s
+   * - formal
+     - 2,973 s, 498 s
+     - 1,122 s, 375 s
+   * - coverage subset
+     - 3,574 s, 689 s
+     - 1,302 s, 485 s
+   * - test
+     - 4,395 s, 5,598 s
+     - 1,901 s, 4,938 s
+   * - mutants
+     - 4,169 s, 2,249 s
+     - 1,743 s, 1,926 s
+   * - whole run
+     - 74 minutes, 9,461 s
+     - 33 minutes, 8,060 s
+
+The same runs take less processor time at a lower load, so the two columns compare the order
+only through the end of each step. In the first run the six crossbar builds started after the
+last top-level test and ran alone for the last 4 minutes, and the coverage subset wrote the
+galois vectors a second time beside the vector step. Both runs passed every step with 439 runs and
+one known failure.
 
 Results and runs
 ----------------
