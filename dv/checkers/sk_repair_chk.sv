@@ -16,6 +16,7 @@ module sk_repair_chk #(
     rst_n,
     rq_valid,
     rq_fold,
+    rq_spare,
     cmd_valid,
     cmd_fold,
     cfg_repair_auto,
@@ -41,39 +42,14 @@ module sk_repair_chk #(
     rs_pend_n,
     rs_inflight,
     rs_dropped,
+    rs_dropped_clr,
     rs_spares_used,
-    rec_used_q,
-    rec_installed_q,
-    rec_row_q,
-    pend_valid_q,
-    pend_bank_q,
-    pend_row_q,
-    pend_spare_q,
-    pend_older_q,
-    pend_new,
-    pend_bank_d,
-    pend_row_d,
-    pend_spare_d,
-    pend_trigger_d,
-    offer_idx_q,
-    inflight_valid_q,
-    inflight_bank_q,
-    inflight_row_q,
-    inflight_spare_q,
-    inflight_trigger_q,
-    rq_valid_r2,
-    rq_fold_r2,
-    rq_pend_r2,
-    rq_inflight_r2,
-    rq_same_r2,
-    rq_used_r2,
-    rq_fwd_r2,
-    ck_accept,
-    ck_spare,
-    ck_merge,
-    ck_refuse,
-    ck_code,
-    ck_drop
+    bk_map_valid,
+    bk_map_row,
+    bk_map_par,
+    rs_map_valid,
+    rs_map_row,
+    rs_map_par
 );
 
   `include "sk_params.vh"
@@ -82,20 +58,16 @@ module sk_repair_chk #(
   /* verilator lint_on UNUSEDSIGNAL */
   `include "sk_spare.vh"
 
-  localparam REQ_N = LANES + 1;
-  localparam REQ_CMD = LANES;
-  localparam MARK_N = LANES + 2;
   localparam PEND_N = REPAIR_PEND_N;
-  localparam PEND_W = REPAIR_PEND_W;
   localparam USED_W = 4;
   localparam CNT_W = 4;
-  // control outputs checked for unknown values
-  localparam KNOWN_W = 21 + 2 * MARK_N + BANKS * (USED_W + 1) + CNT_W;
+  localparam KNOWN_W = 25 + BANKS * (USED_W + 1) + CNT_W;
 
   input logic clk;
   input logic rst_n;
   input logic [LANES-1:0] rq_valid;
   input logic [LANES*FOLD_W-1:0] rq_fold;
+  input logic [LANES-1:0] rq_spare;
   input logic cmd_valid;
   input logic [RP_FOLD_W-1:0] cmd_fold;
   input logic cfg_repair_auto;
@@ -109,9 +81,9 @@ module sk_repair_chk #(
   input logic rp_done_valid;
   input logic [RP_OUT_W-1:0] rp_done_outcome;
   input logic [BANKS-1:0] rp_bank_pend;
-  input logic [MARK_N-1:0] mk_valid;
-  input logic [MARK_N*FOLD_W-1:0] mk_fold;
-  input logic [MARK_N-1:0] mk_repaired;
+  input logic [1:0] mk_valid;
+  input logic [2*FOLD_W-1:0] mk_fold;
+  input logic [1:0] mk_repaired;
   input logic rs_refused;
   input logic rs_valid;
   input logic [RP_CODE_W-1:0] rs_code;
@@ -121,216 +93,122 @@ module sk_repair_chk #(
   input logic [CNT_W-1:0] rs_pend_n;
   input logic rs_inflight;
   input logic [15:0] rs_dropped;
+  input logic rs_dropped_clr;
   input logic [BANKS*USED_W-1:0] rs_spares_used;
-  input logic [MAP_N-1:0] rec_used_q;
-  input logic [MAP_N-1:0] rec_installed_q;
-  input logic [MAP_N*ROW_W-1:0] rec_row_q;
-  input logic [PEND_N-1:0] pend_valid_q;
-  input logic [PEND_N*BANK_W-1:0] pend_bank_q;
-  input logic [PEND_N*ROW_W-1:0] pend_row_q;
-  input logic [PEND_N*SPARE_W-1:0] pend_spare_q;
-  input logic [PEND_N*PEND_N-1:0] pend_older_q;
-  input logic [PEND_N-1:0] pend_new;
-  input logic [PEND_N*BANK_W-1:0] pend_bank_d;
-  input logic [PEND_N*ROW_W-1:0] pend_row_d;
-  input logic [PEND_N*SPARE_W-1:0] pend_spare_d;
-  input logic [PEND_N-1:0] pend_trigger_d;
-  input logic [PEND_W-1:0] offer_idx_q;
-  input logic inflight_valid_q;
-  input logic [BANK_W-1:0] inflight_bank_q;
-  input logic [ROW_W-1:0] inflight_row_q;
-  input logic [SPARE_W-1:0] inflight_spare_q;
-  input logic inflight_trigger_q;
-  input logic [REQ_N-1:0] rq_valid_r2;
-  input logic [REQ_N*FOLD_W-1:0] rq_fold_r2;
-  input logic [REQ_N-1:0] rq_pend_r2;
-  input logic [REQ_N-1:0] rq_inflight_r2;
-  input logic [REQ_N*REQ_N-1:0] rq_same_r2;
-  input logic [REQ_N*SPARE_ROWS-1:0] rq_used_r2;
-  input logic [REQ_N-1:0] rq_fwd_r2;
-  input logic [REQ_N-1:0] ck_accept;
-  input logic [REQ_N*SPARE_W-1:0] ck_spare;
-  input logic [REQ_N-1:0] ck_merge;
-  input logic [REQ_N-1:0] ck_refuse;
-  input logic [REQ_N*RP_CODE_W-1:0] ck_code;
-  input logic [REQ_N-1:0] ck_drop;
+  input logic [MAP_N-1:0] bk_map_valid;
+  input logic [MAP_N*ROW_W-1:0] bk_map_row;
+  input logic [MAP_N-1:0] bk_map_par;
+  input logic [MAP_N-1:0] rs_map_valid;
+  input logic [MAP_N*ROW_W-1:0] rs_map_row;
+  input logic [MAP_N-1:0] rs_map_par;
+
+  logic ex_rs_valid;
+  logic [RP_CODE_W-1:0] ex_rs_code;
+  logic ex_rs_trigger;
+  logic [FOLD_W-1:0] ex_rs_fold;
+  logic ex_rs_refused;
+  logic [1:0] ex_mk_valid;
+  logic [2*FOLD_W-1:0] ex_mk_fold;
+  logic [1:0] ex_mk_repaired;
+  logic ex_busy;
+  logic [CNT_W-1:0] ex_pend_n;
+  logic ex_inflight;
+  logic [15:0] ex_dropped;
+  logic [BANKS*USED_W-1:0] ex_spares_used;
+  logic [BANKS-1:0] ex_bank_pend;
+  logic ex_offer_due;
+  logic ok_offer_pend;
+  logic ok_offer_spare;
+  logic ok_offer_order;
+  logic ok_offer_free;
+  logic ok_spare_fresh;
+  logic ok_done_held;
+  logic ok_cmd_free;
+  logic ok_age;
+  logic sh_check_valid;
+  logic sh_check_cmd;
+  logic [RP_CODE_W-1:0] sh_check_code;
+  logic sh_check_accept;
+  logic sh_check_merge;
+  logic sh_check_drop;
+  logic sh_check_mark;
+  logic [LANES-1:0] sh_hold_merge;
+  logic [LANES-1:0] sh_hold_drop;
+  logic [LANES-1:0] sh_pick_lane;
+
+  sk_repair_shadow #(
+      .DATA_W    (DATA_W),
+      .ECC_T     (ECC_T),
+      .GF_M      (GF_M),
+      .BANKS     (BANKS),
+      .ROWS      (ROWS),
+      .PORTS     (PORTS),
+      .ID_W      (ID_W),
+      .ADDR_W    (ADDR_W),
+      .SPARE_ROWS(SPARE_ROWS)
+  ) u_shadow (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rq_valid       (rq_valid),
+      .rq_fold        (rq_fold),
+      .rq_spare       (rq_spare),
+      .cmd_valid      (cmd_valid),
+      .cmd_fold       (cmd_fold),
+      .cfg_repair_auto(cfg_repair_auto),
+      .ij_unlocked    (ij_unlocked),
+      .bank_run       (bank_run),
+      .rp_valid       (rp_valid),
+      .rp_ready       (rp_ready),
+      .rp_word        (rp_word),
+      .rp_bank        (rp_bank),
+      .rp_spare       (rp_spare),
+      .rp_done_valid  (rp_done_valid),
+      .rp_done_outcome(rp_done_outcome),
+      .rs_dropped_clr (rs_dropped_clr),
+      .ex_rs_valid    (ex_rs_valid),
+      .ex_rs_code     (ex_rs_code),
+      .ex_rs_trigger  (ex_rs_trigger),
+      .ex_rs_fold     (ex_rs_fold),
+      .ex_rs_refused  (ex_rs_refused),
+      .ex_mk_valid    (ex_mk_valid),
+      .ex_mk_fold     (ex_mk_fold),
+      .ex_mk_repaired (ex_mk_repaired),
+      .ex_busy        (ex_busy),
+      .ex_pend_n      (ex_pend_n),
+      .ex_inflight    (ex_inflight),
+      .ex_dropped     (ex_dropped),
+      .ex_spares_used (ex_spares_used),
+      .ex_bank_pend   (ex_bank_pend),
+      .ex_offer_due   (ex_offer_due),
+      .ok_offer_pend  (ok_offer_pend),
+      .ok_offer_spare (ok_offer_spare),
+      .ok_offer_order (ok_offer_order),
+      .ok_offer_free  (ok_offer_free),
+      .ok_spare_fresh (ok_spare_fresh),
+      .ok_done_held   (ok_done_held),
+      .ok_cmd_free    (ok_cmd_free),
+      .ok_age         (ok_age),
+      .sh_check_valid (sh_check_valid),
+      .sh_check_cmd   (sh_check_cmd),
+      .sh_check_code  (sh_check_code),
+      .sh_check_accept(sh_check_accept),
+      .sh_check_merge (sh_check_merge),
+      .sh_check_drop  (sh_check_drop),
+      .sh_check_mark  (sh_check_mark),
+      .sh_hold_merge  (sh_hold_merge),
+      .sh_hold_drop   (sh_hold_drop),
+      .sh_pick_lane   (sh_pick_lane)
+  );
+
+  // checks start in the first cycle after reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
 
   wire take = rp_valid && rp_ready;
-  wire done = rp_done_valid && rs_inflight;
-  wire [ROW_W-1:0] offer_row = sk_row_of(rp_word);
-  wire [BANK_W-1:0] offer_hash = sk_bank_of(rp_word);
-
-  // holders of each spare, banks with work, spares counted per bank
-  logic [MAP_N*CNT_W-1:0] held_n;
-  logic [BANKS-1:0] pend_banks;
-  logic [BANKS*CNT_W-1:0] used_n;
-  logic [MAP_N-1:0] acc_taken;
-  logic [MAP_N-1:0] acc_twice;
-  logic slot_none;
-  logic slot_wrong;
-  int accept_n;
-  logic addr_twice;
-  logic inst_queued;
-  logic row_twice;
-  logic older_bad;
-
-  always_comb begin
-    held_n = '0;
-    pend_banks = '0;
-    for (int e = 0; e < PEND_N; e++) begin
-      if (pend_valid_q[e]) begin
-        int m;
-        m = pend_bank_q[e*BANK_W+:BANK_W] * SPARE_ROWS + pend_spare_q[e*SPARE_W+:SPARE_W];
-        held_n[m*CNT_W+:CNT_W] += 1;
-        pend_banks[pend_bank_q[e*BANK_W+:BANK_W]] = 1'b1;
-      end
-    end
-    if (inflight_valid_q) begin
-      held_n[(inflight_bank_q*SPARE_ROWS+inflight_spare_q)*CNT_W+:CNT_W] += 1;
-      pend_banks[inflight_bank_q] = 1'b1;
-    end
-    for (int b = 0; b < BANKS; b++) begin
-      used_n[b*CNT_W+:CNT_W] = '0;
-      for (int s = 0; s < SPARE_ROWS; s++) begin
-        used_n[b*CNT_W+:CNT_W] += CNT_W'(rec_installed_q[b*SPARE_ROWS+s]) +
-            held_n[(b*SPARE_ROWS+s)*CNT_W+:CNT_W];
-      end
-    end
-
-    // Accepts of the cycle: spares taken once and unused before, and the pending slot written
-    // for each. Accepts fill the free slots in slot order, so the k-th accept of the cycle
-    // lands in the k-th free slot with its bank, row, spare and trigger.
-    acc_taken  = '0;
-    acc_twice  = '0;
-    slot_none  = 1'b0;
-    slot_wrong = 1'b0;
-    accept_n   = 0;
-    for (int i = 0; i < REQ_N; i++) begin
-      if (ck_accept[i]) begin
-        int m;
-        int p;
-        int n;
-        m = rq_fold_r2[i*FOLD_W+:BANK_W] * SPARE_ROWS + ck_spare[i*SPARE_W+:SPARE_W];
-        if (acc_taken[m] || rec_used_q[m] || ck_spare[i*SPARE_W+:SPARE_W] >= SPARE_ROWS)
-          acc_twice[m] = 1'b1;
-        acc_taken[m] = 1'b1;
-        p = -1;
-        n = 0;
-        for (int e = 0; e < PEND_N; e++) begin
-          if (!pend_valid_q[e]) begin
-            if (n == accept_n) p = e;
-            n++;
-          end
-        end
-        if (p < 0) slot_none = 1'b1;
-        else if (!pend_new[p] ||
-                 pend_bank_d[p*BANK_W+:BANK_W] != rq_fold_r2[i*FOLD_W+:BANK_W] ||
-                 pend_row_d[p*ROW_W+:ROW_W] != rq_fold_r2[i*FOLD_W+BANK_W+:ROW_W] ||
-                 pend_spare_d[p*SPARE_W+:SPARE_W] != ck_spare[i*SPARE_W+:SPARE_W] ||
-                 pend_trigger_d[p] != (i == REQ_CMD))
-          slot_wrong = 1'b1;
-        accept_n++;
-      end
-    end
-
-    // addresses: pending entries and the repair in flight distinct and not installed, no row
-    // installed twice in a bank
-    addr_twice  = 1'b0;
-    inst_queued = 1'b0;
-    for (int e = 0; e < PEND_N; e++) begin
-      if (pend_valid_q[e]) begin
-        for (int f = e + 1; f < PEND_N; f++) begin
-          if (pend_valid_q[f] && pend_bank_q[e*BANK_W+:BANK_W] == pend_bank_q[f*BANK_W+:BANK_W] &&
-              pend_row_q[e*ROW_W+:ROW_W] == pend_row_q[f*ROW_W+:ROW_W])
-            addr_twice = 1'b1;
-        end
-        if (inflight_valid_q && pend_bank_q[e*BANK_W+:BANK_W] == inflight_bank_q &&
-            pend_row_q[e*ROW_W+:ROW_W] == inflight_row_q)
-          addr_twice = 1'b1;
-        for (int s = 0; s < SPARE_ROWS; s++) begin
-          int m;
-          m = pend_bank_q[e*BANK_W+:BANK_W] * SPARE_ROWS + s;
-          if (rec_installed_q[m] && rec_row_q[m*ROW_W+:ROW_W] == pend_row_q[e*ROW_W+:ROW_W])
-            inst_queued = 1'b1;
-        end
-      end
-    end
-    for (int s = 0; s < SPARE_ROWS; s++) begin
-      int m;
-      m = inflight_bank_q * SPARE_ROWS + s;
-      if (inflight_valid_q && rec_installed_q[m] && rec_row_q[m*ROW_W+:ROW_W] == inflight_row_q)
-        inst_queued = 1'b1;
-    end
-    row_twice = 1'b0;
-    for (int b = 0; b < BANKS; b++) begin
-      for (int s = 0; s < SPARE_ROWS; s++) begin
-        for (int t = s + 1; t < SPARE_ROWS; t++) begin
-          if (rec_installed_q[b*SPARE_ROWS+s] && rec_installed_q[b*SPARE_ROWS+t] &&
-              rec_row_q[(b*SPARE_ROWS+s)*ROW_W+:ROW_W] == rec_row_q[(b*SPARE_ROWS+t)*ROW_W+:ROW_W])
-            row_twice = 1'b1;
-        end
-      end
-    end
-
-    // the age matrix orders every two pending entries one way
-    older_bad = 1'b0;
-    for (int e = 0; e < PEND_N; e++) begin
-      for (int f = e + 1; f < PEND_N; f++) begin
-        if (pend_valid_q[e] && pend_valid_q[f] &&
-            pend_older_q[e*PEND_N+f] == pend_older_q[f*PEND_N+e])
-          older_bad = 1'b1;
-      end
-    end
-  end
-
-  // spares and addresses handed to the intake since reset, and last cycle's values
-  bit given[int];
-  bit sent[int];
-  bit spare_given;
-  bit addr_sent;
-  logic live_q;
-  logic inflight_q;
-  logic take_q;
-  logic retire_q;
-  logic [RP_CODE_W-1:0] retire_code_q;
-  logic [MARK_N-1:0] mark_q;
-  logic [MARK_N-1:0] repaired_q;
-
-  // accepts of the last cycle, and the forward they give each request now in r2
-  logic [REQ_N-1:0] acc_prev_q;
-  logic [REQ_N*FOLD_W-1:0] acc_fold_q;
-  logic [REQ_N-1:0] fwd_exp;
-
-  always_comb begin
-    for (int i = 0; i < REQ_N; i++) begin
-      fwd_exp[i] = 1'b0;
-      for (int j = 0; j < REQ_N; j++) begin
-        if (acc_prev_q[j] && acc_fold_q[j*FOLD_W+:FOLD_W] == rq_fold_r2[i*FOLD_W+:FOLD_W])
-          fwd_exp[i] = 1'b1;
-      end
-    end
-  end
-
-  // requests followed from the inputs through r1 and r2 to their marks, the addresses installed
-  // since reset, and the one the intake holds
-  bit installed[int];
-  logic [REQ_N-1:0] req_valid_r1;
-  logic [REQ_N-1:0] req_valid_r2;
-  logic [REQ_N-1:0] req_valid_mk;
-  logic [REQ_N*FOLD_W-1:0] req_fold_r1;
-  logic [REQ_N*FOLD_W-1:0] req_fold_r2;
-  logic [REQ_N*FOLD_W-1:0] req_fold_mk;
-  logic req_out_r1;
-  logic req_out_r2;
-  logic req_out_mk;
-  logic [REQ_N-1:0] req_inst_mk;
-  logic [FOLD_W-1:0] held_fold_q;
-  logic [FOLD_W-1:0] retire_fold_q;
-  wire [REQ_N-1:0] req_valid_in = {cmd_valid, rq_valid & {LANES{cfg_repair_auto && !ij_unlocked}}};
-
-  wire [31:0] take_spare = int'(rp_bank) * SPARE_ROWS + int'(rp_spare);
-  wire [31:0] take_addr = int'({offer_row, rp_bank});
-  wire [CNT_W-1:0] pend_count = CNT_W'($countones(pend_valid_q));
   wire [KNOWN_W-1:0] known = {
     rp_valid,
     rp_bank_pend,
@@ -345,384 +223,94 @@ module sk_repair_chk #(
     rs_spares_used
   };
 
-  always_comb begin
-    spare_given = given.exists(take_spare);
-    addr_sent   = sent.exists(take_addr);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      given.delete();
-      sent.delete();
-      acc_prev_q <= '0;
-      installed.delete();
-      req_valid_r1 <= '0;
-      req_valid_r2 <= '0;
-      req_valid_mk <= '0;
-      live_q <= 1'b0;
-      inflight_q <= 1'b0;
-      take_q <= 1'b0;
-      retire_q <= 1'b0;
-      mark_q <= '0;
-      repaired_q <= '0;
-    end else begin
-      if (take) begin
-        given[take_spare] = 1'b1;
-        sent[take_addr]   = 1'b1;
-        held_fold_q <= FOLD_W'(take_addr);
-      end
-      // an address retiring in the check cycle counts as installed there
-      for (int i = 0; i < REQ_N; i++) begin
-        req_inst_mk[i] <= installed.exists(int'(req_fold_r2[i*FOLD_W+:FOLD_W])) ||
-            (done && held_fold_q == req_fold_r2[i*FOLD_W+:FOLD_W]);
-      end
-      if (done) begin
-        installed[int'(held_fold_q)] = 1'b1;
-        retire_fold_q <= held_fold_q;
-      end
-      req_valid_r1 <= req_valid_in;
-      req_fold_r1 <= {cmd_fold[FOLD_W-1:0], rq_fold};
-      req_out_r1 <= |(cmd_fold >> FOLD_W);
-      req_valid_r2 <= req_valid_r1;
-      req_fold_r2 <= req_fold_r1;
-      req_out_r2 <= req_out_r1;
-      req_valid_mk <= req_valid_r2;
-      req_fold_mk <= req_fold_r2;
-      req_out_mk <= req_out_r2;
-      acc_prev_q <= ck_accept;
-      acc_fold_q <= rq_fold_r2;
-      live_q <= 1'b1;
-      inflight_q <= rs_inflight;
-      take_q <= take;
-      retire_q <= done && ck_refuse == '0;
-      retire_code_q <= RP_COPIED + RP_CODE_W'(rp_done_outcome);
-      mark_q[0] <= done;
-      repaired_q[0] <= done;
-      for (int i = 0; i < REQ_N; i++) begin
-        mark_q[i+1] <= rq_valid_r2[i] &&
-            ck_code[i*RP_CODE_W+:RP_CODE_W] inside {RP_INSTALLED, RP_NO_SPARE};
-        repaired_q[i+1] <= rq_valid_r2[i] && ck_code[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED;
-      end
-    end
-  end
-
-  // no spare given out twice: the intake gets each spare once, every reserved spare has
-  // exactly one holder and an installed one none, and an accept takes an unused spare that no
-  // other accept of its cycle takes
-  a_spare_once :
+  // register views, results and marks against the shadow
+  a_rs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_valid == ex_rs_valid);
+  a_rs_code :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_code == ex_rs_code);
+  a_rs_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_trigger == ex_rs_trigger);
+  a_rs_fold :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_fold == ex_rs_fold);
+  a_rs_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_refused == ex_rs_refused);
+  a_mk_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> mk_valid == ex_mk_valid);
+  a_mk_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   take |-> !spare_given && rp_spare < SPARE_ROWS);
-  a_acc_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_twice == '0);
-  a_inst_used :
-  assert property (@(posedge clk) disable iff (!rst_n) (rec_installed_q & ~rec_used_q) == '0);
-  for (genvar gm = 0; gm < MAP_N; gm++) begin : g_spare
-    a_spare_holder :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     held_n[gm*CNT_W+:CNT_W] == CNT_W'(rec_used_q[gm] && !rec_installed_q[gm]));
-  end
-
-  // The forward of the accepts: a request in r2 is pending when the previous cycle accepted its
-  // address, and sees its bank's spares as the record holds them after those accepts.
-  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_fwd
-    a_fwd_prev :
-    assert property (@(posedge clk) disable iff (!rst_n) rq_fwd_r2[gi] == fwd_exp[gi]);
-    a_fwd_used :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     rq_valid_r2[gi] |-> rq_used_r2[gi*SPARE_ROWS+:SPARE_ROWS] ==
-                     rec_used_q[rq_fold_r2[gi*FOLD_W+:BANK_W]*SPARE_ROWS+:SPARE_ROWS]);
-  end
-
-  // no address queued twice, none queued while installed, no row installed twice in a bank,
-  // and the intake gets each address once
-  a_addr_once :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !addr_sent);
-  a_addr_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !addr_twice);
-  a_inst_not_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) !inst_queued);
-  a_row_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !row_twice);
-
-  // pending set: count within its size, accepts into free slots, one slot each, ages ordered
-  a_pend_count :
+                   mk_valid[0] |-> mk_repaired[0] && mk_fold[0+:FOLD_W] == ex_mk_fold[0+:FOLD_W]);
+  a_mk_refuse :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rs_pend_n == pend_count && rs_pend_n <= PEND_N);
-  a_slot_free :
+                   mk_valid[1] |-> mk_repaired[1] == ex_mk_repaired[1] &&
+                   mk_fold[FOLD_W+:FOLD_W] == ex_mk_fold[FOLD_W+:FOLD_W]);
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_busy == ex_busy);
+  a_pend_n :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_pend_n == ex_pend_n);
+  a_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_inflight == ex_inflight);
+  a_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_dropped == ex_dropped);
+  a_spares_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (pend_new & pend_valid_q) == '0 && $countones(pend_new) == accept_n);
-  a_slot_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_none && !slot_wrong);
-  a_older :
-  assert property (@(posedge clk) disable iff (!rst_n) !older_bad);
-
-  // at most one repair in flight: nothing offered while one is, it starts only by a take and
-  // ends only by its retirement, and a retirement comes only for it
-  a_one_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_valid |-> !rs_inflight);
-  a_inflight_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   live_q && rs_inflight && !inflight_q |-> take_q);
-  a_inflight_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rs_inflight && !rp_done_valid |=> rs_inflight);
-  a_done_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_done_valid |-> rs_inflight);
-
-  // the offer: a running bank, the word of a pending address by the inverse hash
-  a_offer_run :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_valid |-> bank_run[rp_bank]);
-  a_offer_pend :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rp_valid |-> pend_valid_q[offer_idx_q] && offer_hash == rp_bank &&
-                   pend_bank_q[offer_idx_q*BANK_W+:BANK_W] == rp_bank &&
-                   pend_row_q[offer_idx_q*ROW_W+:ROW_W] == offer_row &&
-                   TAG_SPARE_W'(pend_spare_q[offer_idx_q*SPARE_W+:SPARE_W]) == rp_spare);
-
-  // banks with work are those of the pending set and the repair in flight
+                   live_q |-> rs_spares_used == ex_spares_used);
   a_bank_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_bank_pend == pend_banks);
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rp_bank_pend == ex_bank_pend);
 
-  // spares used never above SPARE_ROWS: the installed spares of a bank and those held by its
-  // pending repairs and the one in flight, as counted for the registers
+  // the hand-off
+  a_offer_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_offer_pend);
+  a_offer_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_offer_spare);
+  a_offer_order :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_offer_order);
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_offer_free);
+  a_offer_due :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && ex_offer_due |-> rp_valid);
+  a_spare_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_spare_fresh);
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_done_held);
+
+  // request path: a command is never dropped and has its outcome three cycles after it is
+  // held, a held lane request is picked within 2 x LANES cycles, the pending set takes at most
+  // one request a cycle, and no bank uses more spares than it has
+  a_cmd_free :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_cmd_free);
+  a_cmd_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmd_valid |-> ##4 (rs_refused && rs_trigger && rs_fold == $past(cmd_fold[FOLD_W-1:0], 4)) ||
+                   rs_pend_n + CNT_W'($past(take)) == $past(rs_pend_n) + 1'b1));
+  a_age :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_age);
+  a_pend_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   live_q |=> rs_pend_n + CNT_W'($past(take)) <= $past(rs_pend_n) + 1'b1);
+  a_pend_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_pend_n <= CNT_W'(PEND_N));
   for (genvar gb = 0; gb < BANKS; gb++) begin : g_bank
     a_used_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) used_n[gb*CNT_W+:CNT_W] <= SPARE_ROWS);
-    a_used_count :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rs_spares_used[gb*USED_W+:USED_W] == used_n[gb*CNT_W+:CNT_W]);
+                     rs_spares_used[gb*USED_W+:USED_W] <= USED_W'(SPARE_ROWS));
   end
 
-  // results: a refusal pulses rs_refused and is recorded, a retirement alone records its copy
-  // outcome, and marks go with codes 1 to 3, 5 and 7 in their slots
-  a_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) |ck_refuse |=> rs_refused && rs_valid);
-  a_retire_code :
+  // remap entries read from a registered copy, and control outputs known
+  a_map_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   retire_q |-> rs_valid && rs_code == retire_code_q);
-  a_mark :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   live_q |-> mk_valid == mark_q && (mk_valid & mk_repaired) == repaired_q);
-  a_mark_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   mk_valid[0] |-> mk_repaired[0] && mk_fold[0+:FOLD_W] == retire_fold_q);
-
-  // A request reaches r2 with the address and enables it entered with. Its mark carries that
-  // address and goes with a refusal (an automatic request records only codes 5 and 7, and the
-  // command is marked for no other refusal). An installed address gets the repaired mark, and
-  // only an installed one.
-  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_mark
-    a_req_r2 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     live_q |-> rq_valid_r2[gi] == req_valid_r2[gi] && (!rq_valid_r2[gi] ||
-                     rq_fold_r2[gi*FOLD_W+:FOLD_W] == req_fold_r2[gi*FOLD_W+:FOLD_W]));
-    a_mark_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     mk_valid[gi+1] |-> req_valid_mk[gi] && rs_refused &&
-                     mk_fold[(gi+1)*FOLD_W+:FOLD_W] == req_fold_mk[gi*FOLD_W+:FOLD_W]);
-    a_mark_installed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     live_q && req_valid_mk[gi] && !(gi == REQ_CMD && req_out_mk) &&
-                     req_inst_mk[gi] |-> mk_valid[gi+1] && mk_repaired[gi+1]);
-    a_mark_repaired :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     mk_valid[gi+1] && mk_repaired[gi+1] |-> req_inst_mk[gi]);
-  end
-  a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   pend_valid_q != '0 || inflight_valid_q || rq_valid_r2 != '0 |-> rs_busy);
+                   live_q |=> rs_map_valid == $past(bk_map_valid) &&
+                   rs_map_row == $past(bk_map_row) && rs_map_par == $past(bk_map_par));
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(known));
 
-  // The checks redone from the ports. A request presented in cycle X is checked in X + 2 and
-  // its result and marks are seen from X + 3. A check in the cycle of a retirement sees the
-  // retiring address installed. Spares are never freed before a reset, so the spares used in a
-  // bank are its accepts since reset, and an accept takes the spare numbered by that count.
-  bit sh_acc[int];
-  bit sh_trig[int];
-  int sh_spare[int];
-  bit sh_inst[int];
-  bit sh_taken[int];
-  int sh_used[BANKS];
-  int sh_work[BANKS];
-  int sh_pend;
-  bit sh_held_trig;
-  logic [FOLD_W-1:0] sh_held_fold;
-  logic sh_res_valid_q;
-  logic [RP_CODE_W-1:0] sh_res_code_q;
-  logic sh_res_trig_q;
-  logic [FOLD_W-1:0] sh_res_fold_q;
-  logic sh_refused_q;
-  logic [REQ_N-1:0] sh_mark_q;
-  logic [REQ_N-1:0] sh_mark_rep_q;
-  logic [CNT_W-1:0] sh_pend_q;
-  logic [BANKS*USED_W-1:0] sh_used_q;
-  logic [BANKS-1:0] sh_work_q;
-  logic sh_take_bad_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_acc.delete();
-      sh_trig.delete();
-      sh_spare.delete();
-      sh_inst.delete();
-      sh_taken.delete();
-      for (int b = 0; b < BANKS; b++) begin
-        sh_used[b] = 0;
-        sh_work[b] = 0;
-      end
-      sh_pend = 0;
-      sh_held_trig = 1'b0;
-      sh_res_valid_q <= 1'b0;
-      sh_res_code_q <= RP_NONE;
-      sh_res_trig_q <= 1'b0;
-      sh_res_fold_q <= '0;
-      sh_refused_q <= 1'b0;
-      sh_mark_q <= '0;
-      sh_mark_rep_q <= '0;
-      sh_pend_q <= '0;
-      sh_used_q <= '0;
-      sh_work_q <= '0;
-      sh_take_bad_q <= 1'b0;
-    end else begin
-      logic res_valid;
-      logic [RP_CODE_W-1:0] res_code;
-      logic res_trig;
-      logic [FOLD_W-1:0] res_fold;
-      logic refused;
-      int take_n;
-
-      res_valid = sh_res_valid_q;
-      res_code = sh_res_code_q;
-      res_trig = sh_res_trig_q;
-      res_fold = sh_res_fold_q;
-      refused = 1'b0;
-
-      // a hand-off takes an address accepted in an earlier cycle, with its spare
-      sh_take_bad_q <= take && !(sh_acc.exists(take_addr) && !sh_taken.exists(take_addr) &&
-          sh_spare.exists(take_addr) && TAG_SPARE_W'(sh_spare[take_addr]) == rp_spare);
-
-      // the retirement is recorded first
-      if (done) begin
-        res_valid = 1'b1;
-        res_code = RP_COPIED + RP_CODE_W'(rp_done_outcome);
-        res_trig = sh_held_trig;
-        res_fold = sh_held_fold;
-      end
-
-      // then the requests in check order, each after the ones before
-      for (int i = 0; i < REQ_N; i++) begin
-        int a;
-        int b;
-        logic [RP_CODE_W-1:0] code;
-        bit refuse;
-        a = int'(req_fold_r2[i*FOLD_W+:FOLD_W]);
-        b = int'(req_fold_r2[i*FOLD_W+:BANK_W]);
-        code = RP_NONE;
-        refuse = 1'b0;
-        if (req_valid_r2[i]) begin
-          if (i == REQ_CMD && req_out_r2) begin
-            code = RP_OUTSIDE;
-            refuse = 1'b1;
-          end else if (sh_inst.exists(a) || (done && int'(sh_held_fold) == a)) begin
-            code = RP_INSTALLED;
-            refuse = 1'b1;
-          end else if (sh_acc.exists(a)) begin
-            if (i == REQ_CMD) begin
-              code = RP_QUEUED;
-              refuse = 1'b1;
-            end
-          end else if (sh_used[b] >= SPARE_ROWS) begin
-            code = RP_NO_SPARE;
-            refuse = 1'b1;
-          end else if (sh_pend >= PEND_N) begin
-            if (i == REQ_CMD) begin
-              code = RP_FULL;
-              refuse = 1'b1;
-            end
-          end else begin
-            sh_acc[a] = 1'b1;
-            sh_trig[a] = i == REQ_CMD;
-            sh_spare[a] = sh_used[b];
-            sh_used[b]++;
-            sh_work[b]++;
-            sh_pend++;
-          end
-        end
-        if (refuse) begin
-          res_valid = 1'b1;
-          res_code = code;
-          res_trig = i == REQ_CMD;
-          res_fold = req_fold_r2[i*FOLD_W+:FOLD_W];
-          refused = 1'b1;
-        end
-        sh_mark_q[i] <= refuse && code inside {RP_INSTALLED, RP_NO_SPARE};
-        sh_mark_rep_q[i] <= refuse && code == RP_INSTALLED;
-      end
-
-      // the hand-off and the retirement
-      take_n = 0;
-      if (take) begin
-        sh_taken[take_addr] = 1'b1;
-        sh_held_trig = sh_trig.exists(take_addr) ? sh_trig[take_addr] : 1'b0;
-        sh_held_fold <= FOLD_W'(take_addr);
-        take_n = 1;
-      end
-      if (done) begin
-        sh_inst[int'(sh_held_fold)] = 1'b1;
-        sh_work[int'(sh_held_fold[BANK_W-1:0])]--;
-      end
-      sh_pend -= take_n;
-
-      sh_res_valid_q <= res_valid;
-      sh_res_code_q <= res_code;
-      sh_res_trig_q <= res_trig;
-      sh_res_fold_q <= res_fold;
-      sh_refused_q <= refused;
-      sh_pend_q <= CNT_W'(sh_pend);
-      for (int b = 0; b < BANKS; b++) begin
-        sh_used_q[b*USED_W+:USED_W] <= USED_W'(sh_used[b]);
-        sh_work_q[b] <= sh_work[b] != 0;
-      end
-    end
-  end
-
-  // REPAIR_RESULT, REPAIR_ADDR, the refusal status and the marks as the checks give them
-  a_res_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_valid == sh_res_valid_q);
-  a_res_code :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_code == sh_res_code_q);
-  a_res_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_trigger == sh_res_trig_q);
-  a_res_fold :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_fold == sh_res_fold_q);
-  a_res_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_refused == sh_refused_q);
-  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_shadow_mark
-    a_mark_code :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     live_q |-> mk_valid[gi+1] == sh_mark_q[gi] && (!sh_mark_q[gi] ||
-                     mk_repaired[gi+1] == sh_mark_rep_q[gi] &&
-                     mk_fold[(gi+1)*FOLD_W+:FOLD_W] == req_fold_mk[gi*FOLD_W+:FOLD_W]));
-  end
-
-  // counts, banks with work and the hand-off against the shadow
-  a_sh_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_pend_n == sh_pend_q);
-  a_sh_used :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_spares_used == sh_used_q);
-  a_sh_bank_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rp_bank_pend == sh_work_q);
-  a_sh_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !sh_take_bad_q);
-
-  // coverage: every legal result with its trigger, the copy outcome by trigger, drops, merges
+  // coverage: every result with its trigger, copy outcomes by trigger, merges, drops, the bound
   localparam int RES_AUTO = 0;
   localparam int RES_CMD = 16;
-  localparam int MERGE_PEND = 0;
-  localparam int MERGE_INFLIGHT = 1;
-  localparam int MERGE_PREV = 2;
-  localparam int MERGE_SAME = 3;
+  localparam int MERGE_HOLDER = 0;
+  localparam int MERGE_QUEUED = 1;
+  localparam int MERGE_INSTALLED = 2;
+  localparam int DROP_HOLDER = 0;
+  localparam int DROP_FULL = 1;
 
   // samples start after a clock edge in reset, not in the random state before the first reset
   bit cov_on = 1'b0;
@@ -754,49 +342,47 @@ module sk_repair_chk #(
     x_outcome_trigger: cross cp_outcome, cp_trigger;
   endgroup
 
-  covergroup cg_drop with function sample (int n, bit saturated);
-    cp_drops: coverpoint n {bins one = {1}; bins several = {[2 : REQ_N]};}
+  covergroup cg_merge with function sample (int kind, bit mark);
+    cp_kind: coverpoint kind {
+      bins holder = {MERGE_HOLDER};
+      bins queued = {MERGE_QUEUED};
+      bins installed = {MERGE_INSTALLED};
+    }
+    cp_mark: coverpoint mark {bins macro = {1'b0}; bins spare = {1'b1};}
+  endgroup
+
+  covergroup cg_drop with function sample (int kind, bit saturated);
+    cp_kind: coverpoint kind {bins holder = {DROP_HOLDER}; bins pending_full = {DROP_FULL};}
     cp_saturated: coverpoint saturated {bins saturated = {1'b1};}
   endgroup
 
-  covergroup cg_merge with function sample (int kind, bit trigger);
-    cp_kind: coverpoint kind {
-      bins pending = {MERGE_PEND};
-      bins in_flight = {MERGE_INFLIGHT};
-      bins accepted_last_cycle = {MERGE_PREV};
-      bins earlier_same_cycle = {MERGE_SAME};
-    }
-    cp_trigger: coverpoint trigger {bins hard_fault = {1'b0}; bins command = {1'b1};}
-    x_kind_trigger: cross cp_kind, cp_trigger;
+  covergroup cg_wait with function sample (int age);
+    cp_age: coverpoint age {bins first = {1}; bins waited = {[2 : 2 * LANES - 1]};
+                            bins bound = {2 * LANES};}
   endgroup
 
   cg_result cov_result = new;
   cg_copy   cov_copy = new;
-  cg_drop   cov_drop = new;
   cg_merge  cov_merge = new;
+  cg_drop   cov_drop = new;
+  cg_wait   cov_wait = new;
 
   always @(posedge clk) begin
     if (rst_n && cov_on) begin
-      int code;
-      if (done) begin
-        code = int'(rp_done_outcome) + 1;
-        cov_result.sample((inflight_trigger_q ? RES_CMD : RES_AUTO) + code);
-        cov_copy.sample(int'(rp_done_outcome), inflight_trigger_q);
+      if (rp_done_valid && ex_inflight) begin
+        cov_result.sample((u_shadow.fly_trig_q ? RES_CMD : RES_AUTO) + int'(rp_done_outcome) + 1);
+        cov_copy.sample(int'(rp_done_outcome), u_shadow.fly_trig_q);
       end
-      for (int i = 0; i < REQ_N; i++) begin
-        if (ck_refuse[i])
-          cov_result.sample(
-              (i == REQ_CMD ? RES_CMD : RES_AUTO) + int'(ck_code[i*RP_CODE_W+:RP_CODE_W]));
-        if (ck_merge[i]) begin
-          bit trigger;
-          trigger = i == REQ_CMD;
-          if (rq_pend_r2[i]) cov_merge.sample(MERGE_PEND, trigger);
-          if (rq_inflight_r2[i]) cov_merge.sample(MERGE_INFLIGHT, trigger);
-          if (rq_fwd_r2[i]) cov_merge.sample(MERGE_PREV, trigger);
-          if (|rq_same_r2[i*REQ_N+:REQ_N]) cov_merge.sample(MERGE_SAME, trigger);
-        end
+      if (sh_check_valid && sh_check_code != RP_NONE)
+        cov_result.sample((sh_check_cmd ? RES_CMD : RES_AUTO) + int'(sh_check_code));
+      if (sh_check_merge)
+        cov_merge.sample(u_shadow.ck_installed ? MERGE_INSTALLED : MERGE_QUEUED, sh_check_mark);
+      for (int l = 0; l < LANES; l++) begin
+        if (sh_hold_merge[l]) cov_merge.sample(MERGE_HOLDER, rq_spare[l]);
+        if (sh_hold_drop[l]) cov_drop.sample(DROP_HOLDER, rs_dropped == 16'hFFFF);
+        if (sh_pick_lane[l]) cov_wait.sample(int'(u_shadow.hold_age_q[l]));
       end
-      if (ck_drop != '0) cov_drop.sample($countones(ck_drop), rs_dropped == 16'hFFFF);
+      if (sh_check_drop) cov_drop.sample(DROP_FULL, rs_dropped == 16'hFFFF);
     end
   end
 
@@ -813,66 +399,42 @@ bind sk_repair sk_repair_chk #(
     .ADDR_W    (ADDR_W),
     .SPARE_ROWS(SPARE_ROWS)
 ) u_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .rq_valid          (rq_valid),
-    .rq_fold           (rq_fold),
-    .cmd_valid         (cmd_valid),
-    .cmd_fold          (cmd_fold),
-    .cfg_repair_auto   (cfg_repair_auto),
-    .ij_unlocked       (ij_unlocked),
-    .bank_run          (bank_run),
-    .rp_valid          (rp_valid),
-    .rp_ready          (rp_ready),
-    .rp_word           (rp_word),
-    .rp_bank           (rp_bank),
-    .rp_spare          (rp_spare),
-    .rp_done_valid     (rp_done_valid),
-    .rp_done_outcome   (rp_done_outcome),
-    .rp_bank_pend      (rp_bank_pend),
-    .mk_valid          (mk_valid),
-    .mk_fold           (mk_fold),
-    .mk_repaired       (mk_repaired),
-    .rs_refused        (rs_refused),
-    .rs_valid          (rs_valid),
-    .rs_code           (rs_code),
-    .rs_trigger        (rs_trigger),
-    .rs_fold           (rs_fold),
-    .rs_busy           (rs_busy),
-    .rs_pend_n         (rs_pend_n),
-    .rs_inflight       (rs_inflight),
-    .rs_dropped        (rs_dropped),
-    .rs_spares_used    (rs_spares_used),
-    .rec_used_q        (rec_used_q),
-    .rec_installed_q   (rec_installed_q),
-    .rec_row_q         (rec_row_q),
-    .pend_valid_q      (pend_valid_q),
-    .pend_bank_q       (pend_bank_q),
-    .pend_row_q        (pend_row_q),
-    .pend_spare_q      (pend_spare_q),
-    .pend_older_q      (pend_older_q),
-    .pend_new          (pend_new),
-    .pend_bank_d       (pend_bank_d),
-    .pend_row_d        (pend_row_d),
-    .pend_spare_d      (pend_spare_d),
-    .pend_trigger_d    (pend_trigger_d),
-    .offer_idx_q       (offer_idx_q),
-    .inflight_valid_q  (inflight_valid_q),
-    .inflight_bank_q   (inflight_bank_q),
-    .inflight_row_q    (inflight_row_q),
-    .inflight_spare_q  (inflight_spare_q),
-    .inflight_trigger_q(inflight_trigger_q),
-    .rq_valid_r2       (rq_valid_r2),
-    .rq_fold_r2        (rq_fold_r2),
-    .rq_pend_r2        (rq_pend_r2),
-    .rq_inflight_r2    (rq_inflight_r2),
-    .rq_same_r2        (rq_same_r2),
-    .rq_used_r2        (rq_used_r2),
-    .rq_fwd_r2         (rq_fwd_r2),
-    .ck_accept         (ck_accept),
-    .ck_spare          (ck_spare),
-    .ck_merge          (ck_merge),
-    .ck_refuse         (ck_refuse),
-    .ck_code           (ck_code),
-    .ck_drop           (ck_drop)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rq_valid       (rq_valid),
+    .rq_fold        (rq_fold),
+    .rq_spare       (rq_spare),
+    .cmd_valid      (cmd_valid),
+    .cmd_fold       (cmd_fold),
+    .cfg_repair_auto(cfg_repair_auto),
+    .ij_unlocked    (ij_unlocked),
+    .bank_run       (bank_run),
+    .rp_valid       (rp_valid),
+    .rp_ready       (rp_ready),
+    .rp_word        (rp_word),
+    .rp_bank        (rp_bank),
+    .rp_spare       (rp_spare),
+    .rp_done_valid  (rp_done_valid),
+    .rp_done_outcome(rp_done_outcome),
+    .rp_bank_pend   (rp_bank_pend),
+    .mk_valid       (mk_valid),
+    .mk_fold        (mk_fold),
+    .mk_repaired    (mk_repaired),
+    .rs_refused     (rs_refused),
+    .rs_valid       (rs_valid),
+    .rs_code        (rs_code),
+    .rs_trigger     (rs_trigger),
+    .rs_fold        (rs_fold),
+    .rs_busy        (rs_busy),
+    .rs_pend_n      (rs_pend_n),
+    .rs_inflight    (rs_inflight),
+    .rs_dropped     (rs_dropped),
+    .rs_dropped_clr (rs_dropped_clr),
+    .rs_spares_used (rs_spares_used),
+    .bk_map_valid   (bk_map_valid),
+    .bk_map_row     (bk_map_row),
+    .bk_map_par     (bk_map_par),
+    .rs_map_valid   (rs_map_valid),
+    .rs_map_row     (rs_map_row),
+    .rs_map_par     (rs_map_par)
 );

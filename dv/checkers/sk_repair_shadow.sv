@@ -212,6 +212,7 @@ module sk_repair_shadow #(
   logic [CNT_W-1:0] offer_idx;
   logic [CNT_W-1:0] pend_kept;
   logic [CNT_W+1:0] drop_n;
+  logic [CNT_W+1:0] drop_last_q;
   logic [DROP_W:0] drop_sum;
 
   assign auto_on = cfg_repair_auto && !ij_unlocked;
@@ -361,11 +362,11 @@ module sk_repair_shadow #(
     ex_offer_due = ex_offer_due && bank_run == run_last_q && !fly_valid_q && !fly_last_q;
   end
 
-  // drops of the cycle, counted with a clear of the same cycle applied first
+  // A drop in cycle t is counted in t + 1, after a clear of that cycle, and read from t + 2.
   always_comb begin
     drop_n = (CNT_W + 2)'(sh_check_drop);
     for (int l = 0; l < LANES; l++) drop_n = drop_n + (CNT_W + 2)'(sh_hold_drop[l]);
-    drop_sum = (rs_dropped_clr ? '0 : {1'b0, dropped_q}) + (DROP_W + 1)'(drop_n);
+    drop_sum = (rs_dropped_clr ? '0 : {1'b0, dropped_q}) + (DROP_W + 1)'(drop_last_q);
   end
 
   assign pend_kept = pend_n_q - CNT_W'(take && offer_found);
@@ -409,6 +410,7 @@ module sk_repair_shadow #(
       mk_fold_q    <= '0;
       mk_rep_q     <= '0;
       dropped_q    <= '0;
+      drop_last_q  <= '0;
     end else begin
       // holders and the command
       for (int l = 0; l < LANES; l++) begin
@@ -473,7 +475,8 @@ module sk_repair_shadow #(
       accept_last_q <= sh_check_accept;
       fly_last_q <= fly_valid_q;
 
-      // results: the retirement, then the refusal
+      // Results: the retirement, then the refusal. A silent merge with an installed address marks
+  // the list as code 5 does, with no result.
       if (ck_refuse) begin
         res_valid_q <= 1'b1;
         res_code_q  <= sh_check_code;
@@ -487,10 +490,12 @@ module sk_repair_shadow #(
         res_fold_q  <= fly_fold_q;
       end
       refused_q <= ck_refuse;
-      mk_valid_q <= {ck_refuse && (sh_check_code == RP_INSTALLED ||
-                                   sh_check_code == RP_NO_SPARE), done};
-      mk_rep_q <= {sh_check_code == RP_INSTALLED, 1'b1};
+      mk_valid_q <= {(ck_refuse && (sh_check_code == RP_INSTALLED ||
+                                    sh_check_code == RP_NO_SPARE)) ||
+                     (sh_check_merge && ck_installed), done};
+      mk_rep_q <= {sh_check_code == RP_INSTALLED || ck_installed, 1'b1};
       mk_fold_q <= {ck_fold, fly_fold_q};
+      drop_last_q <= drop_n;
       dropped_q <= drop_sum[DROP_W] ? DROP_MAX : drop_sum[DROP_W-1:0];
     end
   end

@@ -24,9 +24,10 @@ $(REPAIR_FV_INC)/pend%/sk_params.vh: $(RTL)/include/sk_params.vh
 formal-repair: $(REPAIR_FV_INC)/pend3/sk_params.vh $(REPAIR_FV_INC)/pend4/sk_params.vh
 	@mkdir -p $(REPAIR_FV_OUT)
 	@pass=0; fail=0; \
-	for t in prove wide shadow cover; do \
+	for t in prove wide cover; do \
 	  start=$$(date +%s); \
 	  if (cd formal/repair && FV_RTL=$(abspath $(RTL)) FV_INC=$(abspath $(REPAIR_FV_INC)) \
+	        FV_DV=$(CURDIR)/dv/checkers \
 	        sby -f -d $(abspath $(REPAIR_FV_OUT))/$$t repair.sby $$t) > $(REPAIR_FV_OUT)/$$t.log 2>&1 \
 	     && grep -q "DONE (PASS" $(REPAIR_FV_OUT)/$$t.log; then \
 	    pass=$$((pass+1)); echo "formal-repair $$t: pass in $$(( $$(date +%s) - start )) s"; \

@@ -1,29 +1,24 @@
 [tasks]
 prove
 wide
-shadow
 cover
 
 [options]
 prove: mode prove
 wide: mode bmc
-wide: depth 12
-shadow: mode bmc
-shadow: depth 9
+wide: depth 24
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: abc pdr
 wide: abc bmc3
-shadow: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_fv.sv
-wide: read_slang -G BANKS=4 -I include --top sk_repair_fv sk_repair.v sk_repair_fv.sv
-shadow: read_slang -D FV_SHADOW -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_fv.sv
-cover: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_fv.sv
+prove: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
+wide: read_slang -G BANKS=4 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
+cover: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
 prep -top sk_repair_fv
 async2sync
 flatten
@@ -33,8 +28,6 @@ prove: techmap t:$shiftx
 prove: setundef -anyseq
 wide: techmap t:$shiftx
 wide: setundef -anyseq
-shadow: techmap t:$shiftx
-shadow: setundef -anyseq
 
 [files]
 wide: include/sk_params.vh ${FV_INC}/pend4/sk_params.vh
@@ -43,4 +36,5 @@ include/sk_hash.vh ${FV_RTL}/include/sk_hash.vh
 include/sk_spare.vh ${FV_RTL}/include/sk_spare.vh
 include/sk_bch_stages.vh ${FV_RTL}/include/sk_bch_stages.vh
 ${FV_RTL}/sk_repair.v
+${FV_DV}/sk_repair_shadow.sv
 sk_repair_fv.sv
