@@ -367,7 +367,7 @@ module sk_bank #(
   always @(posedge clk) begin
     if (bk_rd_valid_s5) begin
       bk_out_src  <= bk_rd_src_s5;
-      bk_out_tag  <= bk_rd_tag_s5;
+      bk_out_tag  <= bk_rd_tag_s5 | ({{(TAG_W - 1) {1'b0}}, bk_rd_spare_s5} << TAG_REMAP);
       bk_out_code <= bk_rd_spare_s5 ? bk_spare_rdata : bk_rd_code;
       bk_out_row  <= bk_rd_row_s5;
     end

@@ -89,7 +89,7 @@ module sk_ecc_top #(
   `include "sk_spare.vh"
 
   // repair results that mark the hard-fault list (retirement, lanes, command), spares in use
-  localparam MK_N = LANES + 2;
+  localparam MK_N = 2;
   localparam USED_W = 4;
 
   // reset
@@ -150,6 +150,7 @@ module sk_ecc_top #(
   wire [         LANES-1:0] ev_valid;
   wire [         LANES-1:0] ev_inj;
   wire [         LANES-1:0] ev_flip;
+  wire [         LANES-1:0] ev_spare;
   wire [         LANES-1:0] ev_norep;
 
   // lane inputs after the read-return fault point
@@ -251,6 +252,7 @@ module sk_ecc_top #(
   // repair requests, hand-off to the rmw engine and results
   wire [         LANES-1:0] rq_valid;
   wire [  LANES*FOLD_W-1:0] rq_fold;
+  wire [         LANES-1:0] rq_spare;
   wire                      cmd_valid;
   wire [     RP_FOLD_W-1:0] cmd_fold;
   wire                      rp_valid;
@@ -664,6 +666,7 @@ module sk_ecc_top #(
       assign ev_valid[l] = dec_out_valid[l] && (dec_out_status[l*3+:3] != DEC_CLEAN);
       assign ev_inj[l]   = dec_out_tag[l*TAG_W+TAG_INJ];
       assign ev_flip[l]  = dec_out_tag[l*TAG_W+TAG_FLIP];
+      assign ev_spare[l] = dec_out_tag[l*TAG_W+TAG_REMAP];
 
       // only the rmw engine sets the repair mark, on a repair's copy read
       if (l == LANE_RMW) begin : g_norep
@@ -839,6 +842,7 @@ module sk_ecc_top #(
       .ev_syn            (dec_out_syndrome),
       .ev_inj            (ev_inj),
       .ev_flip           (ev_flip),
+      .ev_spare          (ev_spare),
       .ev_norep          (ev_norep),
       .ev_scrub_late     (sc_late),
       .el_wr_valid       (bank_wr_valid),
@@ -854,6 +858,7 @@ module sk_ecc_top #(
       .mk_repaired       (mk_repaired),
       .rq_valid          (rq_valid),
       .rq_fold           (rq_fold),
+      .rq_spare          (rq_spare),
       .el_status_w1c     (el_status_w1c),
       .el_status_w1c_mask(el_status_w1c_mask),
       .el_ce_clr         (el_ce_clr),
@@ -1013,6 +1018,7 @@ module sk_ecc_top #(
       .rst_n          (top_rst_n),
       .rq_valid       (rq_valid),
       .rq_fold        (rq_fold),
+      .rq_spare       (rq_spare),
       .cmd_valid      (cmd_valid),
       .cmd_fold       (cmd_fold),
       .cfg_repair_auto(cfg_repair_auto),

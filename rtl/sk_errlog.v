@@ -19,6 +19,7 @@ module sk_errlog #(
     ev_syn,
     ev_inj,
     ev_flip,
+    ev_spare,
     ev_norep,
     ev_scrub_late,
     el_wr_valid,
@@ -34,6 +35,7 @@ module sk_errlog #(
     mk_repaired,
     rq_valid,
     rq_fold,
+    rq_spare,
     el_status_w1c,
     el_status_w1c_mask,
     el_ce_clr,
@@ -79,7 +81,7 @@ module sk_errlog #(
   localparam INC_W = $clog2(LANES + 1);
   localparam RP_W = $clog2(REPEAT_N);
   localparam POS_W = HARD_W + 2;
-  localparam MK_N = LANES + 2;
+  localparam MK_N = 2;
   localparam [POS_W-1:0] HL_FULL = HARD_N;
   localparam [RG_COUNT_W-1:0] COUNT_MAX = {RG_COUNT_W{1'b1}};
 
@@ -93,6 +95,7 @@ module sk_errlog #(
   input [LANES*SYN_W-1:0] ev_syn;
   input [LANES-1:0] ev_inj;
   input [LANES-1:0] ev_flip;
+  input [LANES-1:0] ev_spare;
   input [LANES-1:0] ev_norep;
 
   // patrol overrun pulse
@@ -116,6 +119,7 @@ module sk_errlog #(
   input [MK_N-1:0] mk_repaired;
   output [LANES-1:0] rq_valid;
   output [LANES*FOLD_W-1:0] rq_fold;
+  output [LANES-1:0] rq_spare;
 
   // register-side controls
   input el_status_w1c;
@@ -198,6 +202,7 @@ module sk_errlog #(
   reg     [     LANES*SYN_W-1:0] el_syn_s1;
   reg     [           LANES-1:0] el_inj_s1;
   reg     [           LANES-1:0] el_flip_s1;
+  reg     [           LANES-1:0] el_spare_s1;
   reg     [           LANES-1:0] el_norep_s1;
   reg                            el_late_s1;
   // The write flags equal the bank's macro write enable flops. They are kept apart, because
@@ -267,6 +272,7 @@ module sk_errlog #(
   reg     [           LANES-1:0] rp_wr_prev_s1;
   reg     [           LANES-1:0] rp_cand_s2;
   reg     [           LANES-1:0] rp_mark_s2;
+  reg     [           LANES-1:0] rp_spare_s2;
   reg     [    LANES*FOLD_W-1:0] rp_fold_s2;
   reg     [  LANES*REPEAT_N-1:0] rp_ev_match_s2;
   reg     [     LANES*LANES-1:0] rp_ev_prev_s2;
@@ -285,6 +291,7 @@ module sk_errlog #(
   reg     [           LANES-1:0] hd_valid_s3;
   reg     [    LANES*FOLD_W-1:0] hd_fold_s3;
   reg     [           LANES-1:0] hd_mark_s3;
+  reg     [           LANES-1:0] hd_spare_s3;
   reg     [           INC_W-1:0] hd_inc_s3;
   reg     [      RG_COUNT_W-1:0] hd_count_q;
   reg     [           LANES-1:0] hl_cand_s3;
@@ -350,6 +357,7 @@ module sk_errlog #(
     el_syn_s1    <= ev_syn;
     el_inj_s1    <= ev_inj;
     el_flip_s1   <= ev_flip;
+    el_spare_s1  <= ev_spare;
     el_norep_s1  <= ev_norep;
     el_wr_row_s1 <= el_wr_row;
   end
@@ -544,10 +552,12 @@ module sk_errlog #(
     end
   end
 
-  // injection marks ride along to the hard faults, which take no repair request with them
+  // Injection marks ride along to the hard faults, which take no repair request with them. The
+  // served-by-spare mark goes with the request.
   always @(posedge clk) begin
-    rp_fold_s2 <= el_fold_s1;
-    rp_mark_s2 <= el_inj_s1 | el_flip_s1;
+    rp_fold_s2  <= el_fold_s1;
+    rp_mark_s2  <= el_inj_s1 | el_flip_s1;
+    rp_spare_s2 <= el_spare_s1;
   end
 
   // Stage 2 decision. The slot entered in the previous cycle takes its matches from the compare
@@ -618,12 +628,14 @@ module sk_errlog #(
   end
 
   always @(posedge clk) begin
-    hd_fold_s3 <= rp_fold_s2;
-    hd_mark_s3 <= rp_mark_s2;
+    hd_fold_s3  <= rp_fold_s2;
+    hd_mark_s3  <= rp_mark_s2;
+    hd_spare_s3 <= rp_spare_s2;
   end
 
   assign rq_valid = hd_valid_s3 & ~hd_mark_s3;
   assign rq_fold  = hd_fold_s3;
+  assign rq_spare = hd_spare_s3;
 
   always @* begin
     hd_inc_s3 = {INC_W{1'b0}};

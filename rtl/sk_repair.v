@@ -16,6 +16,7 @@ module sk_repair #(
     rst_n,
     rq_valid,
     rq_fold,
+    rq_spare,
     cmd_valid,
     cmd_fold,
     cfg_repair_auto,
@@ -55,16 +56,17 @@ module sk_repair #(
   `include "sk_hash.vh"
   `include "sk_spare.vh"
 
-  // requests of a cycle: the lanes in source order, then the command
-  localparam REQ_N = LANES + 1;
-  localparam REQ_CMD = LANES;
-  // result slots: the retirement, then the requests
-  localparam MARK_N = LANES + 2;
+  // result ports: the retirement, then the refusal
+  localparam MARK_N = 2;
+  localparam MARK_DONE = 0;
+  localparam MARK_REFUSE = 1;
   localparam PEND_N = REPAIR_PEND_N;
   localparam PEND_W = REPAIR_PEND_W;
   localparam CNT_W = 4;
   localparam DROP_W = 16;
   localparam [DROP_W-1:0] DROP_MAX = {DROP_W{1'b1}};
+  // holder drops and the check drop of one cycle
+  localparam DROPN_W = $clog2(LANES + 2);
   localparam USED_W = 4;
   localparam TRIG_AUTO = 1'b0;
   localparam TRIG_CMD = 1'b1;
@@ -75,6 +77,7 @@ module sk_repair #(
   // hard faults of the error log and the register command
   input [LANES-1:0] rq_valid;
   input [LANES*FOLD_W-1:0] rq_fold;
+  input [LANES-1:0] rq_spare;
   input cmd_valid;
   input [RP_FOLD_W-1:0] cmd_fold;
   input cfg_repair_auto;
@@ -117,8 +120,7 @@ module sk_repair #(
   output [MAP_N*ROW_W-1:0] rs_map_row;
   output [MAP_N-1:0] rs_map_par;
 
-  integer i;
-  integer j;
+  integer l;
   integer e;
   integer f;
   integer b;
@@ -143,7 +145,6 @@ module sk_repair #(
   reg [WORD_W-1:0] offer_word_q;
   reg [BANK_W-1:0] offer_bank_q;
   reg [SPARE_W-1:0] offer_spare_q;
-  wire [FOLD_W-1:0] offer_fold = {offer_word_q[WORD_W-1:BANK_W], offer_bank_q};
 
   // repair in flight
   reg inflight_valid_q;
@@ -153,105 +154,98 @@ module sk_repair #(
   reg inflight_trigger_q;
   wire [FOLD_W-1:0] inflight_fold = {inflight_row_q, inflight_bank_q};
 
-  // stage r1: requests, command and configuration as registered
-  reg [LANES-1:0] rq_lane_r1;
-  reg rq_cmd_r1;
-  reg rq_out_r1;
-  reg rq_auto_r1;
-  reg rq_unlocked_r1;
-  reg [REQ_N*FOLD_W-1:0] rq_fold_r1;
-  wire [REQ_N-1:0] rq_valid_r1;
+  // lane holders, round-robin mask of the lanes after the one picked last, command holder
+  reg [LANES-1:0] hold_valid_q;
+  reg [LANES*FOLD_W-1:0] hold_fold_q;
+  reg [LANES-1:0] hold_spare_q;
+  reg [LANES-1:0] hold_after_q;
+  reg cmd_hold_q;
+  reg cmd_out_q;
+  reg [FOLD_W-1:0] cmd_fold_q;
 
-  // r1 compares, with bit i*REQ_N+j for request i against request j
-  reg [REQ_N-1:0] rq_installed_r1;
-  reg [REQ_N-1:0] rq_pend_r1;
-  reg [REQ_N-1:0] rq_inflight_r1;
-  reg [REQ_N-1:0] rq_offer_r1;
-  reg [REQ_N*REQ_N-1:0] rq_prev_r1;
-  reg [REQ_N*REQ_N-1:0] rq_same_r1;
-  reg [REQ_N*REQ_N-1:0] rq_bank_r1;
-  reg [REQ_N*REQ_N-1:0] rq_prev_bank_r1;
-  reg [REQ_N*SPARE_ROWS-1:0] rq_used_r1;
-  reg [REQ_N-1:0] rq_fwd_r1;
+  // hard faults of this cycle at their holders
+  wire [LANES-1:0] hf_valid;
+  reg [LANES-1:0] hf_same;
+  reg [LANES-1:0] hf_hold;
+  reg [LANES-1:0] hf_drop;
+  reg [LANES-1:0] hold_valid_d;
+  wire cmd_out;
 
-  // stage r2, with the hand-off, retirement and accepts of the r1 cycle
-  reg [REQ_N-1:0] rq_valid_r2;
-  reg rq_out_r2;
-  reg [REQ_N*FOLD_W-1:0] rq_fold_r2;
-  reg [REQ_N-1:0] rq_installed_r2;
-  reg [REQ_N-1:0] rq_pend_r2;
-  reg [REQ_N-1:0] rq_inflight_r2;
-  reg [REQ_N-1:0] rq_offer_r2;
-  reg [REQ_N*REQ_N-1:0] rq_same_r2;
-  reg [REQ_N*REQ_N-1:0] rq_bank_r2;
-  reg [REQ_N*SPARE_ROWS-1:0] rq_used_r2;
-  reg [REQ_N-1:0] rq_fwd_r2;
-  reg rq_take_r2;
-  reg rq_done_r2;
+  // pick
+  wire [LANES-1:0] pick_after;
+  reg [LANES-1:0] pick_lane;
+  wire pick_valid;
+  reg [FOLD_W-1:0] pick_fold;
+  reg pick_spare;
+  reg [LANES-1:0] pick_above;
 
-  // r2 checks
-  reg [REQ_N-1:0] ck_installed_prior;
-  reg [REQ_N-1:0] ck_installed;
-  reg [REQ_N-1:0] ck_queued;
-  reg [REQ_N-1:0] ck_candidate;
-  reg [REQ_N-1:0] ck_spare_ok;
-  reg [REQ_N*SPARE_W-1:0] ck_spare;
-  reg [REQ_N-1:0] ck_fit;
-  reg [REQ_N-1:0] ck_slot_ok;
-  reg [REQ_N-1:0] ck_accept;
-  reg [REQ_N-1:0] ck_merge;
-  reg [REQ_N-1:0] ck_no_spare;
-  reg [REQ_N-1:0] ck_full;
-  reg [REQ_N-1:0] ck_refuse;
-  reg [REQ_N*RP_CODE_W-1:0] ck_code;
-  reg [REQ_N-1:0] ck_drop;
-  reg [CNT_W-1:0] ck_count;
-  reg [SPARE_ROWS-1:0] ck_used;
-  reg [CNT_W-1:0] ck_free;
-  reg [CNT_W-1:0] ck_fit_n;
-  reg [REQ_N*CNT_W-1:0] ck_fit_pre;
-  reg [PEND_N*CNT_W-1:0] pend_rank;
-  wire [CNT_W-1:0] pend_free;
-  reg [REQ_N-1:0] ck_repeat_accept;
-  reg [REQ_N-1:0] ck_last;
-  reg [REQ_N-1:0] ck_spent;
-  reg ck_live;
+  // stage one: the picked request
+  reg rq_valid_s1;
+  reg rq_cmd_s1;
+  reg rq_out_s1;
+  reg [FOLD_W-1:0] rq_fold_s1;
+  reg rq_spare_s1;
+  wire [BANK_W-1:0] rq_bank_s1 = rq_fold_s1[BANK_W-1:0];
+  wire [ROW_W-1:0] rq_row_s1 = rq_fold_s1[FOLD_W-1:BANK_W];
+
+  // stage one compares
+  reg ck_installed_s1;
+  reg ck_pend_s1;
+  wire ck_inflight_s1;
+  wire ck_prev_fold_s1;
+  wire ck_prev_bank_s1;
+  reg [SPARE_ROWS-1:0] ck_used_s1;
+
+  // stage two: the check, with the accept, hand-off and retirement of stage one's cycle applied
+  reg rq_valid_s2;
+  reg rq_cmd_s2;
+  reg rq_out_s2;
+  reg [FOLD_W-1:0] rq_fold_s2;
+  reg rq_spare_s2;
+  reg rq_installed_s2;
+  reg rq_queued_s2;
+  reg [SPARE_ROWS-1:0] rq_used_s2;
+  wire [BANK_W-1:0] rq_bank_s2 = rq_fold_s2[BANK_W-1:0];
+
+  // check outcome
+  wire ck_live;
+  wire ck_installed;
+  wire ck_no_spare;
+  wire ck_full;
+  wire ck_accept;
+  wire ck_refuse;
+  wire ck_drop;
+  reg [RP_CODE_W-1:0] ck_code;
+  reg [SPARE_W-1:0] ck_spare;
+  reg [PEND_N-1:0] ck_slot;
 
   // next state
   wire done;
   wire take;
-  reg [MAP_N-1:0] rec_used_d;
-  reg [MAP_N-1:0] rec_installed_d;
-  reg [PEND_N-1:0] pend_new;
-  reg [PEND_N-1:0] pend_valid_d;
-  reg [PEND_N*BANK_W-1:0] pend_bank_d;
-  reg [PEND_N*ROW_W-1:0] pend_row_d;
-  reg [PEND_N*SPARE_W-1:0] pend_spare_d;
-  reg [PEND_N-1:0] pend_trigger_d;
-  reg [PEND_N*PEND_N-1:0] pend_older_d;
   wire inflight_d;
+  reg [MAP_N-1:0] rec_used_d;
+  reg [PEND_N-1:0] pend_valid_d;
+  reg [PEND_N*PEND_N-1:0] pend_older_d;
   reg [BANKS-1:0] bank_pend_d;
+  reg [BANKS*USED_W-1:0] used_n_d;
+  reg [DROPN_W-1:0] drop_n;
+  wire busy_d;
 
   // pick of the oldest pending repair whose bank runs
-  reg [PEND_N-1:0] pick_candidate;
-  reg [PEND_N-1:0] pick_oh;
-  reg [PEND_W-1:0] pick_idx;
-  reg [BANK_W-1:0] pick_bank;
-  reg [ROW_W-1:0] pick_row;
-  reg [SPARE_W-1:0] pick_spare;
+  reg [PEND_N-1:0] offer_candidate;
+  reg [PEND_N-1:0] offer_oh;
+  reg [PEND_W-1:0] offer_idx;
+  reg [BANK_W-1:0] offer_bank;
+  reg [ROW_W-1:0] offer_row;
+  reg [SPARE_W-1:0] offer_spare;
 
   // results of the cycle
   reg res_valid;
   reg [RP_CODE_W-1:0] res_code;
   reg res_trigger;
   reg [FOLD_W-1:0] res_fold;
-  reg [MARK_N-1:0] mk_valid_d;
-  reg [MARK_N*FOLD_W-1:0] mk_fold_d;
-  reg [MARK_N-1:0] mk_repaired_d;
-  reg [CNT_W-1:0] drop_n;
-  reg [CNT_W-1:0] pend_n_d;
-  reg [CNT_W-1:0] pend_n_accept;
-  reg [BANKS*USED_W-1:0] used_n_d;
+  wire [RP_CODE_W-1:0] done_code;
+  wire mk_refuse_d;
 
   // output registers
   reg [BANKS-1:0] bank_pend_q;
@@ -265,7 +259,7 @@ module sk_repair #(
   reg [FOLD_W-1:0] rs_fold_q;
   reg rs_busy_q;
   reg [CNT_W-1:0] pend_n_q;
-  reg [CNT_W-1:0] drop_n_q;
+  reg [DROPN_W-1:0] drop_n_q;
   reg [DROP_W-1:0] rs_dropped_q;
   reg [BANKS*USED_W-1:0] rs_spares_used_q;
   reg [MAP_N-1:0] rs_map_valid_q;
@@ -281,24 +275,6 @@ module sk_repair #(
     end
   endfunction
 
-  // index of the k-th clear bit of a vector, counted from bit 0
-  function automatic [SPARE_W-1:0] rp_nth_spare;
-    input [SPARE_ROWS-1:0] used;
-    input [CNT_W-1:0] k;
-    reg [CNT_W-1:0] seen;
-    integer n;
-    begin
-      rp_nth_spare = {SPARE_W{1'b0}};
-      seen = {CNT_W{1'b0}};
-      for (n = 0; n < SPARE_ROWS; n = n + 1) begin
-        if (!used[n]) begin
-          if (seen == k) rp_nth_spare = n[SPARE_W-1:0];
-          seen = seen + 1'b1;
-        end
-      end
-    end
-  endfunction
-
   function automatic [CNT_W-1:0] rp_count_spares;
     input [SPARE_ROWS-1:0] vec;
     integer n;
@@ -310,198 +286,199 @@ module sk_repair #(
     end
   endfunction
 
-  // stage r1 registers: the lanes are kept apart from the enables, which are applied after
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_lane_r1     <= {LANES{1'b0}};
-      rq_cmd_r1      <= 1'b0;
-      rq_out_r1      <= 1'b0;
-      rq_auto_r1     <= 1'b0;
-      rq_unlocked_r1 <= 1'b0;
-    end else begin
-      rq_lane_r1     <= rq_valid;
-      rq_cmd_r1      <= cmd_valid;
-      rq_out_r1      <= |(cmd_fold >> FOLD_W);
-      rq_auto_r1     <= cfg_repair_auto;
-      rq_unlocked_r1 <= ij_unlocked;
-    end
-  end
-
-  always @(posedge clk) begin
-    rq_fold_r1 <= {cmd_fold[FOLD_W-1:0], rq_fold};
-  end
-
-  assign rq_valid_r1 = {rq_cmd_r1, rq_lane_r1 & {LANES{rq_auto_r1 & ~rq_unlocked_r1}}};
-
-  // r1 compares with the record of the request's bank, the pending set, the repair in flight,
-  // the offer, the requests now in r2 and the earlier requests of the cycle
-  always @* begin
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      rq_installed_r1[i] = 1'b0;
-      for (s = 0; s < SPARE_ROWS; s = s + 1) begin
-        if (rec_installed_q[rq_fold_r1[i*FOLD_W+:BANK_W]*SPARE_ROWS+s] &&
-            rec_row_q[(rq_fold_r1[i*FOLD_W+:BANK_W]*SPARE_ROWS+s)*ROW_W+:ROW_W] ==
-            rq_fold_r1[i*FOLD_W+BANK_W+:ROW_W])
-          rq_installed_r1[i] = 1'b1;
-      end
-      rq_pend_r1[i] = 1'b0;
-      for (e = 0; e < PEND_N; e = e + 1) begin
-        if (pend_valid_q[e] &&
-            {pend_row_q[e*ROW_W+:ROW_W], pend_bank_q[e*BANK_W+:BANK_W]} ==
-            rq_fold_r1[i*FOLD_W+:FOLD_W])
-          rq_pend_r1[i] = 1'b1;
-      end
-      rq_inflight_r1[i] = inflight_valid_q && inflight_fold == rq_fold_r1[i*FOLD_W+:FOLD_W];
-      rq_offer_r1[i] = offer_fold == rq_fold_r1[i*FOLD_W+:FOLD_W];
-      for (j = 0; j < REQ_N; j = j + 1) begin
-        rq_prev_r1[i*REQ_N+j] = rq_fold_r2[j*FOLD_W+:FOLD_W] == rq_fold_r1[i*FOLD_W+:FOLD_W];
-        rq_prev_bank_r1[i*REQ_N+j] =
-            rq_fold_r2[j*FOLD_W+:BANK_W] == rq_fold_r1[i*FOLD_W+:BANK_W];
-        rq_same_r1[i*REQ_N+j] = j < i && rq_valid_r1[j] &&
-            rq_fold_r1[j*FOLD_W+:FOLD_W] == rq_fold_r1[i*FOLD_W+:FOLD_W];
-        rq_bank_r1[i*REQ_N+j] = j < i &&
-            rq_fold_r1[j*FOLD_W+:BANK_W] == rq_fold_r1[i*FOLD_W+:BANK_W];
+  function automatic [BANKS-1:0] rp_bank_oh;
+    input [BANK_W-1:0] bank;
+    integer n;
+    begin
+      for (n = 0; n < BANKS; n = n + 1) begin
+        rp_bank_oh[n] = bank == n[BANK_W-1:0];
       end
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_valid_r2 <= {REQ_N{1'b0}};
-      rq_out_r2 <= 1'b0;
-      rq_installed_r2 <= {REQ_N{1'b0}};
-      rq_pend_r2 <= {REQ_N{1'b0}};
-      rq_inflight_r2 <= {REQ_N{1'b0}};
-      rq_offer_r2 <= {REQ_N{1'b0}};
-      rq_same_r2 <= {REQ_N * REQ_N{1'b0}};
-      rq_bank_r2 <= {REQ_N * REQ_N{1'b0}};
-      rq_fwd_r2 <= {REQ_N{1'b0}};
-      rq_take_r2 <= 1'b0;
-      rq_done_r2 <= 1'b0;
-    end else begin
-      rq_valid_r2 <= rq_valid_r1;
-      rq_out_r2 <= rq_out_r1;
-      rq_installed_r2 <= rq_installed_r1;
-      rq_pend_r2 <= rq_pend_r1;
-      rq_inflight_r2 <= rq_inflight_r1;
-      rq_offer_r2 <= rq_offer_r1;
-      rq_same_r2 <= rq_same_r1;
-      rq_bank_r2 <= rq_bank_r1;
-      rq_fwd_r2 <= rq_fwd_r1;
-      rq_take_r2 <= take;
-      rq_done_r2 <= done;
-    end
-  end
-
-  always @(posedge clk) begin
-    rq_fold_r2 <= rq_fold_r1;
-    rq_used_r2 <= rq_used_r1;
-  end
+  endfunction
 
   assign take = rp_valid & rp_ready;
   assign done = rp_done_valid & inflight_valid_q;
 
-  // Stage r2 checks in source order. The r1 compares are brought up to this cycle: a repair
-  // that retired in the r1 cycle or retires now is installed, the offer taken in the r1 cycle
-  // is in flight, and the accepts of the r1 cycle are pending and hold their spares (both
-  // forwarded at the end of the r1 cycle). A retirement of this cycle only turns a hit on the
-  // repair in flight from queued into installed, so it stays off the accept path.
+  // hard faults meet their holders: merge, hold or drop, with AUTO and the lock of this cycle
+  assign hf_valid = rq_valid & {LANES{cfg_repair_auto & ~ij_unlocked}};
+
   always @* begin
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      ck_installed_prior[i] = rq_installed_r2[i] || (rq_inflight_r2[i] && rq_done_r2);
-      ck_installed[i] = ck_installed_prior[i] ||
-          (done && (rq_take_r2 ? rq_offer_r2[i] : rq_inflight_r2[i] && !rq_done_r2));
-      ck_queued[i] = rq_pend_r2[i] || (rq_inflight_r2[i] && !rq_done_r2) || rq_fwd_r2[i];
-      ck_candidate[i] = rq_valid_r2[i] && !(i == REQ_CMD && rq_out_r2) &&
-          !ck_installed_prior[i] && !ck_queued[i] && !(|rq_same_r2[i*REQ_N+:REQ_N]);
-    end
-
-    // A candidate is the first request of its address in the cycle, so the spares and slots
-    // that earlier requests take are counted over candidates alone, without a serial chain:
-    // the first free spares of a bank go to its first candidates, and the first free slots to
-    // the first candidates that got a spare. The free counts come from the state, so only
-    // the counts of earlier candidates are on the path.
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      ck_count = {CNT_W{1'b0}};
-      for (j = 0; j < i; j = j + 1) begin
-        ck_count = ck_count + {{(CNT_W - 1) {1'b0}}, ck_candidate[j] & rq_bank_r2[i*REQ_N+j]};
-      end
-      ck_used = rq_used_r2[i*SPARE_ROWS+:SPARE_ROWS];
-      ck_free = SPARE_ROWS[CNT_W-1:0] - rp_count_spares(ck_used);
-      ck_spare_ok[i] = ck_count < ck_free;
-      ck_last[i] = ck_count + 1'b1 == ck_free;
-      ck_spent[i] = ck_free == {CNT_W{1'b0}};
-      ck_spare[i*SPARE_W+:SPARE_W] = rp_nth_spare(ck_used, ck_count);
-      ck_fit[i] = ck_candidate[i] & ck_spare_ok[i];
-    end
-    ck_fit_n = {CNT_W{1'b0}};
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      ck_slot_ok[i] = ck_fit_n < pend_free;
-      ck_fit_pre[i*CNT_W+:CNT_W] = ck_fit_n;
-      ck_accept[i] = ck_fit[i] & ck_slot_ok[i];
-      ck_fit_n = ck_fit_n + {{(CNT_W - 1) {1'b0}}, ck_fit[i]};
-    end
-
-    // The refusal reason counts only the spares that accepts took: the bank is out of spares
-    // when an earlier accept of the cycle took its last one. A later request of an address
-    // merges with an accepted first one and otherwise shares its reason.
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      ck_repeat_accept[i] = 1'b0;
-      for (j = 0; j < i; j = j + 1) begin
-        ck_repeat_accept[i] = ck_repeat_accept[i] | (rq_same_r2[i*REQ_N+j] & ck_accept[j]);
-        ck_spent[i] = ck_spent[i] | (rq_bank_r2[i*REQ_N+j] & ck_accept[j] & ck_last[j]);
-      end
-      ck_live = rq_valid_r2[i] && !(i == REQ_CMD && rq_out_r2) && !ck_installed[i];
-      ck_merge[i] = ck_live && (ck_queued[i] || ck_repeat_accept[i]);
-      ck_no_spare[i] = ck_live && !ck_merge[i] && ck_spent[i];
-      ck_full[i] = ck_live && !ck_merge[i] && !ck_spent[i] && !ck_accept[i];
-    end
-
-    // outcome codes; an automatic request records only codes 5 and 7
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      if (i == REQ_CMD && rq_out_r2) ck_code[i*RP_CODE_W+:RP_CODE_W] = RP_OUTSIDE;
-      else if (ck_installed[i]) ck_code[i*RP_CODE_W+:RP_CODE_W] = RP_INSTALLED;
-      else if (ck_merge[i]) ck_code[i*RP_CODE_W+:RP_CODE_W] = RP_QUEUED;
-      else if (ck_no_spare[i]) ck_code[i*RP_CODE_W+:RP_CODE_W] = RP_NO_SPARE;
-      else if (ck_full[i]) ck_code[i*RP_CODE_W+:RP_CODE_W] = RP_FULL;
-      else ck_code[i*RP_CODE_W+:RP_CODE_W] = RP_NONE;
-      if (i == REQ_CMD) begin
-        ck_refuse[i] = rq_valid_r2[i] && !ck_accept[i];
-        ck_drop[i]   = 1'b0;
-      end else begin
-        ck_refuse[i] = rq_valid_r2[i] && (ck_installed[i] || ck_no_spare[i]);
-        ck_drop[i]   = ck_full[i];
-      end
+    for (l = 0; l < LANES; l = l + 1) begin
+      hf_same[l] = hold_valid_q[l] && hold_fold_q[l*FOLD_W+:FOLD_W] == rq_fold[l*FOLD_W+:FOLD_W];
+      hf_hold[l] = hf_valid[l] && !hf_same[l] && (!hold_valid_q[l] || pick_lane[l]);
+      hf_drop[l] = hf_valid[l] && !hf_same[l] && hold_valid_q[l] && !pick_lane[l];
+      hold_valid_d[l] = hf_hold[l] || (hold_valid_q[l] && !pick_lane[l]);
     end
   end
 
-  // The accepts of this cycle are forwarded to the requests in r1 as registered inputs of their
-  // checks, which keeps them off the start of the next check: an address accepted now is
-  // pending, and the bank's used spares read from the record gain the spares taken now.
+  assign cmd_out = |(cmd_fold >> FOLD_W);
+
+  // pick: the command first, then the first lane after the one picked last, wrapping around
+  assign pick_after = hold_valid_q & hold_after_q;
+  assign pick_valid = cmd_hold_q || |hold_valid_q;
+
   always @* begin
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      rq_fwd_r1[i] = |(rq_prev_r1[i*REQ_N+:REQ_N] & ck_accept);
-      rq_used_r1[i*SPARE_ROWS+:SPARE_ROWS] =
-          rec_used_q[rq_fold_r1[i*FOLD_W+:BANK_W]*SPARE_ROWS+:SPARE_ROWS];
-      for (j = 0; j < REQ_N; j = j + 1) begin
-        for (s = 0; s < SPARE_ROWS; s = s + 1) begin
-          if (ck_accept[j] && rq_prev_bank_r1[i*REQ_N+j] &&
-              ck_spare[j*SPARE_W+:SPARE_W] == s[SPARE_W-1:0])
-            rq_used_r1[i*SPARE_ROWS+s] = 1'b1;
+    pick_lane  = {LANES{1'b0}};
+    pick_above = {LANES{1'b0}};
+    if (!cmd_hold_q) begin
+      for (l = LANES - 1; l >= 0; l = l - 1) begin
+        if (pick_after != {LANES{1'b0}} ? pick_after[l] : hold_valid_q[l]) begin
+          pick_lane = {LANES{1'b0}};
+          pick_lane[l] = 1'b1;
+        end
+      end
+    end
+    for (l = 1; l < LANES; l = l + 1) begin
+      pick_above[l] = pick_above[l-1] | pick_lane[l-1];
+    end
+  end
+
+  always @* begin
+    pick_fold  = cmd_fold_q;
+    pick_spare = 1'b0;
+    if (!cmd_hold_q) begin
+      pick_fold = {FOLD_W{1'b0}};
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (pick_lane[l]) begin
+          pick_fold  = pick_fold | hold_fold_q[l*FOLD_W+:FOLD_W];
+          pick_spare = hold_spare_q[l] | (hf_valid[l] & hf_same[l] & rq_spare[l]);
         end
       end
     end
   end
 
-  // record: accepts reserve their spares, a retirement installs
+  // holders; APB writes are at least two cycles apart, so the command holder is always picked
+  // in the cycle after it fills
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= {LANES{1'b0}};
+      hold_after_q <= {LANES{1'b0}};
+      cmd_hold_q   <= 1'b0;
+    end else begin
+      hold_valid_q <= hold_valid_d;
+      if (!cmd_hold_q && |hold_valid_q) hold_after_q <= pick_above;
+      cmd_hold_q <= cmd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (hf_hold[l]) begin
+        hold_fold_q[l*FOLD_W+:FOLD_W] <= rq_fold[l*FOLD_W+:FOLD_W];
+        hold_spare_q[l] <= rq_spare[l];
+      end else if (hf_valid[l] && hf_same[l]) begin
+        hold_spare_q[l] <= hold_spare_q[l] | rq_spare[l];
+      end
+    end
+    if (cmd_valid) begin
+      cmd_fold_q <= cmd_fold[FOLD_W-1:0];
+      cmd_out_q  <= cmd_out;
+    end
+  end
+
+  // stage one registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid_s1 <= 1'b0;
+    end else begin
+      rq_valid_s1 <= pick_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rq_cmd_s1   <= cmd_hold_q;
+    rq_out_s1   <= cmd_hold_q & cmd_out_q;
+    rq_fold_s1  <= pick_fold;
+    rq_spare_s1 <= pick_spare;
+  end
+
+  // stage one compares with the record of the request's bank, the pending set and the repair in
+  // flight, and with the request now in stage two
+  always @* begin
+    ck_installed_s1 = 1'b0;
+    for (s = 0; s < SPARE_ROWS; s = s + 1) begin
+      if (rec_installed_q[rq_bank_s1*SPARE_ROWS+s] &&
+          rec_row_q[(rq_bank_s1*SPARE_ROWS+s)*ROW_W+:ROW_W] == rq_row_s1)
+        ck_installed_s1 = 1'b1;
+    end
+    ck_used_s1 = rec_used_q[rq_bank_s1*SPARE_ROWS+:SPARE_ROWS];
+    ck_pend_s1 = 1'b0;
+    for (e = 0; e < PEND_N; e = e + 1) begin
+      if (pend_valid_q[e] &&
+          {pend_row_q[e*ROW_W+:ROW_W], pend_bank_q[e*BANK_W+:BANK_W]} == rq_fold_s1)
+        ck_pend_s1 = 1'b1;
+    end
+  end
+
+  assign ck_inflight_s1  = inflight_valid_q && inflight_fold == rq_fold_s1;
+  assign ck_prev_fold_s1 = rq_fold_s2 == rq_fold_s1;
+  assign ck_prev_bank_s1 = rq_bank_s2 == rq_bank_s1;
+
+  // Stage two sees every accept, hand-off and retirement before its own cycle, so those of the
+  // stage one cycle are applied on the way in. A hand-off moves a repair from pending to in
+  // flight and changes no check. A retirement turns a hit on the repair in flight from queued
+  // into installed.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid_s2 <= 1'b0;
+    end else begin
+      rq_valid_s2 <= rq_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    rq_cmd_s2       <= rq_cmd_s1;
+    rq_out_s2       <= rq_out_s1;
+    rq_fold_s2      <= rq_fold_s1;
+    rq_spare_s2     <= rq_spare_s1;
+    rq_installed_s2 <= ck_installed_s1 || (ck_inflight_s1 && done);
+    rq_queued_s2    <= ck_pend_s1 || (ck_inflight_s1 && !done) || (ck_accept && ck_prev_fold_s1);
+    for (s = 0; s < SPARE_ROWS; s = s + 1) begin
+      rq_used_s2[s] <= ck_used_s1[s] ||
+          (ck_accept && ck_prev_bank_s1 && ck_spare == s[SPARE_W-1:0]);
+    end
+  end
+
+  // stage two check, first condition that holds decides
+  assign ck_live = rq_valid_s2 && !rq_out_s2;
+  assign ck_installed = ck_live && rq_installed_s2;
+  assign ck_no_spare = ck_live && !rq_installed_s2 && !rq_queued_s2 && &rq_used_s2;
+  assign ck_full = ck_live && !rq_installed_s2 && !rq_queued_s2 && !(&rq_used_s2) && &pend_valid_q;
+  assign ck_accept    = ck_live && !rq_installed_s2 && !rq_queued_s2 && !(&rq_used_s2) &&
+      !(&pend_valid_q);
+
+  // an automatic request records only codes 5 (with the served-by-spare mark) and 7
+  assign ck_refuse = rq_cmd_s2 ? rq_valid_s2 && !ck_accept :
+      (ck_installed && rq_spare_s2) || ck_no_spare;
+  assign ck_drop = !rq_cmd_s2 && ck_full;
+
+  always @* begin
+    if (rq_out_s2) ck_code = RP_OUTSIDE;
+    else if (rq_installed_s2) ck_code = RP_INSTALLED;
+    else if (rq_queued_s2) ck_code = RP_QUEUED;
+    else if (&rq_used_s2) ck_code = RP_NO_SPARE;
+    else ck_code = RP_FULL;
+  end
+
+  // lowest unused spare of the bank and lowest free pending slot
+  always @* begin
+    ck_spare = {SPARE_W{1'b0}};
+    for (s = SPARE_ROWS - 1; s >= 0; s = s - 1) begin
+      if (!rq_used_s2[s]) ck_spare = s[SPARE_W-1:0];
+    end
+    ck_slot = {PEND_N{1'b0}};
+    for (e = PEND_N - 1; e >= 0; e = e - 1) begin
+      if (!pend_valid_q[e]) begin
+        ck_slot = {PEND_N{1'b0}};
+        ck_slot[e] = 1'b1;
+      end
+    end
+  end
+
+  // record: an accept reserves its spare, a retirement installs
   always @* begin
     rec_used_d = rec_used_q;
-    rec_installed_d = rec_installed_q;
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      if (ck_accept[i])
-        rec_used_d[rp_map_idx(rq_fold_r2[i*FOLD_W+:BANK_W], ck_spare[i*SPARE_W+:SPARE_W])] = 1'b1;
-    end
-    if (done) rec_installed_d[rp_map_idx(inflight_bank_q, inflight_spare_q)] = 1'b1;
+    if (ck_accept) rec_used_d[rp_map_idx(rq_bank_s2, ck_spare)] = 1'b1;
     for (b = 0; b < BANKS; b = b + 1) begin
       used_n_d[b*USED_W+:USED_W] = rp_count_spares(rec_used_d[b*SPARE_ROWS+:SPARE_ROWS]);
     end
@@ -509,11 +486,11 @@ module sk_repair #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_used_q <= {MAP_N{1'b0}};
+      rec_used_q      <= {MAP_N{1'b0}};
       rec_installed_q <= {MAP_N{1'b0}};
     end else begin
       rec_used_q <= rec_used_d;
-      rec_installed_q <= rec_installed_d;
+      if (done) rec_installed_q[rp_map_idx(inflight_bank_q, inflight_spare_q)] <= 1'b1;
     end
   end
 
@@ -523,43 +500,17 @@ module sk_repair #(
       rec_row_q[rp_map_idx(inflight_bank_q, inflight_spare_q)*ROW_W+:ROW_W] <= inflight_row_q;
   end
 
-  // Pending set: accepts fill the free slots in slot order, so a lower slot written in the same
-  // cycle holds an earlier request. The free slot of rank k among the free slots takes the fit
-  // with k earlier fits, which is an accept, since the free slots number pend_free. The slot
-  // side thus waits only for the fit counts. The entry offered is freed when the intake takes
-  // it.
+  // pending set: an accept takes the lowest free slot as the youngest entry, a hand-off frees one
   always @* begin
-    for (e = 0; e < PEND_N; e = e + 1) begin
-      pend_rank[e*CNT_W+:CNT_W] = {CNT_W{1'b0}};
-      for (f = 0; f < e; f = f + 1) begin
-        pend_rank[e*CNT_W+:CNT_W] = pend_rank[e*CNT_W+:CNT_W] +
-            {{(CNT_W - 1) {1'b0}}, ~pend_valid_q[f]};
-      end
-    end
-    pend_new       = {PEND_N{1'b0}};
-    pend_bank_d    = pend_bank_q;
-    pend_row_d     = pend_row_q;
-    pend_spare_d   = pend_spare_q;
-    pend_trigger_d = pend_trigger_q;
-    for (e = 0; e < PEND_N; e = e + 1) begin
-      for (i = 0; i < REQ_N; i = i + 1) begin
-        if (!pend_valid_q[e] && ck_fit[i] &&
-            ck_fit_pre[i*CNT_W+:CNT_W] == pend_rank[e*CNT_W+:CNT_W]) begin
-          pend_new[e] = 1'b1;
-          pend_bank_d[e*BANK_W+:BANK_W] = rq_fold_r2[i*FOLD_W+:BANK_W];
-          pend_row_d[e*ROW_W+:ROW_W] = rq_fold_r2[i*FOLD_W+BANK_W+:ROW_W];
-          pend_spare_d[e*SPARE_W+:SPARE_W] = ck_spare[i*SPARE_W+:SPARE_W];
-          pend_trigger_d[e] = (i == REQ_CMD) ? TRIG_CMD : TRIG_AUTO;
-        end
-      end
-    end
-    pend_valid_d = pend_valid_q | pend_new;
+    pend_valid_d = pend_valid_q | (ck_slot & {PEND_N{ck_accept}});
     if (take) pend_valid_d[offer_idx_q] = 1'b0;
     pend_older_d = pend_older_q;
-    for (e = 0; e < PEND_N; e = e + 1) begin
-      for (f = 0; f < PEND_N; f = f + 1) begin
-        if (pend_new[e]) pend_older_d[e*PEND_N+f] = pend_new[f] && e < f;
-        else if (pend_new[f]) pend_older_d[e*PEND_N+f] = 1'b1;
+    if (ck_accept) begin
+      for (e = 0; e < PEND_N; e = e + 1) begin
+        for (f = 0; f < PEND_N; f = f + 1) begin
+          if (ck_slot[e]) pend_older_d[e*PEND_N+f] = 1'b0;
+          else if (ck_slot[f]) pend_older_d[e*PEND_N+f] = 1'b1;
+        end
       end
     end
   end
@@ -575,33 +526,37 @@ module sk_repair #(
   end
 
   always @(posedge clk) begin
-    pend_bank_q <= pend_bank_d;
-    pend_row_q <= pend_row_d;
-    pend_spare_q <= pend_spare_d;
-    pend_trigger_q <= pend_trigger_d;
+    for (e = 0; e < PEND_N; e = e + 1) begin
+      if (ck_accept && ck_slot[e]) begin
+        pend_bank_q[e*BANK_W+:BANK_W]    <= rq_bank_s2;
+        pend_row_q[e*ROW_W+:ROW_W]       <= rq_fold_s2[FOLD_W-1:BANK_W];
+        pend_spare_q[e*SPARE_W+:SPARE_W] <= ck_spare;
+        pend_trigger_q[e]                <= rq_cmd_s2 ? TRIG_CMD : TRIG_AUTO;
+      end
+    end
   end
 
   // oldest pending repair whose bank runs, offered from the next cycle while none is in flight
   always @* begin
     for (e = 0; e < PEND_N; e = e + 1) begin
-      pick_candidate[e] = pend_valid_q[e] & bank_run[pend_bank_q[e*BANK_W+:BANK_W]];
+      offer_candidate[e] = pend_valid_q[e] & bank_run[pend_bank_q[e*BANK_W+:BANK_W]];
     end
     for (e = 0; e < PEND_N; e = e + 1) begin
-      pick_oh[e] = pick_candidate[e];
+      offer_oh[e] = offer_candidate[e];
       for (f = 0; f < PEND_N; f = f + 1) begin
-        if (f != e && pick_candidate[f] && pend_older_q[f*PEND_N+e]) pick_oh[e] = 1'b0;
+        if (f != e && offer_candidate[f] && pend_older_q[f*PEND_N+e]) offer_oh[e] = 1'b0;
       end
     end
-    pick_idx   = {PEND_W{1'b0}};
-    pick_bank  = {BANK_W{1'b0}};
-    pick_row   = {ROW_W{1'b0}};
-    pick_spare = {SPARE_W{1'b0}};
+    offer_idx   = {PEND_W{1'b0}};
+    offer_bank  = {BANK_W{1'b0}};
+    offer_row   = {ROW_W{1'b0}};
+    offer_spare = {SPARE_W{1'b0}};
     for (e = 0; e < PEND_N; e = e + 1) begin
-      if (pick_oh[e]) begin
-        pick_idx   = pick_idx | e[PEND_W-1:0];
-        pick_bank  = pick_bank | pend_bank_q[e*BANK_W+:BANK_W];
-        pick_row   = pick_row | pend_row_q[e*ROW_W+:ROW_W];
-        pick_spare = pick_spare | pend_spare_q[e*SPARE_W+:SPARE_W];
+      if (offer_oh[e]) begin
+        offer_idx   = offer_idx | e[PEND_W-1:0];
+        offer_bank  = offer_bank | pend_bank_q[e*BANK_W+:BANK_W];
+        offer_row   = offer_row | pend_row_q[e*ROW_W+:ROW_W];
+        offer_spare = offer_spare | pend_spare_q[e*SPARE_W+:SPARE_W];
       end
     end
   end
@@ -613,76 +568,78 @@ module sk_repair #(
       offer_valid_q    <= 1'b0;
       inflight_valid_q <= 1'b0;
     end else begin
-      offer_valid_q    <= |pick_candidate & ~inflight_d;
+      offer_valid_q    <= |offer_candidate & ~inflight_d;
       inflight_valid_q <= inflight_d;
     end
   end
 
   always @(posedge clk) begin
-    offer_idx_q   <= pick_idx;
-    offer_word_q  <= sk_word_of_fold({pick_row, pick_bank});
-    offer_bank_q  <= pick_bank;
-    offer_spare_q <= pick_spare;
+    offer_idx_q   <= offer_idx;
+    offer_word_q  <= sk_word_of_fold({offer_row, offer_bank});
+    offer_bank_q  <= offer_bank;
+    offer_spare_q <= offer_spare;
     if (take) begin
-      inflight_bank_q <= offer_bank_q;
-      inflight_row_q <= offer_word_q[WORD_W-1:BANK_W];
-      inflight_spare_q <= offer_spare_q;
+      inflight_bank_q    <= offer_bank_q;
+      inflight_row_q     <= offer_word_q[WORD_W-1:BANK_W];
+      inflight_spare_q   <= offer_spare_q;
       inflight_trigger_q <= pend_trigger_q[offer_idx_q];
     end
   end
 
   // the offer is withdrawn while its bank does not run
-  assign rp_valid  = offer_valid_q & bank_run[offer_bank_q];
-  assign rp_word   = offer_word_q;
-  assign rp_bank   = offer_bank_q;
-  assign rp_spare  = {{(TAG_SPARE_W - SPARE_W) {1'b0}}, offer_spare_q};
+  assign rp_valid = offer_valid_q & bank_run[offer_bank_q];
+  assign rp_word  = offer_word_q;
+  assign rp_bank  = offer_bank_q;
+  assign rp_spare = {{(TAG_SPARE_W - SPARE_W) {1'b0}}, offer_spare_q};
 
-  // Pending count and banks with a repair pending or in flight, from the kept entries and the
-  // accepts rather than through the slot writes. The accepts are the first fits up to the free
-  // slots.
-  assign pend_free = PEND_N[CNT_W-1:0] - pend_n_q;
-
+  // Work of each bank in the next cycle: held, in stage one or two, pending or in flight. A held
+  // request moves to stage one when picked, so every held request counts, and of this cycle's
+  // hard faults only those held. A command for a row outside the build names no word.
   always @* begin
-    pend_n_accept = (ck_fit_n < pend_free) ? ck_fit_n : pend_free;
-    pend_n_d = pend_n_q + pend_n_accept - {{(CNT_W - 1) {1'b0}}, take};
     bank_pend_d = {BANKS{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      if (hold_valid_q[l]) bank_pend_d = bank_pend_d | rp_bank_oh(hold_fold_q[l*FOLD_W+:BANK_W]);
+      if (hf_hold[l]) bank_pend_d = bank_pend_d | rp_bank_oh(rq_fold[l*FOLD_W+:BANK_W]);
+    end
+    if (cmd_valid && !cmd_out) bank_pend_d = bank_pend_d | rp_bank_oh(cmd_fold[BANK_W-1:0]);
+    if (cmd_hold_q && !cmd_out_q) bank_pend_d = bank_pend_d | rp_bank_oh(cmd_fold_q[BANK_W-1:0]);
+    if (rq_valid_s1 && !rq_out_s1) bank_pend_d = bank_pend_d | rp_bank_oh(rq_bank_s1);
+    if (ck_accept) bank_pend_d = bank_pend_d | rp_bank_oh(rq_bank_s2);
     for (e = 0; e < PEND_N; e = e + 1) begin
       if (pend_valid_q[e] && !(take && offer_idx_q == e[PEND_W-1:0]))
-        bank_pend_d[pend_bank_q[e*BANK_W+:BANK_W]] = 1'b1;
+        bank_pend_d = bank_pend_d | rp_bank_oh(pend_bank_q[e*BANK_W+:BANK_W]);
     end
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      if (ck_accept[i]) bank_pend_d[rq_fold_r2[i*FOLD_W+:BANK_W]] = 1'b1;
-    end
-    if (take) bank_pend_d[offer_bank_q] = 1'b1;
-    else if (inflight_valid_q && !done) bank_pend_d[inflight_bank_q] = 1'b1;
+    if (take) bank_pend_d = bank_pend_d | rp_bank_oh(offer_bank_q);
+    else if (inflight_valid_q && !done) bank_pend_d = bank_pend_d | rp_bank_oh(inflight_bank_q);
   end
 
-  // Results of the cycle in order: the retirement, then refusals in check order. Marks go out
-  // for every result of codes 1, 2, 3 and 5 (repaired) and 7 (refused).
+  assign busy_d = |hold_valid_d || cmd_valid || pick_valid || rq_valid_s1 || |pend_valid_d ||
+      inflight_d;
+
+  // drops at the holders and at the check, added to the count in the next cycle
   always @* begin
-    res_valid = done;
-    res_code  = RP_COPIED + {{(RP_CODE_W - RP_OUT_W) {1'b0}}, rp_done_outcome};
-    if (rp_done_outcome > RP_OUT_POISON) res_code = RP_POISONED;
+    drop_n = {DROPN_W{1'b0}};
+    for (l = 0; l < LANES; l = l + 1) begin
+      drop_n = drop_n + {{(DROPN_W - 1) {1'b0}}, hf_drop[l]};
+    end
+    drop_n = drop_n + {{(DROPN_W - 1) {1'b0}}, ck_drop};
+  end
+
+  // results of the cycle: the retirement, then the refusal, which the registers keep
+  assign done_code = (rp_done_outcome > RP_OUT_POISON) ? RP_POISONED :
+      RP_COPIED + {{(RP_CODE_W - RP_OUT_W) {1'b0}}, rp_done_outcome};
+  assign mk_refuse_d = ck_refuse && (ck_code == RP_INSTALLED || ck_code == RP_NO_SPARE);
+
+  always @* begin
+    res_valid   = done;
+    res_code    = done_code;
     res_trigger = inflight_trigger_q;
-    res_fold = inflight_fold;
-    mk_valid_d = {MARK_N{1'b0}};
-    mk_repaired_d = {MARK_N{1'b0}};
-    mk_valid_d[0] = done;
-    mk_repaired_d[0] = 1'b1;
-    mk_fold_d[0+:FOLD_W] = inflight_fold;
-    drop_n = {CNT_W{1'b0}};
-    for (i = 0; i < REQ_N; i = i + 1) begin
-      if (ck_refuse[i]) begin
-        res_valid = 1'b1;
-        res_code = ck_code[i*RP_CODE_W+:RP_CODE_W];
-        res_trigger = (i == REQ_CMD) ? TRIG_CMD : TRIG_AUTO;
-        res_fold = rq_fold_r2[i*FOLD_W+:FOLD_W];
-      end
-      mk_valid_d[i+1] = rq_valid_r2[i] && (ck_code[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED ||
-          ck_code[i*RP_CODE_W+:RP_CODE_W] == RP_NO_SPARE);
-      mk_repaired_d[i+1] = rq_valid_r2[i] && ck_code[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED;
-      mk_fold_d[(i+1)*FOLD_W+:FOLD_W] = rq_fold_r2[i*FOLD_W+:FOLD_W];
-      drop_n = drop_n + {{(CNT_W - 1) {1'b0}}, ck_drop[i]};
+    res_fold    = inflight_fold;
+    if (ck_refuse) begin
+      res_valid   = 1'b1;
+      res_code    = ck_code;
+      res_trigger = rq_cmd_s2 ? TRIG_CMD : TRIG_AUTO;
+      res_fold    = rq_fold_s2;
     end
   end
 
@@ -698,33 +655,33 @@ module sk_repair #(
       rs_fold_q        <= {FOLD_W{1'b0}};
       rs_busy_q        <= 1'b0;
       pend_n_q         <= {CNT_W{1'b0}};
-      drop_n_q         <= {CNT_W{1'b0}};
+      drop_n_q         <= {DROPN_W{1'b0}};
       rs_dropped_q     <= {DROP_W{1'b0}};
       rs_spares_used_q <= {BANKS * USED_W{1'b0}};
       rs_map_valid_q   <= {MAP_N{1'b0}};
       rs_map_row_q     <= {MAP_N * ROW_W{1'b0}};
       rs_map_par_q     <= {MAP_N{1'b0}};
     end else begin
-      bank_pend_q   <= bank_pend_d;
-      mk_valid_q    <= mk_valid_d;
-      mk_repaired_q <= mk_repaired_d;
-      rs_refused_q  <= |ck_refuse;
+      bank_pend_q                <= bank_pend_d;
+      mk_valid_q[MARK_DONE]      <= done;
+      mk_repaired_q[MARK_DONE]   <= 1'b1;
+      mk_valid_q[MARK_REFUSE]    <= mk_refuse_d;
+      mk_repaired_q[MARK_REFUSE] <= ck_code == RP_INSTALLED;
+      rs_refused_q               <= ck_refuse;
       if (res_valid) begin
         rs_valid_q   <= 1'b1;
         rs_code_q    <= res_code;
         rs_trigger_q <= res_trigger;
         rs_fold_q    <= res_fold;
       end
-      // an entry taken from the pending set is in flight, so the kept set needs no update
-      rs_busy_q <= cmd_valid || (|rq_valid && cfg_repair_auto && !ij_unlocked) || |rq_valid_r1 ||
-          |pend_valid_q || |ck_accept || inflight_d;
-      pend_n_q <= pend_n_d;
-      // drops are added in the cycle after their check, and a clear keeps the drops it meets
-      drop_n_q <= drop_n;
-      if (rs_dropped_clr) rs_dropped_q <= {{(DROP_W - CNT_W) {1'b0}}, drop_n_q};
-      else if (rs_dropped_q > DROP_MAX - {{(DROP_W - CNT_W) {1'b0}}, drop_n_q})
+      rs_busy_q <= busy_d;
+      pend_n_q  <= pend_n_q + {{(CNT_W - 1) {1'b0}}, ck_accept} - {{(CNT_W - 1) {1'b0}}, take};
+      // a clear keeps the drops it meets
+      drop_n_q  <= drop_n;
+      if (rs_dropped_clr) rs_dropped_q <= {{(DROP_W - DROPN_W) {1'b0}}, drop_n_q};
+      else if (rs_dropped_q > DROP_MAX - {{(DROP_W - DROPN_W) {1'b0}}, drop_n_q})
         rs_dropped_q <= DROP_MAX;
-      else rs_dropped_q <= rs_dropped_q + {{(DROP_W - CNT_W) {1'b0}}, drop_n_q};
+      else rs_dropped_q <= rs_dropped_q + {{(DROP_W - DROPN_W) {1'b0}}, drop_n_q};
       rs_spares_used_q <= used_n_d;
       rs_map_valid_q   <= bk_map_valid;
       rs_map_row_q     <= bk_map_row;
@@ -734,7 +691,8 @@ module sk_repair #(
 
   // mark addresses are read only with their valid bit
   always @(posedge clk) begin
-    mk_fold_q <= mk_fold_d;
+    mk_fold_q[MARK_DONE*FOLD_W+:FOLD_W]   <= inflight_fold;
+    mk_fold_q[MARK_REFUSE*FOLD_W+:FOLD_W] <= rq_fold_s2;
   end
 
   assign rp_bank_pend   = bank_pend_q;

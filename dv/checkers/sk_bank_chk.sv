@@ -13,7 +13,8 @@ module sk_bank_chk #(
     parameter SPARE_W    = 2,
     parameter TAG_FLIP   = 6,
     parameter TAG_REPAIR = 7,
-    parameter TAG_SPARE  = 8
+    parameter TAG_SPARE  = 8,
+    parameter TAG_REMAP  = 11
 ) (
     input                        clk,
     input                        rst_n,
@@ -67,12 +68,13 @@ module sk_bank_chk #(
   a_clock_gated :
   assert property (@(posedge bk_sram_clk) disable iff (!rst_n) bk_clk_en);
 
-  // fixed read latency, one output per read, the flip enable of the macro cycle in the tag
+  // fixed read latency, one output per read, the flip enable of the macro cycle in the tag; the
+  // served-by-spare bit is checked with the lookup below
   a_read_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_in |-> ##READ_LAT (bk_out_valid && bk_out_src == $past(
       bk_in_src, READ_LAT
-  ) && bk_out_tag == ($past(
+  ) && (bk_out_tag & ~(TAG_W'(1) << TAG_REMAP)) == ($past(
       bk_in_tag, READ_LAT
   ) | (TAG_W'($past(
       bk_addr_flip_en, READ_LAT - 1
@@ -158,6 +160,13 @@ module sk_bank_chk #(
 
   wire look_read = acc_valid_q && !acc_we_q && look_hit;
   wire look_write = acc_we_q && !acc_init_q && !acc_inst_q && look_hit;
+
+  // a read that a valid entry served is marked in its output tag
+  a_read_remap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bk_out_valid |-> bk_out_tag[TAG_REMAP] == $past(
+      look_read, READ_LAT - 1
+  ));
 
   // no row is valid in two entries, as the block installs only rows that have none
   a_map_unique :
@@ -325,7 +334,8 @@ bind sk_bank sk_bank_chk #(
     .SPARE_W   (SPARE_W),
     .TAG_FLIP  (TAG_FLIP),
     .TAG_REPAIR(TAG_REPAIR),
-    .TAG_SPARE (TAG_SPARE)
+    .TAG_SPARE (TAG_SPARE),
+    .TAG_REMAP (TAG_REMAP)
 ) u_bank_chk (
     .clk            (clk),
     .rst_n          (rst_n),

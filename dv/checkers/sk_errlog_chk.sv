@@ -71,7 +71,7 @@ module sk_errlog_chk #(
   `include "sk_regs_map.vh"
 
   localparam CNT_W = 4;
-  localparam MK_N = LANES + 2;
+  localparam MK_N = 2;
   localparam [RG_COUNT_W-1:0] COUNT_MAX = {RG_COUNT_W{1'b1}};
 
   input clk;

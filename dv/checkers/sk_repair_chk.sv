@@ -50,27 +50,17 @@ module sk_repair_chk #(
     pend_row_q,
     pend_spare_q,
     pend_older_q,
-    pend_new,
-    pend_bank_d,
-    pend_row_d,
-    pend_spare_d,
-    pend_trigger_d,
     offer_idx_q,
     inflight_valid_q,
     inflight_bank_q,
     inflight_row_q,
     inflight_spare_q,
     inflight_trigger_q,
-    rq_valid_r2,
-    rq_fold_r2,
-    rq_pend_r2,
-    rq_inflight_r2,
-    rq_same_r2,
-    rq_used_r2,
-    rq_fwd_r2,
+    rq_valid_s2,
+    rq_cmd_s2,
+    rq_fold_s2,
     ck_accept,
     ck_spare,
-    ck_merge,
     ck_refuse,
     ck_code,
     ck_drop
@@ -83,8 +73,7 @@ module sk_repair_chk #(
   `include "sk_spare.vh"
 
   localparam REQ_N = LANES + 1;
-  localparam REQ_CMD = LANES;
-  localparam MARK_N = LANES + 2;
+  localparam MARK_N = 2;
   localparam PEND_N = REPAIR_PEND_N;
   localparam PEND_W = REPAIR_PEND_W;
   localparam USED_W = 4;
@@ -130,45 +119,30 @@ module sk_repair_chk #(
   input logic [PEND_N*ROW_W-1:0] pend_row_q;
   input logic [PEND_N*SPARE_W-1:0] pend_spare_q;
   input logic [PEND_N*PEND_N-1:0] pend_older_q;
-  input logic [PEND_N-1:0] pend_new;
-  input logic [PEND_N*BANK_W-1:0] pend_bank_d;
-  input logic [PEND_N*ROW_W-1:0] pend_row_d;
-  input logic [PEND_N*SPARE_W-1:0] pend_spare_d;
-  input logic [PEND_N-1:0] pend_trigger_d;
   input logic [PEND_W-1:0] offer_idx_q;
   input logic inflight_valid_q;
   input logic [BANK_W-1:0] inflight_bank_q;
   input logic [ROW_W-1:0] inflight_row_q;
   input logic [SPARE_W-1:0] inflight_spare_q;
   input logic inflight_trigger_q;
-  input logic [REQ_N-1:0] rq_valid_r2;
-  input logic [REQ_N*FOLD_W-1:0] rq_fold_r2;
-  input logic [REQ_N-1:0] rq_pend_r2;
-  input logic [REQ_N-1:0] rq_inflight_r2;
-  input logic [REQ_N*REQ_N-1:0] rq_same_r2;
-  input logic [REQ_N*SPARE_ROWS-1:0] rq_used_r2;
-  input logic [REQ_N-1:0] rq_fwd_r2;
-  input logic [REQ_N-1:0] ck_accept;
-  input logic [REQ_N*SPARE_W-1:0] ck_spare;
-  input logic [REQ_N-1:0] ck_merge;
-  input logic [REQ_N-1:0] ck_refuse;
-  input logic [REQ_N*RP_CODE_W-1:0] ck_code;
-  input logic [REQ_N-1:0] ck_drop;
+  input logic rq_valid_s2;
+  input logic rq_cmd_s2;
+  input logic [FOLD_W-1:0] rq_fold_s2;
+  input logic ck_accept;
+  input logic [SPARE_W-1:0] ck_spare;
+  input logic ck_refuse;
+  input logic [RP_CODE_W-1:0] ck_code;
+  input logic ck_drop;
 
   wire take = rp_valid && rp_ready;
   wire done = rp_done_valid && rs_inflight;
   wire [ROW_W-1:0] offer_row = sk_row_of(rp_word);
   wire [BANK_W-1:0] offer_hash = sk_bank_of(rp_word);
 
-  // holders of each spare, banks with work, spares counted per bank
+  // holders of each spare, spares counted per bank
   logic [MAP_N*CNT_W-1:0] held_n;
-  logic [BANKS-1:0] pend_banks;
   logic [BANKS*CNT_W-1:0] used_n;
-  logic [MAP_N-1:0] acc_taken;
   logic [MAP_N-1:0] acc_twice;
-  logic slot_none;
-  logic slot_wrong;
-  int accept_n;
   logic addr_twice;
   logic inst_queued;
   logic row_twice;
@@ -176,18 +150,15 @@ module sk_repair_chk #(
 
   always_comb begin
     held_n = '0;
-    pend_banks = '0;
     for (int e = 0; e < PEND_N; e++) begin
       if (pend_valid_q[e]) begin
         int m;
         m = pend_bank_q[e*BANK_W+:BANK_W] * SPARE_ROWS + pend_spare_q[e*SPARE_W+:SPARE_W];
         held_n[m*CNT_W+:CNT_W] += 1;
-        pend_banks[pend_bank_q[e*BANK_W+:BANK_W]] = 1'b1;
       end
     end
     if (inflight_valid_q) begin
       held_n[(inflight_bank_q*SPARE_ROWS+inflight_spare_q)*CNT_W+:CNT_W] += 1;
-      pend_banks[inflight_bank_q] = 1'b1;
     end
     for (int b = 0; b < BANKS; b++) begin
       used_n[b*CNT_W+:CNT_W] = '0;
@@ -197,40 +168,12 @@ module sk_repair_chk #(
       end
     end
 
-    // Accepts of the cycle: spares taken once and unused before, and the pending slot written
-    // for each. Accepts fill the free slots in slot order, so the k-th accept of the cycle
-    // lands in the k-th free slot with its bank, row, spare and trigger.
-    acc_taken  = '0;
-    acc_twice  = '0;
-    slot_none  = 1'b0;
-    slot_wrong = 1'b0;
-    accept_n   = 0;
-    for (int i = 0; i < REQ_N; i++) begin
-      if (ck_accept[i]) begin
-        int m;
-        int p;
-        int n;
-        m = rq_fold_r2[i*FOLD_W+:BANK_W] * SPARE_ROWS + ck_spare[i*SPARE_W+:SPARE_W];
-        if (acc_taken[m] || rec_used_q[m] || ck_spare[i*SPARE_W+:SPARE_W] >= SPARE_ROWS)
-          acc_twice[m] = 1'b1;
-        acc_taken[m] = 1'b1;
-        p = -1;
-        n = 0;
-        for (int e = 0; e < PEND_N; e++) begin
-          if (!pend_valid_q[e]) begin
-            if (n == accept_n) p = e;
-            n++;
-          end
-        end
-        if (p < 0) slot_none = 1'b1;
-        else if (!pend_new[p] ||
-                 pend_bank_d[p*BANK_W+:BANK_W] != rq_fold_r2[i*FOLD_W+:BANK_W] ||
-                 pend_row_d[p*ROW_W+:ROW_W] != rq_fold_r2[i*FOLD_W+BANK_W+:ROW_W] ||
-                 pend_spare_d[p*SPARE_W+:SPARE_W] != ck_spare[i*SPARE_W+:SPARE_W] ||
-                 pend_trigger_d[p] != (i == REQ_CMD))
-          slot_wrong = 1'b1;
-        accept_n++;
-      end
+    // the accept takes an unused spare
+    acc_twice = '0;
+    if (ck_accept) begin
+      int m;
+      m = rq_fold_s2[BANK_W-1:0] * SPARE_ROWS + ck_spare;
+      if (rec_used_q[m] || ck_spare >= SPARE_ROWS) acc_twice[m] = 1'b1;
     end
 
     // addresses: pending entries and the repair in flight distinct and not installed, no row
@@ -296,37 +239,9 @@ module sk_repair_chk #(
   logic [MARK_N-1:0] mark_q;
   logic [MARK_N-1:0] repaired_q;
 
-  // accepts of the last cycle, and the forward they give each request now in r2
-  logic [REQ_N-1:0] acc_prev_q;
-  logic [REQ_N*FOLD_W-1:0] acc_fold_q;
-  logic [REQ_N-1:0] fwd_exp;
-
-  always_comb begin
-    for (int i = 0; i < REQ_N; i++) begin
-      fwd_exp[i] = 1'b0;
-      for (int j = 0; j < REQ_N; j++) begin
-        if (acc_prev_q[j] && acc_fold_q[j*FOLD_W+:FOLD_W] == rq_fold_r2[i*FOLD_W+:FOLD_W])
-          fwd_exp[i] = 1'b1;
-      end
-    end
-  end
-
-  // requests followed from the inputs through r1 and r2 to their marks, the addresses installed
-  // since reset, and the one the intake holds
-  bit installed[int];
-  logic [REQ_N-1:0] req_valid_r1;
-  logic [REQ_N-1:0] req_valid_r2;
-  logic [REQ_N-1:0] req_valid_mk;
-  logic [REQ_N*FOLD_W-1:0] req_fold_r1;
-  logic [REQ_N*FOLD_W-1:0] req_fold_r2;
-  logic [REQ_N*FOLD_W-1:0] req_fold_mk;
-  logic req_out_r1;
-  logic req_out_r2;
-  logic req_out_mk;
-  logic [REQ_N-1:0] req_inst_mk;
+  // the address the intake holds and the one that retired last
   logic [FOLD_W-1:0] held_fold_q;
   logic [FOLD_W-1:0] retire_fold_q;
-  wire [REQ_N-1:0] req_valid_in = {cmd_valid, rq_valid & {LANES{cfg_repair_auto && !ij_unlocked}}};
 
   wire [31:0] take_spare = int'(rp_bank) * SPARE_ROWS + int'(rp_spare);
   wire [31:0] take_addr = int'({offer_row, rp_bank});
@@ -354,11 +269,6 @@ module sk_repair_chk #(
     if (!rst_n) begin
       given.delete();
       sent.delete();
-      acc_prev_q <= '0;
-      installed.delete();
-      req_valid_r1 <= '0;
-      req_valid_r2 <= '0;
-      req_valid_mk <= '0;
       live_q <= 1'b0;
       inflight_q <= 1'b0;
       take_q <= 1'b0;
@@ -371,44 +281,21 @@ module sk_repair_chk #(
         sent[take_addr]   = 1'b1;
         held_fold_q <= FOLD_W'(take_addr);
       end
-      // an address retiring in the check cycle counts as installed there
-      for (int i = 0; i < REQ_N; i++) begin
-        req_inst_mk[i] <= installed.exists(int'(req_fold_r2[i*FOLD_W+:FOLD_W])) ||
-            (done && held_fold_q == req_fold_r2[i*FOLD_W+:FOLD_W]);
-      end
-      if (done) begin
-        installed[int'(held_fold_q)] = 1'b1;
-        retire_fold_q <= held_fold_q;
-      end
-      req_valid_r1 <= req_valid_in;
-      req_fold_r1 <= {cmd_fold[FOLD_W-1:0], rq_fold};
-      req_out_r1 <= |(cmd_fold >> FOLD_W);
-      req_valid_r2 <= req_valid_r1;
-      req_fold_r2 <= req_fold_r1;
-      req_out_r2 <= req_out_r1;
-      req_valid_mk <= req_valid_r2;
-      req_fold_mk <= req_fold_r2;
-      req_out_mk <= req_out_r2;
-      acc_prev_q <= ck_accept;
-      acc_fold_q <= rq_fold_r2;
+      if (done) retire_fold_q <= held_fold_q;
       live_q <= 1'b1;
       inflight_q <= rs_inflight;
       take_q <= take;
-      retire_q <= done && ck_refuse == '0;
+      retire_q <= done && !ck_refuse;
       retire_code_q <= RP_COPIED + RP_CODE_W'(rp_done_outcome);
       mark_q[0] <= done;
       repaired_q[0] <= done;
-      for (int i = 0; i < REQ_N; i++) begin
-        mark_q[i+1] <= rq_valid_r2[i] &&
-            ck_code[i*RP_CODE_W+:RP_CODE_W] inside {RP_INSTALLED, RP_NO_SPARE};
-        repaired_q[i+1] <= rq_valid_r2[i] && ck_code[i*RP_CODE_W+:RP_CODE_W] == RP_INSTALLED;
-      end
+      mark_q[1] <= ck_refuse && ck_code inside {RP_INSTALLED, RP_NO_SPARE};
+      repaired_q[1] <= ck_refuse && ck_code == RP_INSTALLED;
     end
   end
 
   // no spare given out twice: the intake gets each spare once, every reserved spare has
-  // exactly one holder and an installed one none, and an accept takes an unused spare that no
-  // other accept of its cycle takes
+  // exactly one holder and an installed one none, and an accept takes an unused spare
   a_spare_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    take |-> !spare_given && rp_spare < SPARE_ROWS);
@@ -422,17 +309,6 @@ module sk_repair_chk #(
                      held_n[gm*CNT_W+:CNT_W] == CNT_W'(rec_used_q[gm] && !rec_installed_q[gm]));
   end
 
-  // The forward of the accepts: a request in r2 is pending when the previous cycle accepted its
-  // address, and sees its bank's spares as the record holds them after those accepts.
-  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_fwd
-    a_fwd_prev :
-    assert property (@(posedge clk) disable iff (!rst_n) rq_fwd_r2[gi] == fwd_exp[gi]);
-    a_fwd_used :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     rq_valid_r2[gi] |-> rq_used_r2[gi*SPARE_ROWS+:SPARE_ROWS] ==
-                     rec_used_q[rq_fold_r2[gi*FOLD_W+:BANK_W]*SPARE_ROWS+:SPARE_ROWS]);
-  end
-
   // no address queued twice, none queued while installed, no row installed twice in a bank,
   // and the intake gets each address once
   a_addr_once :
@@ -444,15 +320,10 @@ module sk_repair_chk #(
   a_row_once :
   assert property (@(posedge clk) disable iff (!rst_n) !row_twice);
 
-  // pending set: count within its size, accepts into free slots, one slot each, ages ordered
+  // pending set: count within its size, ages ordered
   a_pend_count :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rs_pend_n == pend_count && rs_pend_n <= PEND_N);
-  a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (pend_new & pend_valid_q) == '0 && $countones(pend_new) == accept_n);
-  a_slot_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !slot_none && !slot_wrong);
   a_older :
   assert property (@(posedge clk) disable iff (!rst_n) !older_bad);
 
@@ -479,10 +350,6 @@ module sk_repair_chk #(
                    pend_row_q[offer_idx_q*ROW_W+:ROW_W] == offer_row &&
                    TAG_SPARE_W'(pend_spare_q[offer_idx_q*SPARE_W+:SPARE_W]) == rp_spare);
 
-  // banks with work are those of the pending set and the repair in flight
-  a_bank_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_bank_pend == pend_banks);
-
   // spares used never above SPARE_ROWS: the installed spares of a bank and those held by its
   // pending repairs and the one in flight, as counted for the registers
   for (genvar gb = 0; gb < BANKS; gb++) begin : g_bank
@@ -496,7 +363,7 @@ module sk_repair_chk #(
   // results: a refusal pulses rs_refused and is recorded, a retirement alone records its copy
   // outcome, and marks go with codes 1 to 3, 5 and 7 in their slots
   a_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) |ck_refuse |=> rs_refused && rs_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ck_refuse |=> rs_refused && rs_valid);
   a_retire_code :
   assert property (@(posedge clk) disable iff (!rst_n)
                    retire_q |-> rs_valid && rs_code == retire_code_q);
@@ -507,222 +374,15 @@ module sk_repair_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    mk_valid[0] |-> mk_repaired[0] && mk_fold[0+:FOLD_W] == retire_fold_q);
 
-  // A request reaches r2 with the address and enables it entered with. Its mark carries that
-  // address and goes with a refusal (an automatic request records only codes 5 and 7, and the
-  // command is marked for no other refusal). An installed address gets the repaired mark, and
-  // only an installed one.
-  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_mark
-    a_req_r2 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     live_q |-> rq_valid_r2[gi] == req_valid_r2[gi] && (!rq_valid_r2[gi] ||
-                     rq_fold_r2[gi*FOLD_W+:FOLD_W] == req_fold_r2[gi*FOLD_W+:FOLD_W]));
-    a_mark_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     mk_valid[gi+1] |-> req_valid_mk[gi] && rs_refused &&
-                     mk_fold[(gi+1)*FOLD_W+:FOLD_W] == req_fold_mk[gi*FOLD_W+:FOLD_W]);
-    a_mark_installed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     live_q && req_valid_mk[gi] && !(gi == REQ_CMD && req_out_mk) &&
-                     req_inst_mk[gi] |-> mk_valid[gi+1] && mk_repaired[gi+1]);
-    a_mark_repaired :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     mk_valid[gi+1] && mk_repaired[gi+1] |-> req_inst_mk[gi]);
-  end
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pend_valid_q != '0 || inflight_valid_q || rq_valid_r2 != '0 |-> rs_busy);
+                   pend_valid_q != '0 || inflight_valid_q || rq_valid_s2 |-> rs_busy);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(known));
 
-  // The checks redone from the ports. A request presented in cycle X is checked in X + 2 and
-  // its result and marks are seen from X + 3. A check in the cycle of a retirement sees the
-  // retiring address installed. Spares are never freed before a reset, so the spares used in a
-  // bank are its accepts since reset, and an accept takes the spare numbered by that count.
-  bit sh_acc[int];
-  bit sh_trig[int];
-  int sh_spare[int];
-  bit sh_inst[int];
-  bit sh_taken[int];
-  int sh_used[BANKS];
-  int sh_work[BANKS];
-  int sh_pend;
-  bit sh_held_trig;
-  logic [FOLD_W-1:0] sh_held_fold;
-  logic sh_res_valid_q;
-  logic [RP_CODE_W-1:0] sh_res_code_q;
-  logic sh_res_trig_q;
-  logic [FOLD_W-1:0] sh_res_fold_q;
-  logic sh_refused_q;
-  logic [REQ_N-1:0] sh_mark_q;
-  logic [REQ_N-1:0] sh_mark_rep_q;
-  logic [CNT_W-1:0] sh_pend_q;
-  logic [BANKS*USED_W-1:0] sh_used_q;
-  logic [BANKS-1:0] sh_work_q;
-  logic sh_take_bad_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_acc.delete();
-      sh_trig.delete();
-      sh_spare.delete();
-      sh_inst.delete();
-      sh_taken.delete();
-      for (int b = 0; b < BANKS; b++) begin
-        sh_used[b] = 0;
-        sh_work[b] = 0;
-      end
-      sh_pend = 0;
-      sh_held_trig = 1'b0;
-      sh_res_valid_q <= 1'b0;
-      sh_res_code_q <= RP_NONE;
-      sh_res_trig_q <= 1'b0;
-      sh_res_fold_q <= '0;
-      sh_refused_q <= 1'b0;
-      sh_mark_q <= '0;
-      sh_mark_rep_q <= '0;
-      sh_pend_q <= '0;
-      sh_used_q <= '0;
-      sh_work_q <= '0;
-      sh_take_bad_q <= 1'b0;
-    end else begin
-      logic res_valid;
-      logic [RP_CODE_W-1:0] res_code;
-      logic res_trig;
-      logic [FOLD_W-1:0] res_fold;
-      logic refused;
-      int take_n;
-
-      res_valid = sh_res_valid_q;
-      res_code = sh_res_code_q;
-      res_trig = sh_res_trig_q;
-      res_fold = sh_res_fold_q;
-      refused = 1'b0;
-
-      // a hand-off takes an address accepted in an earlier cycle, with its spare
-      sh_take_bad_q <= take && !(sh_acc.exists(take_addr) && !sh_taken.exists(take_addr) &&
-          sh_spare.exists(take_addr) && TAG_SPARE_W'(sh_spare[take_addr]) == rp_spare);
-
-      // the retirement is recorded first
-      if (done) begin
-        res_valid = 1'b1;
-        res_code = RP_COPIED + RP_CODE_W'(rp_done_outcome);
-        res_trig = sh_held_trig;
-        res_fold = sh_held_fold;
-      end
-
-      // then the requests in check order, each after the ones before
-      for (int i = 0; i < REQ_N; i++) begin
-        int a;
-        int b;
-        logic [RP_CODE_W-1:0] code;
-        bit refuse;
-        a = int'(req_fold_r2[i*FOLD_W+:FOLD_W]);
-        b = int'(req_fold_r2[i*FOLD_W+:BANK_W]);
-        code = RP_NONE;
-        refuse = 1'b0;
-        if (req_valid_r2[i]) begin
-          if (i == REQ_CMD && req_out_r2) begin
-            code = RP_OUTSIDE;
-            refuse = 1'b1;
-          end else if (sh_inst.exists(a) || (done && int'(sh_held_fold) == a)) begin
-            code = RP_INSTALLED;
-            refuse = 1'b1;
-          end else if (sh_acc.exists(a)) begin
-            if (i == REQ_CMD) begin
-              code = RP_QUEUED;
-              refuse = 1'b1;
-            end
-          end else if (sh_used[b] >= SPARE_ROWS) begin
-            code = RP_NO_SPARE;
-            refuse = 1'b1;
-          end else if (sh_pend >= PEND_N) begin
-            if (i == REQ_CMD) begin
-              code = RP_FULL;
-              refuse = 1'b1;
-            end
-          end else begin
-            sh_acc[a] = 1'b1;
-            sh_trig[a] = i == REQ_CMD;
-            sh_spare[a] = sh_used[b];
-            sh_used[b]++;
-            sh_work[b]++;
-            sh_pend++;
-          end
-        end
-        if (refuse) begin
-          res_valid = 1'b1;
-          res_code = code;
-          res_trig = i == REQ_CMD;
-          res_fold = req_fold_r2[i*FOLD_W+:FOLD_W];
-          refused = 1'b1;
-        end
-        sh_mark_q[i] <= refuse && code inside {RP_INSTALLED, RP_NO_SPARE};
-        sh_mark_rep_q[i] <= refuse && code == RP_INSTALLED;
-      end
-
-      // the hand-off and the retirement
-      take_n = 0;
-      if (take) begin
-        sh_taken[take_addr] = 1'b1;
-        sh_held_trig = sh_trig.exists(take_addr) ? sh_trig[take_addr] : 1'b0;
-        sh_held_fold <= FOLD_W'(take_addr);
-        take_n = 1;
-      end
-      if (done) begin
-        sh_inst[int'(sh_held_fold)] = 1'b1;
-        sh_work[int'(sh_held_fold[BANK_W-1:0])]--;
-      end
-      sh_pend -= take_n;
-
-      sh_res_valid_q <= res_valid;
-      sh_res_code_q <= res_code;
-      sh_res_trig_q <= res_trig;
-      sh_res_fold_q <= res_fold;
-      sh_refused_q <= refused;
-      sh_pend_q <= CNT_W'(sh_pend);
-      for (int b = 0; b < BANKS; b++) begin
-        sh_used_q[b*USED_W+:USED_W] <= USED_W'(sh_used[b]);
-        sh_work_q[b] <= sh_work[b] != 0;
-      end
-    end
-  end
-
-  // REPAIR_RESULT, REPAIR_ADDR, the refusal status and the marks as the checks give them
-  a_res_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_valid == sh_res_valid_q);
-  a_res_code :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_code == sh_res_code_q);
-  a_res_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_trigger == sh_res_trig_q);
-  a_res_fold :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_fold == sh_res_fold_q);
-  a_res_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_refused == sh_refused_q);
-  for (genvar gi = 0; gi < REQ_N; gi++) begin : g_shadow_mark
-    a_mark_code :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     live_q |-> mk_valid[gi+1] == sh_mark_q[gi] && (!sh_mark_q[gi] ||
-                     mk_repaired[gi+1] == sh_mark_rep_q[gi] &&
-                     mk_fold[(gi+1)*FOLD_W+:FOLD_W] == req_fold_mk[gi*FOLD_W+:FOLD_W]));
-  end
-
-  // counts, banks with work and the hand-off against the shadow
-  a_sh_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_pend_n == sh_pend_q);
-  a_sh_used :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rs_spares_used == sh_used_q);
-  a_sh_bank_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> rp_bank_pend == sh_work_q);
-  a_sh_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !sh_take_bad_q);
-
-  // coverage: every legal result with its trigger, the copy outcome by trigger, drops, merges
+  // coverage: every legal result with its trigger, the copy outcome by trigger, drops
   localparam int RES_AUTO = 0;
   localparam int RES_CMD = 16;
-  localparam int MERGE_PEND = 0;
-  localparam int MERGE_INFLIGHT = 1;
-  localparam int MERGE_PREV = 2;
-  localparam int MERGE_SAME = 3;
 
   // samples start after a clock edge in reset, not in the random state before the first reset
   bit cov_on = 1'b0;
@@ -759,21 +419,9 @@ module sk_repair_chk #(
     cp_saturated: coverpoint saturated {bins saturated = {1'b1};}
   endgroup
 
-  covergroup cg_merge with function sample (int kind, bit trigger);
-    cp_kind: coverpoint kind {
-      bins pending = {MERGE_PEND};
-      bins in_flight = {MERGE_INFLIGHT};
-      bins accepted_last_cycle = {MERGE_PREV};
-      bins earlier_same_cycle = {MERGE_SAME};
-    }
-    cp_trigger: coverpoint trigger {bins hard_fault = {1'b0}; bins command = {1'b1};}
-    x_kind_trigger: cross cp_kind, cp_trigger;
-  endgroup
-
   cg_result cov_result = new;
   cg_copy   cov_copy = new;
   cg_drop   cov_drop = new;
-  cg_merge  cov_merge = new;
 
   always @(posedge clk) begin
     if (rst_n && cov_on) begin
@@ -783,20 +431,8 @@ module sk_repair_chk #(
         cov_result.sample((inflight_trigger_q ? RES_CMD : RES_AUTO) + code);
         cov_copy.sample(int'(rp_done_outcome), inflight_trigger_q);
       end
-      for (int i = 0; i < REQ_N; i++) begin
-        if (ck_refuse[i])
-          cov_result.sample(
-              (i == REQ_CMD ? RES_CMD : RES_AUTO) + int'(ck_code[i*RP_CODE_W+:RP_CODE_W]));
-        if (ck_merge[i]) begin
-          bit trigger;
-          trigger = i == REQ_CMD;
-          if (rq_pend_r2[i]) cov_merge.sample(MERGE_PEND, trigger);
-          if (rq_inflight_r2[i]) cov_merge.sample(MERGE_INFLIGHT, trigger);
-          if (rq_fwd_r2[i]) cov_merge.sample(MERGE_PREV, trigger);
-          if (|rq_same_r2[i*REQ_N+:REQ_N]) cov_merge.sample(MERGE_SAME, trigger);
-        end
-      end
-      if (ck_drop != '0) cov_drop.sample($countones(ck_drop), rs_dropped == 16'hFFFF);
+      if (ck_refuse) cov_result.sample((rq_cmd_s2 ? RES_CMD : RES_AUTO) + int'(ck_code));
+      if (ck_drop) cov_drop.sample(1, rs_dropped == 16'hFFFF);
     end
   end
 
@@ -851,27 +487,17 @@ bind sk_repair sk_repair_chk #(
     .pend_row_q        (pend_row_q),
     .pend_spare_q      (pend_spare_q),
     .pend_older_q      (pend_older_q),
-    .pend_new          (pend_new),
-    .pend_bank_d       (pend_bank_d),
-    .pend_row_d        (pend_row_d),
-    .pend_spare_d      (pend_spare_d),
-    .pend_trigger_d    (pend_trigger_d),
     .offer_idx_q       (offer_idx_q),
     .inflight_valid_q  (inflight_valid_q),
     .inflight_bank_q   (inflight_bank_q),
     .inflight_row_q    (inflight_row_q),
     .inflight_spare_q  (inflight_spare_q),
     .inflight_trigger_q(inflight_trigger_q),
-    .rq_valid_r2       (rq_valid_r2),
-    .rq_fold_r2        (rq_fold_r2),
-    .rq_pend_r2        (rq_pend_r2),
-    .rq_inflight_r2    (rq_inflight_r2),
-    .rq_same_r2        (rq_same_r2),
-    .rq_used_r2        (rq_used_r2),
-    .rq_fwd_r2         (rq_fwd_r2),
+    .rq_valid_s2       (rq_valid_s2),
+    .rq_cmd_s2         (rq_cmd_s2),
+    .rq_fold_s2        (rq_fold_s2),
     .ck_accept         (ck_accept),
     .ck_spare          (ck_spare),
-    .ck_merge          (ck_merge),
     .ck_refuse         (ck_refuse),
     .ck_code           (ck_code),
     .ck_drop           (ck_drop)

@@ -42,11 +42,12 @@ localparam BTRK_N     = 16;
 localparam BTRK_W     = 4;
 
 // access tag carried from requester through bank to lane
-localparam TAG_W      = 12;
+localparam TAG_W      = 13;
 localparam TAG_FLIP   = 6;
 localparam TAG_REPAIR = 7;
 localparam TAG_SPARE  = 8;
 localparam TAG_SPARE_W = 3;
+localparam TAG_REMAP  = 11;
 localparam TAG_INJ    = TAG_W - 1;
 
 // patrol, retention and fault lists
