@@ -34,7 +34,7 @@ module sk_pwr_chk #(
 );
 
   // the specification's drain length
-  localparam int DRAIN_CYCLES = DEC_LAT + 12;
+  localparam int DRAIN_CYCLES = DEC_LAT + 10;
 
   wire st_stopped = state_q == ST_STOPPED;
   wire st_fill = state_q == ST_FILL || state_q == ST_FILL_DENY;
