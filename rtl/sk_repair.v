@@ -56,10 +56,10 @@ module sk_repair #(
   `include "sk_hash.vh"
   `include "sk_spare.vh"
 
-  // result ports: the retirement, then the refusal
+  // list mark ports: the retirement, then the check
   localparam MARK_N = 2;
   localparam MARK_DONE = 0;
-  localparam MARK_REFUSE = 1;
+  localparam MARK_CHECK = 1;
   localparam PEND_N = REPAIR_PEND_N;
   localparam PEND_W = REPAIR_PEND_W;
   localparam CNT_W = 4;
@@ -238,6 +238,7 @@ module sk_repair #(
   reg [BANK_W-1:0] offer_bank;
   reg [ROW_W-1:0] offer_row;
   reg [SPARE_W-1:0] offer_spare;
+  wire offer_new;
 
   // results of the cycle
   reg res_valid;
@@ -245,13 +246,9 @@ module sk_repair #(
   reg res_trigger;
   reg [FOLD_W-1:0] res_fold;
   wire [RP_CODE_W-1:0] done_code;
-  wire mk_refuse_d;
 
   // output registers
   reg [BANKS-1:0] bank_pend_q;
-  reg [MARK_N-1:0] mk_valid_q;
-  reg [MARK_N*FOLD_W-1:0] mk_fold_q;
-  reg [MARK_N-1:0] mk_repaired_q;
   reg rs_refused_q;
   reg rs_valid_q;
   reg [RP_CODE_W-1:0] rs_code_q;
@@ -536,7 +533,8 @@ module sk_repair #(
     end
   end
 
-  // oldest pending repair whose bank runs, offered from the next cycle while none is in flight
+  // Oldest pending repair whose bank runs, offered from the next cycle while none is in flight.
+  // A request accepted now is the youngest, so it is offered only when no other entry can be.
   always @* begin
     for (e = 0; e < PEND_N; e = e + 1) begin
       offer_candidate[e] = pend_valid_q[e] & bank_run[pend_bank_q[e*BANK_W+:BANK_W]];
@@ -551,15 +549,26 @@ module sk_repair #(
     offer_bank  = {BANK_W{1'b0}};
     offer_row   = {ROW_W{1'b0}};
     offer_spare = {SPARE_W{1'b0}};
-    for (e = 0; e < PEND_N; e = e + 1) begin
-      if (offer_oh[e]) begin
-        offer_idx   = offer_idx | e[PEND_W-1:0];
-        offer_bank  = offer_bank | pend_bank_q[e*BANK_W+:BANK_W];
-        offer_row   = offer_row | pend_row_q[e*ROW_W+:ROW_W];
-        offer_spare = offer_spare | pend_spare_q[e*SPARE_W+:SPARE_W];
+    if (|offer_candidate) begin
+      for (e = 0; e < PEND_N; e = e + 1) begin
+        if (offer_oh[e]) begin
+          offer_idx   = offer_idx | e[PEND_W-1:0];
+          offer_bank  = offer_bank | pend_bank_q[e*BANK_W+:BANK_W];
+          offer_row   = offer_row | pend_row_q[e*ROW_W+:ROW_W];
+          offer_spare = offer_spare | pend_spare_q[e*SPARE_W+:SPARE_W];
+        end
       end
+    end else begin
+      for (e = 0; e < PEND_N; e = e + 1) begin
+        if (ck_slot[e]) offer_idx = offer_idx | e[PEND_W-1:0];
+      end
+      offer_bank  = rq_bank_s2;
+      offer_row   = rq_fold_s2[FOLD_W-1:BANK_W];
+      offer_spare = ck_spare;
     end
   end
+
+  assign offer_new  = ck_accept & bank_run[rq_bank_s2];
 
   assign inflight_d = (inflight_valid_q & ~done) | take;
 
@@ -568,7 +577,7 @@ module sk_repair #(
       offer_valid_q    <= 1'b0;
       inflight_valid_q <= 1'b0;
     end else begin
-      offer_valid_q    <= |offer_candidate & ~inflight_d;
+      offer_valid_q    <= (|offer_candidate | offer_new) & ~inflight_d;
       inflight_valid_q <= inflight_d;
     end
   end
@@ -628,7 +637,6 @@ module sk_repair #(
   // results of the cycle: the retirement, then the refusal, which the registers keep
   assign done_code = (rp_done_outcome > RP_OUT_POISON) ? RP_POISONED :
       RP_COPIED + {{(RP_CODE_W - RP_OUT_W) {1'b0}}, rp_done_outcome};
-  assign mk_refuse_d = ck_refuse && (ck_code == RP_INSTALLED || ck_code == RP_NO_SPARE);
 
   always @* begin
     res_valid   = done;
@@ -646,8 +654,6 @@ module sk_repair #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_pend_q      <= {BANKS{1'b0}};
-      mk_valid_q       <= {MARK_N{1'b0}};
-      mk_repaired_q    <= {MARK_N{1'b0}};
       rs_refused_q     <= 1'b0;
       rs_valid_q       <= 1'b0;
       rs_code_q        <= RP_NONE;
@@ -662,12 +668,8 @@ module sk_repair #(
       rs_map_row_q     <= {MAP_N * ROW_W{1'b0}};
       rs_map_par_q     <= {MAP_N{1'b0}};
     end else begin
-      bank_pend_q                <= bank_pend_d;
-      mk_valid_q[MARK_DONE]      <= done;
-      mk_repaired_q[MARK_DONE]   <= 1'b1;
-      mk_valid_q[MARK_REFUSE]    <= mk_refuse_d;
-      mk_repaired_q[MARK_REFUSE] <= ck_code == RP_INSTALLED;
-      rs_refused_q               <= ck_refuse;
+      bank_pend_q  <= bank_pend_d;
+      rs_refused_q <= ck_refuse;
       if (res_valid) begin
         rs_valid_q   <= 1'b1;
         rs_code_q    <= res_code;
@@ -689,28 +691,28 @@ module sk_repair #(
     end
   end
 
-  // mark addresses are read only with their valid bit
-  always @(posedge clk) begin
-    mk_fold_q[MARK_DONE*FOLD_W+:FOLD_W]   <= inflight_fold;
-    mk_fold_q[MARK_REFUSE*FOLD_W+:FOLD_W] <= rq_fold_s2;
-  end
+  // List marks in the cycle the result is recorded, so they reach the entries made before it. An
+  // installed address is marked repaired also when an automatic request merges with it silently.
+  assign mk_valid[MARK_DONE]                = done;
+  assign mk_repaired[MARK_DONE]             = 1'b1;
+  assign mk_fold[MARK_DONE*FOLD_W+:FOLD_W]  = inflight_fold;
+  assign mk_valid[MARK_CHECK]               = ck_installed || ck_no_spare;
+  assign mk_repaired[MARK_CHECK]            = ck_installed;
+  assign mk_fold[MARK_CHECK*FOLD_W+:FOLD_W] = rq_fold_s2;
 
-  assign rp_bank_pend   = bank_pend_q;
-  assign mk_valid       = mk_valid_q;
-  assign mk_fold        = mk_fold_q;
-  assign mk_repaired    = mk_repaired_q;
-  assign rs_refused     = rs_refused_q;
-  assign rs_valid       = rs_valid_q;
-  assign rs_code        = rs_code_q;
-  assign rs_trigger     = rs_trigger_q;
-  assign rs_fold        = rs_fold_q;
-  assign rs_busy        = rs_busy_q;
-  assign rs_pend_n      = pend_n_q;
-  assign rs_inflight    = inflight_valid_q;
-  assign rs_dropped     = rs_dropped_q;
-  assign rs_spares_used = rs_spares_used_q;
-  assign rs_map_valid   = rs_map_valid_q;
-  assign rs_map_row     = rs_map_row_q;
-  assign rs_map_par     = rs_map_par_q;
+  assign rp_bank_pend                       = bank_pend_q;
+  assign rs_refused                         = rs_refused_q;
+  assign rs_valid                           = rs_valid_q;
+  assign rs_code                            = rs_code_q;
+  assign rs_trigger                         = rs_trigger_q;
+  assign rs_fold                            = rs_fold_q;
+  assign rs_busy                            = rs_busy_q;
+  assign rs_pend_n                          = pend_n_q;
+  assign rs_inflight                        = inflight_valid_q;
+  assign rs_dropped                         = rs_dropped_q;
+  assign rs_spares_used                     = rs_spares_used_q;
+  assign rs_map_valid                       = rs_map_valid_q;
+  assign rs_map_row                         = rs_map_row_q;
+  assign rs_map_par                         = rs_map_par_q;
 
 endmodule

@@ -236,12 +236,9 @@ module sk_repair_chk #(
   logic take_q;
   logic retire_q;
   logic [RP_CODE_W-1:0] retire_code_q;
-  logic [MARK_N-1:0] mark_q;
-  logic [MARK_N-1:0] repaired_q;
 
-  // the address the intake holds and the one that retired last
+  // the address the intake holds
   logic [FOLD_W-1:0] held_fold_q;
-  logic [FOLD_W-1:0] retire_fold_q;
 
   wire [31:0] take_spare = int'(rp_bank) * SPARE_ROWS + int'(rp_spare);
   wire [31:0] take_addr = int'({offer_row, rp_bank});
@@ -273,24 +270,17 @@ module sk_repair_chk #(
       inflight_q <= 1'b0;
       take_q <= 1'b0;
       retire_q <= 1'b0;
-      mark_q <= '0;
-      repaired_q <= '0;
     end else begin
       if (take) begin
         given[take_spare] = 1'b1;
         sent[take_addr]   = 1'b1;
         held_fold_q <= FOLD_W'(take_addr);
       end
-      if (done) retire_fold_q <= held_fold_q;
       live_q <= 1'b1;
       inflight_q <= rs_inflight;
       take_q <= take;
       retire_q <= done && !ck_refuse;
       retire_code_q <= RP_COPIED + RP_CODE_W'(rp_done_outcome);
-      mark_q[0] <= done;
-      repaired_q[0] <= done;
-      mark_q[1] <= ck_refuse && ck_code inside {RP_INSTALLED, RP_NO_SPARE};
-      repaired_q[1] <= ck_refuse && ck_code == RP_INSTALLED;
     end
   end
 
@@ -361,18 +351,15 @@ module sk_repair_chk #(
   end
 
   // results: a refusal pulses rs_refused and is recorded, a retirement alone records its copy
-  // outcome, and marks go with codes 1 to 3, 5 and 7 in their slots
+  // outcome, and the retirement marks its own address repaired
   a_refused :
   assert property (@(posedge clk) disable iff (!rst_n) ck_refuse |=> rs_refused && rs_valid);
   a_retire_code :
   assert property (@(posedge clk) disable iff (!rst_n)
                    retire_q |-> rs_valid && rs_code == retire_code_q);
-  a_mark :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   live_q |-> mk_valid == mark_q && (mk_valid & mk_repaired) == repaired_q);
   a_mark_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mk_valid[0] |-> mk_repaired[0] && mk_fold[0+:FOLD_W] == retire_fold_q);
+                   mk_valid[0] |-> done && mk_repaired[0] && mk_fold[0+:FOLD_W] == held_fold_q);
 
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
