@@ -265,16 +265,25 @@ endmodule
 
 // bank inputs against the power state, at the top
 module sk_pwr_top_chk #(
-    parameter BANKS = 16
+    parameter BANKS   = 16,
+    parameter REQ_W   = 4,
+    parameter REQ_RMW = 8
 ) (
-    input             clk,
-    input             rst_n,
-    input [BANKS-1:0] q_acceptn,
-    input [BANKS-1:0] bank_retained,
-    input [BANKS-1:0] bank_clk_en,
-    input [BANKS-1:0] bk_in_valid,
-    input [BANKS-1:0] fill_valid
+    input                   clk,
+    input                   rst_n,
+    input [      BANKS-1:0] q_acceptn,
+    input [      BANKS-1:0] bank_retained,
+    input [      BANKS-1:0] bank_clk_en,
+    input [      BANKS-1:0] bk_in_valid,
+    input [      BANKS-1:0] bk_in_we,
+    input [BANKS*REQ_W-1:0] bk_in_src,
+    input [      BANKS-1:0] fill_valid,
+    input [      BANKS-1:0] haz_bank_busy
 );
+
+  // The drain length counts on this: an rmw read keeps its table entry, which the deny test
+  // sees, until its hard fault is held 16 cycles after the read's accept.
+  localparam int HARD_HELD = 16;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     // qacceptn is low exactly in stopped and retained
@@ -285,6 +294,11 @@ module sk_pwr_top_chk #(
     a_access_clocked :
     assert property (@(posedge clk) disable iff (!rst_n)
         (bk_in_valid[b] || fill_valid[b]) |-> bank_clk_en[b] ##1 bank_clk_en[b]);
+
+    a_rmw_read_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bk_in_valid[b] && !bk_in_we[b] && bk_in_src[b*REQ_W+:REQ_W] == REQ_W'(REQ_RMW) |->
+        haz_bank_busy[b] [* HARD_HELD]);
   end
 
 endmodule
@@ -325,7 +339,9 @@ bind sk_pwr sk_pwr_chk #(
 );
 
 bind sk_ecc_top sk_pwr_top_chk #(
-    .BANKS(BANKS)
+    .BANKS  (BANKS),
+    .REQ_W  (REQ_W),
+    .REQ_RMW(REQ_RMW)
 ) u_pwr_top_chk (
     .clk          (clk),
     .rst_n        (top_rst_n),
@@ -333,5 +349,8 @@ bind sk_ecc_top sk_pwr_top_chk #(
     .bank_retained(bank_retained),
     .bank_clk_en  (bank_clk_en),
     .bk_in_valid  (bk_in_valid),
-    .fill_valid   (fill_valid)
+    .bk_in_we     (bk_in_we),
+    .bk_in_src    (bk_in_src),
+    .fill_valid   (fill_valid),
+    .haz_bank_busy(haz_bank_busy)
 );
