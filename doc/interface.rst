@@ -624,10 +624,18 @@ A bank that does not serve requests is not granted to any port stream, the read-
 engine takes no entry for it, and the patrol skips it. Requests for it wait in the windows and are
 never dropped or answered with an error.
 
-In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 12`` cycles, so that every access it was
-granted before has left the decoder lanes, every patrol write-back that such an access caused is
-queued, and every hard fault that such an access caused has reached its repair holder (see
-Spare-row repair), read-modify-write reads accepted in the drain cycles included. In the last drain cycle it then denies when any of these holds: the read-modify-write
+In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 10 = 18`` cycles, with ``DEC_LAT = 8`` the
+decoder's latency, so that every access it was granted before has left the decoder lanes, every
+patrol write-back that such an access caused is queued, and every hard fault that such an access
+caused has reached its repair holder (see Spare-row repair). The port streams and the patrol get no
+new grant for the bank in the drain, and their last accesses are accepted at the bank no later than
+the second drain cycle. A read accepted at its bank in cycle A has its hard fault held from
+A + 16, so a port or patrol read accepted in the second drain cycle has it held in the last drain
+cycle. The read-modify-write engine goes on with the table entries that it holds for the bank, so
+its reads and writes can be accepted in any drain cycle. An entry whose read is accepted in A
+stays in the table at least until A + 18, so the deny test of any drain cycle sees either the
+entry or the hard fault of its read in its holder. In the last drain cycle the bank then denies
+when any of these holds: the read-modify-write
 table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
 waits for the bank in that cycle (below), or QACTIVE is high. Otherwise it accepts, QACCEPTn falls
 and the macro clock is gated. No port burst accepted before QACCEPTn falls, no partial write, no
