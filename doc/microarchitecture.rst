@@ -416,9 +416,10 @@ same edge as the state.
      - 1
      - 1
 
-The drain counts ``DRAIN_CYCLES = DEC_LAT + 12`` cycles from ``sk_params.vh``. The bank enters the
-drain in the cycle after it sees QREQn low, so QACCEPTn falls ``DRAIN_CYCLES + 3`` clock edges
-after the edge at which the first synchronizer flop samples QREQn low. In the last drain cycle the bank
+The drain counts ``DRAIN_CYCLES = DEC_LAT + 10`` cycles, derived under Error log and registers
+for repair. The bank enters the drain in the cycle after it sees QREQn low, so QACCEPTn falls
+``DRAIN_CYCLES + 3`` clock edges after the edge at which the first synchronizer flop samples QREQn
+low. In the last drain cycle the bank
 denies when ``pwr_haz_busy``, ``pwr_wb_pend``, ``pwr_waiting`` or the QACTIVE flop is high. A QREQn
 seen high in any drain cycle, the last one included, withdraws the request. QACTIVE is
 ``pwr_waiting`` one cycle later. ``pwr_haz_busy`` is high for every table entry that is not free,
@@ -1135,7 +1136,7 @@ constants that every unit shares: ``REPAIR_PEND_N = 8``, the result codes (``RP_
 ``RP_COPIED`` 1, ``RP_CORRECTED`` 2, ``RP_POISONED`` 3, ``RP_OUTSIDE`` 4, ``RP_INSTALLED`` 5,
 ``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, in ``RP_CODE_W = 4`` bits) and the tag fields.
 
-.. list-table:: Access tag fields (``TAG_W = 12``)
+.. list-table:: Access tag fields (``TAG_W = 13``)
    :header-rows: 1
 
    * - Bits
@@ -1154,11 +1155,15 @@ constants that every unit shares: ``REPAIR_PEND_N = 8``, the result codes (``RP_
      - ``TAG_SPARE``
      - spare number of a repair's install write
    * - [11]
+     - ``TAG_REMAP``
+     - set by the bank on a read that a valid remap entry served
+   * - [12]
      - ``TAG_INJ``
      - set at the lane input on a word with a read-return fault
 
 Only the RMW engine sets ``TAG_REPAIR`` and ``TAG_SPARE``, every other requester drives them to
-zero, and the bank acts on them only for an access whose source is the RMW engine.
+zero, and the bank acts on them only for an access whose source is the RMW engine. Requesters
+drive ``TAG_FLIP``, ``TAG_REMAP`` and ``TAG_INJ`` to zero.
 
 Bank lookup and install
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1181,7 +1186,8 @@ clears it once the fill has written row ``SPARE_ROWS - 1``; while it is set, fil
 ``SPARE_ROWS`` also writes the constant poison word of fold {0, bank} into spare s. The entry
 parity is compared every cycle and the mismatch is registered as ``bk_map_perr``. The address
 fault is applied to the macro address only, and the flip enable of a read is registered into the
-read's output tag as ``TAG_FLIP``.
+read's output tag as ``TAG_FLIP``. The lookup hit of a read, already registered beside its tag to
+select the spare's word, is ORed into the output tag as ``TAG_REMAP``.
 
 .. list-table:: ``sk_bank`` ports added for repair
    :header-rows: 1
@@ -1202,53 +1208,65 @@ read's output tag as ``TAG_FLIP``.
 Repair unit (``sk_repair``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The error log presents its hard faults in the cycle it counts them (D + 3 for an event entered in
-D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`` or ``TAG_FLIP``.
-``sk_repair`` registers them with the command and the configuration in stage R1 (D + 4) and
-applies the automatic enable and the injection lock there. Stage R1 also compares every request
-with the record of its bank (the rows of that bank's installed spares), with the pending set, with
-the repair in flight, with the offer, with the requests then in stage R2 and with the earlier
-requests of the cycle, and registers the compares with the used bits of the request's bank. The
-accepts of the R2 cycle are forwarded into these registers at the end of the R1 cycle: a request
-whose address is accepted is registered as pending, and the spares taken in its bank are added to
-its used bits, so that no accept of the previous cycle starts a path in R2. Stage R2 (D + 5) first
-brings the compares up to date: a repair that retired in the R1 cycle or retires in the R2 cycle
-is installed, and an offer taken in the R1 cycle is in flight. It then
-resolves the requests in source order, reserves the spares, writes the pending set, and registers
-the results and the list marks, which the registers and the error log see from D + 6. A request is
-pending from D + 6.
+The error log presents its hard faults in the cycle it counts them (t = D + 3 for an event
+entered in D), one per lane, with ``rq_valid`` already cleared for events marked ``TAG_INJ`` or
+``TAG_FLIP`` and with the served-by-spare mark as ``rq_spare``. A hard fault takes part only while
+``cfg_repair_auto`` is high and ``ij_unlocked`` is low in t. Each lane has a holder
+(``hold_valid_q``, ``hold_fold_q``, ``hold_spare_q``). A hard fault whose fold address equals the
+held one is merged, and its mark is ORed into the held request, or into the request that leaves
+for stage one when the holder is picked in the same cycle. Any other hard fault is held from
+t + 1 when the holder is empty or picked in t, and is dropped otherwise. The command holder
+(``cmd_hold_q``) is loaded by every ``cmd_valid`` with the fold bits and a flag for any bit at or
+above ``FOLD_W``. APB writes are at least two cycles apart, so the command holder is always picked
+in the cycle after it fills and needs no hold logic.
 
-The resolution has no chain from one request to the next. A request is a candidate when it is
-neither installed, pending, in flight nor the repeat of an earlier address of the cycle. The first
-free spares of a bank go to its first candidates, and the first free pending slots to the first
-candidates that got a spare, so each request needs only the number of earlier candidates of its
-bank and the number of earlier candidates that got a spare. The free counts come from the state:
-the bank's free spares from its used bits, the free slots from a registered count of pending
-entries. The pending set is written from the fit counts, not from the accepts: the free slot of
-rank k among the free slots takes the candidate that got a spare after k earlier ones, which is
-accepted, since the free slots are as many as the registered count leaves. The refusal code counts only the spares that accepts took, so a request whose bank lost
-its last spare to an earlier accept of the cycle is refused with code 7, and one that finds a spare
-left by an earlier candidate that found the set full is dropped or refused with code 8. A later
-request of an address of the cycle merges with its first one when that one was accepted, and
-otherwise gets the same outcome. A retirement in the R2 cycle only turns a hit on the repair in
-flight from queued into installed, so it stays off the accept path.
+The pick reads only flops. The command wins whenever it is held. Otherwise the first holding lane
+after the lane picked last wins, found from a mask of the lanes above the last pick
+(``hold_after_q``). The mask is zero after reset, so lane 0 is searched first, as if the last lane
+had been picked. The picked request is registered into stage one, which compares it with the
+record of its bank (the rows of the bank's installed spares), with every pending entry and with
+the repair in flight, and reads the bank's used bits. The comparisons are brought up to date on
+their way into stage two: a hit on the repair in flight becomes installed if the repair retires in
+that cycle and stays queued otherwise, the address that the request in stage two accepts in that
+cycle is queued, and the spare it takes is added to the used bits when the bank is the same. A
+hand-off moves a repair from pending to in flight and changes no check, so the offer needs no
+compare. A retirement that frees its spare would be forwarded at the same point, by clearing that
+spare's used bit when the bank is the same. Stage two decides from its own registers and the full
+flag of the pending set, in the order of the specification's table. The lowest unused spare comes
+from a priority encoder over the bank's used bits, and the pending slot from one over the free
+slots.
 
 The record holds per bank and spare a used bit, an installed bit and the row, which is written
 when the spare is installed. The row of a reserved spare is held in its pending entry or in the
 repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
-with an age matrix. Accepts of one cycle fill the free slots in slot order, so a lower slot written
-in that cycle holds an earlier request. A registered pick offers the oldest pending entry whose
-bank runs, while no repair is in flight, as the RMW intake source ``in_rep``. The offer can change
-from one cycle to the next, so a stopped bank never holds back the others, and ``rp_valid`` is
-low while the offered bank does not run. The word address sent with it is rebuilt from the fold
-address by the inverse hash (``sk_word_of_fold`` in ``sk_hash.vh``): the row is the word's upper
-field, and the low field is the bank XOR the other fields. ``rp_bank_pend`` is registered from the
-next pending set and repair in flight, so it is high from the cycle a request is pending through
-the cycle its repair retires, and is ORed into the bank's waiting vector for QACTIVE and the deny
-test. Dropped requests are added to ``REPAIR_DROPPED`` in the cycle after their check, and a clear
-in that cycle keeps them, as the error log's counters keep the events they meet. A registered copy
-of every remap entry feeds the registers, so the 64-entry read mux starts from flops. The top ORs ``rp_bank_pend`` into the
-bank's ``pwr_waiting`` input, which feeds both QACTIVE and the deny test.
+with an age matrix, and an accept writes its lowest free slot as the youngest entry. A registered
+pick offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW
+intake source ``in_rep``. The offer register also takes the request accepted in the current cycle
+when no older entry can be offered, so a repair can be handed off in the first cycle it is
+pending. The offer can change from one cycle to the next, so a stopped bank never holds back the
+others, and ``rp_valid`` is low while the offered bank does not run. The word address sent with it
+is rebuilt from the fold address by the inverse hash (``sk_word_of_fold`` in ``sk_hash.vh``): the
+row is the word's upper field, and the low field is the bank XOR the other fields.
+
+``rp_bank_pend`` is registered from the work of the next cycle: the requests held now (a request
+picked now is in stage one next), the hard faults held now, the command written now and the one
+picked now, the request in stage one, the accept, the pending entries that are not handed off now
+and the repair in flight until it retires. A command with a row outside the build names no word
+and is work for no bank. A bank's bit is therefore high from the cycle a request is held through
+the cycle it is checked and, if the request is accepted, through the cycle its repair retires.
+``rs_busy`` is registered in the same way from the holders, both stages, the pending set and the
+repair in flight. The top ORs ``rp_bank_pend`` into the bank's ``pwr_waiting`` input, which feeds
+both QACTIVE and the deny test.
+
+The hard-fault list marks leave in the cycle of their result, without a register, so that they
+reach exactly the list entries made before that cycle. Port 0 carries the retirement and port 1
+the check: a refusal with code 5 or 7, or an automatic request merged silently with an installed
+address, which is marked repaired like code 5. The result registers take the retirement and then
+the refusal of the cycle. The drops of a cycle, at the holders and at the check, are summed and
+registered, and added to ``REPAIR_DROPPED`` in the next cycle, so a drop in t is read from t + 2
+and a clear written in t + 1 keeps it, as the error log's counters keep the events they meet. A
+registered copy of every remap entry feeds the registers, so the 64-entry read mux starts from
+flops.
 
 .. list-table:: ``sk_repair`` ports
    :header-rows: 1
@@ -1257,10 +1275,11 @@ bank's ``pwr_waiting`` input, which feeds both QACTIVE and the deny test.
      - Dir
      - Width
      - Meaning
-   * - ``rq_valid``, ``rq_fold``
+   * - ``rq_valid``, ``rq_fold``, ``rq_spare``
      - in
-     - ``LANES``, ``LANES x FOLD_W``
-     - hard faults of the cycle without an injection mark, from the error log
+     - ``LANES``, ``LANES x FOLD_W``, ``LANES``
+     - hard faults of the cycle without an injection mark, with the served-by-spare mark, from the
+       error log
    * - ``cmd_valid``, ``cmd_fold``
      - in
      - 1, 24
@@ -1280,11 +1299,11 @@ bank's ``pwr_waiting`` input, which feeds both QACTIVE and the deny test.
    * - ``rp_bank_pend``
      - out
      - ``BANKS``
-     - a repair of the bank is pending or in flight
+     - a repair request of the bank is held, checked, pending or in flight
    * - ``mk_valid``, ``mk_fold``, ``mk_repaired``
      - out
-     - ``LANES + 2``, ``(LANES + 2) x FOLD_W``, ``LANES + 2``
-     - list marks of the cycle's results (retirement, lanes, command): repaired or refused
+     - 2, ``2 x FOLD_W``, 2
+     - list marks of the cycle (retirement, check): repaired or refused
    * - ``rs_refused``
      - out
      - 1
@@ -1344,18 +1363,20 @@ data. The engine reports the retirement in the cycle after the write is accepted
 Error log and registers for repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The error log takes two more marks per lane with the events, ``ev_flip`` (the lane tag's
-``TAG_FLIP``) and ``ev_norep`` (``TAG_REPAIR`` on the RMW lane), and carries ``TAG_INJ`` and
-``TAG_FLIP`` to stage 3. An event with ``ev_norep`` is counted and captured but is no repeat-list
-candidate. The hard faults of stage 3 go out as ``rq_valid`` and ``rq_fold`` without the marked
-ones. The list keeps ``REPAIRED`` and ``REFUSED`` bits per entry, set and cleared by the marks of
-``sk_repair`` against every entry in the cycle they arrive, and cleared with the entry. The status
-register grows to 8 bits: ``rs_refused`` sets bit 6 and the OR of every bank's ``bk_map_perr``
-sets bit 7, which also drives ``alarm_cfg``. ``sk_regs`` keeps ``REPAIR_CTRL`` in both copies of
-the configuration, decodes ``REPAIR_CMD`` into ``cmd_valid`` in the write's access cycle, and
-reads the repair registers from ``sk_repair``'s outputs.
+The error log takes three more marks per lane with the events, ``ev_flip`` (the lane tag's
+``TAG_FLIP``), ``ev_spare`` (``TAG_REMAP``) and ``ev_norep`` (``TAG_REPAIR`` on the RMW lane), and
+carries ``TAG_INJ``, ``TAG_FLIP`` and the served-by-spare mark to stage 3. An event with
+``ev_norep`` is counted and captured but is no repeat-list candidate. The hard faults of stage 3 go
+out as ``rq_valid``, ``rq_fold`` and ``rq_spare``, without the ones marked by injection. The list
+keeps ``REPAIRED`` and ``REFUSED`` bits per entry, set and cleared by the two marks of
+``sk_repair`` against every entry in the cycle they arrive, port 0 before port 1, and cleared with
+the entry. The status register grows to 8 bits: ``rs_refused`` sets bit 6 and the OR of every
+bank's ``bk_map_perr`` sets bit 7, which also drives ``alarm_cfg``. ``sk_regs`` keeps
+``REPAIR_CTRL`` in both copies of the configuration, decodes ``REPAIR_CMD`` into ``cmd_valid`` in
+the write's access cycle, and reads the repair registers from ``sk_repair``'s outputs.
 
-.. list-table:: Latency of a repair, from the error log's entry cycle D of the hard-fault event
+.. list-table:: Latency of an uncontended automatic repair request, from the error log's entry
+   cycle D of the hard-fault event
    :header-rows: 1
 
    * - Cycle
@@ -1363,17 +1384,27 @@ reads the repair registers from ``sk_repair``'s outputs.
    * - D + 3
      - hard fault counted, ``rq_valid``
    * - D + 4
-     - R1, request registered and compared
+     - held, ``rp_bank_pend`` high (QACTIVE from D + 5), picked
    * - D + 5
-     - R2, checked, spare reserved, result of a refusal recorded
+     - stage one, compared
    * - D + 6
-     - pending, ``rp_bank_pend`` high, QACTIVE high from D + 7
+     - stage two, checked, spare reserved, a refusal and the list marks recorded
    * - D + 7
-     - earliest hand-off to the RMW intake
+     - pending, earliest hand-off to the RMW intake, ``REPAIR_RESULT`` of a refusal readable
 
-A read accepted at the bank in A has D = A + 12, so its request is pending from A + 18. The drain
-of ``DRAIN_CYCLES = DEC_LAT + 12 = 20`` cycles covers it with a margin of one cycle for a read
-accepted in the cycle the drain starts.
+A command written in access cycle P is held in P + 1, compared in P + 2 and checked in P + 3.
+
+A port or patrol read accepted at the bank in A has D = A + 12 = A + ``DEC_LAT`` + 4, so its hard
+fault is held in A + 16. The port streams and the patrol make their last accesses no later than the
+second drain cycle, the last that a grant registered before the drain allows, so a drain of
+``DRAIN_CYCLES = DEC_LAT + 10 = 18`` cycles holds that request in its last cycle, where the deny
+test sees it. The RMW engine goes on with the entries it holds through the drain, so one of its
+reads can be accepted in any drain cycle. Its word returns on the RMW lane in A + 12, is merged in
+A + 13 and encoded in A + 14, the entry requests its write in A + 16, and the write is accepted in
+A + 17 at the earliest. The entry is released in A + 18 and free from A + 19, so the table holds it
+in every cycle before its hard fault is held in A + 16, and the deny test of any drain cycle sees
+the entry or the held request. In the random test and ``qch_deny_rmw`` in the simulator, no RMW
+read's bank left the busy set earlier than 19 cycles after the read was accepted.
 
 Wrappers
 --------
