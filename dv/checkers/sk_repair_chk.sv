@@ -49,7 +49,8 @@ module sk_repair_chk #(
     bk_map_par,
     rs_map_valid,
     rs_map_row,
-    rs_map_par
+    rs_map_par,
+    pend_valid_q
 );
 
   `include "sk_params.vh"
@@ -101,6 +102,7 @@ module sk_repair_chk #(
   input logic [MAP_N-1:0] rs_map_valid;
   input logic [MAP_N*ROW_W-1:0] rs_map_row;
   input logic [MAP_N-1:0] rs_map_par;
+  input logic [PEND_N-1:0] pend_valid_q;
 
   logic ex_rs_valid;
   logic [RP_CODE_W-1:0] ex_rs_code;
@@ -275,13 +277,14 @@ module sk_repair_chk #(
 
   // request path: a command is never dropped and has its outcome three cycles after it is
   // held, a held lane request is picked within 2 x LANES cycles, the pending set takes at most
-  // one request a cycle, and no bank uses more spares than it has
+  // one request a cycle at its lowest free slot, and no bank uses more spares than it has
   a_cmd_free :
   assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_cmd_free);
   a_cmd_seen :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cmd_valid |-> ##4 (rs_refused && rs_trigger && rs_fold == $past(cmd_fold[FOLD_W-1:0], 4)) ||
-                   rs_pend_n + CNT_W'($past(take)) == $past(rs_pend_n) + 1'b1));
+                   cmd_valid |-> ##4
+                   ((rs_refused && rs_trigger && rs_fold == $past(cmd_fold[FOLD_W-1:0], 4)) ||
+                    rs_pend_n + CNT_W'($past(take)) == $past(rs_pend_n) + 1'b1));
   a_age :
   assert property (@(posedge clk) disable iff (!rst_n) live_q |-> ok_age);
   a_pend_step :
@@ -289,6 +292,11 @@ module sk_repair_chk #(
                    live_q |=> rs_pend_n + CNT_W'($past(take)) <= $past(rs_pend_n) + 1'b1);
   a_pend_limit :
   assert property (@(posedge clk) disable iff (!rst_n) rs_pend_n <= CNT_W'(PEND_N));
+  a_slot_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   live_q |=> (pend_valid_q & ~$past(pend_valid_q)) == '0 ||
+                   (pend_valid_q & ~$past(pend_valid_q)) ==
+                   (~$past(pend_valid_q) & ($past(pend_valid_q) + 1'b1)));
   for (genvar gb = 0; gb < BANKS; gb++) begin : g_bank
     a_used_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -436,5 +444,6 @@ bind sk_repair sk_repair_chk #(
     .bk_map_par     (bk_map_par),
     .rs_map_valid   (rs_map_valid),
     .rs_map_row     (rs_map_row),
-    .rs_map_par     (rs_map_par)
+    .rs_map_par     (rs_map_par),
+    .pend_valid_q   (pend_valid_q)
 );

@@ -179,9 +179,6 @@ module sk_repair_shadow #(
   logic res_trig_q;
   logic [FOLD_W-1:0] res_fold_q;
   logic refused_q;
-  logic [1:0] mk_valid_q;
-  logic [1:0][FOLD_W-1:0] mk_fold_q;
-  logic [1:0] mk_rep_q;
   logic [DROP_W-1:0] dropped_q;
 
   logic auto_on;
@@ -406,9 +403,6 @@ module sk_repair_shadow #(
       res_trig_q   <= 1'b0;
       res_fold_q   <= '0;
       refused_q    <= 1'b0;
-      mk_valid_q   <= '0;
-      mk_fold_q    <= '0;
-      mk_rep_q     <= '0;
       dropped_q    <= '0;
       drop_last_q  <= '0;
     end else begin
@@ -475,8 +469,7 @@ module sk_repair_shadow #(
       accept_last_q <= sh_check_accept;
       fly_last_q <= fly_valid_q;
 
-      // Results: the retirement, then the refusal. A silent merge with an installed address marks
-  // the list as code 5 does, with no result.
+      // results: the retirement, then the refusal
       if (ck_refuse) begin
         res_valid_q <= 1'b1;
         res_code_q  <= sh_check_code;
@@ -490,11 +483,6 @@ module sk_repair_shadow #(
         res_fold_q  <= fly_fold_q;
       end
       refused_q <= ck_refuse;
-      mk_valid_q <= {(ck_refuse && (sh_check_code == RP_INSTALLED ||
-                                    sh_check_code == RP_NO_SPARE)) ||
-                     (sh_check_merge && ck_installed), done};
-      mk_rep_q <= {sh_check_code == RP_INSTALLED || ck_installed, 1'b1};
-      mk_fold_q <= {ck_fold, fly_fold_q};
       drop_last_q <= drop_n;
       dropped_q <= drop_sum[DROP_W] ? DROP_MAX : drop_sum[DROP_W-1:0];
     end
@@ -507,9 +495,16 @@ module sk_repair_shadow #(
     ex_rs_trigger  = res_trig_q;
     ex_rs_fold     = res_fold_q;
     ex_rs_refused  = refused_q;
-    ex_mk_valid    = mk_valid_q;
-    ex_mk_fold     = {mk_fold_q[1], mk_fold_q[0]};
-    ex_mk_repaired = mk_rep_q;
+
+    // List marks go out in the cycle of the retirement or the check. A silent merge with an
+    // installed address marks the list as code 5 does, with no result.
+    ex_mk_valid[0] = done;
+    ex_mk_repaired[0] = 1'b1;
+    ex_mk_valid[1] = (ck_refuse && (sh_check_code == RP_INSTALLED ||
+                                    sh_check_code == RP_NO_SPARE)) ||
+        (sh_check_merge && ck_installed);
+    ex_mk_repaired[1] = sh_check_code == RP_INSTALLED || ck_installed;
+    ex_mk_fold = {ck_fold, fly_fold_q};
     ex_pend_n      = pend_n_q;
     ex_inflight    = fly_valid_q;
     ex_dropped     = dropped_q;

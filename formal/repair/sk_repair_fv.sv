@@ -282,6 +282,19 @@ module sk_repair_fv #(
     cmd_fold_q <= {cmd_fold_q[2:0], cmd_fold[FOLD_W-1:0]};
   end
 
+  // a new pending entry takes the lowest slot that was free
+  logic [PEND_N-1:0] slot_last_q;
+  logic [PEND_N-1:0] slot_new;
+  logic [PEND_N-1:0] slot_free;
+
+  always_ff @(posedge clk) slot_last_q <= u_dut.pend_valid_q;
+
+  always_comb begin
+    slot_new  = u_dut.pend_valid_q & ~slot_last_q;
+    slot_free = ~slot_last_q & (slot_last_q + 1'b1);
+  end
+
+  wire slot_ok = slot_new == '0 || slot_new == slot_free;
   wire pend_step_ok = rs_pend_n + CNT_W'(take_q) <= pend_n_q + 1'b1;
   wire cmd_seen_ok = !cmd_seen_q[3] || (rs_refused && rs_trigger && rs_fold == cmd_fold_q[3]) ||
       rs_pend_n + CNT_W'(take_q) == pend_n_q + 1'b1;
@@ -324,6 +337,7 @@ module sk_repair_fv #(
         assert (rs_spares_used[b*USED_W+:USED_W] <= USED_W'(SPARE_ROWS));
       end
       a_pend_limit : assert (rs_pend_n <= CNT_W'(PEND_N));
+      a_slot_lowest : assert (slot_ok);
 
       // remap entries read from a registered copy
       a_map_copy :
