@@ -303,11 +303,14 @@ module sk_repair_chk #(
                      rs_spares_used[gb*USED_W+:USED_W] <= USED_W'(SPARE_ROWS));
   end
 
-  // remap entries read from a registered copy, and control outputs known
+  // remap entries read from a registered copy that starts empty, and control outputs known
   a_map_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
                    live_q |=> rs_map_valid == $past(bk_map_valid) &&
                    rs_map_row == $past(bk_map_row) && rs_map_par == $past(bk_map_par));
+  a_map_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !live_q |-> rs_map_valid == '0 && rs_map_row == '0 && rs_map_par == '0);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(known));
 
@@ -319,6 +322,7 @@ module sk_repair_chk #(
   localparam int MERGE_INSTALLED = 2;
   localparam int DROP_HOLDER = 0;
   localparam int DROP_FULL = 1;
+  localparam int WAIT_BOUND = 2 * LANES;
 
   // samples start after a clock edge in reset, not in the random state before the first reset
   bit cov_on = 1'b0;
@@ -365,8 +369,8 @@ module sk_repair_chk #(
   endgroup
 
   covergroup cg_wait with function sample (int age);
-    cp_age: coverpoint age {bins first = {1}; bins waited = {[2 : 2 * LANES - 1]};
-                            bins bound = {2 * LANES};}
+    cp_age: coverpoint age {bins first = {1}; bins waited = {[2 : WAIT_BOUND - 1]};
+                            bins bound = {WAIT_BOUND};}
   endgroup
 
   cg_result cov_result = new;

@@ -343,6 +343,10 @@ module sk_repair_fv #(
       a_map_copy :
       assert (rs_map_valid == map_valid_q && rs_map_row == map_row_q && rs_map_par == map_par_q);
     end
+
+    // the copy reads as the empty entries in the first cycle after reset
+    if (rst_n && !fv_live_q && !fv_init_q)
+      a_map_reset : assert (rs_map_valid == '0 && rs_map_row == '0 && rs_map_par == '0);
   end
 
   // every result code with each trigger that can record it, and the paths of the request
