@@ -1,13 +1,16 @@
 # repair unit proof: make formal-repair
 
-# The pending set's size is a localparam of the shared include, so the proofs take copies of it
-# cut down to fewer entries than the build has spares, so that a full set is reachable: 3 for
-# the unbounded proof at 2 banks and 4 for the bounded one at 4 banks.
+# Every property compares the unit's ports with the shadow of the request path that the bound
+# checker also uses, built from the ports alone. The pending set's size is a localparam of the
+# shared include, so the proofs take copies of it cut down to fewer entries than the build has
+# spares, so that a full set is reachable: 3 for the unbounded proof at 2 banks and 4 for the
+# bounded one at 4 banks.
 #
-# The shadow task checks REPAIR_RESULT, REPAIR_ADDR, the refusal status and the list marks of
-# every request and retirement against the checks redone from the ports. It is bounded at depth 9,
-# the first depth that holds a retired repair's result: PDR left it undecided after 9 minutes,
-# and each further BMC step costs about five times the one before.
+# The wide task is bounded at depth 13. A hard fault in the first cycle after reset that waits
+# the full 2 x LANES cycles at its holder (LANES = 3) is checked in cycle 9, is pending and
+# offered in cycle 10, and a repair retired by the intake in the cycle after the hand-off shows
+# its result in cycle 12, so depth 13 holds the longest path from an event to its result. PDR
+# at 4 banks was still open after 30 minutes.
 REPAIR_FV_OUT := $(BUILD)/formal/repair
 REPAIR_FV_INC := $(BUILD)/formal/repair-include
 

@@ -6,7 +6,7 @@ cover
 [options]
 prove: mode prove
 wide: mode bmc
-wide: depth 24
+wide: depth 13
 cover: mode cover
 cover: depth 24
 
