@@ -265,25 +265,31 @@ endmodule
 
 // bank inputs against the power state, at the top
 module sk_pwr_top_chk #(
-    parameter BANKS   = 16,
-    parameter REQ_W   = 4,
-    parameter REQ_RMW = 8
+    parameter BANKS    = 16,
+    parameter BANK_W   = 4,
+    parameter FOLD_W   = 17,
+    parameter LANES    = 6,
+    parameter LANE_RMW = 4
 ) (
-    input                   clk,
-    input                   rst_n,
-    input [      BANKS-1:0] q_acceptn,
-    input [      BANKS-1:0] bank_retained,
-    input [      BANKS-1:0] bank_clk_en,
-    input [      BANKS-1:0] bk_in_valid,
-    input [      BANKS-1:0] bk_in_we,
-    input [BANKS*REQ_W-1:0] bk_in_src,
-    input [      BANKS-1:0] fill_valid,
-    input [      BANKS-1:0] haz_bank_busy
+    input                    clk,
+    input                    rst_n,
+    input [       BANKS-1:0] q_acceptn,
+    input [       BANKS-1:0] bank_retained,
+    input [       BANKS-1:0] bank_clk_en,
+    input [       BANKS-1:0] bk_in_valid,
+    input [       BANKS-1:0] fill_valid,
+    input [       BANKS-1:0] haz_bank_busy,
+    input [       LANES-1:0] rq_valid,
+    input [LANES*FOLD_W-1:0] rq_fold
 );
 
-  // The drain length counts on this: an rmw read keeps its table entry, which the deny test
-  // sees, until its hard fault is held 16 cycles after the read's accept.
-  localparam int HARD_HELD = 16;
+  // The drain length counts on this: the table entry of an rmw read, which the deny test sees,
+  // is still there when the read's hard fault reaches the repair unit, a cycle before it is held.
+  wire [BANK_W-1:0] rmw_hard_bank = rq_fold[LANE_RMW*FOLD_W+:BANK_W];
+
+  a_rmw_hard_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rq_valid[LANE_RMW] |-> haz_bank_busy[rmw_hard_bank]);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     // qacceptn is low exactly in stopped and retained
@@ -294,11 +300,6 @@ module sk_pwr_top_chk #(
     a_access_clocked :
     assert property (@(posedge clk) disable iff (!rst_n)
         (bk_in_valid[b] || fill_valid[b]) |-> bank_clk_en[b] ##1 bank_clk_en[b]);
-
-    a_rmw_read_busy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bk_in_valid[b] && !bk_in_we[b] && bk_in_src[b*REQ_W+:REQ_W] == REQ_W'(REQ_RMW) |->
-        haz_bank_busy[b] [* HARD_HELD]);
   end
 
 endmodule
@@ -339,9 +340,11 @@ bind sk_pwr sk_pwr_chk #(
 );
 
 bind sk_ecc_top sk_pwr_top_chk #(
-    .BANKS  (BANKS),
-    .REQ_W  (REQ_W),
-    .REQ_RMW(REQ_RMW)
+    .BANKS   (BANKS),
+    .BANK_W  (BANK_W),
+    .FOLD_W  (FOLD_W),
+    .LANES   (LANES),
+    .LANE_RMW(LANE_RMW)
 ) u_pwr_top_chk (
     .clk          (clk),
     .rst_n        (top_rst_n),
@@ -349,8 +352,8 @@ bind sk_ecc_top sk_pwr_top_chk #(
     .bank_retained(bank_retained),
     .bank_clk_en  (bank_clk_en),
     .bk_in_valid  (bk_in_valid),
-    .bk_in_we     (bk_in_we),
-    .bk_in_src    (bk_in_src),
     .fill_valid   (fill_valid),
-    .haz_bank_busy(haz_bank_busy)
+    .haz_bank_busy(haz_bank_busy),
+    .rq_valid     (rq_valid),
+    .rq_fold      (rq_fold)
 );
