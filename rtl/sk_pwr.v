@@ -71,11 +71,9 @@ module sk_pwr #(
   localparam [ST_W-1:0] ST_EXIT = 4'd7;
   localparam [ST_W-1:0] ST_EXIT_DENY = 4'd8;
 
-  // Drain length. A port or patrol read accepted at the bank in the second drain cycle, the last
-  // one a registered grant allows, reaches the error log DEC_LAT + 4 cycles later, and its hard
-  // fault is held for repair 4 cycles after that, in the last drain cycle, where the deny test
-  // sees it. An rmw read accepted later in the drain keeps its table entry, which the deny test
-  // also sees, until 3 cycles after its hard fault is held.
+  // Drain length. A port or patrol read accepted in the second drain cycle, the last one, has its
+  // hard fault held for repair DEC_LAT + 8 cycles later, in the last drain cycle. An rmw read
+  // keeps its table entry, which the deny test also sees, until after its hard fault is held.
   localparam DRAIN_CYCLES = DEC_LAT + 10;
   localparam DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_CYCLES - 1;
