@@ -1050,8 +1050,9 @@ hard-fault list like code 5. A request whose read a spare served reports a fault
 itself, so it is refused. A bit of
 ``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
 word makes a new hard fault at its next rewrite and error, so its request comes again.
-``REPAIR_DROPPED`` counts a hard fault dropped at its holder in cycle t and a request dropped at
-its check in cycle k from t + 1 and k + 1, and a write of its clear in that cycle keeps the drop.
+``REPAIR_DROPPED`` adds a hard fault dropped at its holder in cycle t, and a request dropped at its
+check in cycle t, at the end of cycle t + 1, so a read sees the drop from t + 2, and a clear whose
+access cycle is t + 1 leaves the drop in the count.
 
 Repair
 ~~~~~~
