@@ -1737,6 +1737,7 @@ function automatic void mon_rmw(input longint c, input int b, input int row, inp
   mon_rmw_rep[mon_rmw_n] = rep;
   mon_rmw_spare[mon_rmw_n] = spare;
   mon_rmw_n++;
+  sr_note_access(b, row, 2 * PORTS, c, we, rep);  // repair hook: watched words
 endfunction
 
 function automatic void inj_sf_step();
@@ -1764,6 +1765,7 @@ function automatic void mon_access(input int b, input int src, input int row);
   mon_in_src[mon_in_n] = src;
   mon_in_row[mon_in_n] = row;
   mon_in_n++;
+  if (src != 2 * PORTS) sr_note_access(b, row, src, mon_cyc, 0, 0);  // repair hook: watched words
 endfunction
 
 function automatic void mon_output(input int b, input int src, input int row);

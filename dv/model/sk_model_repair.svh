@@ -1,10 +1,10 @@
 // spare-row repair: remap entries and spare contents, stuck macro bits, the record of spares,
-// the checks of repair requests, the pending set, the repair in flight and their registers
+// the request holders, the checks of repair requests, the pending set, the repair in flight and
+// their registers
 
 localparam int SR_SPARES = 8;
 localparam int SR_PEND_N = 8;
 localparam int SR_LANES = PORTS + 2;
-localparam int SR_CMD_WINDOW = 8;
 
 // result codes
 localparam int RC_COPIED = 1;
@@ -25,14 +25,19 @@ localparam int OP_MAP = 4;
 localparam int OP_OPEN = 5;
 localparam int OP_CLOSE = 6;
 localparam int OP_DROP = 7;
+localparam int OP_HARD = 8;
+localparam int OP_CMD = 9;
 
-// order of the steps of one cycle: register clears, the retirement, requests by source, then
-// the hand-off, the register copy of the entries and the reads
+// order of the steps of one cycle: register clears, the retirement, the check, the hand-off, the
+// register copy of the entries, the hard faults and command that meet the holders, the pick, and
+// the reads
 localparam int RK_CLEAR = 0;
 localparam int RK_RETIRE = 1;
 localparam int RK_REQ = 2;
 localparam int RK_HANDOFF = 20;
 localparam int RK_MAP = 21;
+localparam int RK_ARRIVE = 24;
+localparam int RK_HOLD = 25;
 localparam int RK_OPEN = 30;
 localparam int RK_CLOSE = 31;
 
@@ -78,9 +83,9 @@ typedef struct {
   int     row;
   int     spare;
   bit     trig;
-  bit     trig_amb;
   longint acc;
   longint cmd;
+  longint wid;
 } sr_pend_t;
 
 sr_pend_t sr_pend[$];
@@ -91,18 +96,60 @@ sr_pend_t sr_fl;
 logic [63:0] rs_pairs[$];
 int rs_dropped;
 bit st6;
-bit st6_may;
 
 // commands whose result is not yet recorded
 typedef struct {
   longint id;
   longint tc;
-  bit     amb;
 } sr_cmd_t;
 
 sr_cmd_t sr_cmds[$];
 longint sr_cmd_seq;
-longint sr_req_cyc[$];
+
+// holders of the lanes and of the command, as they stand in the cycle being stepped
+bit hl_v[SR_LANES];
+logic [31:0] hl_fold[SR_LANES];
+bit hl_mark[SR_LANES];
+longint hl_wid[SR_LANES];
+bit ch_v;
+logic [31:0] ch_val;
+longint ch_id;
+longint ch_wid;
+int rr_last;
+
+// hard faults and the command that meet the holders in the cycle being stepped
+bit ar_v[SR_LANES];
+logic [31:0] ar_fold[SR_LANES];
+bit ar_mark[SR_LANES];
+bit ac_v;
+logic [31:0] ac_val;
+longint ac_id;
+
+// requests picked and not yet checked, and the retirement that a check of its cycle does not see
+int sr_pipe;
+longint rt_cyc;
+int rt_bank;
+int rt_row;
+
+// words served by a spare from a cycle on; an upset's change is known only to a cycle or two
+typedef struct {
+  longint c;
+  bit     v;
+  bit     exact;
+} sr_serve_t;
+
+sr_serve_t sv_hist[longint][$];
+
+// repair work of each bank: a request from the cycle it is held to its check or retirement
+typedef struct {
+  int     bank;
+  longint from;
+  longint upto;
+  bit     open;
+} sr_work_t;
+
+sr_work_t sr_work[longint];
+longint sr_work_seq;
 
 // AUTO and the injection lock over time, from the cycle each value holds
 longint au_cyc[$];
@@ -122,7 +169,10 @@ typedef struct {
   int          spare;
   logic [3:0]  codes;
   bit          exact;
+  bit          mark;
+  bit          mark_amb;
   longint      id;
+  longint      wid;
 } sr_op_t;
 
 sr_op_t sr_ops[$];
@@ -150,6 +200,9 @@ int sr_accepted;
 int sr_refused;
 int sr_merged;
 int sr_drops;
+int sr_picks;
+int sr_hold_merged;
+int sr_hold_drops;
 int sr_installs;
 int sr_reads_checked;
 int sr_reads_skipped;
@@ -157,6 +210,27 @@ int sr_marks_skipped;
 bit sr_nomon_told;
 // set by a test that checks its repairs itself where the bank-access monitor is missing
 bit sr_blind;
+
+// bank accesses of the words a test watches, command access cycles and hard faults, which tests
+// take to place requests in given cycles
+typedef struct {
+  longint c;
+  int     src;
+  bit     we;
+  bit     rep;
+} sr_seen_t;
+
+typedef struct {
+  longint      t;
+  int          lane;
+  logic [31:0] fold;
+  bit          mark;
+} sr_hf_t;
+
+bit sr_watched[longint];
+sr_seen_t sr_seen[longint][$];
+longint sr_cmd_log[$];
+sr_hf_t sr_hf_log[$];
 
 class sk_model_repair_core;
 
@@ -192,9 +266,19 @@ class sk_model_repair_core;
     rs_pairs.push_back('0);
     rs_dropped = 0;
     st6 = 0;
-    st6_may = 0;
     sr_cmds.delete();
-    sr_req_cyc.delete();
+    for (int l = 0; l < SR_LANES; l++) begin
+      hl_v[l] = 0;
+      ar_v[l] = 0;
+    end
+    ch_v = 0;
+    ac_v = 0;
+    // the last lane counts as picked last after reset
+    rr_last = SR_LANES - 1;
+    sr_pipe = 0;
+    rt_cyc = -1;
+    sv_hist.delete();
+    sr_work.delete();
     au_cyc.delete();
     au_val.delete();
     lk_cyc.delete();
@@ -222,6 +306,30 @@ class sk_model_repair_core;
     r = row_of(w);
     for (int s = 0; s < SPARE_ROWS; s++) if (mp_valid[b][s] && mp_row[b][s] == r) return s;
     return -1;
+  endfunction
+
+  // word w is served by a spare, or no longer, for reads accepted at its bank from cycle c
+  function automatic void sr_serve_note(input longint w, input longint c, input bit v, input bit exact);
+    sr_serve_t e;
+    e.c = c;
+    e.v = v;
+    e.exact = exact;
+    sv_hist[w].push_back(e);
+    if (sv_hist[w].size() > 16) void'(sv_hist[w].pop_front());
+  endfunction
+
+  // the served-by-spare mark of a read of w accepted at its bank in cycle a; amb when an upset
+  // changed the entry within two cycles of it
+  function automatic bit sr_served(input longint w, input longint a, output bit amb);
+    bit v;
+    amb = 0;
+    v = 0;
+    if (!sv_hist.exists(w)) return 0;
+    foreach (sv_hist[w][i]) begin
+      if (sv_hist[w][i].c <= a) v = sv_hist[w][i].v;
+      if (!sv_hist[w][i].exact && sv_hist[w][i].c >= a - 2 && sv_hist[w][i].c <= a + 2) amb = 1;
+    end
+    return v;
   endfunction
 
   function automatic bit sr_par(input bit v, input int row);
@@ -412,6 +520,7 @@ class sk_model_repair_core;
     end
     sr_count(b);
     foreach (ws[i]) new_s.push_back(sr_spare_of(ws[i]));
+    foreach (ws[i]) if ((new_s[i] >= 0) != (old_s[i] >= 0)) sr_serve_note(ws[i], cycle, new_s[i] >= 0, 0);
     // the spares that lose their row keep its word
     foreach (ws[i]) if (old_s[i] >= 0 && new_s[i] != old_s[i]) sr_unserve(ws[i], old_s[i]);
     foreach (ws[i]) begin
@@ -495,6 +604,7 @@ class sk_model_repair_core;
     bit          ev_on;
     bit          ev_diff;
     ev_t         ev;
+    longint      ousted;
     b = bank_of(w);
     r = row_of(w);
     touch(w);
@@ -513,13 +623,20 @@ class sk_model_repair_core;
     sr_read_done(w);
     pre = sts[w];
     if (rd >= 0) sr_copy_filter(w, rd, pre);
-    if (sp_word[b][s] >= 0 && sp_word[b][s] != w) sr_unserve(sp_word[b][s], s);
+    ousted = -1;
+    if (sp_word[b][s] >= 0 && sp_word[b][s] != w) begin
+      ousted = sp_word[b][s];
+      sr_unserve(ousted, s);
+    end
     mp_valid[b][s] = 1;
     mp_row[b][s] = r;
     mp_par[b][s] = sr_par(1, r);
     sr_count(b);
     if (sr_spare_of(w) != s) make_uncertain("a repair installed in a spare that a lower entry shadows");
     sp_word[b][s] = w;
+    // the lock keeps reads of the word out around the install, so the mark is exact
+    sr_serve_note(w, c + 1, 1, 1);
+    if (ousted >= 0) sr_serve_note(ousted, c + 1, sr_spare_of(ousted) >= 0, 0);
     codes = 0;
     first = 1;
     ev_on = 0;
@@ -750,25 +867,42 @@ class sk_model_repair_core;
     sr_push(o);
   endfunction
 
-  // A request of cycle X comes from an event decoded in X - 5 or a command written in X - 2, so
-  // no step up to D + 4 can still come once every event up to D is taken. The last cycles stay
-  // open for the windows of register reads.
+  // A hard fault counted in D + 3 meets its holder in that cycle, so no hard fault of a cycle up
+  // to D + 2 can still come once every event up to D - 1 is taken. A command meets its holder in
+  // its access cycle. The last cycles stay open for the windows of register reads.
   function automatic void sr_step();
     longint h;
     longint safe;
     h = el_horizon();
-    safe = (h - 1) / 2 + 4;
+    safe = (h - 1) / 2 + 2;
     if (safe > longint'(cycle) - 8) safe = longint'(cycle) - 8;
     sr_take(safe);
   endfunction
 
+  // steps cycle by cycle, the holders' step after the arrivals of the cycle
   function automatic void sr_take(input longint safe);
-    while (sr_ops.size() != 0 && sr_ops[0].cyc <= safe) begin
-      sr_op_t o;
-      o = sr_ops.pop_front();
-      sr_do(o);
+    for (longint c = sr_done + 1; c <= safe; c++) begin
+      bit stepped;
+      stepped = 0;
+      sr_done = c - 1;
+      while (sr_ops.size() != 0 && sr_ops[0].cyc <= c) begin
+        sr_op_t o;
+        if (!stepped && sr_ops[0].rank > RK_HOLD) begin
+          sr_hold_step(c);
+          stepped = 1;
+        end
+        o = sr_ops.pop_front();
+        sr_do(o);
+      end
+      if (!stepped) sr_hold_step(c);
+      sr_done = c;
     end
-    if (safe > sr_done) sr_done = safe;
+  endfunction
+
+  function automatic bit sr_holding();
+    if (ch_v || ac_v || sr_pipe != 0) return 1;
+    for (int l = 0; l < SR_LANES; l++) if (hl_v[l] || ar_v[l]) return 1;
+    return 0;
   endfunction
 
   function automatic void sr_flush();
@@ -776,6 +910,11 @@ class sk_model_repair_core;
     last = sr_done;
     foreach (sr_ops[i]) if (sr_ops[i].cyc > last) last = sr_ops[i].cyc;
     sr_take(last);
+    for (int n = 0; n < 4 * SR_LANES + 8 && (sr_holding() || sr_ops.size() != 0); n++) begin
+      last = sr_done + 1;
+      foreach (sr_ops[i]) if (sr_ops[i].cyc > last) last = sr_ops[i].cyc;
+      sr_take(last);
+    end
   endfunction
 
   function automatic void sr_do(input sr_op_t o);
@@ -783,7 +922,6 @@ class sk_model_repair_core;
       OP_CLEAR: begin
         if (o.value[0]) begin
           st6 = 0;
-          st6_may = 0;
           status[6] = 1'b0;
         end
         if (o.value[1]) rs_dropped = 0;
@@ -793,6 +931,13 @@ class sk_model_repair_core;
       OP_DROP: if (rs_dropped < 16'hffff) rs_dropped++;
       OP_REQ: sr_check(o);
       OP_HANDOFF: sr_take_handoff(o);
+      OP_HARD: sr_arrive(o);
+      OP_CMD: begin
+        if (ac_v) `SK_ERR(("model: two repair commands in access cycle %0d", o.cyc));
+        ac_v = 1;
+        ac_val = o.value;
+        ac_id = o.id;
+      end
       OP_MAP: begin
         rv_valid[o.bank][o.spare] = o.value[31];
         rv_par[o.bank][o.spare] = o.value[30];
@@ -872,28 +1017,184 @@ class sk_model_repair_core;
     sr_gate_note();
   endfunction
 
-  // a hard fault of the repeat list: an automatic request, checked in D + 5
+  // A hard fault of the repeat list, counted in D + 3, meets its lane's holder in that cycle. Its
+  // read was accepted at the bank EL_EVENT_LAG cycles before D, which gives its mark.
   function automatic void sr_hard(input el_item_t it);
     sr_op_t o;
+    longint a;
+    longint w;
     if (it.noreq) return;
     o = '{default: 0};
-    o.kind = OP_REQ;
-    o.cyc = (it.key - 1) / 2 + 5;
-    o.rank = RK_REQ + (it.e.source & 7);
+    o.kind = OP_HARD;
+    o.cyc = (it.key - 1) / 2 + 3;
+    o.rank = RK_ARRIVE;
     o.src = it.e.source & 7;
     o.value = 32'(it.e.fold);
     o.exact = (it.lo == it.key);
+    a = (it.key - 1) / 2 - EL_EVENT_LAG;
+    w = word_at(int'(it.e.fold) & (BANKS - 1), int'(it.e.fold >> BANK_W));
+    o.mark = sr_served(w, a, o.mark_amb);
     sr_push(o);
-    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: hard fault fold 0x%0h source %0d key %0d lo %0d", cycle, it.e.fold, it.e.source, it.key, it.lo);
+    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: hard fault fold 0x%0h source %0d key %0d lo %0d mark %0d", cycle, it.e.fold, it.e.source, it.key, it.lo, o.mark);
   endfunction
 
   // an event whose hard-fault check the model gave up may have made a request
   function automatic void sr_event_given_up(input el_item_t it);
     longint y;
     if (it.noreq) return;
-    y = (it.key - 1) / 2 + 4;
+    y = (it.key - 1) / 2 + 3;
     if (sr_gate_at(y) || sr_gate_amb(y) || sr_gate_now())
       sr_give_up("an event whose hard-fault check was given up while automatic repair was on");
+  endfunction
+
+  // a hard fault in its cycle, with AUTO and the injection lock of that cycle
+  function automatic void sr_arrive(input sr_op_t o);
+    int l;
+    if (sr_gate_amb(o.cyc)) begin
+      sr_give_up("AUTO or the injection lock changed as a hard fault came");
+      return;
+    end
+    if (!sr_gate_at(o.cyc)) return;
+    if (!o.exact) begin
+      sr_give_up("an automatic request from an event of unknown cycle");
+      return;
+    end
+    if (o.mark_amb) begin
+      sr_give_up("a hard fault of a read near an upset of its remap entry");
+      return;
+    end
+    l = o.src;
+    if (l >= SR_LANES || ar_v[l]) begin
+      sr_give_up($sformatf("two hard faults of lane %0d in cycle %0d", l, o.cyc));
+      return;
+    end
+    ar_v[l] = 1;
+    ar_fold[l] = o.value;
+    ar_mark[l] = o.mark;
+    begin
+      sr_hf_t h;
+      h.t = o.cyc;
+      h.lane = l;
+      h.fold = o.value;
+      h.mark = o.mark;
+      sr_hf_log.push_back(h);
+      if (sr_hf_log.size() > 256) void'(sr_hf_log.pop_front());
+    end
+  endfunction
+
+  function automatic longint sr_work_open(input logic [31:0] fold, input longint from);
+    sr_work_t e;
+    longint   old[$];
+    if (sr_work_seq % 256 == 0) begin
+      foreach (sr_work[i]) if (!sr_work[i].open && sr_work[i].upto < from - 100000) old.push_back(i);
+      foreach (old[i]) sr_work.delete(old[i]);
+    end
+    e.bank = int'(fold) & (BANKS - 1);
+    e.from = from;
+    e.upto = -1;
+    e.open = 1;
+    sr_work[sr_work_seq] = e;
+    return sr_work_seq++;
+  endfunction
+
+  function automatic void sr_work_close(input longint id, input longint upto);
+    if (!sr_work.exists(id)) return;
+    sr_work[id].upto = upto;
+    sr_work[id].open = 0;
+  endfunction
+
+  // Repair work of bank b in cycle t: must while a request of the bank is held, picked, pending
+  // or in flight, may also in the cycle of its check or retirement, which the specification
+  // counts without saying whether the cycle itself is work.
+  function automatic void sr_work_at(input int b, input longint t, output bit known, output bit must,
+                                     output bit may);
+    known = !sr_lost && sr_done >= t;
+    must = 0;
+    may = 0;
+    foreach (sr_work[i]) begin
+      if (sr_work[i].bank != b || t < sr_work[i].from) continue;
+      if (sr_work[i].open || t < sr_work[i].upto) begin
+        must = 1;
+        may = 1;
+      end else if (t == sr_work[i].upto) may = 1;
+    end
+  endfunction
+
+  // One request is picked from the holders as they stand in cycle c and checked in c + 2. The
+  // hard faults of c then meet their holders, and the command written in c is held from c + 1.
+  function automatic void sr_hold_step(input longint c);
+    int     pick;
+    sr_op_t o;
+    bit     nv    [SR_LANES];
+    pick = -1;
+    if (ch_v) pick = SR_LANES;
+    else
+      for (int i = 1; i <= SR_LANES && pick < 0; i++) begin
+        int l;
+        l = (rr_last + i) % SR_LANES;
+        if (hl_v[l]) pick = l;
+      end
+    if (pick >= 0) begin
+      o = '{default: 0};
+      o.kind = OP_REQ;
+      o.cyc = c + 2;
+      o.rank = RK_REQ;
+      o.src = pick;
+      o.exact = 1;
+      if (pick == SR_LANES) begin
+        o.value = ch_val;
+        o.id = ch_id;
+        o.wid = ch_wid;
+        ch_v = 0;
+      end else begin
+        o.value = hl_fold[pick];
+        o.mark = hl_mark[pick];
+        o.wid = hl_wid[pick];
+        rr_last = pick;
+      end
+      sr_pipe++;
+      sr_picks++;
+      if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: cycle %0d picks lane %0d fold 0x%0h mark %0d", cycle, c, pick, o.value, o.mark);
+    end
+    for (int l = 0; l < SR_LANES; l++) begin
+      nv[l] = hl_v[l] && pick != l;
+      if (!ar_v[l]) continue;
+      ar_v[l] = 0;
+      if (hl_v[l] && hl_fold[l] == ar_fold[l]) begin
+        // the pick of this cycle has taken the mark already
+        if (pick == l && ar_mark[l] && !hl_mark[l])
+          sr_give_up("a hard fault merged into its holder's request in the cycle of its pick");
+        hl_mark[l] |= ar_mark[l];
+        sr_hold_merged++;
+      end else if (!hl_v[l] || pick == l) begin
+        nv[l] = 1;
+        hl_fold[l] = ar_fold[l];
+        hl_mark[l] = ar_mark[l];
+        hl_wid[l] = sr_work_open(ar_fold[l], c + 1);
+      end else begin
+        sr_op_t d;
+        d = '{default: 0};
+        d.kind = OP_DROP;
+        d.cyc = c + 1;
+        d.rank = RK_RETIRE;
+        sr_push(d);
+        sr_drops++;
+        sr_hold_drops++;
+        if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: cycle %0d drops lane %0d fold 0x%0h at its holder", cycle, c, l, ar_fold[l]);
+      end
+    end
+    for (int l = 0; l < SR_LANES; l++) hl_v[l] = nv[l];
+    if (pick >= 0) sr_push(o);
+    if (ac_v) begin
+      if (ch_v) `SK_ERR(("model: a repair command met a full command holder in cycle %0d", c));
+      ch_v = 1;
+      ch_val = ac_val;
+      ch_id = ac_id;
+      // a command outside the build is work for no bank
+      ch_wid = ((ac_val >> M_FOLD_W) == 0) ? sr_work_open(ac_val, c + 1) : -1;
+      ac_v = 0;
+    end
+    foreach (sr_open[i]) sr_add_values(sr_open[i]);
   endfunction
 
   function automatic void sr_command(input logic [31:0] v);
@@ -901,12 +1202,13 @@ class sk_model_repair_core;
     sr_cmd_t c;
     c.id = sr_cmd_seq++;
     c.tc = cycle;
-    c.amb = 0;
     sr_cmds.push_back(c);
+    sr_cmd_log.push_back(cycle);
+    if (sr_cmd_log.size() > 256) void'(sr_cmd_log.pop_front());
     o = '{default: 0};
-    o.kind = OP_REQ;
-    o.cyc = cycle + 2;
-    o.rank = RK_REQ + SR_LANES;
+    o.kind = OP_CMD;
+    o.cyc = cycle;
+    o.rank = RK_ARRIVE;
     o.src = SR_LANES;
     o.value = v & 32'h00ff_ffff;
     o.exact = 1;
@@ -914,11 +1216,10 @@ class sk_model_repair_core;
     sr_push(o);
   endfunction
 
-  function automatic void sr_cmd_done(input longint id, input bit amb = 0);
+  function automatic void sr_cmd_done(input longint id);
     foreach (sr_cmds[i]) begin
       if (sr_cmds[i].id != id) continue;
-      if (amb) sr_cmds[i].amb = 1;
-      else sr_cmds.delete(i);
+      sr_cmds.delete(i);
       return;
     end
   endfunction
@@ -949,92 +1250,69 @@ class sk_model_repair_core;
     end
   endfunction
 
-  function automatic void sr_refuse(input sr_op_t o, input int code, input bit optional = 0);
+  function automatic void sr_refuse(input sr_op_t o, input int code);
     bit trig;
     trig = (o.src == SR_LANES);
-    sr_result(sr_pair(code, trig, o.value), optional);
-    if (optional) begin
-      if (!st6) st6_may = 1;
-    end else begin
-      st6 = 1;
-      st6_may = 0;
-    end
+    sr_result(sr_pair(code, trig, o.value), 0);
+    st6 = 1;
     status[6] = 1'b1;
-    if (code == RC_INSTALLED) sr_mark(o.value, 1, o.cyc, optional);
-    if (code == RC_NO_SPARE) sr_mark(o.value, 0, o.cyc, optional);
-    if (trig) sr_cmd_done(o.id, optional);
+    if (code == RC_INSTALLED) sr_mark(o.value, 1, o.cyc, 0);
+    if (code == RC_NO_SPARE) sr_mark(o.value, 0, o.cyc, 0);
+    if (trig) sr_cmd_done(o.id);
     sr_refused++;
-    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: refusal code %0d trig %0d value 0x%0h at cycle %0d optional %0d", cycle, code, trig, o.value, o.cyc, optional);
+    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: refusal code %0d trig %0d value 0x%0h at cycle %0d", cycle, code, trig, o.value, o.cyc);
   endfunction
 
+  // The check of cycle k sees the accepts, hand-offs and retirements of earlier cycles. A repair
+  // that retires in k is still in flight for it, and one handed off in k still pending.
   function automatic void sr_check(input sr_op_t o);
     bit cmd;
+    bit fresh;
     int b;
     int r;
     int hit;
     int s;
     cmd = (o.src == SR_LANES);
-    if (!cmd) begin
-      if (sr_gate_amb(o.cyc - 1)) begin
-        sr_give_up("AUTO or the injection lock changed as a hard fault came");
-        return;
-      end
-      if (!sr_gate_at(o.cyc - 1)) return;
-      if (!o.exact) begin
-        sr_give_up("an automatic request from an event of unknown cycle");
-        return;
-      end
-    end
-    sr_req_cyc.push_back(o.cyc);
-    if (sr_req_cyc.size() > 64) void'(sr_req_cyc.pop_front());
+    sr_pipe--;
     if (sr_lost) begin
       if (cmd) sr_cmd_done(o.id);
+      sr_work_close(o.wid, o.cyc);
       return;
     end
     sr_reqs++;
     if (cmd && (o.value >> M_FOLD_W) != 0) begin
       sr_refuse(o, RC_OUTSIDE);
+      sr_work_close(o.wid, o.cyc);
       return;
     end
     b = int'(o.value) & (BANKS - 1);
     r = int'(o.value >> BANK_W);
-    for (int k = 0; k < SPARE_ROWS; k++)
-    if (rc_inst[b][k] && rc_row[b][k] == r) begin
-      sr_refuse(o, RC_INSTALLED);
-      return;
-    end
-    hit = -1;
-    foreach (sr_pend[i]) if (sr_pend[i].bank == b && sr_pend[i].row == r) hit = i;
-    if (hit >= 0 || (sr_fl_v && sr_fl.bank == b && sr_fl.row == r)) begin
-      sr_pend_t e;
-      if (hit >= 0) e = sr_pend[hit];
-      else e = sr_fl;
-      // a command and an automatic request for one address within 8 cycles: either came first
-      if (o.cyc - e.acc <= SR_CMD_WINDOW && e.trig != cmd) begin
-        e.trig_amb = 1;
-        if (cmd) e.cmd = o.id;
-        if (hit >= 0) sr_pend[hit] = e;
-        else sr_fl = e;
-        if (cmd) sr_refuse(o, RC_QUEUED, 1);
+    fresh = (rt_cyc == o.cyc && rt_bank == b && rt_row == r);
+    if (!fresh)
+      for (int k = 0; k < SPARE_ROWS; k++)
+      if (rc_inst[b][k] && rc_row[b][k] == r) begin
+        // a read that the macro row served reports after the install, and marks the list alone
+        if (cmd || o.mark) sr_refuse(o, RC_INSTALLED);
         else begin
-          sr_op_t c;
-          c = o;
-          c.src = SR_LANES;
-          c.id = e.cmd;
-          c.cyc = e.acc;
-          sr_refuse(c, RC_QUEUED, 1);
+          sr_mark(o.value, 1, o.cyc, 0);
           sr_merged++;
         end
+        sr_work_close(o.wid, o.cyc);
         return;
       end
+    hit = -1;
+    foreach (sr_pend[i]) if (sr_pend[i].bank == b && sr_pend[i].row == r) hit = i;
+    if (hit >= 0 || fresh || (sr_fl_v && sr_fl.bank == b && sr_fl.row == r)) begin
       if (cmd) sr_refuse(o, RC_QUEUED);
       else sr_merged++;
+      sr_work_close(o.wid, o.cyc);
       return;
     end
     s = -1;
     for (int k = SPARE_ROWS - 1; k >= 0; k--) if (!rc_used[b][k]) s = k;
     if (s < 0) begin
       sr_refuse(o, RC_NO_SPARE);
+      sr_work_close(o.wid, o.cyc);
       return;
     end
     if (sr_pend.size() >= SR_PEND_N) begin
@@ -1049,6 +1327,7 @@ class sk_model_repair_core;
         sr_push(d);
         sr_drops++;
       end
+      sr_work_close(o.wid, o.cyc);
       return;
     end
     rc_used[b][s] = 1;
@@ -1060,9 +1339,9 @@ class sk_model_repair_core;
       e.row = r;
       e.spare = s;
       e.trig = cmd;
-      e.trig_amb = 0;
       e.acc = o.cyc;
       e.cmd = cmd ? o.id : -1;
+      e.wid = o.wid;
       sr_pend.push_back(e);
     end
     sr_accepted++;
@@ -1101,8 +1380,13 @@ class sk_model_repair_core;
     logic [31:0] fold;
     bit first;
     fold = (32'(o.row) << BANK_W) | 32'(o.bank);
+    rt_cyc = o.cyc;
+    rt_bank = o.bank;
+    rt_row = o.row;
     if (sr_lost) begin
       rc_inst[o.bank][o.spare] = 1;
+      if (sr_fl_v) sr_work_close(sr_fl.wid, o.cyc);
+      sr_fl_v = 0;
       return;
     end
     if (!sr_fl_v || sr_fl.bank != o.bank || sr_fl.row != o.row) begin
@@ -1117,14 +1401,12 @@ class sk_model_repair_core;
     first = 1;
     for (int code = 1; code <= 3; code++) begin
       if (!o.codes[code]) continue;
-      for (int t = 0; t < 2; t++) begin
-        if (t != sr_fl.trig && !sr_fl.trig_amb) continue;
-        sr_result(sr_pair(code, t, fold), !first);
-        first = 0;
-      end
+      sr_result(sr_pair(code, sr_fl.trig, fold), !first);
+      first = 0;
     end
     sr_mark(fold, 1, o.cyc, 0);
     if (sr_fl.cmd >= 0) sr_cmd_done(sr_fl.cmd);
+    sr_work_close(sr_fl.wid, o.cyc);
     sr_fl_v = 0;
   endfunction
 
@@ -1188,7 +1470,7 @@ class sk_model_repair_core;
   endfunction
 
   function automatic bit sr_cmd_must(input longint t);
-    foreach (sr_cmds[i]) if (sr_cmds[i].tc < t && !sr_cmds[i].amb) return 1;
+    foreach (sr_cmds[i]) if (sr_cmds[i].tc < t) return 1;
     return 0;
   endfunction
 
@@ -1197,29 +1479,19 @@ class sk_model_repair_core;
     return a == 12'h040 || a >= 12'h400;
   endfunction
 
-  // a request in its check stages around t
-  function automatic bit sr_checking(input longint t);
-    foreach (sr_req_cyc[i]) if (sr_req_cyc[i] >= t - 1 && sr_req_cyc[i] <= t + 3) return 1;
-    foreach (sr_cmds[i]) if (sr_cmds[i].tc >= t - 3 && sr_cmds[i].tc <= t) return 1;
-    return 0;
-  endfunction
-
   function automatic void sr_values(input logic [11:0] a, input longint t, ref logic [31:0] vals[$]);
     logic [31:0] v;
     case (a)
       12'h040: begin
         v = {24'h0, rv_bad, st6, 6'h0};
         vals.push_back(v);
-        if (st6_may) vals.push_back(v | 32'h40);
       end
       12'h208: begin
         bit must;
-        bit may;
         v = (32'(sr_fl_v) << 8) | (32'(sr_pend.size()) << 4);
-        must = sr_pend.size() != 0 || sr_fl_v || sr_cmd_must(t);
-        may = must || sr_checking(t);
-        if (!must) vals.push_back(v);
-        if (may) vals.push_back(v | 32'h1);
+        // held, picked and being checked, pending or in flight
+        must = sr_holding() || sr_pend.size() != 0 || sr_fl_v || sr_cmd_must(t);
+        vals.push_back(must ? v | 32'h1 : v);
       end
       12'h20c: foreach (rs_pairs[i]) vals.push_back(rs_pairs[i][31:0]);
       12'h210: foreach (rs_pairs[i]) vals.push_back(rs_pairs[i][63:32]);
@@ -1296,8 +1568,10 @@ class sk_model_repair_core;
 
   // marks of hard-fault entry k are settled and known
   function automatic bit sr_marks_known(input int k);
-    if (sr_lost || hd_amb[k] || so_rd.size() != 0) return 0;
-    foreach (sr_ops[i]) if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE) return 0;
+    if (sr_lost || hd_amb[k] || so_rd.size() != 0 || sr_holding()) return 0;
+    foreach (sr_ops[i])
+    if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE || sr_ops[i].kind == OP_HARD || sr_ops[i].kind == OP_CMD)
+      return 0;
     return 1;
   endfunction
 
@@ -1312,17 +1586,20 @@ class sk_model_repair_core;
 
   // REPAIR_REFUSED is booked behind the decodes that make requests
   function automatic bit sr_irq_unsure();
-    if (sr_lost || st6_may || so_rd.size() != 0 || sr_cfg_unsure()) return 1;
+    if (sr_lost || so_rd.size() != 0 || sr_cfg_unsure() || sr_holding()) return 1;
     foreach (sr_ops[i])
-    if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE || sr_ops[i].kind == OP_CLEAR) return 1;
+    if (sr_ops[i].kind == OP_REQ || sr_ops[i].kind == OP_RETIRE || sr_ops[i].kind == OP_CLEAR ||
+        sr_ops[i].kind == OP_HARD || sr_ops[i].kind == OP_CMD)
+      return 1;
     return 0;
   endfunction
 
   function automatic void sr_report();
     sr_flush();
     $display(
-        "model: repair prediction: %0d requests checked (%0d accepted, %0d refused, %0d merged, %0d dropped), %0d repairs installed, %0d repair register reads checked, %0d not checked, %0d list marks not checked, %0d times given up%s",
-        sr_reqs, sr_accepted, sr_refused, sr_merged, sr_drops, sr_installs, sr_reads_checked,
+        "model: repair prediction: %0d requests picked and %0d checked (%0d accepted, %0d refused, %0d merged, %0d dropped), %0d hard faults merged and %0d dropped at their holders, %0d repairs installed, %0d repair register reads checked, %0d not checked, %0d list marks not checked, %0d times given up%s",
+        sr_picks, sr_reqs, sr_accepted, sr_refused, sr_merged, sr_drops - sr_hold_drops,
+        sr_hold_merged, sr_hold_drops, sr_installs, sr_reads_checked,
         sr_reads_skipped, sr_marks_skipped, sr_given_up, sr_lost ? {" after: ", sr_why} : "");
     if (sr_blind)
       $display("model: the repair state was left to the test, which checks it from the ports");
@@ -1475,6 +1752,37 @@ endfunction
 
 function automatic int map_row(input int b, input int s);
   return mp_row[b][s];
+endfunction
+
+// a watched word's bank accesses: port reads and writes, the engine's (with direction and repair
+// mark) and the scrubber's
+function automatic void watch_word(input longint w);
+  sr_watched[w] = 1;
+  sr_seen.delete(w);
+endfunction
+
+function automatic void sr_note_access(input int b, input int row, input int src, input longint c,
+                                       input bit we, input bit rep);
+  longint   w;
+  sr_seen_t e;
+  w = word_at(b, row);
+  if (!sr_watched.exists(w)) return;
+  e.c = c;
+  e.src = src;
+  e.we = (src >= PORTS && src < 2 * PORTS) ? 1'b1 : we;
+  e.rep = rep;
+  sr_seen[w].push_back(e);
+endfunction
+
+// the model has stepped the repair unit through cycle t
+function automatic bit repair_stepped(input longint t);
+  return sr_done >= t;
+endfunction
+
+// repair work of bank b in cycle t, once the model has stepped past it
+function automatic void repair_work(input int b, input longint t, output bit known, output bit must,
+                                    output bit may);
+  sr_core.sr_work_at(b, t, known, must, may);
 endfunction
 
 // the repair unit's monitor: a repair handed to the engine
