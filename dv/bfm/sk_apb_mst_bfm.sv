@@ -58,6 +58,27 @@ module sk_apb_mst_bfm (
     xfer(1'b1, addr, data, strb, prot, unused, slverr);
   endtask
 
+  // writes back to back, each setup phase in the cycle after the access phase before it, so
+  // their access cycles are two apart
+  task automatic write_run(input logic [11:0] addr[$], input logic [31:0] data[$]);
+    @(posedge clk);
+    foreach (addr[i]) begin
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= 1'b1;
+      paddr   <= addr[i];
+      pwdata  <= data[i];
+      pstrb   <= 4'hf;
+      pprot   <= 3'b001;
+      @(posedge clk);
+      penable <= 1'b1;
+      @(posedge clk);
+      if (pready !== 1'b1) `SK_ERR(("apb: write run access at 0x%03h not ready", addr[i]));
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output logic slverr,
                       input logic [2:0] prot = 3'b001);
     xfer(1'b0, addr, 32'h0, 4'h0, prot, data, slverr);
