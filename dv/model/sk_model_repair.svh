@@ -203,6 +203,8 @@ int sr_drops;
 int sr_picks;
 int sr_hold_merged;
 int sr_hold_drops;
+// hard faults of each lane that met a full holder, merged or dropped
+int sr_hold_full[8];
 int sr_installs;
 int sr_reads_checked;
 int sr_reads_skipped;
@@ -1166,6 +1168,7 @@ class sk_model_repair_core;
           sr_give_up("a hard fault merged into its holder's request in the cycle of its pick");
         hl_mark[l] |= ar_mark[l];
         sr_hold_merged++;
+        sr_hold_full[l]++;
       end else if (!hl_v[l] || pick == l) begin
         nv[l] = 1;
         hl_fold[l] = ar_fold[l];
@@ -1180,6 +1183,7 @@ class sk_model_repair_core;
         sr_push(d);
         sr_drops++;
         sr_hold_drops++;
+        sr_hold_full[l]++;
         if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: cycle %0d drops lane %0d fold 0x%0h at its holder", cycle, c, l, ar_fold[l]);
       end
     end

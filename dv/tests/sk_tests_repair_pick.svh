@@ -558,7 +558,13 @@ task automatic t_pick_holder();
     pk_fire(acts);
     pk_idle();
     quiesce();
-    foreach (acts[i]) void'(pk_hit(acts[i], (i < PORTS) ? a : (i == PORTS) ? a + 2 : a + PK_DECODE + 1, "access"));
+    for (int i = 0; i < PORTS; i++) void'(pk_hit(acts[i], a, "read"));
+    void'(pk_hit(acts[PORTS+1], a + PK_DECODE + 1, "write"));
+    // the second read of the word is the first from cycle a + 1
+    if (pk_seen(xs[0], 0, 0, a + 1) != a + 2) begin
+      $display("repair_pick: %s: second read in cycle %0d, wanted %0d", pk_what, pk_seen(xs[0], 0, 0, a + 1), a + 2);
+      pk_missed++;
+    end
     if (pk_hard_at(0, xs[0], a + PK_HARD_LAG + 1) != a + 2 + PK_HARD_LAG) begin
       $display("repair_pick: %s: no second hard fault of the word in cycle %0d", pk_what, a + 2 + PK_HARD_LAG);
       pk_missed++;
@@ -587,17 +593,23 @@ task automatic t_pick_holder();
 endtask
 
 // ---------------------------------------------------------------------------------------------
-// flood of hard faults: each port rewrites and reads its own word with a stuck bit, and port 0
-// also writes part of a fifth word, so that every read and every engine read is a hard fault
+// Flood of hard faults. Each flood word has a stuck bit and one writer port. Ports 0 to 3 rewrite
+// and read their own words, and each also writes part of one more in turn with its own, so that
+// every read and every engine read finds its word rewritten since its last error. The eight words
+// fill the repeat list.
 bit     pk_flood_on;
 longint pk_flood_w[$];
 int     pk_flood_pos[$];
 bit     pk_flood_keep[$];
+int     pk_flood_writer[$];
+int     pk_flood_reader[$];
 
 task automatic pk_flood_setup(input int banks[$], input int row);
   pk_flood_w.delete();
   pk_flood_pos.delete();
   pk_flood_keep.delete();
+  pk_flood_writer = '{0, 1 % PORTS, 2 % PORTS, 3 % PORTS, 0, 1 % PORTS, 2 % PORTS, 3 % PORTS};
+  pk_flood_reader = '{0, 1 % PORTS, 2 % PORTS, 3 % PORTS, -1, -1, -1, -1};
   foreach (banks[i]) begin
     longint            w;
     logic [DATA_W-1:0] d;
@@ -606,11 +618,11 @@ task automatic pk_flood_setup(input int banks[$], input int row);
     pk_flood_w.push_back(w);
     pk_flood_pos.push_back(3 + i);
     pk_flood_keep.push_back(d[3+i]);
-    write_word(i % PORTS, 1, w, d);
+    write_word(pk_flood_writer[i], 1, w, d);
   end
   quiesce();
   foreach (pk_flood_w[i]) stick_data_bit(pk_flood_w[i], pk_flood_pos[i]);
-  foreach (pk_flood_w[i]) read_one(i % PORTS, pk_flood_w[i]);
+  foreach (pk_flood_w[i]) read_one(pk_flood_writer[i], pk_flood_w[i]);
 endtask
 
 function automatic logic [DATA_W-1:0] pk_flood_data(input int i);
@@ -622,15 +634,29 @@ endfunction
 
 task automatic pk_flood();
   logic [STRB_W-1:0] s;
+  int                turn[4];
+  bit                part[4];
   s = '0;
   s[2] = 1'b1;
+  turn = '{default: 0};
+  part = '{default: 0};
   while (pk_flood_on) begin
+    // each port writes its own word and its partial words in turn, one a cycle at most
     for (int p = 0; p < PORTS; p++)
-    if (pending(p) < 4) begin
-      write_word(p, 2, pk_flood_w[p], pk_flood_data(p));
-      read_word(p, 3, pk_flood_w[p]);
-    end
-    if (pk_flood_w.size() > PORTS && pending(0) < 6) write_partial(0, 4, pk_flood_w[PORTS], rand_data(), s);
+    if (q_aw[p].size() < 2)
+      for (int k = 0; k < pk_flood_w.size(); k++) begin
+        int i;
+        i = (turn[p] + k) % pk_flood_w.size();
+        if (pk_flood_writer[i] != p || (pk_flood_reader[i] < 0) != part[p]) continue;
+        if (pk_flood_reader[i] >= 0) write_word(p, 2, pk_flood_w[i], pk_flood_data(i));
+        else write_partial(p, 4, pk_flood_w[i], rand_data(), s);
+        turn[p] = i + 1;
+        break;
+      end
+    for (int p = 0; p < PORTS; p++) part[p] = !part[p];
+    foreach (pk_flood_w[i])
+    if (pk_flood_reader[i] >= 0 && q_ar[pk_flood_reader[i]].size() < 2)
+      read_word(pk_flood_reader[i], 3, pk_flood_w[i]);
     @(posedge clk);
   end
 endtask
@@ -648,13 +674,13 @@ task automatic t_pick_full();
   logic [31:0] v;
   longint      c0;
   int          merged0;
-  int          hard0;
+  int          full0[8];
   bit          seen8;
   start_all();
   pk_missed = 0;
   pk_calibrate();
   pk_what = "repair_pick_full";
-  for (int i = 0; i <= PORTS; i++) fb.push_back((4 + i) % BANKS);
+  fb = '{0, 1 % BANKS, 2 % BANKS, 3 % BANKS, 4 % BANKS, 5 % BANKS, 6 % BANKS, 7 % BANKS};
   rb = '{12 % BANKS, 13 % BANKS};
   foreach (fb[i]) pk_use_spares(fb[i], 0);
   foreach (rb[i]) retain_bank(rb[i]);
@@ -663,7 +689,7 @@ task automatic t_pick_full();
   for (int k = 0; k < 2 * SPARE_ROWS; k++) cmds.push_back(fold_of_word(u_model.word_at(rb[k%2], 50 + k / 2)));
   cmds.push_back(fold_of_word(u_model.word_at(9 % BANKS, 50)));
   merged0 = u_model.sr_hold_merged;
-  hard0 = u_model.sr_hf_log.size();
+  for (int l = 0; l <= PORTS; l++) full0[l] = u_model.sr_hold_full[l];
   pk_flood_on = 1;
   fork
     pk_flood();
@@ -691,14 +717,18 @@ task automatic t_pick_full();
     if (u_model.sr_hf_log[i].lane == l && u_model.sr_hf_log[i].t >= c0 - 2 * PK_LANES &&
         u_model.sr_hf_log[i].t <= c0 + 2 * cmds.size())
       n++;
+    $display("repair_pick: %s: lane %0d made %0d hard faults during the commands, %0d met a full holder in the run",
+             pk_what, l, n, u_model.sr_hold_full[l] - full0[l]);
     if (n == 0) begin
       $display("repair_pick: %s: lane %0d made no hard fault during the commands", pk_what, l);
       pk_missed++;
     end
   end
-  n_checks++;
-  if (u_model.sr_hold_merged == merged0)
-    `SK_ERR(("%s: no hard fault met a full holder", pk_what));
+  for (int l = 0; l <= PORTS; l++)
+  if (u_model.sr_hold_full[l] == full0[l]) begin
+    $display("repair_pick: %s: no hard fault of lane %0d met its holder full", pk_what, l);
+    pk_missed++;
+  end
   reg_expect(REG_REPAIR_STATUS, 32'h1ff, 32'h001 | (32'(2 * SPARE_ROWS) << 4), "repair_pick_full: pending set full");
   repair_cmd_word(u_model.word_at(10 % BANKS, 50));
   repeat (8) @(posedge clk);
@@ -809,92 +839,110 @@ endtask
 // ---------------------------------------------------------------------------------------------
 // Design-review case 27. A word with a stuck bit is primed so that its next read is a hard fault,
 // a command repairs it, and port 0 reads it in one cycle of a sweep from 12 cycles before the
-// command's access cycle to 40 after it, which passes the repair's lock. A read that the macro row
+// command's access cycle to 24 after it, which passes the repair's lock. A read that the macro row
 // served makes a request that merges with the repair in flight or, checked after the retirement,
 // merges silently with the installed address. A read that the spare served is clean. No refusal
-// is recorded, STATUS.REPAIR_REFUSED stays clear and irq stays low. Then a stored fault is put into
-// the spare of a repaired word and the unit locked again: the spare's read is a hard fault with
-// the served-by-spare mark, refused with code 5, which raises irq.
+// is recorded, STATUS.REPAIR_REFUSED stays clear and irq stays low. Uncontended, the last read
+// before the lock is checked just before the retirement, so a second sweep after a reset holds
+// its request two picks longer behind ports 1 and 2, whose hard faults for words with commanded
+// repairs pending come in the same cycle and merge. First a stored fault is put into the spare of
+// a repaired word and the unit locked again: the spare's read is a hard fault with the
+// served-by-spare mark, refused with code 5, which raises irq.
+int pk_macro_flight;
+int pk_macro_silent;
+int pk_spare_read;
+int pk_used[32];
+
+task automatic pk_served_round(input int d, input bit contended, input int row);
+  int                b;
+  longint            x;
+  longint            ys   [$];
+  longint            p0;
+  longint            rd;
+  longint            wr;
+  longint            a;
+  int                pos;
+  int                lag;
+  logic [DATA_W-1:0] v;
+  logic [31:0]       st;
+  logic [31:0]       folds[$];
+  pk_act_t           acts [$];
+  bit                f;
+  bit                rp;
+  bit                rf;
+  pk_what = $sformatf("repair_pick_served, read %0d cycles from the command%s", d,
+                      contended ? " behind two lanes" : "");
+  b = (d + 12) % BANKS;
+  x = u_model.word_at(b, row);
+  u_model.watch_word(x);
+  pos = (13 * (d + 12) + 5) % DATA_W;
+  v = rand_data();
+  write_word(0, 1, x, v);
+  quiesce();
+  stick_data_bit(x, pos);
+  read_one(0, x);
+  write_word(0, 1, x, v);
+  quiesce();
+  folds.push_back(fold_of_word(x));
+  if (contended)
+    for (int p = 1; p <= 2; p++) begin
+      ys.push_back(u_model.word_at((b + p) % BANKS, row));
+      pk_prime(ys[p-1], (7 * p + d + 40) % DATA_W, p);
+      folds.push_back(fold_of_word(ys[p-1]));
+    end
+  apb_wr(PK_HARD_CLEAR, 32'h1);
+  p0 = pk_now() + 40;
+  acts.push_back(pk_place(PK_READ, 0, x, p0 + d));
+  foreach (ys[i]) acts.push_back(pk_place(PK_READ, i + 1, ys[i], p0 + d));
+  fork
+    pk_fire(acts);
+    pk_cmd_run(p0, folds);
+  join
+  pk_idle();
+  quiesce();
+  if (u_model.sr_cmd_log[u_model.sr_cmd_log.size()-folds.size()] != p0) begin
+    $display("repair_pick: %s: command in cycle %0d, wanted %0d", pk_what,
+             u_model.sr_cmd_log[u_model.sr_cmd_log.size()-folds.size()], p0);
+    pk_missed++;
+  end
+  a = pk_got(acts[0]);
+  for (int i = 1; i < acts.size(); i++) void'(pk_hit(acts[i], p0 + d, "read of a merging lane"));
+  pk_repair_at(x, p0, rd, wr);
+  // picked in a + 16 uncontended, two picks later behind the other lanes, and checked two cycles on
+  lag = PK_HARD_LAG + 3 + (contended ? 2 : 0);
+  if (a < rd) begin
+    if (a + lag <= wr + 1) pk_macro_flight++;
+    else pk_macro_silent++;
+  end else pk_spare_read++;
+  for (int i = 0; i < folds.size(); i++) begin
+    pk_used[(b+i)%BANKS]++;
+    spares_expect((b + i) % BANKS, pk_used[(b+i)%BANKS], pk_what);
+  end
+  remap_expect(b, pk_used[b] - 1, 1, u_model.row_of(x), pk_what);
+  repair_expect(RP_CORRECTED, RP_CMD, folds[folds.size()-1], pk_what);
+  apb_rd(REG_STATUS, st);
+  n_checks++;
+  if (st[PK_STATUS_REFUSED] !== 1'b0 || irq !== 1'b0)
+    `SK_ERR(("%s: STATUS 0x%0h irq %b, no refusal expected", pk_what, st, irq));
+  pk_list_entry(x, f, rp, rf);
+  n_checks++;
+  if (f && (!rp || rf))
+    `SK_ERR(("%s: list entry repaired %0d refused %0d, expected repaired", pk_what, rp, rf));
+  unstick_all();
+endtask
+
 task automatic t_pick_served();
-  int          n_macro_flight;
-  int          n_macro_silent;
-  int          n_spare;
   int          runs;
-  int          used[32];
   logic [31:0] st;
-  used = '{default: 0};
-  n_macro_flight = 0;
-  n_macro_silent = 0;
-  n_spare = 0;
+  pk_macro_flight = 0;
+  pk_macro_silent = 0;
+  pk_spare_read = 0;
   runs = 0;
   start_all();
   pk_missed = 0;
   pk_calibrate();
   apb_wr(REG_IRQ_ENABLE, 32'h1 << PK_STATUS_REFUSED);
   repair_auto(1'b1);
-  for (int d = -12; d <= 40; d++) begin
-    int                b;
-    longint            x;
-    longint            p0;
-    longint            rd;
-    longint            wr;
-    longint            a;
-    int                pos;
-    logic [DATA_W-1:0] v;
-    pk_act_t           acts [$];
-    bit                f;
-    bit                rp;
-    bit                rf;
-    pk_what = $sformatf("repair_pick_served, read %0d cycles from the command", d);
-    b = (d + 12) % BANKS;
-    x = u_model.word_at(b, 100 + (d + 12) / BANKS);
-    u_model.watch_word(x);
-    pos = (13 * (d + 12) + 5) % DATA_W;
-    v = rand_data();
-    write_word(0, 1, x, v);
-    quiesce();
-    stick_data_bit(x, pos);
-    read_one(0, x);
-    write_word(0, 1, x, v);
-    quiesce();
-    apb_wr(PK_HARD_CLEAR, 32'h1);
-    p0 = pk_now() + 40;
-    acts.push_back(pk_place(PK_CMD, 0, x, p0, fold_of_word(x)));
-    acts.push_back(pk_place(PK_READ, 0, x, p0 + d));
-    pk_fire(acts);
-    pk_idle();
-    quiesce();
-    void'(pk_hit(acts[0], p0, "command"));
-    a = pk_got(acts[1]);
-    pk_repair_at(x, p0, rd, wr);
-    if (a < rd) begin
-      // checked two cycles after its pick in a + 16, against the retirement in wr + 1
-      if (a + PK_HARD_LAG + 1 + 2 <= wr + 1) n_macro_flight++;
-      else n_macro_silent++;
-    end else n_spare++;
-    used[b]++;
-    spares_expect(b, used[b], pk_what);
-    repair_expect(RP_CORRECTED, RP_CMD, fold_of_word(x), pk_what);
-    apb_rd(REG_STATUS, st);
-    n_checks++;
-    if (st[PK_STATUS_REFUSED] !== 1'b0 || irq !== 1'b0)
-      `SK_ERR(("%s: STATUS 0x%0h irq %b, no refusal expected", pk_what, st, irq));
-    pk_list_entry(x, f, rp, rf);
-    n_checks++;
-    if (f && (!rp || rf))
-      `SK_ERR(("%s: list entry repaired %0d refused %0d, expected repaired", pk_what, rp, rf));
-    unstick_all();
-    if ((d + 12) % 8 == 7) begin
-      pk_regs();
-      check_log();
-    end
-    runs++;
-  end
-  n_checks++;
-  if (n_macro_flight == 0 || n_macro_silent == 0 || n_spare == 0)
-    `SK_ERR(("repair_pick_served: reads served by the macro with the repair in flight %0d, after its retirement %0d, by the spare %0d; each is expected",
-             n_macro_flight, n_macro_silent, n_spare));
-  check_log();
 
   // a fault of the spare itself
   begin
@@ -911,8 +959,7 @@ task automatic t_pick_served();
     pk_prime(x, 77, 0);
     read_one(1 % PORTS, x);
     pk_idle();
-    used[b]++;
-    remap_expect(b, used[b] - 1, 1, u_model.row_of(x), pk_what);
+    remap_expect(b, 0, 1, u_model.row_of(x), pk_what);
     @(negedge clk);
     inj_strap = 1'b1;
     repeat (12) @(posedge clk);
@@ -947,17 +994,42 @@ task automatic t_pick_served();
     n_checks++;
     if (!f || !rp || rf)
       `SK_ERR(("%s: list entry found %0d repaired %0d refused %0d", pk_what, f, rp, rf));
-    spares_expect(b, used[b], pk_what);
+    spares_expect(b, 1, pk_what);
     pk_regs();
-    apb_wr(REG_STATUS, 32'h1 << PK_STATUS_REFUSED);
+    check_log();
     runs++;
   end
-  check_log();
+
+  // reads around the lock, uncontended and behind two lanes
+  for (int c = 0; c < 2; c++) begin
+    start_all();
+    pk_used = '{default: 0};
+    apb_wr(REG_IRQ_ENABLE, 32'h1 << PK_STATUS_REFUSED);
+    repair_auto(1'b1);
+    if (c == 1) begin
+      pk_point(0, 15 % BANKS, 120);
+      pk_used[15%BANKS]++;
+    end
+    for (int d = c ? 0 : -12; d <= (c ? 12 : 24); d++) begin
+      // a round behind two lanes repairs three words of three banks, each on a row of its own
+      pk_served_round(d, c, c ? 100 + d + 12 : 100 + (d + 12) / BANKS);
+      if ((d + 12) % 8 == 7) begin
+        pk_regs();
+        check_log();
+      end
+      runs++;
+    end
+    check_log();
+  end
+  n_checks++;
+  if (pk_macro_flight == 0 || pk_macro_silent == 0 || pk_spare_read == 0)
+    `SK_ERR(("repair_pick_served: reads served by the macro with the repair in flight %0d, after its retirement %0d, by the spare %0d; each is expected",
+             pk_macro_flight, pk_macro_silent, pk_spare_read));
   pk_what = "repair_pick_served";
   pk_report_missed(runs);
   summary = $sformatf(
-      "a read of a word in each of 53 cycles around its repair: served by the macro with the repair in flight %0d times, checked after the retirement and merged silently %0d times, served by the spare %0d times, with no refusal and irq low; a fault in the spare refused with code 5 and irq raised",
-      n_macro_flight, n_macro_silent, n_spare);
+      "a fault in the spare refused with code 5 and irq raised; reads of a word in 50 cycles around its repair: served by the macro with the repair in flight %0d times, checked after the retirement and merged silently %0d times, served by the spare %0d times, with no refusal and irq low",
+      pk_macro_flight, pk_macro_silent, pk_spare_read);
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -1272,9 +1344,10 @@ task automatic t_pick_drain();
     if (acc && (must || late))
       `SK_ERR(("%s: bank %0d retained with a repair request %s the deny test", pk_what, b,
                must ? "held at" : "held after"));
+    // named by the cycles from the read to the response of the deny test
     if (a >= r - pk_drain() && a < r) begin
       n_in++;
-      at = {at, $sformatf(" %0d", a - (r - pk_drain()))};
+      at = {at, $sformatf(" %0d", r - a)};
     end
     if (acc) begin
       n_acc++;
@@ -1293,7 +1366,7 @@ task automatic t_pick_drain();
   n_checks++;
   if (n_in == 0) `SK_ERR(("repair_pick_drain: no engine read reached a drain cycle"));
   summary = $sformatf(
-      "an engine read of a primed word placed from 4 cycles before the drain to 12 into it: %0d denied, %0d retained, no repair request held after a deny test; drain cycles reached:%s",
+      "an engine read of a primed word placed from 4 cycles before the drain to 12 into it: %0d denied, %0d retained, no repair request held after a deny test; reads in the drain, in cycles before the response:%s",
       n_den, n_acc, at);
 endtask
 endclass
