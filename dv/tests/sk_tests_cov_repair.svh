@@ -104,6 +104,7 @@ task automatic t_dropped();
   int          dropped;
   logic [31:0] v;
   logic [31:0] seen;
+  longint      t_rd;
   if (!$value$plusargs("DROPS=%d", target)) target = CR_DROP_MAX + 64;
   if (!$value$plusargs("CLEAR_AT=%d", clear_at)) clear_at = -1;
   start_all();
@@ -132,9 +133,12 @@ task automatic t_dropped();
     `SK_ERR(("repair_dropped: the model stopped predicting the drops (%s%s)", u_model.sr_why,
              u_model.el_why));
 
-  // the count, and saturation when no clear came
-  dropped = u_model.sr_drops - drops0;
+  // the count, and saturation when no clear came, once the last drops are counted and stepped
+  repeat (2 * (PORTS + 2) + 16) @(posedge clk);
   apb_rd(REG_REPAIR_DROPPED, seen);
+  t_rd = cycle;
+  while (!u_model.repair_stepped(t_rd)) @(posedge clk);
+  dropped = u_model.sr_drops - drops0;
   n_checks++;
   if (seen !== 32'(u_model.rs_dropped))
     `SK_ERR(("repair_dropped: REPAIR_DROPPED 0x%0h, model 0x%0h", seen, u_model.rs_dropped));
@@ -153,7 +157,12 @@ task automatic t_dropped();
   drops0 = u_model.sr_drops;
   for (int r = 0; r < 2; r++) cr_round(2 + r, words, pos, keep);
   quiesce();
+  // a hard fault is dropped at its holder or at its check up to 2 x LANES + 2 cycles after it, and
+  // the model steps the repair unit some cycles behind, so the count is compared once both are done
+  repeat (2 * (PORTS + 2) + 16) @(posedge clk);
   apb_rd(REG_REPAIR_DROPPED, v);
+  t_rd = cycle;
+  while (!u_model.repair_stepped(t_rd)) @(posedge clk);
   n_checks++;
   if (v !== 32'(u_model.sr_drops - drops0) || v == 32'h0)
     `SK_ERR(("repair_dropped: REPAIR_DROPPED %0d after the clear, model %0d", v,
