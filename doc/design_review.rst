@@ -391,6 +391,57 @@ specification of the feature by one reviewer with the requirements and the speci
      - top test ``repair_case16_campaign`` (campaign without stored faults); no test of the
        stored-fault case
 
+One repair check a cycle
+------------------------
+
+The change that holds repair requests in a register per decoder lane and for the command, and
+checks one request a cycle, was reviewed together with the duplicated decoder by one reviewer with
+the requirements and the whole plan. The findings are numbered 23 to 28 in that review. Cases 23
+to 25 concern the duplicated decoder, a later feature, and are kept with it. The three repair cases
+and their fixes follow. The top tests named below run the default build with 256 rows.
+
+.. list-table:: Findings on the repair check
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 26
+     - A command has strict priority, so commands written every two cycles take every other pick,
+       and the stated wait of ``LANES + 2`` cycles for a lane's request was wrong. A command that
+       met a full pending set had no outcome in the plan.
+     - minor
+     - The bound is ``2 x LANES + 2`` cycles with the command first, and a command that meets a
+       full pending set is refused with code 8.
+     - top test ``repair_pick_full`` (commands every two cycles while the holders of the ports and
+       the engine refill, until the set is full, and twelve commands re-installing repairs after a
+       reset); the bound is checked through the model's pick order, not measured in the design
+   * - 27
+     - A port read granted one cycle before the repair's lock reads the macro row and reports its
+       hard fault after the install. Its request was refused as installed, set the sticky bit,
+       could raise the interrupt and overwrote the repair's result.
+     - minor
+     - The bank marks every read that a spare served. An automatic request for an installed
+       address merges silently when the macro row served its read, and only a request whose read
+       a spare served is refused with code 5.
+     - top test ``repair_pick_served`` (a read of the word in each of 50 cycles around the lock,
+       alone and behind two other lanes, with results, list marks and ``irq`` checked, and a fault
+       in the spare refused with code 5)
+   * - 28
+     - A repair retires in the cycle of the first check stage's compare. The second stage then
+       merges an automatic request into a repair that no longer exists and refuses a command as
+       in flight.
+     - minor
+     - The second stage takes the retirement of the cycle before forwarded, as it takes the
+       accept, and a check sees no retirement of its own cycle.
+     - top test ``repair_pick_retire`` (a second command for the repaired word checked in each
+       cycle from 4 before the retirement to 4 after, and a command for another row of the bank
+       each time); a retirement that frees its spare comes with the duplicated decoder and is not
+       tested here
+
 Intake order of the RMW engine
 ------------------------------
 
