@@ -79,23 +79,33 @@ event enters the error log in its decode cycle with the engine as source and no 
 repeat-address detection, and the install write sets the rewritten flag in its own cycle. A
 monitor on the engine's repair intake gives the hand-off.
 
-The repair unit's bookkeeping (the checks of requests, the record of spares, the pending set, the
-repair in flight, the results, ``REPAIR_DROPPED``, the list marks and ``STATUS.REPAIR_REFUSED``)
-is kept as steps with cycles, taken in cycle order once no earlier step can still come. An
-automatic request from a hard fault decoded in cycle D is checked in D + 5 with ``AUTO`` and the
-injection lock as they stood in D + 4, a command written in access cycle T is checked in T + 2,
-a hand-off counts in its cycle and a retirement in the cycle after the install write. These are
-the microarchitecture's cycles, the model's reading of the specification's bounds. In one cycle
-the retirement comes first, then the requests by source with the command last. A command and an
-automatic request for one address checked within 8 cycles of each other are taken in either
-order: the repair's trigger may be either, and the command's code 6 and ``REPAIR_REFUSED`` may or
-may not be recorded.
+The repair unit's bookkeeping (the request holders, the checks of requests, the record of spares,
+the pending set, the repair in flight, the results, ``REPAIR_DROPPED``, the list marks and
+``STATUS.REPAIR_REFUSED``) is kept as steps with cycles and stepped one cycle at a time once no
+earlier step can still come. A hard fault of a read accepted at its bank in cycle A meets its
+lane's holder in A + 15, with ``AUTO`` and the injection lock of that cycle, and a command written
+in access cycle P meets the command holder in P. In each cycle the model picks one held request,
+the command first and otherwise the lanes round robin after the lane picked last, and checks it two
+cycles later. In one cycle the retirement is taken first and the check next, and the check sees
+neither that retirement nor that cycle's hand-off. A hard fault for the address that its holder
+holds merges and adds its mark, one for another address is held when the holder is empty or picked
+in that cycle, and any other is dropped and counted from the next cycle. These are the cycles of
+the specification, so the order of a command and an automatic request for one address, and of two
+requests for the last spare of a bank, is predicted exactly.
+
+A read carries the served-by-spare mark when its word had a valid remap entry in the cycle of its
+bank accept. The model takes the entry's history from the installs, which serve reads from the
+cycle after the install write, and from the testbench's upsets of entries, whose cycle it knows to
+two cycles either way. A request for an installed address is refused with code 5 when it is a
+command or carries the mark, and otherwise merges without a result and marks the list entry as
+code 5 does. For each bank the model also keeps the cycles in which a request of the bank is held,
+picked, pending or in flight, which the retention tests compare with QACTIVE and the deny test.
 
 A read of a repair register is checked once every step of its window has been taken, against
 every value the register held from 3 cycles before the read's setup cycle (6 for ``REMAP`` and
 ``STATUS``, whose entry copy and parity bit may lag) to 1 cycle after it (3 for
-``REPAIR_STATUS``). ``BUSY`` must read 1 while a repair is pending or in flight and after a
-command until its result, may read 1 near a request's check stages, and must read 0 otherwise.
+``REPAIR_STATUS``). ``BUSY`` must read 1 while a request is held, picked and not yet checked,
+pending or in flight, and after a command until its result, and must read 0 otherwise.
 The ``REPAIRED`` and ``REFUSED`` marks of ``HARD_ADDR`` are checked where the list is settled and
 no repair step is outstanding, and an entry made within a cycle of a result may carry either mark.
 
@@ -104,13 +114,15 @@ until a reset, where an automatic
 request may have come from a hard fault that it cannot place: an event whose repeat-address check
 it gave up, a hard fault of an event at an unknown cycle (a patrol or exit-pass read), the patrol
 running while ``AUTO`` is 1 and the injection unit is locked, or ``AUTO`` or the lock changing
-within two cycles of a request's first stage. It counts each such case. Every test prints the
-requests checked, the repairs installed, the repair register reads checked and not checked and
-the times the repair state was given up, and the repair unit's bound checker covers what the
-model gave up. The data and outcome of every read stay predicted, since installs are seen at the
-banks, and so do ``REMAP`` and ``REMAP_PARITY``. The model also leaves out the order of a hand-off
-and a request checked in the same cycle while the pending set is full, the macro copy of a
-remapped row after an address fault on its write (an entry lost there afterwards makes the
+within two cycles of a hard fault. It also gives up at a hard fault of a read within two cycles of
+an upset of its word's remap entry, and at a spare-served hard fault that merges into its holder's
+request in the cycle of that request's pick, whose mark the specification does not place. It counts
+each such case. Every test prints the requests picked and checked, the hard faults merged and
+dropped at their holders, the repairs installed, the repair register reads checked and not
+checked and the times the repair state was given up, and the repair unit's bound checker covers
+what the model gave up. The data and outcome of every read stay predicted, since installs are seen
+at the banks, and so do ``REMAP`` and ``REMAP_PARITY``. The model also leaves out the macro copy of
+a remapped row after an address fault on its write (an entry lost there afterwards makes the
 counters unpredictable), an install into a spare whose row a lower entry already holds, and the
 copy read of a word of several possible states with different outcomes, after which the counters
 and captures are not predicted, as after a read that matches such states.
@@ -138,6 +150,14 @@ the row, until ``unstick_all``. ``remap_flip(bank, spare, field)`` deposits a fl
 upset would. Each step also tells the model. The spare words are flops without a backdoor, so
 the tests see them only through reads of remapped rows, and put errors into them with stored
 faults of the injection unit.
+
+The tests of the request holders place accesses in given cycles from latencies that they measure
+on the idle block after reset. ``watch_word`` makes the model keep every bank access of a word with
+its requester, direction and repair mark, beside the access cycle of every command and every hard
+fault with its lane, cycle and mark, so that a test can confirm that its accesses met their cycles,
+and a run whose accesses miss them fails. ``repair_work`` gives the repair work of a bank in a cycle
+once the model has stepped past it. ``write_run`` of the APB master writes registers back to back,
+two cycles apart.
 
 Simulators
 ----------
@@ -541,10 +561,14 @@ of its interval without the slot and 1.000 with a backlog of 4 (``patrol_starve_
 Drain margin
 ~~~~~~~~~~~~
 
-A read-modify-write read accepted in the third or fourth drain cycle, whose entry writes back
-quickly, can bring a repair request to the pending set after the deny test. The bank then retains
-and QACTIVE wakes it again, which costs an extra exit pass but loses nothing. The drain covers port
-and patrol reads with a margin of one cycle.
+``repair_pick_drain`` places a partial write of a primed word so that the engine's read of it
+comes in each cycle from 4 before its bank's drain to 12 into it, one run each. In 17 runs the
+engine's read reached the bank from 20 to 16 cycles before the retention response, and every run
+was denied, so no bank was retained with a repair request held at or after its deny test. A run
+that retains the bank is checked against the model's record of the bank's repair work from the
+deny test on. ``repair_pick_retention`` holds a request ten cycles behind other lanes and
+commands and puts the deny test in each of 12 cycles around it: the bank denied while the request
+was held or checked and accepted after, and QACTIVE followed the request cycle by cycle.
 
 Ordering models
 ~~~~~~~~~~~~~~~
