@@ -10,7 +10,6 @@ localparam logic [11:0] PK_INJ_FOLD_FLIP = 12'h09c;
 localparam logic [11:0] PK_INJ_MASK0 = 12'h0a0;
 localparam logic [11:0] PK_INJ_STATUS = 12'h0c4;
 localparam int PK_LANES = PORTS + 2;
-localparam int PK_LANE_RMW = PORTS;
 localparam int PK_HARD_N = 8;
 localparam int PK_STATUS_REFUSED = 6;
 // the error log takes a read's decode 12 cycles after its bank accept and counts its hard fault 3
