@@ -839,6 +839,9 @@ class sk_model_repair_core;
     o.bank = b;
     o.row = int'(word >> BANK_W);
     o.spare = s;
+    // the banks that serve requests, where the test knows them
+    o.exact = bank_run_known;
+    o.value = bank_run_expect;
     sr_push(o);
   endfunction
 
@@ -1372,6 +1375,9 @@ class sk_model_repair_core;
     if (sr_pend[j].bank == o.bank)
       `SK_ERR(("model: repair of bank %0d row %0d handed off ahead of the older pending row %0d",
                o.bank, o.row, sr_pend[j].row));
+    else if (o.exact && o.value[sr_pend[j].bank])
+      `SK_ERR(("model: repair of bank %0d row %0d handed off ahead of the older pending repair of running bank %0d row %0d",
+               o.bank, o.row, sr_pend[j].bank, sr_pend[j].row));
     if (sr_fl_v)
       `SK_ERR(("model: repair of bank %0d row %0d handed off while row %0d of bank %0d is in flight",
                o.bank, o.row, sr_fl.row, sr_fl.bank));
