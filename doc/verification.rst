@@ -77,7 +77,9 @@ the word's states, until every such read has returned. A read accepted after the
 checked against the states after it. The copy read's
 event enters the error log in its decode cycle with the engine as source and no part in
 repeat-address detection, and the install write sets the rewritten flag in its own cycle. A
-monitor on the engine's repair intake gives the hand-off.
+monitor on the engine's repair intake gives the hand-off, which must take the oldest pending repair
+of its bank and, while the test knows which banks run, no repair younger than one of a running
+bank.
 
 The repair unit's bookkeeping (the request holders, the checks of requests, the record of spares,
 the pending set, the repair in flight, the results, ``REPAIR_DROPPED``, the list marks and
