@@ -1272,13 +1272,13 @@ endtask
 
 // ---------------------------------------------------------------------------------------------
 // A partial write of a primed word is placed so that the engine's read of it comes in each cycle
-// from 4 before the drain of its bank to 12 into it, one run each. A read accepted in the drain
-// has its hard fault held before the deny test, so the request is seen by it: the bank denies, or
-// retains with no repair request held for it afterwards. The runs report which drain cycles the
-// engine's read reached.
-// the specification's DRAIN_CYCLES = DEC_LAT + 12, used to name the drain cycle a read reached
+// from 4 before the drain of its bank to 12 into it, one run each. The deny test sees the engine's
+// entry or the hard fault of its read in its holder, and the request is accepted, so a read
+// accepted in the drain must be denied. No run may retain the bank with a repair request held for
+// it at or after the deny test. The runs report which drain cycles the engine's read reached.
+// the specification's DRAIN_CYCLES = DEC_LAT + 10
 function automatic int pk_drain();
-  return u_dut.g_bank[0].u_pwr.DEC_LAT + 12;
+  return u_dut.g_bank[0].u_pwr.DEC_LAT + 10;
 endfunction
 
 task automatic t_pick_drain();
@@ -1343,11 +1343,16 @@ task automatic t_pick_drain();
     if (acc && (must || late))
       `SK_ERR(("%s: bank %0d retained with a repair request %s the deny test", pk_what, b,
                must ? "held at" : "held after"));
-    // named by the cycles from the read to the response of the deny test
+    // named by the cycles from the read to the response of the deny test, which comes a cycle or
+    // two after the last drain cycle
     if (a >= r - pk_drain() && a < r) begin
       n_in++;
       at = {at, $sformatf(" %0d", r - a)};
     end
+    n_checks++;
+    if (acc && a > r - pk_drain() && a < r - 2)
+      `SK_ERR(("%s: bank %0d retained with the engine's read accepted %0d cycles before the response",
+               pk_what, b, r - a));
     if (acc) begin
       n_acc++;
       exit_bank(b, 0);
