@@ -564,11 +564,12 @@ Drain margin
 ~~~~~~~~~~~~
 
 ``repair_pick_drain`` places a partial write of a primed word so that the engine's read of it
-comes in each cycle from 4 before its bank's drain to 12 into it, one run each. In 17 runs the
-engine's read reached the bank from 20 to 16 cycles before the retention response, and every run
-was denied, so no bank was retained with a repair request held at or after its deny test. A run
-that retains the bank is checked against the model's record of the bank's repair work from the
-deny test on. ``repair_pick_retention`` holds a request ten cycles behind other lanes and
+comes in each cycle from 4 before its bank's drain to 12 into it, one run each. The engine takes
+no new entry in the drain, so its read reached the bank in the drain only from 18 to 16 cycles
+before the retention response, the first drain cycles, and the later drain cycles were not reached.
+Every one of the 17 runs was denied, so no bank was retained with a repair request held at or
+after its deny test. A run that retains the bank fails if the engine's read was accepted in the
+drain, or if the model's record of the bank's repair work holds a request from the deny test on. ``repair_pick_retention`` holds a request ten cycles behind other lanes and
 commands and puts the deny test in each of 12 cycles around it: the bank denied while the request
 was held or checked and accepted after, and QACTIVE followed the request cycle by cycle.
 
