@@ -654,8 +654,8 @@ Work waits for bank b in cycle t when any of the following is for b in that cycl
 - a merged write word, full or partial, in a write stream's encoder stage
 - a stored fault that the injection unit offers to the read-modify-write engine, from the cycle
   after ``INJ_STATUS`` bit 4 rises until the engine takes it
-- a repair request for a word of the bank, from the cycle in which it is held until the cycle in
-  which it is checked and, if accepted, until the cycle in which its repair retires
+- a repair request for a word of the bank, from the cycle in which it is held through the cycle in
+  which it is checked and, if accepted, through the cycle in which its repair retires
 - an accepted burst whose AR or AW handshake was in cycle t - 3 or earlier and which has not yet
   been sequenced, meaning that its last read beat enters the read window, or the W beat that ends
   it is taken, in cycle t or later
@@ -1008,7 +1008,8 @@ sampled in t, the cycle of the hard fault.
 
 A held request carries its fold address and a served-by-spare mark. The bank marks every read
 that a valid remap entry served (see Lookup), and the hard fault of such a read carries the mark.
-A hard fault merged into a held request adds its mark to the request's. A command carries no mark.
+A hard fault merged into a held request adds its mark to the request's, also when the request is
+picked in the cycle of the merge. A command carries no mark.
 
 A check in cycle k sees every accept, hand-off and retirement of the cycles before k and none of
 cycle k. A request is checked against the following conditions in this order, and the first that
@@ -1138,8 +1139,8 @@ reserved and installed spares. ``REMAP`` shows each remap entry as it stands in 
 Power, reset and parity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A repair request is work for its bank (see Q-channels) from the cycle in which it is held until
-the cycle in which it is checked, and, if accepted, until the cycle in which its repair retires:
+A repair request is work for its bank (see Q-channels) from the cycle in which it is held through
+the cycle in which it is checked, and, if accepted, through the cycle in which its repair retires:
 QACTIVE is high and a retention request on the bank is denied. An automatic request is held from
 t + 1 = D + 4 for its hard fault in t, and a command from P + 1. A hard fault that is merged or
 dropped at its holder adds no work, and a command refused with code 4 is work for no bank. A
