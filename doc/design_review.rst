@@ -442,6 +442,101 @@ and their fixes follow. The top tests named below run the default build with 256
        each time); a retirement that frees its spare comes with the duplicated decoder and is not
        tested here
 
+The specification of the held request path was then given with the requirements to one further
+reviewer who had no part in it and had only the requirements and the specification. Its findings
+are numbered from 1 again, as check-path cases 1 to 13. None was serious, and each was fixed in the
+text before the design was built.
+
+.. list-table:: Findings on the specification of the held request path
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - An upset clears the valid bit of an installed entry. The parity paragraph said its address
+       is refused with code 5, the check table that a macro-served automatic request for it merges
+       silently.
+     - minor
+     - The parity paragraph says that a command is refused with code 5 and an automatic request
+       is merged silently.
+     - top test ``repair_case21_remap_flip``
+   * - 2
+     - A read-modify-write read accepted late in the drain, whose entry writes back quickly, could
+       have its hard fault held after the deny test, against the text's claim.
+     - minor
+     - The drain is 18 cycles. Port and patrol reads are accepted at the latest in the second
+       drain cycle, and an engine entry whose read is accepted in A stays in the table until
+       A + 18 at least, so the deny test sees the entry or the held request.
+     - top test ``repair_pick_drain``; assertion ``a_rmw_hard_busy`` in every top-level run
+   * - 3
+     - ``BUSY`` read literally fell to 0 in the cycle between the pick and the check.
+     - minor
+     - ``BUSY`` is 1 from the cycle a request is held through its check.
+     - top tests ``repair_regs`` and ``repair_pick_lanes``
+   * - 4
+     - The cycle in which an accepted request becomes pending was no longer stated.
+     - minor
+     - Pending from the cycle after its check, when it can also be handed off.
+     - top test ``repair_pick_full`` (``REPAIR_STATUS`` reads)
+   * - 5
+     - "Held from D + 4 when uncontended" suggested that contention delays the hold.
+     - wording
+     - Every hard fault that is held is held from t + 1.
+     - specification text only
+   * - 6
+     - The race row for two hard faults on one lane said the second is dropped, but the rules hold
+       it when the first is picked in its cycle.
+     - minor
+     - The row gives both outcomes.
+     - top test ``repair_pick_holder`` (second fault 1 to 5 cycles later)
+   * - 7
+     - The race row for a command and an automatic request said a refusal applies to both, but a
+       command refused with code 8 can be followed by an accepted automatic request.
+     - minor
+     - Each request has the result of its own check in pick order.
+     - top tests ``repair_pick_full`` and ``repair_race_ports``
+   * - 8
+     - A port read just before the copy read enters its address in the hard-fault list after the
+       repair's result, and the silent merge left the entry with neither mark.
+     - minor
+     - A silent merge with an installed address marks the list entry as code 5 does, without a
+       result.
+     - top test ``repair_pick_served``
+   * - 9
+     - The register map said ``REPAIR_DROPPED`` counts only drops at a full pending set.
+     - wording
+     - It names drops at a full holder too.
+     - top tests ``repair_pick_holder`` and ``repair_dropped_count``
+   * - 10
+     - A command refused with code 4 named a bank through its low bits, and whether it raised
+       QACTIVE was not stated.
+     - minor
+     - A command refused with code 4 is work for no bank, and any other command is work for its
+       bank from P + 1, also for a retained bank.
+     - top test ``repair_cmd_kinds``
+   * - 11
+     - ``LANES`` and ``DEC_LAT`` were used in the interface but not defined there.
+     - wording
+     - ``LANES`` is defined with the error log's sources, and the drain length is given in cycles.
+     - specification text only
+   * - 12
+     - The reset paragraph did not list the holders and the requests being checked.
+     - wording
+     - Listed.
+     - top test ``repair_reset``
+   * - 13
+     - The ordering models' description said the drain waits for the check of a request.
+     - wording
+     - The message model counts a held request as work, and the drain waits until the hard fault
+       is held. The models leave out the pick order, holder drops and the mark, which change no
+       ownership or order.
+     - ``make model`` (run ``msgs_repair_held_not_work`` finds a held request at a retained bank
+       when held requests are not work)
+
 Intake order of the RMW engine
 ------------------------------
 
