@@ -463,7 +463,7 @@ text before the design was built.
      - minor
      - The parity paragraph says that a command is refused with code 5 and an automatic request
        is merged silently.
-     - top test ``repair_case21_remap_flip``
+     - specification text only
    * - 2
      - A read-modify-write read accepted late in the drain, whose entry writes back quickly, could
        have its hard fault held after the deny test, against the text's claim.
@@ -476,12 +476,12 @@ text before the design was built.
      - ``BUSY`` read literally fell to 0 in the cycle between the pick and the check.
      - minor
      - ``BUSY`` is 1 from the cycle a request is held through its check.
-     - top tests ``repair_regs`` and ``repair_pick_lanes``
+     - the model's check of every ``REPAIR_STATUS`` read in the repair tests
    * - 4
      - The cycle in which an accepted request becomes pending was no longer stated.
      - minor
      - Pending from the cycle after its check, when it can also be handed off.
-     - top test ``repair_pick_full`` (``REPAIR_STATUS`` reads)
+     - the model's check of every ``REPAIR_STATUS`` read in the repair tests
    * - 5
      - "Held from D + 4 when uncontended" suggested that contention delays the hold.
      - wording
@@ -517,7 +517,7 @@ text before the design was built.
      - minor
      - A command refused with code 4 is work for no bank, and any other command is work for its
        bank from P + 1, also for a retained bank.
-     - top test ``repair_cmd_kinds``
+     - specification text only
    * - 11
      - ``LANES`` and ``DEC_LAT`` were used in the interface but not defined there.
      - wording
@@ -527,7 +527,7 @@ text before the design was built.
      - The reset paragraph did not list the holders and the requests being checked.
      - wording
      - Listed.
-     - top test ``repair_reset``
+     - specification text only
    * - 13
      - The ordering models' description said the drain waits for the check of a request.
      - wording
