@@ -142,6 +142,8 @@ module sk_ecc_model #(
     logic                  ev_xdec;
     logic [M_STORED_W-1:0] ev_flips;
     logic [M_FOLD_W-1:0]   ev_fsrc;
+    logic                  ev_dirty;  // some state it may meet is not clean
+    logic                  ev_early;  // its event was taken at the engine's decode
   } wr_t;
 
   longint trace_word;
@@ -559,6 +561,7 @@ module sk_ecc_model #(
           x.saw_ok = 1'b1;
           if (om == OM_ANY) x.saw_bad = 1'b1;
         end
+        if (om != 5'b00001) x.ev_dirty = 1'b1;
         if (!x.ev_set) begin
           x.ev_set    = 1'b1;
           x.ev_xdec   = s.xdec;
@@ -665,7 +668,7 @@ module sk_ecc_model #(
       if (!pw.exists(key) || pw[key].size() == 0) pbase[key] = nwr[key];
       pw[key].push_back(id);
       nwr[key]++;
-      if (x.partial) inj_rmw_partial(w, port, 1);  // injection hook
+      if (x.partial) inj_rmw_partial(w, port, 1, id);  // injection hook
       dirty[w] = 1;
       pend_q[port].push_back('{bseq: bseq, word: w});
       expand(w);
@@ -999,25 +1002,10 @@ module sk_ecc_model #(
           wr_at.push_back(wc);
         end
         foreach (wids[k]) begin
-          wr_t w;
-          st_t s;
-          logic [4:0] om;
-          w = wrs[wids[k]];
-          if (!w.partial || !w.ev_set) continue;
-          if (w.ev_multi) begin
-            make_uncertain("a partial write that may have met different stored errors");
-            el_mark(fold_of(w.word), "a partial write that may have met different errors");  // injection hook
-            continue;
-          end
-          s = '0;
-          s.flips = w.ev_flips;
-          s.fsrc = w.ev_fsrc;
-          s.poison = w.ev_poison;
-          s.xdec = w.ev_xdec;
-          om = classify(s, w.word);
-          el_exact = (rd_at[k] >= 0) ? rd_at[k] + EL_EVENT_LAG : -1;  // injection hook: the engine's decode
-          if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), b_present[p] + 3, x.acc_cycle);
-          el_exact = -1;
+          if (!wrs[wids[k]].partial || (wrs[wids[k]].ev_early && !wrs[wids[k]].ev_multi)) continue;
+          // injection hook: the engine's decode
+          rmw_event(wids[k], (rd_at[k] >= 0) ? rd_at[k] + EL_EVENT_LAG : -1, b_present[p] + 3,
+                    x.acc_cycle);
         end
         foreach (wids[k])
         if (wrs[wids[k]].partial || !inj_mon) begin
@@ -1026,7 +1014,7 @@ module sk_ecc_model #(
           el_exact = -1;
         end
       end
-      foreach (wids[k]) if (wrs[wids[k]].partial) inj_rmw_partial(wrs[wids[k]].word, p, -1);  // injection hook
+      foreach (wids[k]) if (wrs[wids[k]].partial) inj_rmw_partial(wrs[wids[k]].word, p, -1, wids[k]);  // injection hook
       foreach (wids[k]) if (wrs[wids[k]].partial) sr_write_banked(wids[k], cycle);  // repair hook
       bcount[p]++;
       foreach (wids[k])
@@ -1034,6 +1022,43 @@ module sk_ecc_model #(
         wrs.delete(wids[k]);
         wr_held.delete(wids[k]);
       end
+    endfunction
+
+    // The engine's read event of partial write id, decoded in cycle at, or at -1 where the model
+    // does not know that cycle. A write that may have met different stored errors has no single
+    // event, so the counts are no longer predicted.
+    function automatic void rmw_event(input int id, input longint at, input longint due,
+                                      input longint lo);
+      wr_t        w;
+      st_t        s;
+      logic [4:0] om;
+      w = wrs[id];
+      if (!w.ev_set) return;
+      if (w.ev_multi) begin
+        make_uncertain("a partial write that may have met different stored errors");
+        el_mark(fold_of(w.word), "a partial write that may have met different errors");  // injection hook
+        return;
+      end
+      s = '0;
+      s.flips = w.ev_flips;
+      s.fsrc = w.ev_fsrc;
+      s.poison = w.ev_poison;
+      s.xdec = w.ev_xdec;
+      om = classify(s, w.word);
+      el_exact = at;
+      if (om != 5'b00001) event_in(make_event(s, w.word, PORTS, om), due, lo);
+      el_exact = -1;
+    endfunction
+
+    // the monitor placed the engine's read of partial write id, so its event is taken in its
+    // decode cycle rather than at the B, which may come later than the interrupt it raises
+    function automatic void rmw_event_early(input int id, input longint at);
+      wr_t x;
+      if (!wrs.exists(id) || !wrs[id].ev_set) return;
+      x = wrs[id];
+      x.ev_early = 1'b1;
+      wrs[id] = x;
+      rmw_event(id, at, at + 4, -1);
     endfunction
 
     // ---------------------------------------------------------------------------------------------
@@ -1801,6 +1826,10 @@ module sk_ecc_model #(
 
   function automatic void b_resp(input int p, input int id, input logic [1:0] resp);
     core.b_resp(p, id, resp);
+  endfunction
+
+  function automatic void rmw_event_early(input int id, input longint at);
+    core.rmw_event_early(id, at);
   endfunction
 
   function automatic void r_beat(input int p, input int id, input logic [DATA_W-1:0] d,

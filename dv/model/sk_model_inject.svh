@@ -230,6 +230,20 @@ bit mon_rmw_we[32];
 bit mon_rmw_rep[32];
 int mon_rmw_spare[32];
 
+// Partial writes of each word from their W beats to their B, in AW order. Where the monitor
+// places the engine's read of one of them, its event is due in the read's decode cycle.
+typedef struct {
+  int     id;
+  longint at;
+} rmw_early_t;
+
+int rmw_ids[longint][$];
+bit rmw_open[int];
+bit rmw_placed[int];
+rmw_early_t rmw_early[$];
+int rmw_early_n;
+int rmw_late_n;
+
 // repair hook: copy reads of repairs seen at the banks whose install is still to come
 longint so_rd[longint];
 
@@ -269,7 +283,7 @@ end
 
 always @(posedge clk) begin
   if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2]) ||
-      (r_irq_enable[7:6] != 0 && sr_irq_unsure())) begin
+      (r_irq_enable[7:6] != 0 && sr_irq_unsure()) || rmw_irq_unsure()) begin
     irq_q <= irq;
     irq_cond_chg = cycle;
     irq_cond_q = 0;
@@ -361,6 +375,12 @@ class sk_model_inject_core;
     rmw_inflight.delete();
     rmw_obs.delete();
     rmw_bad.delete();
+    rmw_ids.delete();
+    rmw_open.delete();
+    rmw_placed.delete();
+    rmw_early.delete();
+    rmw_early_n = 0;
+    rmw_late_n = 0;
     for (int k = 0; k < INJ_HARD_N; k++) begin
       hd_fold[k] = '0;
       hd_rep[k]  = 0;
@@ -748,6 +768,7 @@ class sk_model_inject_core;
     longint out_s    [32];
     int     best;
     int     kind;
+    rmw_early_step();
     el_release();
     sr_step();  // repair hook: the repair unit's steps that no event can still precede
     if (!inj_mon || mon_cyc != cycle) return;
@@ -927,9 +948,55 @@ class sk_model_inject_core;
     o.c = c;
     o.we = we;
     rmw_obs[w].push_back(o);
+    // the n-th read seen belongs to the n-th partial write in flight
+    if (!we) begin
+      int n;
+      n = 0;
+      for (int j = 0; j < rmw_obs[w].size(); j++) if (!rmw_obs[w][j].we) n++;
+      if (rmw_ids.exists(w) && n <= rmw_ids[w].size()) begin
+        rmw_early.push_back('{id: rmw_ids[w][n-1], at: c + EL_EVENT_LAG});
+        rmw_placed[rmw_ids[w][n-1]] = 1;
+      end
+    end
   endfunction
 
-  function automatic void inj_rmw_partial(input longint w, input int p, input int d);
+  // events of placed engine reads whose decode cycle has come
+  function automatic void rmw_early_step();
+    while (rmw_early.size() != 0 && rmw_early[0].at <= longint'(cycle)) begin
+      rmw_early_t x;
+      x = rmw_early.pop_front();
+      if (rmw_open.exists(x.id)) begin
+        rmw_event_early(x.id, x.at);
+        rmw_early_n++;
+      end
+    end
+  endfunction
+
+  // A partial write whose engine read is not placed may raise the interrupt before its B, where
+  // the model learns its event.
+  function automatic bit rmw_irq_unsure();
+    foreach (rmw_open[id])
+    if (!rmw_placed.exists(id) && wrs.exists(id) && (wrs[id].ev_dirty || wrs[id].ev_multi)) return 1;
+    return 0;
+  endfunction
+
+  function automatic void inj_rmw_partial(input longint w, input int p, input int d, input int id);
+    if (d > 0) begin
+      rmw_ids[w].push_back(id);
+      rmw_open[id] = 1;
+    end else begin
+      if (rmw_open.exists(id) && !rmw_placed.exists(id) && wrs.exists(id) && wrs[id].ev_dirty)
+        rmw_late_n++;
+      rmw_open.delete(id);
+      rmw_placed.delete(id);
+      if (rmw_ids.exists(w)) begin
+        int k;
+        k = -1;
+        for (int j = 0; j < rmw_ids[w].size() && k < 0; j++) if (rmw_ids[w][j] == id) k = j;
+        if (k >= 0) rmw_ids[w].delete(k);
+        if (rmw_ids[w].size() == 0) rmw_ids.delete(w);
+      end
+    end
     if (!rmw_inflight.exists(w)) begin
       rmw_inflight[w] = 0;
       rmw_port[w] = p;
@@ -1437,6 +1504,8 @@ class sk_model_inject_core;
     sr_report();  // repair hook
     $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up%s",
              el_checked, hard_seen, el_given_up, el_unsure ? {" after: ", el_why} : "");
+    $display("model: partial-write reads placed at the engine: %0d, taken at the B with an error possible: %0d",
+             rmw_early_n, rmw_late_n);
     if (el_given_up != 0 && el_checked == 0)
       $display("model: no hard-fault prediction was checked in this test; the error log's bound checker alone covered them");
   endfunction
@@ -1716,8 +1785,12 @@ function automatic void inj_bank_cycle();
   inj_core.inj_bank_cycle();
 endfunction
 
-function automatic void inj_rmw_partial(input longint w, input int p, input int d);
-  inj_core.inj_rmw_partial(w, p, d);
+function automatic void inj_rmw_partial(input longint w, input int p, input int d, input int id);
+  inj_core.inj_rmw_partial(w, p, d, id);
+endfunction
+
+function automatic bit rmw_irq_unsure();
+  return inj_core.rmw_irq_unsure();
 endfunction
 
 function automatic bit inj_rmw_pair(input longint w, output longint rc, output longint wc);
