@@ -40,6 +40,7 @@ module sk_ecc_order_chk #(
     input logic [PORTS*2-1:0] s_axi_rresp,
     input logic [PORTS-1:0] s_axi_rlast,
     input logic [PORTS-1:0] s_axi_rpoison,
+    input logic [BANKS-1:0] q_acceptn,
     input logic [BANKS-1:0] fill_start,
     input logic ij_unlocked
 );
@@ -54,12 +55,14 @@ module sk_ecc_order_chk #(
     int unsigned size;
     int unsigned done;
     longint unsigned aw_mark;
+    longint unsigned ar_cycle;
     longint unsigned addr[$];
     longint unsigned span[$];
     longint unsigned wbyte[$];
     byte unsigned wval[$];
     int unsigned beat_first[$];
     bit known[$];
+    bit busy[$];
     bit [255:0] expect_set[$];
   } burst_t;
 
@@ -77,6 +80,11 @@ module sk_ecc_order_chk #(
   // read beat finds a write accepted after its ar without a search of the reads in flight
   longint unsigned aw_count;
   longint unsigned aw_last[longint unsigned];
+  // A read accepted before QACCEPTn of its bank falls is performed before the retention. One
+  // accepted from the fall on waits for the exit, so a zero fill comes between its AR and its data.
+  longint unsigned now;
+  longint unsigned gated_since[BANKS];
+  logic [BANKS-1:0] acceptn_q;
 
   logic chk_stale;
   logic chk_lost;
@@ -99,6 +107,16 @@ module sk_ecc_order_chk #(
       return lower + ((start - lower + n * bytes) % wrap);
     end
     return (n == 0) ? start : aligned + n * bytes;
+  endfunction
+
+  // bank of a byte address: the XOR of the word address cut into bank-wide fields
+  function automatic int chk_bank_of(input longint unsigned a);
+    longint unsigned w;
+    int b;
+    w = a >> BYTE_OFF_W;
+    b = 0;
+    for (int k = 0; k < WORD_W; k += BANK_W) b = b ^ int'((w >> k) & (BANKS - 1));
+    return b;
   endfunction
 
   // bytes a beat covers: its lanes within the transfer size
@@ -125,11 +143,17 @@ module sk_ecc_order_chk #(
       period_set.delete();
       period_bad.delete();
       inj_seen = 1'b0;
+      now = 0;
+      for (int b = 0; b < BANKS; b++) gated_since[b] = 0;
+      acceptn_q = '0;
       chk_stale_port <= '0;
       chk_lost_port  <= '0;
     end else begin
       automatic logic [PORTS-1:0] stale = '0;
       automatic logic [PORTS-1:0] lost = '0;
+      now++;
+      for (int b = 0; b < BANKS; b++) if (acceptn_q[b] && !q_acceptn[b]) gated_since[b] = now;
+      acceptn_q = q_acceptn;
       // a read accepted in the cycle of a b is not after it, so reads are taken first
       for (int p = 0; p < PORTS; p++) begin
         // ar: each byte's expected value is the last visible one, if no write to it is in flight
@@ -139,6 +163,7 @@ module sk_ecc_order_chk #(
           r.beats = s_axi_arlen[p*8+:8] + 1;
           r.done = 0;
           r.aw_mark = aw_count;
+          r.ar_cycle = now;
           for (int n = 0; n < r.beats; n++) begin
             automatic longint unsigned a = chk_beat_addr(s_axi_araddr[p*ADDR_W+:ADDR_W],
                                                          s_axi_arlen[p*8+:8],
@@ -149,9 +174,10 @@ module sk_ecc_order_chk #(
             r.beat_first.push_back(r.wbyte.size());
             chk_beat_bytes(a, s_axi_arsize[p*3+:3], span);
             foreach (span[k]) begin
+              automatic bit busy = in_flight.exists(span[k]) && in_flight[span[k]] != 0;
               r.wbyte.push_back(span[k]);
-              r.known.push_back(visible.exists(span[k]) &&
-                                !(in_flight.exists(span[k]) && in_flight[span[k]] != 0));
+              r.busy.push_back(busy);
+              r.known.push_back(visible.exists(span[k]) && !busy);
               r.expect_set.push_back(visible.exists(span[k]) ? visible[span[k]] : '0);
             end
           end
@@ -248,13 +274,47 @@ module sk_ecc_order_chk #(
         end
       end
 
-      // a zero fill, at reset or after retention, clears what the cube held; once injection is
-      // unlocked, a write may land at a flipped address, so nothing is checked from then on
+      // once injection is unlocked, a write may land at a flipped address, so nothing is checked
+      // from then on
       if (ij_unlocked) inj_seen = 1'b1;
-      if (|fill_start || inj_seen) begin
+      if (inj_seen) begin
         visible.delete();
         period_set.delete();
         period_bad.delete();
+      end
+
+      // A zero fill, at reset or in a retention exit, writes zero over every byte of its bank. A
+      // write still in flight may land before or after it, so its bytes are open until their busy
+      // period ends. A read accepted since the bank's QACCEPTn fell is served after the fill and
+      // returns zero where no write was in flight at its AR.
+      if (|fill_start && !inj_seen) begin
+        automatic longint unsigned keys[$];
+        foreach (visible[x]) if (fill_start[chk_bank_of(x)]) keys.push_back(x);
+        foreach (keys[i]) begin
+          visible[keys[i]] = '0;
+          visible[keys[i]][0] = 1'b1;
+        end
+        keys.delete();
+        foreach (in_flight[x]) if (fill_start[chk_bank_of(x)]) keys.push_back(x);
+        foreach (keys[i]) begin
+          visible.delete(keys[i]);
+          period_set.delete(keys[i]);
+          period_bad[keys[i]] = 1'b1;
+        end
+        for (int p = 0; p < PORTS; p++) begin
+          for (int i = 0; i < rq[p].size(); i++) begin
+            automatic int unsigned m_first = (rq[p][i].done < rq[p][i].beats) ?
+                rq[p][i].beat_first[rq[p][i].done] : rq[p][i].wbyte.size();
+            for (int unsigned m = m_first; m < rq[p][i].wbyte.size(); m++) begin
+              automatic int b = chk_bank_of(rq[p][i].wbyte[m]);
+              if (fill_start[b] && rq[p][i].ar_cycle >= gated_since[b] && !rq[p][i].busy[m]) begin
+                rq[p][i].known[m] = 1'b1;
+                rq[p][i].expect_set[m] = '0;
+                rq[p][i].expect_set[m][0] = 1'b1;
+              end
+            end
+          end
+        end
       end
 
       for (int p = 0; p < PORTS; p++) begin
@@ -345,6 +405,7 @@ bind sk_ecc_top sk_ecc_order_chk #(
     .s_axi_rresp  (s_axi_rresp),
     .s_axi_rlast  (s_axi_rlast),
     .s_axi_rpoison(s_axi_rpoison),
+    .q_acceptn    (q_acceptn),
     .fill_start   (fill_start),
     .ij_unlocked  (ij_unlocked)
 );
