@@ -139,7 +139,9 @@ endtask
 // Counters saturate at 0xFFFF also when several lanes report in one cycle. Every port streams
 // 16-beat FIXED reads of its own bad word, one word in each of banks 0 to PORTS - 1, so that up
 // to PORTS events of one kind arrive in a cycle while the count nears 0xFFFF. The model's
-// saturating count is the expected value.
+// saturating count is the expected value. The interrupt is enabled for every STATUS bit, and the
+// model checks it in every cycle, also where the partial write that makes a poison word raises it
+// before its B.
 //
 // Under the same stream, a counter clear takes effect before the events of its cycle are added,
 // and a status bit set by an event wins over its write-one-to-clear. A read whose setup cycle is
@@ -202,6 +204,7 @@ task automatic t_count_saturate();
   join_none
   // CE_THRESH of 1, so that every corrected event sets STATUS.CE_THRESH
   apb_wr(REG_CE_THRESH, 32'h1);
+  apb_wr(REG_IRQ_ENABLE, 32'hff);
   for (int kind = 0; kind < 4; kind++) begin
     logic [31:0] v;
     int          most;
@@ -680,12 +683,15 @@ endtask
 // every port, full writes and a partial write. The fill writes the zero word into the spares of
 // the remapped rows through the lookup, so the waiting reads return zero or a waiting write's
 // data from the spare, never the old data or the macro row, whose stuck bit would make a
-// corrected event. The
-// same runs first with an exit scrub pass, which reads the spares, and then with a second fill.
+// corrected event. The first remapped row and a plain row are only read while the bank is
+// retained, so each of their reads waits through the exit and must return zero after a fill and
+// the old data after a scrub pass, which the model and the read-after-B checker both hold it to.
+// The same runs first with an exit scrub pass, which reads the spares, and then with a second fill.
 task automatic t_fill_remap_wait();
   int                c;
   longint            wr [2];
   longint            wp;
+  longint            wz;
   logic [DATA_W-1:0] d;
   logic [31:0]       v;
   c = 11 % BANKS;
@@ -693,6 +699,7 @@ task automatic t_fill_remap_wait();
   wr[0] = u_model.word_at(c, 17);
   wr[1] = u_model.word_at(c, 200 % ROWS);
   wp    = u_model.word_at(c, 90);
+  wz    = u_model.word_at(c, 130 % ROWS);
   for (int k = 0; k < 2; k++) begin
     write_word(k, 1, wr[k], rand_data());
     quiesce();
@@ -702,6 +709,7 @@ task automatic t_fill_remap_wait();
     stick_data_bit(wr[k], 40 + k);
   end
   write_word(2 % PORTS, 1, wp, rand_data());
+  write_word(3 % PORTS, 1, wz, rand_data());
   quiesce();
   for (int round = 0; round < 3; round++) begin
     bit fill;
@@ -710,17 +718,13 @@ task automatic t_fill_remap_wait();
     for (int p = 0; p < PORTS; p++) begin
       read_word(p, 1, wr[p % 2]);
       read_word(p, 2, wp);
+      read_word(p, 5, wz);
     end
-    // The read-after-B checker keeps the expectation that a read had at its AR across a zero
-    // fill of its bank, so full writes of the words follow once every AR is taken, which leaves
-    // the bytes open for it. The model still holds each read to the fill or the later write.
-    for (int p = 0; p < PORTS; p++) while (c_ar_done[p] < c_ar_pushed[p]) @(posedge clk);
     write_word(0, 3, wp, rand_data());
-    write_word(0, 3, wr[0], rand_data());
     write_word(1 % PORTS, 3, wr[1], rand_data());
     read_word(1 % PORTS, 4, wr[1]);
-    write_partial(2 % PORTS, 3, wr[0], rand_data(), STRB_W'(32'h00ff_00ff));
-    read_word(3 % PORTS, 4, wr[0]);
+    write_partial(2 % PORTS, 3, wr[1], rand_data(), STRB_W'(32'h00ff_00ff));
+    read_word(3 % PORTS, 4, wr[1]);
     repeat (40) @(posedge clk);
     n_checks++;
     if (q_active[c] !== 1'b1)
@@ -730,6 +734,7 @@ task automatic t_fill_remap_wait();
     for (int p = 0; p < PORTS; p++) begin
       read_word(p, 5, wr[0]);
       read_word(p, 5, wr[1]);
+      read_word(p, 5, wz);
     end
     quiesce();
     remap_expect(c, 0, 1, u_model.row_of(wr[0]), "fill_remap_wait: kept by the exit");
