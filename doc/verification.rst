@@ -55,6 +55,13 @@ hard faults counted or entered in T or later. Every test ends
 with a line that gives the events checked against the list, the hard faults among them and the
 events given up, and says so when none was checked.
 
+The event of a partial write's engine read is counted, and sets its ``STATUS`` bit, in its decode
+cycle when the model has placed that read as above, so an interrupt that the event raises before
+the B is checked. Where the read is not placed, the model learns the event at the B, and the
+interrupt pin is not checked while such a write that may meet an error is in flight. Every test
+prints how many engine reads were placed and how many events with an error possible were taken at
+the B.
+
 Spare-row repair
 ~~~~~~~~~~~~~~~~
 
@@ -662,7 +669,11 @@ deep environment, made outside the make targets, gave no answer within 900 s.
 With more than one request in flight, read after B rests on the proofs of its parts (hazard
 table, reorder buffer, window order) and on a bound checker in every top-level simulation at full
 size. That checker skips a byte while a write to it is in flight and stops once the injection unit
-is unlocked.
+is unlocked. A zero fill sets every byte of its bank to zero in the checker, and a byte with a
+write in flight at the fill stays open until no write to it is in flight. A read accepted after
+QACCEPTn of its bank fell waits for the exit (interface specification, Q-channels), so after a
+zero-fill exit it is held to zero wherever no write to the byte was in flight at its AR. A read
+accepted before the fall keeps the expectation of its AR.
 
 Codec sweep
 ~~~~~~~~~~~
