@@ -438,6 +438,11 @@ Ordering
    * - a patrol read and a write
      - free order; a patrol read never changes the word, and its write-back re-reads the word
        under the lock
+   * - a read of a bank and a zero-fill exit of that bank
+     - a read accepted before QACCEPTn falls is performed before the retention; a read accepted
+       from then until the fill ends is performed after the fill and returns zero data, or the data
+       of a write performed after the fill; the fill counts as a later write for the read-after-B
+       rule
    * - a repair and any other request
      - see Spare-row repair
 
