@@ -275,6 +275,8 @@ module sk_regs #(
   // registered decode, used in the access phase
   reg rg_up_q;
   reg rg_err_q;
+  reg rg_write_due_q;
+  reg [RG_STRB_W-1:0] rg_strb_q;
   reg [CFG_N-1:0] rg_cfg_sel_q;
   reg [CS_N-1:0] rg_ctl_sel_q;
   reg [BANK_W-1:0] rg_ce_bank_q;
@@ -349,7 +351,7 @@ module sk_regs #(
   assign rg_idx = apb_paddr[11:2];
   assign rg_capture = apb_psel && !apb_pready;
   assign rg_access = apb_psel && apb_penable && rg_up_q;
-  assign rg_write = rg_access && apb_pwrite && !rg_err_q;
+  assign rg_write = rg_write_due_q && !rg_err_q;
 
   // CE_COUNT[b] at 0x100 + 4b
   assign rg_ce_hit = (rg_idx[RG_IDX_W-1:6] == RG_CE_COUNT[RG_IDX_W-1:6]) &&
@@ -652,19 +654,27 @@ module sk_regs #(
   // The decode is captured in the setup phase, so the access phase only gates it. PREADY stays
   // low until the first edge after reset, and an access phase that is then already running
   // captures its decode in that cycle and completes in the next.
+  // The write enables come from the registered capture, PWRITE and PSTRB, because a capture is
+  // always followed by the access cycle that completes. PSEL and PENABLE of that cycle then reach
+  // only PREADY, PSLVERR and the capture, and PWDATA is the one port input on the paths into the
+  // registers.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rg_up_q      <= 1'b0;
-      rg_err_q     <= 1'b0;
-      rg_cfg_sel_q <= {CFG_N{1'b0}};
-      rg_ctl_sel_q <= {CS_N{1'b0}};
-      rg_ce_bank_q <= {BANK_W{1'b0}};
-      rg_inj_idx_q <= {IJ_IDX_W{1'b0}};
-      rg_rdata_q   <= {RG_DATA_W{1'b0}};
+      rg_up_q        <= 1'b0;
+      rg_err_q       <= 1'b0;
+      rg_write_due_q <= 1'b0;
+      rg_strb_q      <= {RG_STRB_W{1'b0}};
+      rg_cfg_sel_q   <= {CFG_N{1'b0}};
+      rg_ctl_sel_q   <= {CS_N{1'b0}};
+      rg_ce_bank_q   <= {BANK_W{1'b0}};
+      rg_inj_idx_q   <= {IJ_IDX_W{1'b0}};
+      rg_rdata_q     <= {RG_DATA_W{1'b0}};
     end else begin
       rg_up_q <= 1'b1;
+      rg_write_due_q <= rg_capture && apb_pwrite;
       if (rg_capture) begin
         rg_err_q     <= rg_err;
+        rg_strb_q    <= apb_pstrb;
         rg_cfg_sel_q <= rg_cfg_sel;
         rg_ctl_sel_q <= rg_ctl_sel;
         rg_ce_bank_q <= rg_ce_bank;
@@ -681,14 +691,14 @@ module sk_regs #(
   // configuration writes, copy A
   assign rg_cfg_we = rg_write ? rg_cfg_sel_q : {CFG_N{1'b0}};
 
-  assign rg_weight0_next = rg_merge(rg_weight_view[31:0], apb_pwdata, apb_pstrb);
-  assign rg_weight1_next = rg_merge(rg_weight_view[63:32], apb_pwdata, apb_pstrb);
-  assign rg_thresh_next = rg_merge(rg_thresh_view, apb_pwdata, apb_pstrb);
-  assign rg_period_next = rg_merge(rg_period_view, apb_pwdata, apb_pstrb);
-  assign rg_backlog_next = rg_merge(rg_backlog_view, apb_pwdata, apb_pstrb);
-  assign rg_exit_next = rg_merge(rg_exit_view, apb_pwdata, apb_pstrb);
-  assign rg_spacing_next = rg_merge(rg_spacing_view, apb_pwdata, apb_pstrb);
-  assign rg_irq_en_next = rg_merge(rg_irq_en_view, apb_pwdata, apb_pstrb);
+  assign rg_weight0_next = rg_merge(rg_weight_view[31:0], apb_pwdata, rg_strb_q);
+  assign rg_weight1_next = rg_merge(rg_weight_view[63:32], apb_pwdata, rg_strb_q);
+  assign rg_thresh_next = rg_merge(rg_thresh_view, apb_pwdata, rg_strb_q);
+  assign rg_period_next = rg_merge(rg_period_view, apb_pwdata, rg_strb_q);
+  assign rg_backlog_next = rg_merge(rg_backlog_view, apb_pwdata, rg_strb_q);
+  assign rg_exit_next = rg_merge(rg_exit_view, apb_pwdata, rg_strb_q);
+  assign rg_spacing_next = rg_merge(rg_spacing_view, apb_pwdata, rg_strb_q);
+  assign rg_irq_en_next = rg_merge(rg_irq_en_view, apb_pwdata, rg_strb_q);
 
   always @* begin
     rg_weight_next = rg_weight_view;
@@ -708,15 +718,15 @@ module sk_regs #(
       rg_scrub_en_q <= 1'b0;
       rg_repair_auto_q <= 1'b0;
     end else begin
-      if (rg_cfg_we[CFG_CTRL] && apb_pstrb[0] && apb_pwdata[0]) rg_lock_q <= 1'b1;
+      if (rg_cfg_we[CFG_CTRL] && rg_strb_q[0] && apb_pwdata[0]) rg_lock_q <= 1'b1;
       if (rg_cfg_we[CFG_THRESH]) rg_thresh_q <= rg_thresh_next[RG_THRESH_W-1:0];
       if (rg_cfg_we[CFG_PERIOD]) rg_period_q <= rg_period_next[RG_PERIOD_W-1:0];
       if (rg_cfg_we[CFG_BACKLOG]) rg_backlog_q <= rg_backlog_next[RG_BACKLOG_W-1:0];
       if (rg_cfg_we[CFG_EXIT]) rg_exit_q <= rg_exit_next[BANKS-1:0];
       if (rg_cfg_we[CFG_SPACING]) rg_spacing_q <= rg_spacing_next[RG_SPACING_W-1:0];
       if (rg_cfg_we[CFG_IRQ_EN]) rg_irq_en_q <= rg_irq_en_next[ST_W-1:0];
-      if (rg_cfg_we[CFG_SCRUB] && apb_pstrb[0]) rg_scrub_en_q <= apb_pwdata[0];
-      if (rg_cfg_we[CFG_REPAIR] && apb_pstrb[0]) rg_repair_auto_q <= apb_pwdata[0];
+      if (rg_cfg_we[CFG_SCRUB] && rg_strb_q[0]) rg_scrub_en_q <= apb_pwdata[0];
+      if (rg_cfg_we[CFG_REPAIR] && rg_strb_q[0]) rg_repair_auto_q <= apb_pwdata[0];
     end
   end
 
@@ -746,7 +756,7 @@ module sk_regs #(
       .rst_n           (rst_n),
       .sh_cfg_we       (rg_cfg_we),
       .sh_wdata        (apb_pwdata),
-      .sh_wstrb        (apb_pstrb),
+      .sh_wstrb        (rg_strb_q),
       .sh_lock         (sh_lock),
       .sh_weight       (sh_weight),
       .sh_ce_thresh    (sh_ce_thresh),
@@ -786,34 +796,34 @@ module sk_regs #(
   assign cfg_repair_auto = rg_repair_auto_q;
 
   // error log controls, in the access phase of an accepted write
-  assign el_status_w1c = rg_write && rg_ctl_sel_q[CS_STATUS] && apb_pstrb[0];
+  assign el_status_w1c = rg_write && rg_ctl_sel_q[CS_STATUS] && rg_strb_q[0];
   assign el_status_w1c_mask = apb_pwdata[ST_W-1:0];
-  assign el_ue_clr = rg_write && rg_ctl_sel_q[CS_UE] && (|apb_pstrb);
-  assign el_addr_clr = rg_write && rg_ctl_sel_q[CS_ADDR] && (|apb_pstrb);
-  assign el_poison_clr = rg_write && rg_ctl_sel_q[CS_POISON] && (|apb_pstrb);
-  assign el_first_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[0];
-  assign el_last_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && apb_pstrb[0] && apb_pwdata[1];
-  assign el_hard_clr = rg_write && rg_ctl_sel_q[CS_HARD] && (|apb_pstrb);
-  assign el_hard_list_clr = rg_write && rg_ctl_sel_q[CS_HARD_CLR] && apb_pstrb[0] && apb_pwdata[0];
+  assign el_ue_clr = rg_write && rg_ctl_sel_q[CS_UE] && (|rg_strb_q);
+  assign el_addr_clr = rg_write && rg_ctl_sel_q[CS_ADDR] && (|rg_strb_q);
+  assign el_poison_clr = rg_write && rg_ctl_sel_q[CS_POISON] && (|rg_strb_q);
+  assign el_first_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && rg_strb_q[0] && apb_pwdata[0];
+  assign el_last_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && rg_strb_q[0] && apb_pwdata[1];
+  assign el_hard_clr = rg_write && rg_ctl_sel_q[CS_HARD] && (|rg_strb_q);
+  assign el_hard_list_clr = rg_write && rg_ctl_sel_q[CS_HARD_CLR] && rg_strb_q[0] && apb_pwdata[0];
 
   // repair command, unselected bytes zero, and the dropped count's clear
-  assign rg_cmd_value = rg_merge({RG_DATA_W{1'b0}}, apb_pwdata, apb_pstrb);
-  assign cmd_valid = rg_write && rg_ctl_sel_q[CS_REPAIR_CMD] && (|apb_pstrb);
+  assign rg_cmd_value = rg_merge({RG_DATA_W{1'b0}}, apb_pwdata, rg_strb_q);
+  assign cmd_valid = rg_write && rg_ctl_sel_q[CS_REPAIR_CMD] && (|rg_strb_q);
   assign cmd_fold = rg_cmd_value[RP_FOLD_W-1:0];
-  assign rs_dropped_clr = rg_write && rg_ctl_sel_q[CS_DROPPED] && (|apb_pstrb);
+  assign rs_dropped_clr = rg_write && rg_ctl_sel_q[CS_DROPPED] && (|rg_strb_q);
 
   // injection window: every completed write drives its unlock sequence
-  assign ij_apb_wr = rg_access && apb_pwrite;
+  assign ij_apb_wr = rg_write_due_q;
   assign ij_wr_en = rg_write && rg_ctl_sel_q[CS_INJ];
   assign ij_wr_addr = rg_inj_idx_q;
   assign ij_wdata = apb_pwdata;
-  assign ij_wstrb = apb_pstrb;
+  assign ij_wstrb = rg_strb_q;
 
   generate
     genvar gb;
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_ce_clr
       assign el_ce_clr[gb] = rg_write && rg_ctl_sel_q[CS_CE] && (rg_ce_bank_q == gb) &&
-          (|apb_pstrb);
+          (|rg_strb_q);
     end
   endgenerate
 
