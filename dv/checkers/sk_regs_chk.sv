@@ -133,6 +133,9 @@ module sk_regs_chk #(
   // requester side, checked so that a bench fault shows here
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
+  // the block takes its write enables from the capture, so a waiting access must stay open
+  a_wait_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !apb_pready |=> access);
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) setup || (access && !apb_pready) |=> $stable(
       {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb, apb_pprot}
