@@ -942,11 +942,12 @@ read-return path see the state as if the event had been applied at the end of th
 The gates registered in the match cycle could not see the match, so in the booking cycle they are
 closed by a disarm, a stored fault or a draw start flag, and three registered bits say whether the
 access of that cycle is the Nth after no counted access, after a counted access that fired and
-after one that did not. An APB write of ``INJ_NTH`` or an arming write reaches the unit late in its
-access phase, so each of these bits is registered twice, for ``INJ_NTH`` and the count as they stand
-and for the values that the write would give, together with the kind of write, which picks among
-them in the booking cycle. ``INJ_FIRED`` likewise takes one of two precomputed saturated sums,
-because the engine's take of a stored fault arrives late from the intake's pick.
+after one that did not. The value of an APB write of ``INJ_NTH`` or of an arming write comes from
+PWDATA, which arrives late in the access phase, so each of these bits is registered twice, for
+``INJ_NTH`` and the count as they stand and for the values that the write would give, together
+with the kind of write, which picks among them in the booking cycle. ``INJ_FIRED`` likewise takes
+one of two precomputed saturated sums, because the engine's take of a stored fault arrives late
+from the intake's pick.
 
 The address fault's enable is not formed from these copies, because in the booking cycle it drives
 the address pins of every macro of its bank. The match cycle picks the lowest matching bank, gates
@@ -1024,7 +1025,7 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
    * - ``ij_wdata``, ``ij_wstrb``
      - in
      - 32, 4
-     - write data and strobes
+     - write data (PWDATA) and the strobes registered in the setup phase
    * - ``ij_rd_addr``
      - in
      - 5
@@ -1083,11 +1084,10 @@ Each lane's full output, when not clean, is an event with the lane number as sou
 source bit 3 when the lane's tag carries the read-return fault mark. The error log registers the
 events in the cycle after decode (D + 1), adds them to the counters in the next, and sets the
 status bits and alarms in the cycle after that, three cycles in all. A bank's correctable counter
-adds the number of same-bank events of the cycle, so none is lost. A counter clear comes from the
-APB access phase late in its cycle, so every counter, the hard-fault count included, builds both
-next values (its saturating sum, and the cycle's events alone for a clear) and the clear only
-selects between them at the register. The outcome is the specified one, a clear before the
-cycle's events are added.
+adds the number of same-bank events of the cycle, so none is lost. Every counter, the hard-fault
+count included, builds both next values (its saturating sum, and the cycle's events alone for a
+clear), and the clear only selects between them at the register. The outcome is the specified
+one, a clear before the cycle's events are added.
 
 Repeat-address detection keeps its ``REPEAT_N`` entries (fold, valid, rewritten flag) in flops.
 The bank writes come from the crossbar accept mux and the fill rows on a long combinational path,
@@ -1115,12 +1115,21 @@ each is compared with the hard-fault list. In D + 4 the addresses not in the lis
 source order from the first free entry, and the rest set the overflow. The entries made at the end
 of D + 3 are supplied by a compare with the folds then in D + 4. Both outcomes of the list update,
 with and without a ``HARD_CLEAR`` in that cycle, are built and the clear selects one at the
-registers, because the clear arrives late from the APB decode.
+registers, because the clear takes PWDATA bit 0, which arrives late in the access phase.
 
 ``irq`` is a flop loaded with the enabled bits of the next status, so it rises in the cycle the
 status bit is set. The spacing counter is loaded with ``IRQ_SPACING`` in the cycle after ``irq``
 falls and counts down to zero, and ``irq`` may rise only in a cycle in which the counter is zero.
 A change of ``IRQ_ENABLE`` reaches ``irq`` one cycle after the register.
+
+The register block decodes an access in its setup phase and registers the decode, the read data,
+PSTRB and a flag for a write whose access cycle follows. PREADY and PSLVERR are formed from PSEL
+and PENABLE of the access cycle, but the enables of every register write, counter clear, capture
+clear, repair command and injection register write come from those flops, because an APB
+requester follows every setup cycle with its access cycle. PWDATA is then the only port input on a
+path into a register, also where one of its bits acts as a clear or sets ``CFG_LOCK``. PREADY
+stays low until the first edge after reset, so an access phase that is already running then is
+captured in that cycle and completes in the next.
 
 The register block holds two copies of every configuration register. The second copy is the module
 ``sk_regs_shadow``, kept apart from the first through synthesis by a keep attribute and its own
