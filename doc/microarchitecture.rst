@@ -807,7 +807,9 @@ entry write poison and answer SLVERR.
 
 A table entry is cleared at the end of the cycle in which its write is accepted, and a freed slot
 can be reused from the next cycle. The engine is exempt from the window-order rule. It makes one
-request a cycle, the oldest write first, then the oldest read, by allocation age.
+request a cycle, the oldest write first, then the oldest read, by allocation age. The age order
+is one bit per pair of entries (``ent_older_q``), and ``sk_oldest`` takes from a set the member that
+no other member of the set precedes. The intake's earliest mark below is picked by the same module.
 
 When a lock is released, the requesters whose ``win_lock_wait`` bit for that entry is set, and the
 scrubber if it waits on the word, are recorded for the word, and the intake may not allocate that

@@ -25,6 +25,7 @@ sk_scrub.v
 sk_rob_skid.v
 sk_rob.v
 sk_inject.v
+sk_oldest.v
 sk_rmw.v
 sk_repair.v
 sk_errlog.v

@@ -226,8 +226,8 @@ module sk_rmw #(
   // bit a*NSRC+b: source a was marked before source b
   reg     [        NSRC-1:0] src_first_q;
   reg     [   NSRC*NSRC-1:0] src_older_q;
-  reg     [        NSRC-1:0] src_first_ok;
-  reg     [        NSRC-1:0] src_first_pick;
+  wire    [        NSRC-1:0] src_first_ok;
+  wire    [        NSRC-1:0] src_first_pick;
   reg     [        NSRC-1:0] src_keep;
   reg     [        NSRC-1:0] src_mark;
   reg     [   NSRC*NSRC-1:0] src_older_d;
@@ -253,8 +253,10 @@ module sk_rmw #(
   reg     [       HAZ_N-1:0] acc_oh;
   reg     [       HAZ_N-1:0] cand_wr;
   reg     [       HAZ_N-1:0] cand_rd;
-  reg     [       HAZ_N-1:0] prim_oh;
-  reg     [       HAZ_N-1:0] sec_oh;
+  reg     [       HAZ_N-1:0] prim_set;
+  reg     [       HAZ_N-1:0] sec_set;
+  wire    [       HAZ_N-1:0] prim_oh;
+  wire    [       HAZ_N-1:0] sec_oh;
   reg     [       HAZ_N-1:0] issue_oh;
   reg                        prim_valid_q;
   reg     [       HAZ_W-1:0] prim_idx_q;
@@ -381,22 +383,6 @@ module sk_rmw #(
     end
   endfunction
 
-  // oldest entry of a set, by allocation age
-  function [HAZ_N-1:0] sk_oldest;
-    input [HAZ_N-1:0] vec;
-    input [HAZ_N*HAZ_N-1:0] older;
-    integer a;
-    integer b;
-    begin
-      for (a = 0; a < HAZ_N; a = a + 1) begin
-        sk_oldest[a] = vec[a];
-        for (b = 0; b < HAZ_N; b = b + 1) begin
-          if (b != a && vec[b] && older[b*HAZ_N+a]) sk_oldest[a] = 1'b0;
-        end
-      end
-    end
-  endfunction
-
   function [HAZ_W-1:0] sk_index;
     input [HAZ_N-1:0] vec;
     integer b;
@@ -469,15 +455,15 @@ module sk_rmw #(
   // Round-robin among the sources that can be allocated. The pointer also moves on allocations
   // made while a source's word is locked, so a port that relocks that word at every release could
   // win it each time. Sources passed over are therefore taken first, earliest marked first.
-  always @* begin
-    src_first_ok = src_ok & src_first_q;
-    for (s = 0; s < NSRC; s = s + 1) begin
-      src_first_pick[s] = src_first_ok[s];
-      for (n = 0; n < NSRC; n = n + 1) begin
-        if (n != s && src_first_ok[n] && src_older_q[n*NSRC+s]) src_first_pick[s] = 1'b0;
-      end
-    end
-  end
+  assign src_first_ok = src_ok & src_first_q;
+
+  sk_oldest #(
+      .WIDTH(NSRC)
+  ) u_src_oldest (
+      .age_set   (src_first_ok),
+      .age_older (src_older_q),
+      .age_oldest(src_first_pick)
+  );
 
   always @* begin
     if (|src_first_ok) src_pick = src_first_pick;
@@ -629,11 +615,27 @@ module sk_rmw #(
   always @* begin
     cand_wr = ent_wrreq & ~acc_oh;
     cand_rd = ent_rdreq & ~acc_oh;
-    if (|cand_wr) prim_oh = sk_oldest(cand_wr, ent_older_q);
-    else prim_oh = sk_oldest(cand_rd, ent_older_q);
-    if (|(cand_wr & ~issue_oh)) sec_oh = sk_oldest(cand_wr & ~issue_oh, ent_older_q);
-    else sec_oh = sk_oldest(cand_rd & ~issue_oh, ent_older_q);
+    if (|cand_wr) prim_set = cand_wr;
+    else prim_set = cand_rd;
+    if (|(cand_wr & ~issue_oh)) sec_set = cand_wr & ~issue_oh;
+    else sec_set = cand_rd & ~issue_oh;
   end
+
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_prim_oldest (
+      .age_set   (prim_set),
+      .age_older (ent_older_q),
+      .age_oldest(prim_oh)
+  );
+
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_sec_oldest (
+      .age_set   (sec_set),
+      .age_older (ent_older_q),
+      .age_oldest(sec_oh)
+  );
 
   // codeword of the entry requested for its write, read in the request cycle
   assign code_wr = {{(CODE_PAD_W - STORED_W) {1'b0}}, s2_code};
