@@ -536,10 +536,43 @@ Reset
 ``rst_n`` is an active-low asynchronous reset, released to the logic through a three-flop
 synchronizer, so the block leaves reset on the third rising clock edge after ``rst_n`` rises. The
 block has one clock domain, so a reset resets the whole block and every outstanding transaction is
-lost. While the block is in reset, every AXI ready and valid, PREADY and PSLVERR are low, and an APB
-access that reaches its access phase then waits with PREADY low until the block has left reset. The first
+lost. While the block is in reset, every AXI ready and valid, PREADY and PSLVERR are low. The first
 AXI transfer after reset is accepted as soon as a ready is high and is served once its bank has
 been filled.
+
+The last cycle of reset ends on the rising edge on which the block leaves reset, and the first
+cycle after reset starts on it. An APB access whose setup cycle is the first cycle after reset or
+later completes in its first access cycle. An access that is still open (PSEL high, the transfer
+held stable) in the last cycle of reset is decoded in the first cycle after reset, holds PREADY low
+in that cycle and completes in the second. This includes an access set up in reset and an access
+that was in its access phase when reset was asserted, which is not completed before the reset.
+
+.. list-table:: APB accesses meeting reset
+   :header-rows: 1
+
+   * - Setup cycle
+     - Access cycles in reset
+     - Completing cycle
+     - Wait states
+   * - in reset, before the last cycle, or before reset with the access still open when reset is
+       asserted
+     - n (at least 1)
+     - second cycle after reset
+     - n + 1
+   * - last cycle of reset
+     - 0
+     - second cycle after reset
+     - 1
+   * - first cycle after reset or later
+     - 0
+     - first access cycle
+     - 0
+
+A read completed in the second cycle after reset returns the register's value in the first cycle
+after reset, which for a configuration or control register is its reset value. A write completed
+then is refused or applied by the rules of Registers as they stand after reset (``CFG_LOCK`` clear,
+injection unit locked), and an applied write takes effect at the end of its completing cycle like
+any other.
 
 After reset the register file holds its reset values, the error log is empty, the alarms and the
 interrupt are low, and each bank is stopped with QACCEPTn low. A bank starts when its synchronized
@@ -1164,13 +1197,15 @@ Races
 Registers
 ---------
 
-The APB4 port has a 12-bit byte address and 32-bit data. Every access completes in its first
-access cycle with PREADY high. An access to an unmapped offset, a write to a configuration register
+The APB4 port has a 12-bit byte address and 32-bit data. Every access whose setup cycle comes
+after reset completes in its first access cycle with PREADY high. An access still open when the
+block leaves reset completes in the second cycle after reset (see Reset). An access to an unmapped offset, a write to a configuration register
 while ``CFG_LOCK`` is set, and a write with PPROT[0] low (unprivileged) to a configuration or
 control register are refused with PSLVERR and change nothing. Writes to read-only registers are
 ignored without error. PSTRB selects the bytes written. Reserved fields read zero.
 
-PADDR[1:0] is ignored. PRDATA returns the register's value in the setup cycle of the read. A
+PADDR[1:0] is ignored. PRDATA returns the register's value in the setup cycle of the read, or in
+the first cycle after reset for a read still open when the block leaves reset. A
 counter is cleared by any write with a PSTRB bit set. A write to ``STATUS`` or ``CAPTURE_CLEAR``
 acts only when PSTRB[0] is set, and a capture clear zeroes every field of that capture. The
 unprivileged-write rule covers every writable register: the configuration registers, ``CTRL``,

@@ -127,6 +127,12 @@ build holds one configuration and one test group, as ``dv/tb/groups.list`` names
 not named there is in the group ``all``. Tests are listed with their build, seed and plusargs in
 ``dv/tb/tests.list``, and the long runs in ``dv/tb/tests_long.list``.
 
+The APB bus-functional model waits for PREADY for up to 64 access cycles and fails the access
+past that. It reports the wait states of the last access, which the tests read as
+``apb_q_waits``, and asserts the wait rule of the interface specification (Reset) from its own
+copy of the reset release, so that it also holds in the netlist runs, which leave the bound
+checkers out.
+
 The repair steps of ``dv/tb/sk_tb_tasks.svh`` are ``repair_auto``, ``repair_cmd`` (a write of
 ``REPAIR_CMD``), ``repair_wait_idle`` (``REPAIR_STATUS`` polled until ``BUSY`` reads 0),
 ``repair_expect``, ``remap_expect``, ``spares_expect`` and ``repair_regs``, which reads every

@@ -14,6 +14,21 @@ module sk_apb_mst_bfm (
     input  logic        pslverr
 );
 
+  // access cycles with PREADY low before an access is given up
+  localparam int WAIT_LIMIT = 64;
+
+  // wait states of the last access
+  int last_waits;
+
+  // The block leaves reset on the third rising edge after rst_n rises. An access still open when
+  // it does completes in the second cycle after that edge, every other in its first access cycle.
+  logic [2:0] block_up_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_up_q <= '0;
+    else block_up_q <= {block_up_q[1:0], 1'b1};
+  end
+  wire block_up = block_up_q[2];
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -22,6 +37,7 @@ module sk_apb_mst_bfm (
     pwdata  = '0;
     pstrb   = '0;
     pprot   = '0;
+    last_waits = 0;
   end
 
   // one transfer, setup then access until pready
@@ -43,13 +59,14 @@ module sk_apb_mst_bfm (
     do begin
       @(posedge clk);
       n++;
-    end while (pready !== 1'b1 && n < 64);
+    end while (pready !== 1'b1 && n <= WAIT_LIMIT);
     rdata  = prdata;
     slverr = pslverr;
     psel    <= 1'b0;
     penable <= 1'b0;
-    if (n != 1)
-      `SK_ERR(("apb: access at 0x%03h took %0d cycles, the first must complete", addr, n));
+    last_waits = n - 1;
+    if (pready !== 1'b1)
+      `SK_ERR(("apb: access at 0x%03h given up after %0d wait states", addr, WAIT_LIMIT));
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, output logic slverr,
@@ -69,8 +86,11 @@ module sk_apb_mst_bfm (
   ))
   else `SK_ERR(("apb: unknown pready or pslverr"));
   a_ready_first :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
-  else `SK_ERR(("apb: pready low in the access cycle"));
+  assert property (@(posedge clk) disable iff (!rst_n) block_up && psel && !penable |=> pready)
+  else `SK_ERR(("apb: pready low in the first access cycle of an access set up after reset"));
+  a_ready_reset :
+  assert property (@(posedge clk) !block_up && psel ##1 block_up |-> !pready ##1 (pready || !rst_n))
+  else `SK_ERR(("apb: an access open as reset ended missed the second cycle after it"));
   a_rdata_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     psel && penable && pready && !pwrite |-> !$isunknown(

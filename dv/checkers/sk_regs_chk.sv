@@ -121,8 +121,13 @@ module sk_regs_chk #(
   assert property (@(posedge clk) apb_pslverr |-> apb_pready);
   a_reset_low :
   assert property (@(posedge clk) !rst_n |-> !apb_pready && !apb_pslverr);
+  // An access set up after reset completes in its first access cycle. One still open in the last
+  // reset cycle waits through the first cycle after reset and completes in the second.
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup |=> apb_pready);
+  a_reset_wait :
+  assert property (@(posedge clk)
+    !rst_n && apb_psel ##1 rst_n |-> !apb_pready ##1 (apb_pready || !rst_n));
   a_prdata_stable :
   assert property (@(posedge clk) disable iff (!rst_n) up_q && $changed(
       apb_prdata

@@ -365,14 +365,17 @@ module tb #(
   logic [ 2:0] apb_q_prot;
   logic [31:0] apb_q_rdata;
   logic        apb_q_err;
+  int          apb_q_waits;
 
   initial begin
     apb_req_seq  = 0;
     apb_done_seq = 0;
+    apb_q_waits  = 0;
     forever begin
       wait (apb_req_seq != apb_done_seq);
       u_apb.xfer(apb_q_write, apb_q_addr, apb_q_wdata, apb_q_strb, apb_q_prot, apb_q_rdata,
                  apb_q_err);
+      apb_q_waits  = u_apb.last_waits;
       apb_done_seq = apb_req_seq;
     end
   end

@@ -21,6 +21,9 @@ localparam logic [4:0] HU_OM_ADDR = 5'b01000;
 localparam logic [4:0] HU_OM_POISON = 5'b10000;
 localparam int HU_LANES = PORTS + 2;
 localparam int HU_OC_UE = 2;
+// the block leaves reset on this rising edge after rst_n rises
+localparam int HU_LEAVE_EDGE = 3;
+localparam logic [31:0] HU_CE_THRESH_RESET = 32'h10;
 
 class sk_tests_hunt extends sk_tb_steps;
 
@@ -554,8 +557,8 @@ task automatic hu_reset_now(input int hold);
 endtask
 
 // accesses issued as rst_n rises, and an APB read in the first cycles after reset: with early
-// set its setup cycle is the last reset cycle and its access cycle the first after reset,
-// otherwise its setup cycle is the first after reset
+// set its setup cycle is the last reset cycle, so it waits one cycle, otherwise its setup cycle is
+// the first after reset and it completes in its first access cycle
 task automatic hu_first_cycle(input longint w0, input bit early);
   logic [31:0] v;
   for (int p = 0; p < PORTS; p++) begin
@@ -572,6 +575,17 @@ task automatic hu_first_cycle(input longint w0, input bit early);
   n_checks++;
   if (v !== 32'h534B4543)
     `SK_ERR(("reset: ID read 0x%0h in the first access cycle after reset", v));
+  n_checks++;
+  if (apb_q_waits != int'(early))
+    `SK_ERR(("reset: ID read set up %s took %0d wait states, expected %0d",
+             early ? "in the last reset cycle" : "in the first cycle after reset", apb_q_waits,
+             int'(early)));
+endtask
+
+// wait states of the last APB access, which was set up after reset
+task automatic hu_no_wait(input string what);
+  n_checks++;
+  if (apb_q_waits != 0) `SK_ERR(("%s: %0d wait states, expected none", what, apb_q_waits));
 endtask
 
 task automatic hu_after_reset(input string what, input longint words[$]);
@@ -890,10 +904,10 @@ task automatic t_lock_all();
   summary = "CFG_LOCK against every configuration register at every strobe and privilege, and every other writable register under it";
 endtask
 
-// An APB transfer whose setup cycle is the last cycle of reset and whose access cycle is the
-// first after it completes in that access cycle with PREADY high, since only an access that
-// reaches its access phase in reset waits. Reads of ID and of a configuration register and a
-// write of one, after resets of several lengths, with AXI traffic issued as rst_n rises.
+// An APB transfer whose setup cycle is the last cycle of reset holds PREADY low in its first
+// access cycle, the first cycle after reset, and completes in the next. The transfers behind it
+// complete in their first access cycle. Reads of ID and of a configuration register and a write
+// of one, after resets of several lengths, with AXI traffic issued as rst_n rises.
 task automatic t_reset_apb();
   logic [31:0] v;
   longint      none[$];
@@ -903,11 +917,105 @@ task automatic t_reset_apb();
     hu_reset_now(1 + 3 * k);
     hu_first_cycle(3000 % NWORDS + 32 * k, 1);
     apb_rd(REG_CE_THRESH, v);
+    hu_no_wait("reset_apb: CE_THRESH read after the ID read");
     apb_wr(REG_IRQ_SPACING, 32'h40 + k);
+    hu_no_wait("reset_apb: IRQ_SPACING write");
     apb_rd(REG_IRQ_SPACING, v);
+    hu_no_wait("reset_apb: IRQ_SPACING read");
     hu_after_reset($sformatf("reset_apb: after reset %0d", k), none);
   end
-  summary = "APB transfers with their setup cycle in the last reset cycle, after four resets";
+  summary = "APB transfers with their setup cycle in the last reset cycle, one wait state each, after four resets";
+endtask
+
+// An APB access held open through reset, with PSEL and PENABLE high while rst_n is low and through
+// its release. It completes in the second cycle after the block leaves reset, on the fifth rising
+// edge after rst_n rises, decoded after reset: a read of CE_THRESH returns its reset value and a
+// write of IRQ_SPACING is applied. The reset is asserted before the setup cycle, in it, or in the
+// first access cycle.
+// rising edges from the rise of rst_n to the one that ends the completing cycle, and the access
+// cycles of the transfer
+task automatic hu_apb_watch(output int done_edge, output int access_n);
+  done_edge = 0;
+  access_n  = 0;
+  forever begin
+    @(posedge clk);
+    if (rst_n !== 1'b1) done_edge = 0;
+    else done_edge++;
+    if (apb_psel === 1'b1 && apb_penable === 1'b1) begin
+      access_n++;
+      if (apb_pready === 1'b1) break;
+    end
+  end
+endtask
+
+task automatic hu_apb_held(input int when, input int hold, input bit write, input logic [11:0] a,
+                           input logic [31:0] d, output logic [31:0] rd, input string what);
+  int done_edge;
+  int access_n;
+  qreqn_set = '1;
+  if (when == 0) begin
+    @(negedge clk);
+    rst_n = 1'b0;
+  end
+  fork
+    apb_xfer(write, a, d, 4'hf, 3'b001, rd);
+    hu_apb_watch(done_edge, access_n);
+    begin
+      // reset in the setup cycle (when 1) or in the first access cycle (when 2)
+      if (when != 0) begin
+        wait (apb_psel === 1'b1);
+        if (when == 2) wait (apb_penable === 1'b1);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+      repeat (hold) @(negedge clk);
+      rst_n = 1'b1;
+    end
+  join
+  u_model.bank_run_known = 0;
+  n_checks++;
+  if (done_edge != HU_LEAVE_EDGE + 2)
+    `SK_ERR(("%s: completed on rising edge %0d after rst_n rose, expected %0d", what, done_edge,
+             HU_LEAVE_EDGE + 2));
+  n_checks++;
+  if (access_n < 2 || apb_q_waits != access_n - 1)
+    `SK_ERR(("%s: %0d access cycles and %0d wait states reported", what, access_n, apb_q_waits));
+  n_checks++;
+  if (apb_q_err !== 1'b0) `SK_ERR(("%s: refused", what));
+endtask
+
+task automatic t_reset_apb_held();
+  logic [31:0] v;
+  longint      none[$];
+  start_all();
+  for (int k = 0; k < 6; k++) begin
+    int    when;
+    int    hold;
+    string what;
+    when = k % 3;
+    hold = 2 + k;
+    what = $sformatf("reset_apb_held: reset %0d", k);
+    apb_wr(REG_CE_THRESH, 32'h20 + k);
+    apb_wr(REG_IRQ_SPACING, 32'h40 + k);
+    if (k < 3) begin
+      hu_apb_held(when, hold, 1'b0, REG_CE_THRESH, 32'h0, v, what);
+      n_checks++;
+      if (v !== HU_CE_THRESH_RESET)
+        `SK_ERR(("%s: CE_THRESH read 0x%08h, expected the reset value 0x%08h", what, v,
+                 HU_CE_THRESH_RESET));
+      apb_rd(REG_IRQ_SPACING, v);
+    end else begin
+      hu_apb_held(when, hold, 1'b1, REG_IRQ_SPACING, 32'h60 + k, v, what);
+      apb_rd(REG_IRQ_SPACING, v);
+      n_checks++;
+      if (v !== 32'h60 + k)
+        `SK_ERR(("%s: IRQ_SPACING read 0x%08h after the held write of 0x%08h", what, v,
+                 32'h60 + k));
+    end
+    hu_no_wait($sformatf("%s: IRQ_SPACING read after it", what));
+    hu_after_reset(what, none);
+  end
+  summary = "APB reads and writes held open through reset from before, in and after their setup cycle, completed in the second cycle after reset";
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -1072,6 +1180,7 @@ task automatic t_dispatch_hunt(input string name, inout bit found);
     "hunt_fill_remap_wait": t_fill_remap_wait();
     "hunt_lock_all": t_lock_all();
     "hunt_reset_apb": t_reset_apb();
+    "hunt_reset_apb_held": t_reset_apb_held();
     "hunt_irq_hard_clear": t_irq_hard_clear();
     "hunt_repair_exit": t_repair_exit();
     default: return;
