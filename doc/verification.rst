@@ -698,13 +698,18 @@ against the repeat list and how many it gave up.
 APB transfer at the end of reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An APB transfer whose setup cycle is the last cycle of reset is answered one cycle late. PREADY is
-low in its access cycle, the first cycle after the block has left reset, and high in the next.
-``hunt_reset_apb`` fails on this in both simulators, and the zero-wait assertion of the register
-checker reports it as well. The register block captures the decode of an access in its setup
-phase, which a setup cycle in reset cannot do. The wait is legal APB, but the interface
-specification promises completion in the first access cycle to every access whose access phase
-starts after reset, so the design or the specification must change. Neither has been changed.
+The register block captures the decode of an access in its setup phase, which a setup cycle in
+reset cannot do, and keeps that registered decode for timing. The interface specification
+(Reset) therefore gives an APB access still open in the last cycle of reset one wait state in the
+first cycle after reset and completion in the second. ``hunt_reset_apb`` checks the one wait state
+of a read set up in the last reset cycle and none for the accesses behind it.
+``hunt_reset_apb_held`` holds reads and writes open through reset, with the reset asserted before,
+in and after the setup cycle, and checks the completing edge, the wait states reported by the
+bus-functional model, the reset value read and the write applied. Both pass in the simulator of
+record and in Verilator on the RTL of commit ``8417a07``. Against two altered copies of
+``sk_regs.v``, one that adds a second wait state and one that no longer decodes an open access
+after reset, both tests failed in the simulator of record, the first also through the register
+checker and the bus-functional model. The altered copies were not run in Verilator.
 
 Coverage runs
 ~~~~~~~~~~~~~
