@@ -253,10 +253,14 @@ module sk_rmw #(
   reg     [       HAZ_N-1:0] acc_oh;
   reg     [       HAZ_N-1:0] cand_wr;
   reg     [       HAZ_N-1:0] cand_rd;
-  reg     [       HAZ_N-1:0] prim_set;
-  reg     [       HAZ_N-1:0] sec_set;
-  wire    [       HAZ_N-1:0] prim_oh;
-  wire    [       HAZ_N-1:0] sec_oh;
+  reg     [       HAZ_N-1:0] sec_cand_wr;
+  reg     [       HAZ_N-1:0] sec_cand_rd;
+  wire    [       HAZ_N-1:0] prim_wr_oh;
+  wire    [       HAZ_N-1:0] prim_rd_oh;
+  wire    [       HAZ_N-1:0] sec_wr_oh;
+  wire    [       HAZ_N-1:0] sec_rd_oh;
+  reg     [       HAZ_N-1:0] prim_oh;
+  reg     [       HAZ_N-1:0] sec_oh;
   reg     [       HAZ_N-1:0] issue_oh;
   reg                        prim_valid_q;
   reg     [       HAZ_W-1:0] prim_idx_q;
@@ -615,27 +619,50 @@ module sk_rmw #(
   always @* begin
     cand_wr = ent_wrreq & ~acc_oh;
     cand_rd = ent_rdreq & ~acc_oh;
-    if (|cand_wr) prim_set = cand_wr;
-    else prim_set = cand_rd;
-    if (|(cand_wr & ~issue_oh)) sec_set = cand_wr & ~issue_oh;
-    else sec_set = cand_rd & ~issue_oh;
+    sec_cand_wr = cand_wr & ~issue_oh;
+    sec_cand_rd = cand_rd & ~issue_oh;
   end
 
+  // Writes and reads are picked apart and chosen after, so the choice does not add to the depth
+  // of the age pick.
   sk_oldest #(
       .WIDTH(HAZ_N)
-  ) u_prim_oldest (
-      .age_set   (prim_set),
+  ) u_prim_wr_oldest (
+      .age_set   (cand_wr),
       .age_older (ent_older_q),
-      .age_oldest(prim_oh)
+      .age_oldest(prim_wr_oh)
   );
 
   sk_oldest #(
       .WIDTH(HAZ_N)
-  ) u_sec_oldest (
-      .age_set   (sec_set),
+  ) u_prim_rd_oldest (
+      .age_set   (cand_rd),
       .age_older (ent_older_q),
-      .age_oldest(sec_oh)
+      .age_oldest(prim_rd_oh)
   );
+
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_sec_wr_oldest (
+      .age_set   (sec_cand_wr),
+      .age_older (ent_older_q),
+      .age_oldest(sec_wr_oh)
+  );
+
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_sec_rd_oldest (
+      .age_set   (sec_cand_rd),
+      .age_older (ent_older_q),
+      .age_oldest(sec_rd_oh)
+  );
+
+  always @* begin
+    if (|cand_wr) prim_oh = prim_wr_oh;
+    else prim_oh = prim_rd_oh;
+    if (|sec_cand_wr) sec_oh = sec_wr_oh;
+    else sec_oh = sec_rd_oh;
+  end
 
   // codeword of the entry requested for its write, read in the request cycle
   assign code_wr = {{(CODE_PAD_W - STORED_W) {1'b0}}, s2_code};
