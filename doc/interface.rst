@@ -438,6 +438,11 @@ Ordering
    * - a patrol read and a write
      - free order; a patrol read never changes the word, and its write-back re-reads the word
        under the lock
+   * - a read of a bank and a zero-fill exit of that bank
+     - a read accepted before QACCEPTn falls is performed before the retention; a read accepted
+       from then until the fill ends is performed after the fill and returns zero data, or the data
+       of a write performed after the fill; the fill counts as a later write for the read-after-B
+       rule
    * - a repair and any other request
      - see Spare-row repair
 
@@ -657,10 +662,18 @@ A bank that does not serve requests is not granted to any port stream, the read-
 engine takes no entry for it, and the patrol skips it. Requests for it wait in the windows and are
 never dropped or answered with an error.
 
-In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 12`` cycles, so that every access it was
-granted before has left the decoder lanes, every patrol write-back that such an access caused is
-queued, and every hard fault that such an access caused has reached its repair holder (see
-Spare-row repair), read-modify-write reads accepted in the drain cycles included. In the last drain cycle it then denies when any of these holds: the read-modify-write
+In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 10 = 18`` cycles, with ``DEC_LAT = 8`` the
+decoder's latency, so that every access it was granted before has left the decoder lanes, every
+patrol write-back that such an access caused is queued, and every hard fault that such an access
+caused has reached its repair holder (see Spare-row repair). The port streams and the patrol get no
+new grant for the bank in the drain, and their last accesses are accepted at the bank no later than
+the second drain cycle. A read accepted at its bank in cycle A has its hard fault held from
+A + 16, so a port or patrol read accepted in the second drain cycle has it held in the last drain
+cycle. The read-modify-write engine goes on with the table entries that it holds for the bank, so
+its reads and writes can be accepted in any drain cycle. An entry whose read is accepted in A
+stays in the table at least until A + 18, so the deny test of any drain cycle sees either the
+entry or the hard fault of its read in its holder. In the last drain cycle the bank then denies
+when any of these holds: the read-modify-write
 table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
 waits for the bank in that cycle (below), or QACTIVE is high. Otherwise it accepts, QACCEPTn falls
 and the macro clock is gated. No port burst accepted before QACCEPTn falls, no partial write, no
@@ -679,8 +692,8 @@ Work waits for bank b in cycle t when any of the following is for b in that cycl
 - a merged write word, full or partial, in a write stream's encoder stage
 - a stored fault that the injection unit offers to the read-modify-write engine, from the cycle
   after ``INJ_STATUS`` bit 4 rises until the engine takes it
-- a repair request for a word of the bank, from the cycle in which it is held until the cycle in
-  which it is checked and, if accepted, until the cycle in which its repair retires
+- a repair request for a word of the bank, from the cycle in which it is held through the cycle in
+  which it is checked and, if accepted, through the cycle in which its repair retires
 - an accepted burst whose AR or AW handshake was in cycle t - 3 or earlier and which has not yet
   been sequenced, meaning that its last read beat enters the read window, or the W beat that ends
   it is taken, in cycle t or later
@@ -1033,7 +1046,8 @@ sampled in t, the cycle of the hard fault.
 
 A held request carries its fold address and a served-by-spare mark. The bank marks every read
 that a valid remap entry served (see Lookup), and the hard fault of such a read carries the mark.
-A hard fault merged into a held request adds its mark to the request's. A command carries no mark.
+A hard fault merged into a held request adds its mark to the request's, also when the request is
+picked in the cycle of the merge. A command carries no mark.
 
 A check in cycle k sees every accept, hand-off and retirement of the cycles before k and none of
 cycle k. A request is checked against the following conditions in this order, and the first that
@@ -1075,8 +1089,9 @@ hard-fault list like code 5. A request whose read a spare served reports a fault
 itself, so it is refused. A bit of
 ``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
 word makes a new hard fault at its next rewrite and error, so its request comes again.
-``REPAIR_DROPPED`` counts a hard fault dropped at its holder in cycle t and a request dropped at
-its check in cycle k from t + 1 and k + 1, and a write of its clear in that cycle keeps the drop.
+``REPAIR_DROPPED`` adds a hard fault dropped at its holder in cycle t, and a request dropped at its
+check in cycle t, at the end of cycle t + 1, so a read sees the drop from t + 2, and a clear whose
+access cycle is t + 1 leaves the drop in the count.
 
 Repair
 ~~~~~~
@@ -1162,8 +1177,8 @@ reserved and installed spares. ``REMAP`` shows each remap entry as it stands in 
 Power, reset and parity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A repair request is work for its bank (see Q-channels) from the cycle in which it is held until
-the cycle in which it is checked, and, if accepted, until the cycle in which its repair retires:
+A repair request is work for its bank (see Q-channels) from the cycle in which it is held through
+the cycle in which it is checked, and, if accepted, through the cycle in which its repair retires:
 QACTIVE is high and a retention request on the bank is denied. An automatic request is held from
 t + 1 = D + 4 for its hard fault in t, and a command from P + 1. A hard fault that is merged or
 dropped at its holder adds no work, and a command refused with code 4 is work for no bank. A

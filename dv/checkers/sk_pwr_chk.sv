@@ -34,7 +34,7 @@ module sk_pwr_chk #(
 );
 
   // the specification's drain length
-  localparam int DRAIN_CYCLES = DEC_LAT + 12;
+  localparam int DRAIN_CYCLES = DEC_LAT + 10;
 
   wire st_stopped = state_q == ST_STOPPED;
   wire st_fill = state_q == ST_FILL || state_q == ST_FILL_DENY;
@@ -265,16 +265,31 @@ endmodule
 
 // bank inputs against the power state, at the top
 module sk_pwr_top_chk #(
-    parameter BANKS = 16
+    parameter BANKS    = 16,
+    parameter BANK_W   = 4,
+    parameter FOLD_W   = 17,
+    parameter LANES    = 6,
+    parameter LANE_RMW = 4
 ) (
-    input             clk,
-    input             rst_n,
-    input [BANKS-1:0] q_acceptn,
-    input [BANKS-1:0] bank_retained,
-    input [BANKS-1:0] bank_clk_en,
-    input [BANKS-1:0] bk_in_valid,
-    input [BANKS-1:0] fill_valid
+    input                    clk,
+    input                    rst_n,
+    input [       BANKS-1:0] q_acceptn,
+    input [       BANKS-1:0] bank_retained,
+    input [       BANKS-1:0] bank_clk_en,
+    input [       BANKS-1:0] bk_in_valid,
+    input [       BANKS-1:0] fill_valid,
+    input [       BANKS-1:0] haz_bank_busy,
+    input [       LANES-1:0] rq_valid,
+    input [LANES*FOLD_W-1:0] rq_fold
 );
+
+  // The drain length counts on this: the table entry of an rmw read, which the deny test sees,
+  // is still there when the read's hard fault reaches the repair unit, a cycle before it is held.
+  wire [BANK_W-1:0] rmw_hard_bank = rq_fold[LANE_RMW*FOLD_W+:BANK_W];
+
+  a_rmw_hard_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rq_valid[LANE_RMW] |-> haz_bank_busy[rmw_hard_bank]);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     // qacceptn is low exactly in stopped and retained
@@ -325,7 +340,11 @@ bind sk_pwr sk_pwr_chk #(
 );
 
 bind sk_ecc_top sk_pwr_top_chk #(
-    .BANKS(BANKS)
+    .BANKS   (BANKS),
+    .BANK_W  (BANK_W),
+    .FOLD_W  (FOLD_W),
+    .LANES   (LANES),
+    .LANE_RMW(LANE_RMW)
 ) u_pwr_top_chk (
     .clk          (clk),
     .rst_n        (top_rst_n),
@@ -333,5 +352,8 @@ bind sk_ecc_top sk_pwr_top_chk #(
     .bank_retained(bank_retained),
     .bank_clk_en  (bank_clk_en),
     .bk_in_valid  (bk_in_valid),
-    .fill_valid   (fill_valid)
+    .fill_valid   (fill_valid),
+    .haz_bank_busy(haz_bank_busy),
+    .rq_valid     (rq_valid),
+    .rq_fold      (rq_fold)
 );
