@@ -226,8 +226,8 @@ module sk_rmw #(
   // bit a*NSRC+b: source a was marked before source b
   reg     [        NSRC-1:0] src_first_q;
   reg     [   NSRC*NSRC-1:0] src_older_q;
-  reg     [        NSRC-1:0] src_first_ok;
-  reg     [        NSRC-1:0] src_first_pick;
+  wire    [        NSRC-1:0] src_first_ok;
+  wire    [        NSRC-1:0] src_first_pick;
   reg     [        NSRC-1:0] src_keep;
   reg     [        NSRC-1:0] src_mark;
   reg     [   NSRC*NSRC-1:0] src_older_d;
@@ -253,6 +253,12 @@ module sk_rmw #(
   reg     [       HAZ_N-1:0] acc_oh;
   reg     [       HAZ_N-1:0] cand_wr;
   reg     [       HAZ_N-1:0] cand_rd;
+  reg     [       HAZ_N-1:0] sec_cand_wr;
+  reg     [       HAZ_N-1:0] sec_cand_rd;
+  wire    [       HAZ_N-1:0] prim_wr_oh;
+  wire    [       HAZ_N-1:0] prim_rd_oh;
+  wire    [       HAZ_N-1:0] sec_wr_oh;
+  wire    [       HAZ_N-1:0] sec_rd_oh;
   reg     [       HAZ_N-1:0] prim_oh;
   reg     [       HAZ_N-1:0] sec_oh;
   reg     [       HAZ_N-1:0] issue_oh;
@@ -381,22 +387,6 @@ module sk_rmw #(
     end
   endfunction
 
-  // oldest entry of a set, by allocation age
-  function [HAZ_N-1:0] sk_oldest;
-    input [HAZ_N-1:0] vec;
-    input [HAZ_N*HAZ_N-1:0] older;
-    integer a;
-    integer b;
-    begin
-      for (a = 0; a < HAZ_N; a = a + 1) begin
-        sk_oldest[a] = vec[a];
-        for (b = 0; b < HAZ_N; b = b + 1) begin
-          if (b != a && vec[b] && older[b*HAZ_N+a]) sk_oldest[a] = 1'b0;
-        end
-      end
-    end
-  endfunction
-
   function [HAZ_W-1:0] sk_index;
     input [HAZ_N-1:0] vec;
     integer b;
@@ -469,15 +459,15 @@ module sk_rmw #(
   // Round-robin among the sources that can be allocated. The pointer also moves on allocations
   // made while a source's word is locked, so a port that relocks that word at every release could
   // win it each time. Sources passed over are therefore taken first, earliest marked first.
-  always @* begin
-    src_first_ok = src_ok & src_first_q;
-    for (s = 0; s < NSRC; s = s + 1) begin
-      src_first_pick[s] = src_first_ok[s];
-      for (n = 0; n < NSRC; n = n + 1) begin
-        if (n != s && src_first_ok[n] && src_older_q[n*NSRC+s]) src_first_pick[s] = 1'b0;
-      end
-    end
-  end
+  assign src_first_ok = src_ok & src_first_q;
+
+  sk_oldest #(
+      .WIDTH(NSRC)
+  ) u_src_oldest (
+      .age_set   (src_first_ok),
+      .age_older (src_older_q),
+      .age_oldest(src_first_pick)
+  );
 
   always @* begin
     if (|src_first_ok) src_pick = src_first_pick;
@@ -629,10 +619,49 @@ module sk_rmw #(
   always @* begin
     cand_wr = ent_wrreq & ~acc_oh;
     cand_rd = ent_rdreq & ~acc_oh;
-    if (|cand_wr) prim_oh = sk_oldest(cand_wr, ent_older_q);
-    else prim_oh = sk_oldest(cand_rd, ent_older_q);
-    if (|(cand_wr & ~issue_oh)) sec_oh = sk_oldest(cand_wr & ~issue_oh, ent_older_q);
-    else sec_oh = sk_oldest(cand_rd & ~issue_oh, ent_older_q);
+    sec_cand_wr = cand_wr & ~issue_oh;
+    sec_cand_rd = cand_rd & ~issue_oh;
+  end
+
+  // Writes and reads are picked apart and chosen after, so the choice does not add to the depth
+  // of the age pick.
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_prim_wr_oldest (
+      .age_set   (cand_wr),
+      .age_older (ent_older_q),
+      .age_oldest(prim_wr_oh)
+  );
+
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_prim_rd_oldest (
+      .age_set   (cand_rd),
+      .age_older (ent_older_q),
+      .age_oldest(prim_rd_oh)
+  );
+
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_sec_wr_oldest (
+      .age_set   (sec_cand_wr),
+      .age_older (ent_older_q),
+      .age_oldest(sec_wr_oh)
+  );
+
+  sk_oldest #(
+      .WIDTH(HAZ_N)
+  ) u_sec_rd_oldest (
+      .age_set   (sec_cand_rd),
+      .age_older (ent_older_q),
+      .age_oldest(sec_rd_oh)
+  );
+
+  always @* begin
+    if (|cand_wr) prim_oh = prim_wr_oh;
+    else prim_oh = prim_rd_oh;
+    if (|sec_cand_wr) sec_oh = sec_wr_oh;
+    else sec_oh = sec_rd_oh;
   end
 
   // codeword of the entry requested for its write, read in the request cycle
