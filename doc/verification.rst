@@ -55,6 +55,13 @@ hard faults counted or entered in T or later. Every test ends
 with a line that gives the events checked against the list, the hard faults among them and the
 events given up, and says so when none was checked.
 
+The event of a partial write's engine read is counted, and sets its ``STATUS`` bit, in its decode
+cycle when the model has placed that read as above, so an interrupt that the event raises before
+the B is checked. Where the read is not placed, the model learns the event at the B, and the
+interrupt pin is not checked while such a write that may meet an error is in flight. Every test
+prints how many engine reads were placed and how many events with an error possible were taken at
+the B.
+
 Spare-row repair
 ~~~~~~~~~~~~~~~~
 
@@ -140,6 +147,12 @@ methods as functions and does not inline them into one process. A test file
 build holds one configuration and one test group, as ``dv/tb/groups.list`` names them, and a file
 not named there is in the group ``all``. Tests are listed with their build, seed and plusargs in
 ``dv/tb/tests.list``, and the long runs in ``dv/tb/tests_long.list``.
+
+The APB bus-functional model waits for PREADY for up to 64 access cycles and fails the access
+past that. It reports the wait states of the last access, which the tests read as
+``apb_q_waits``, and asserts the wait rule of the interface specification (Reset) from its own
+copy of the reset release, so that it also holds in the netlist runs, which leave the bound
+checkers out.
 
 The repair steps of ``dv/tb/sk_tb_tasks.svh`` are ``repair_auto``, ``repair_cmd`` (a write of
 ``REPAIR_CMD``), ``repair_wait_idle`` (``REPAIR_STATUS`` polled until ``BUSY`` reads 0),
@@ -689,7 +702,11 @@ deep environment, made outside the make targets, gave no answer within 900 s.
 With more than one request in flight, read after B rests on the proofs of its parts (hazard
 table, reorder buffer, window order) and on a bound checker in every top-level simulation at full
 size. That checker skips a byte while a write to it is in flight and stops once the injection unit
-is unlocked.
+is unlocked. A zero fill sets every byte of its bank to zero in the checker, and a byte with a
+write in flight at the fill stays open until no write to it is in flight. A read accepted after
+QACCEPTn of its bank fell waits for the exit (interface specification, Q-channels), so after a
+zero-fill exit it is held to zero wherever no write to the byte was in flight at its AR. A read
+accepted before the fall keeps the expectation of its AR.
 
 Codec sweep
 ~~~~~~~~~~~
@@ -719,13 +736,18 @@ against the repeat list and how many it gave up.
 APB transfer at the end of reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An APB transfer whose setup cycle is the last cycle of reset is answered one cycle late. PREADY is
-low in its access cycle, the first cycle after the block has left reset, and high in the next.
-``hunt_reset_apb`` fails on this in both simulators, and the zero-wait assertion of the register
-checker reports it as well. The register block captures the decode of an access in its setup
-phase, which a setup cycle in reset cannot do. The wait is legal APB, but the interface
-specification promises completion in the first access cycle to every access whose access phase
-starts after reset, so the design or the specification must change. Neither has been changed.
+The register block captures the decode of an access in its setup phase, which a setup cycle in
+reset cannot do, and keeps that registered decode for timing. The interface specification
+(Reset) therefore gives an APB access still open in the last cycle of reset one wait state in the
+first cycle after reset and completion in the second. ``hunt_reset_apb`` checks the one wait state
+of a read set up in the last reset cycle and none for the accesses behind it.
+``hunt_reset_apb_held`` holds reads and writes open through reset, with the reset asserted before,
+in and after the setup cycle, and checks the completing edge, the wait states reported by the
+bus-functional model, the reset value read and the write applied. Both pass in the simulator of
+record and in Verilator on the RTL of commit ``8417a07``. Against two altered copies of
+``sk_regs.v``, one that adds a second wait state and one that no longer decodes an open access
+after reset, both tests failed in the simulator of record, the first also through the register
+checker and the bus-functional model. The altered copies were not run in Verilator.
 
 Coverage runs
 ~~~~~~~~~~~~~
