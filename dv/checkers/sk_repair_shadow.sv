@@ -270,9 +270,9 @@ module sk_repair_shadow #(
     for (int e = 0; e < PEND_N; e++) begin
       if (CNT_W'(e) < pend_n_q && pend_fold_q[e] == ck_fold) ck_queued = 1'b1;
     end
-    ck_no_spare = used_q[ck_bank] >= USED_W'(SPARE_ROWS);
-    ck_full = pend_n_q >= CNT_W'(PEND_N);
-    ck_spare = SPARE_W'(used_q[ck_bank]);
+    ck_no_spare     = used_q[ck_bank] >= USED_W'(SPARE_ROWS);
+    ck_full         = pend_n_q >= CNT_W'(PEND_N);
+    ck_spare        = SPARE_W'(used_q[ck_bank]);
 
     sh_check_valid  = st_valid_q[1];
     sh_check_cmd    = st_cmd_q[1];
@@ -328,8 +328,8 @@ module sk_repair_shadow #(
         offer_idx   = CNT_W'(e);
       end
     end
-    ok_offer_pend = !rp_valid || (offer_found && sk_bank_of(rp_word) == rp_bank &&
-                                  bank_run[rp_bank]);
+    ok_offer_pend = !rp_valid ||
+        (offer_found && sk_bank_of(rp_word) == rp_bank && bank_run[rp_bank]);
     ok_offer_spare = !rp_valid || !offer_found ||
         rp_spare == TAG_SPARE_W'(pend_spare_q[int'(offer_idx)]);
     ok_offer_order = 1'b1;
@@ -370,41 +370,41 @@ module sk_repair_shadow #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_valid_q <= '0;
-      hold_fold_q  <= '0;
-      hold_mark_q  <= '0;
-      hold_age_q   <= '0;
-      cmd_held_q   <= 1'b0;
-      cmd_out_q    <= 1'b0;
-      cmd_fold_q   <= '0;
-      last_q       <= LANE_LAST;
-      st_valid_q   <= '0;
-      st_cmd_q     <= '0;
-      st_out_q     <= '0;
-      st_mark_q    <= '0;
-      st_fold_q    <= '0;
-      pend_n_q     <= '0;
-      pend_fold_q  <= '0;
-      pend_spare_q <= '0;
-      pend_trig_q  <= '0;
-      fly_valid_q  <= 1'b0;
-      fly_fold_q   <= '0;
-      fly_spare_q  <= '0;
-      fly_trig_q   <= 1'b0;
-      used_q       <= '0;
-      inst_q       <= '0;
-      inst_row_q   <= '0;
-      given_q      <= '0;
-      run_last_q   <= '0;
+      hold_valid_q  <= '0;
+      hold_fold_q   <= '0;
+      hold_mark_q   <= '0;
+      hold_age_q    <= '0;
+      cmd_held_q    <= 1'b0;
+      cmd_out_q     <= 1'b0;
+      cmd_fold_q    <= '0;
+      last_q        <= LANE_LAST;
+      st_valid_q    <= '0;
+      st_cmd_q      <= '0;
+      st_out_q      <= '0;
+      st_mark_q     <= '0;
+      st_fold_q     <= '0;
+      pend_n_q      <= '0;
+      pend_fold_q   <= '0;
+      pend_spare_q  <= '0;
+      pend_trig_q   <= '0;
+      fly_valid_q   <= 1'b0;
+      fly_fold_q    <= '0;
+      fly_spare_q   <= '0;
+      fly_trig_q    <= 1'b0;
+      used_q        <= '0;
+      inst_q        <= '0;
+      inst_row_q    <= '0;
+      given_q       <= '0;
+      run_last_q    <= '0;
       accept_last_q <= 1'b0;
-      fly_last_q   <= 1'b0;
-      res_valid_q  <= 1'b0;
-      res_code_q   <= RP_NONE;
-      res_trig_q   <= 1'b0;
-      res_fold_q   <= '0;
-      refused_q    <= 1'b0;
-      dropped_q    <= '0;
-      drop_last_q  <= '0;
+      fly_last_q    <= 1'b0;
+      res_valid_q   <= 1'b0;
+      res_code_q    <= RP_NONE;
+      res_trig_q    <= 1'b0;
+      res_fold_q    <= '0;
+      refused_q     <= 1'b0;
+      dropped_q     <= '0;
+      drop_last_q   <= '0;
     end else begin
       // holders and the command
       for (int l = 0; l < LANES; l++) begin
@@ -479,22 +479,22 @@ module sk_repair_shadow #(
         res_valid_q <= 1'b1;
         res_code_q  <= (rp_done_outcome == RP_OUT_CLEAN) ? RP_COPIED :
             (rp_done_outcome == RP_OUT_CORR) ? RP_CORRECTED : RP_POISONED;
-        res_trig_q  <= fly_trig_q;
-        res_fold_q  <= fly_fold_q;
+        res_trig_q <= fly_trig_q;
+        res_fold_q <= fly_fold_q;
       end
-      refused_q <= ck_refuse;
+      refused_q   <= ck_refuse;
       drop_last_q <= drop_n;
-      dropped_q <= drop_sum[DROP_W] ? DROP_MAX : drop_sum[DROP_W-1:0];
+      dropped_q   <= drop_sum[DROP_W] ? DROP_MAX : drop_sum[DROP_W-1:0];
     end
   end
 
   // state views
   always_comb begin
-    ex_rs_valid    = res_valid_q;
-    ex_rs_code     = res_code_q;
-    ex_rs_trigger  = res_trig_q;
-    ex_rs_fold     = res_fold_q;
-    ex_rs_refused  = refused_q;
+    ex_rs_valid = res_valid_q;
+    ex_rs_code = res_code_q;
+    ex_rs_trigger = res_trig_q;
+    ex_rs_fold = res_fold_q;
+    ex_rs_refused = refused_q;
 
     // List marks go out in the cycle of the retirement or the check. A silent merge with an
     // installed address marks the list as code 5 does, with no result.
@@ -505,9 +505,9 @@ module sk_repair_shadow #(
         (sh_check_merge && ck_installed);
     ex_mk_repaired[1] = sh_check_code == RP_INSTALLED || ck_installed;
     ex_mk_fold = {ck_fold, fly_fold_q};
-    ex_pend_n      = pend_n_q;
-    ex_inflight    = fly_valid_q;
-    ex_dropped     = dropped_q;
+    ex_pend_n = pend_n_q;
+    ex_inflight = fly_valid_q;
+    ex_dropped = dropped_q;
     ex_busy = |hold_valid_q || cmd_held_q || |st_valid_q || pend_n_q != '0 || fly_valid_q;
     for (int b = 0; b < BANKS; b++) ex_spares_used[b*USED_W+:USED_W] = used_q[b];
 

@@ -369,7 +369,8 @@ module sk_repair_fv #(
       c_merge_queued : cover (sh_check_merge && !u_shadow.ck_installed);
       c_check_drop : cover (sh_check_drop);
       c_pend_full : cover (rs_pend_n == CNT_W'(PEND_N));
-      c_age_limit : cover (|(sh_pick_lane & u_shadow.hold_valid_q) &&
+      c_age_limit :
+      cover (|(sh_pick_lane & u_shadow.hold_valid_q) &&
                            u_shadow.hold_age_q[u_shadow.pick_lane] == 8'(2 * LANES));
       c_mark_refused : cover (mk_valid[1] && !mk_repaired[1]);
       c_mark_repaired : cover (mk_valid[1] && mk_repaired[1]);
