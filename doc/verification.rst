@@ -624,20 +624,19 @@ Unit proofs
        of an entry never installed holds the poison word of fold {0, bank} after the reset fill.
      - unbounded, PDR
    * - ``formal-repair``
-     - 2 banks, 8 rows, 2 spares, one port and a pending set cut to 3. No spare is given out
-       twice, no address is pending twice or both pending and in flight, the spares in use never
-       exceed ``SPARE_ROWS``, at most one repair is in flight, and every accept is written into
-       its slot. In the hard-fault list a request is marked only with code 5 or 7 and with its
-       own address, an entry is marked repaired exactly when its address is installed, and a
-       retirement is marked repaired.
-     - unbounded, PDR, and bounded at depth 12 with 4 banks and a pending set of 4
-   * - ``formal-repair``
-     - The same unit against a shadow of the request checks built from its ports. The shadow
-       predicts the result code, trigger, address and refusal status of ``REPAIR_RESULT`` and
-       ``REPAIR_ADDR``, the marks of codes 5 and 7, the pending count, the spares in use, the
-       banks pending and the spare of each hand-off.
-     - bounded at depth 9 (95 s), the first depth that holds the result of a retired repair,
-       with every result code reached by a cover point
+     - 2 banks, 8 rows, 2 spares, one port (three lanes) and a pending set cut to 3. A shadow of the
+       request path built from the unit's ports alone (holders with merge, hold and drop, the pick
+       order, the check two cycles after the pick, codes, marks with the silent merge, pending set,
+       repair in flight, spares in use, busy, banks pending, ``REPAIR_DROPPED`` and the hand-off)
+       predicts every output of the unit. The offer is the oldest pending repair whose bank runs,
+       with its reserved spare, and never while one is in flight. No spare is given out twice, a
+       command is never dropped and is checked in its fourth cycle, a lane request is picked within
+       ``2 x LANES`` cycles, and the pending set gains at most one entry a cycle, at its lowest free
+       slot. The same shadow and properties run as assertions in every top-level simulation.
+     - unbounded, PDR (260 s of processor time), and bounded at depth 13 with 4 banks and a pending
+       set of 4, the longest path from a hard fault to its result, because PDR at 4 banks did not
+       finish in 30 minutes; 20 cover points reach every result code, a holder drop and merge, a
+       check drop, the full pending set and the ``2 x LANES`` wait
    * - ``formal-xbar-win``
      - 4 entries. Per bank, entries leave in push order, each once, and a partial word is
        offered only with no older entry of its bank.
@@ -807,37 +806,31 @@ margin is claimed below that spread.
 Alone, the decoder has a worst stage slack at the slow corner of +887 ps at t = 2 and +634 ps at
 t = 3 (``make synth-codec``), and the crossbar with its windows +381.4 ps (``make synth-xbar``).
 
-The default build (``make synth``) gave -92.9 ps on commit ``63782a4``, at 24 failing endpoints,
-all in the pending set of the repair unit. The layout estimate of that run met the clock by 3 ps.
-The best figure with spare-row repair was -67.0 ps on commit ``171ebef``, whose repair unit is the
-present one, and the intake change between the two commits touches no path of the repair unit.
-Before repair the same target gave +129.7 ps. Four rounds of changes were made for the new logic:
+The default build (``make synth``) gives +54.2 ps on commit ``cdfaa5a`` with no failing endpoint,
+and its layout estimate meets the clock by 53 ps. Its worst path runs from ``apb_paddr`` through
+the read multiplexer of the register block into ``rg_rdata_q``. The same target gave +136.3 ps on
+commit ``3f71400``, before the register block took its write enables from flops, with the worst
+path in the error log's counters, a difference within the spread of runs given above.
 
-- The spare array of the bank takes its own copies of the access flags. The first run with repair
-  failed there by 71.9 ps.
-- The repair unit selects the bank record of each request in its first check stage and passes the
-  accepts of each cycle to the requests behind them. It had failed by up to 195 ps.
-- The injection unit registers the per-bank enable of the address fault in its match cycle, which
-  was the worst path of the second round at -83.2 ps.
-- Six versions of the check stages of the repair unit were synthesized and none was kept, because
-  each was worse, from -136 to -294 ps. They registered the free-spare count of each request in
-  the first check stage, forwarded it one-hot, built the age rows of the pending set from its
-  valid bits, or did both. Each version took one path off and left two others of the unit longer.
-
-Those two paths are the rank of each free slot of the pending set, a count of the free slots below
-it that synthesis builds as a ripple of adders from ``pend_valid_q``, and the count of earlier
-candidates of the bank of a request. Every failing endpoint is in the repair unit, from
-``pend_valid_q`` through the slot ranks into the fields and age matrix of the pending set. The next
-step named is to register the rank of each free slot and to give the candidate count a shallow
-form. The default build has not been laid out.
+The repair unit with the check of every request of a cycle at once missed the clock. It gave
+-92.9 ps on commit ``63782a4`` and -67.0 ps at best (commit ``171ebef``), every failing endpoint in
+its pending set, after four rounds of changes (the spare array's own copies of the access flags,
+the bank record selected in the first check stage, the injection unit's registered address-fault
+enable, and six versions of the check stages, none kept). The cause was the unit's structure:
+each request was checked as if the earlier ones of its cycle had been applied, which needed the
+rank of each free slot, the count of earlier candidates of a bank and forwarding between
+requests. The unit now holds requests per lane and checks one a cycle, and its worst endpoint in
+the default build has +263.7 ps (commit ``3f71400``). Before repair the target gave +129.7 ps.
 
 The reduced build is synthesized with its units (ports, reorder buffers, crossbar, banks, power
-controllers, scrubber, decoders, injection unit, RMW engine, error log and register block) kept as
-modules of their own, so that its netlist can be proved unit by unit, and that netlist is laid out
-and simulated. On the RTL of commit ``63782a4`` it gives -47.2 ps before layout at 20 endpoints,
-all in the pending set of the repair unit, and the layout estimate meets the clock by 19 ps
-(``make synth-pnr4``). The layout then meets every target. Before repair, on commit ``ba9ce21``,
-it gave +119.3 ps.
+controllers, scrubber, decoders, injection unit, RMW engine, repair unit, error log and register
+block) kept as modules of their own, so that its netlist can be proved unit by unit, and that
+netlist is laid out and simulated. With the rebuilt repair unit it gave -45.0 ps on commit
+``453f051`` at 58 endpoints, every one from the port input ``apb_psel`` through the register
+block's write enable into the injection unit's mask. The register block now forms every write
+enable from flops set in the setup phase, so PWDATA is the only port input on the write paths,
+and the target gives +178.0 ps on commit ``cdfaa5a`` with a layout estimate that meets the clock
+by 9 ps (``make synth-pnr4``). Before repair, on commit ``ba9ce21``, it gave +119.3 ps.
 
 Layout
 ~~~~~~
