@@ -140,7 +140,7 @@ typedef struct {
 
 sr_serve_t sv_hist[longint][$];
 
-// repair work of each bank: a request from the cycle it is held to its check or retirement
+// repair work of each bank: a request from the cycle it is held through its check or retirement
 typedef struct {
   int     bank;
   longint from;
@@ -1108,21 +1108,13 @@ class sk_model_repair_core;
     sr_work[id].open = 0;
   endfunction
 
-  // Repair work of bank b in cycle t: must while a request of the bank is held, picked, pending
-  // or in flight, may also in the cycle of its check or retirement, which the specification
-  // counts without saying whether the cycle itself is work.
-  function automatic void sr_work_at(input int b, input longint t, output bit known, output bit must,
-                                     output bit may);
+  // repair work of bank b in cycle t, through the cycle of a request's check or retirement
+  function automatic void sr_work_at(input int b, input longint t, output bit known, output bit busy);
     known = !sr_lost && sr_done >= t;
-    must = 0;
-    may = 0;
-    foreach (sr_work[i]) begin
-      if (sr_work[i].bank != b || t < sr_work[i].from) continue;
-      if (sr_work[i].open || t < sr_work[i].upto) begin
-        must = 1;
-        may = 1;
-      end else if (t == sr_work[i].upto) may = 1;
-    end
+    busy = 0;
+    foreach (sr_work[i])
+    if (sr_work[i].bank == b && t >= sr_work[i].from && (sr_work[i].open || t <= sr_work[i].upto))
+      busy = 1;
   endfunction
 
   // One request is picked from the holders as they stand in cycle c and checked in c + 2. The
@@ -1790,9 +1782,8 @@ function automatic bit repair_stepped(input longint t);
 endfunction
 
 // repair work of bank b in cycle t, once the model has stepped past it
-function automatic void repair_work(input int b, input longint t, output bit known, output bit must,
-                                    output bit may);
-  sr_core.sr_work_at(b, t, known, must, may);
+function automatic void repair_work(input int b, input longint t, output bit known, output bit busy);
+  sr_core.sr_work_at(b, t, known, busy);
 endfunction
 
 // the repair unit's monitor: a repair handed to the engine

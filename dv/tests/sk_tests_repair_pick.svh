@@ -1140,20 +1140,40 @@ task automatic t_pick_retire();
       n6, n5);
 endtask
 
-// the deny test of a drain whose response came in cycle r: its cycle is taken as r - 1, give or
-// take one, and the deny is required where repair work holds in every such cycle or the one before
-// (QACTIVE), and allowed where it may hold in any of them
-task automatic pk_deny_expect(input int b, input longint r, output bit must, output bit may);
-  must = 1;
-  may = 0;
-  for (longint d = r - 2; d <= r; d++) begin
-    bit k0, m0, y0, k1, m1, y1;
-    u_model.repair_work(b, d, k0, m0, y0);
-    u_model.repair_work(b, d - 1, k1, m1, y1);
-    if (!k0 || !k1) `SK_ERR(("%s: repair work of bank %0d in cycle %0d not known to the model", pk_what, b, d));
-    if (!(m0 || m1)) must = 0;
-    if (y0 || y1) may = 1;
+// The deny test of the drain's last cycle d denies for repair work in d and, through QACTIVE, in
+// d - 1.
+task automatic pk_deny_expect(input int b, input longint d, output bit deny);
+  deny = 0;
+  for (longint c = d - 1; c <= d; c++) begin
+    bit known;
+    bit busy;
+    u_model.repair_work(b, c, known, busy);
+    if (!known) `SK_ERR(("%s: repair work of bank %0d in cycle %0d not known to the model", pk_what, b, c));
+    if (busy) deny = 1;
   end
+endtask
+
+// ARREADY of every port is held low in the last three cycles of a drain, so the last drain cycle
+// is the last of the only three such cycles in a row from t0 to t1, or -1
+task automatic pk_sample_drain(input longint t0, input longint t1, output longint d);
+  int run;
+  int runs;
+  d = -1;
+  run = 0;
+  runs = 0;
+  pk_at(t0);
+  for (longint c = t0; c <= t1 + 1; c++) begin
+    if (c <= t1 && s_axi_arready === '0) run++;
+    else begin
+      if (run != 0) begin
+        runs++;
+        if (run == 3) d = c - 1;
+      end
+      run = 0;
+    end
+    @(negedge clk);
+  end
+  if (runs != 1) d = -1;
 endtask
 
 // QACTIVE of bank b sampled in the second half of each cycle from t0 to t1
@@ -1171,8 +1191,10 @@ endtask
 // ports 1 to 3, the engine and four commands written every two cycles, so it is held from t + 1
 // and checked with code 7 in t + 11 for its hard fault in t. A retention request of the bank is
 // made so that its deny test falls in each cycle from t + 5, the first after a drain that began
-// once the read was accepted, to t + 16. The bank denies while the request is held, being checked
-// or seen through QACTIVE, and accepts after, and QACTIVE follows the request's work cycle by cycle.
+// once the read was accepted, to t + 16. The request is work for the bank through its check, so
+// QACTIVE is high from t + 2 through t + 12 and the bank denies exactly when its last drain cycle
+// falls in that span. The last drain cycle is taken from the ports' ARREADY, held low in the last
+// three drain cycles.
 task automatic t_pick_retention();
   int runs;
   int n_den;
@@ -1192,12 +1214,12 @@ task automatic t_pick_retention();
     longint      t;
     longint      q0;
     longint      r;
+    longint      d;
     logic [31:0] cmds [$];
     pk_act_t     acts [$];
     bit          acc;
     bit          den;
-    bit          must;
-    bit          may;
+    bit          deny;
     bit          qa   [$];
     pk_what = $sformatf("repair_pick_retention, deny test %0d cycles after the hard fault", j);
     start_all();
@@ -1223,6 +1245,7 @@ task automatic t_pick_retention();
         r = pk_now();
       end
       pk_sample_qactive(b, t + 1, t + 24, qa);
+      pk_sample_drain(q0, q0 + pk_q_lat + 4, d);
     join
     pk_wait_stepped(t + 30);
     foreach (acts[i]) void'(pk_hit(acts[i], a, "access"));
@@ -1230,22 +1253,25 @@ task automatic t_pick_retention();
       $display("repair_pick: %s: no hard fault of port 0 in cycle %0d", pk_what, t);
       pk_missed++;
     end
-    if (r != t + j + 1) begin
-      $display("repair_pick: %s: response in cycle %0d, wanted %0d", pk_what, r, t + j + 1);
+    if (d != t + j) begin
+      $display("repair_pick: %s: last drain cycle %0d, wanted %0d (response in %0d)", pk_what, d, t + j, r);
       pk_missed++;
     end
-    pk_deny_expect(b, r, must, may);
-    n_checks++;
-    if ((must && !den) || (!may && !acc))
-      `SK_ERR(("%s: retention accepted %0d denied %0d, repair work must %0d may %0d", pk_what, acc, den,
-               must, may));
-    foreach (qa[i]) begin
-      bit k0, m0, y0;
-      u_model.repair_work(b, t + i, k0, m0, y0);
+    if (d >= 0) begin
+      pk_deny_expect(b, d, deny);
       n_checks++;
-      if ((m0 && qa[i] !== 1'b1) || (!y0 && qa[i] !== 1'b0))
-        `SK_ERR(("%s: QACTIVE %b in cycle %0d, repair work in the cycle before must %0d may %0d", pk_what,
-                 qa[i], t + 1 + i, m0, y0));
+      if (den !== deny || acc === deny)
+        `SK_ERR(("%s: retention accepted %0d denied %0d with the last drain cycle in %0d, repair work there or in the cycle before %0d",
+                 pk_what, acc, den, d, deny));
+    end
+    foreach (qa[i]) begin
+      bit known;
+      bit busy;
+      u_model.repair_work(b, t + i, known, busy);
+      n_checks++;
+      if (!known || qa[i] !== busy)
+        `SK_ERR(("%s: QACTIVE %b in cycle %0d, repair work in the cycle before %0d (known %0d)", pk_what,
+                 qa[i], t + 1 + i, busy, known));
     end
     if (acc) begin
       n_acc++;
@@ -1266,7 +1292,7 @@ task automatic t_pick_retention();
   if (n_den == 0 || n_acc == 0)
     `SK_ERR(("%s: %0d denied and %0d accepted; both are expected", pk_what, n_den, n_acc));
   summary = $sformatf(
-      "a request held 10 cycles behind other lanes and commands, with the deny test of its bank in each of 12 cycles around it: %0d denied while the request was held or checked, %0d accepted after; QACTIVE followed it",
+      "a request held 10 cycles behind other lanes and commands, with the last drain cycle of its bank in each of 12 cycles around it: %0d denied while the request was held, checked or seen through QACTIVE, %0d accepted after; QACTIVE followed the request's work cycle by cycle",
       n_den, n_acc);
 endtask
 
@@ -1307,8 +1333,8 @@ task automatic t_pick_drain();
     pk_act_t     acts [$];
     bit          acc;
     bit          den;
-    bit          must;
-    bit          may;
+    longint      d;
+    bit          deny;
     bit          late;
     pk_what = $sformatf("repair_pick_drain, engine read %0d cycles into the drain", j);
     b = (8 + j + 4) % BANKS;
@@ -1326,23 +1352,30 @@ task automatic t_pick_drain();
         q_request_stop(b, acc, den);
         r = pk_now();
       end
+      pk_sample_drain(q0, q0 + pk_q_lat + 4, d);
     join
     quiesce();
     a = pk_got(acts[0]);
     pk_wait_stepped(r + 40);
-    pk_deny_expect(b, r, must, may);
+    if (d < 0) begin
+      $display("repair_pick: %s: no last drain cycle seen at the ports (response in %0d)", pk_what, r);
+      pk_missed++;
+      d = r - 1;
+    end
+    pk_deny_expect(b, d, deny);
     // a request of the bank held after the deny test while the bank is retained
     late = 0;
     if (acc)
-      for (longint c = r; c <= r + 40; c++) begin
-        bit k0, m0, y0;
-        u_model.repair_work(b, c, k0, m0, y0);
-        if (m0) late = 1;
+      for (longint c = d + 1; c <= d + 40; c++) begin
+        bit known;
+        bit busy;
+        u_model.repair_work(b, c, known, busy);
+        if (busy) late = 1;
       end
     n_checks++;
-    if (acc && (must || late))
+    if (acc && (deny || late))
       `SK_ERR(("%s: bank %0d retained with a repair request %s the deny test", pk_what, b,
-               must ? "held at" : "held after"));
+               deny ? "held at" : "held after"));
     // named by the cycles from the read to the response of the deny test, which comes a cycle or
     // two after the last drain cycle
     if (a >= r - pk_drain() && a < r) begin
@@ -1367,6 +1400,8 @@ task automatic t_pick_drain();
     runs++;
   end
   check_log();
+  pk_what = "repair_pick_drain";
+  pk_report_missed(runs);
   n_checks++;
   if (n_in == 0) `SK_ERR(("repair_pick_drain: no engine read reached a drain cycle"));
   summary = $sformatf(
