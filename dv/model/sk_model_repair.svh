@@ -66,9 +66,11 @@ sr_stuck_t stk[longint][$];
 // words whose macro copy the model no longer knows, after an address fault on a remapped row
 bit mstale[longint];
 
-// word states before an install, for reads accepted at the bank before it
+// word states before an install or an upset of its remap entry, for reads accepted at the bank
+// before it, and whether a spare served them
 longint sb_cyc[longint];
 st_t sb_sts[longint][$];
+bit sb_spare[longint];
 
 // cycle in which each port write reached its bank (a partial write's by its B at the latest)
 longint wr_bank[int];
@@ -202,6 +204,8 @@ int sr_merged;
 int sr_drops;
 int sr_picks;
 int sr_hold_merged;
+// hard faults merged into a request in the cycle of its pick
+int sr_pick_merged;
 int sr_hold_drops;
 // hard faults of each lane that met a full holder, merged or dropped
 int sr_hold_full[8];
@@ -261,6 +265,7 @@ class sk_model_repair_core;
     wr_bank.delete();
     sb_cyc.delete();
     sb_sts.delete();
+    sb_spare.delete();
     so_rd.delete();
     sr_pend.delete();
     sr_fl_v = 0;
@@ -419,11 +424,11 @@ class sk_model_repair_core;
 
   // the read of w accepted in cycle acc went to its spare
   function automatic bit sr_read_spare(input longint w, input longint acc);
-    if (sb_cyc.exists(w) && acc >= 0 && acc < sb_cyc[w]) return 0;
+    if (sb_cyc.exists(w) && acc >= 0 && acc < sb_cyc[w]) return sb_spare[w];
     return sr_spare_of(w) >= 0;
   endfunction
 
-  // the states before an install are kept while a read accepted before it is out
+  // the states before an install or upset are kept while a read accepted before it is out
   function automatic void sr_read_done(input longint w);
     if (!sb_cyc.exists(w)) return;
     for (int p = 0; p < PORTS; p++)
@@ -431,6 +436,7 @@ class sk_model_repair_core;
     if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc < sb_cyc[w]) return;
     sb_cyc.delete(w);
     sb_sts.delete(w);
+    sb_spare.delete(w);
     // pruning passed the word over while it was held
     gc_sweep = 1;
   endfunction
@@ -487,6 +493,23 @@ class sk_model_repair_core;
     if (stk[w].size() == 0) stk.delete(w);
   endfunction
 
+  // reads of w accepted before cycle c and still out are checked against the states before it
+  function automatic void sr_hold_before(input longint w, input longint c, input bit spare);
+    bit out;
+    out = 0;
+    for (int p = 0; p < PORTS; p++)
+    for (int j = 0; j < inj_ra[p].size(); j++) if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0) out = 1;
+    if (!out) return;
+    if (sb_cyc.exists(w)) begin
+      make_uncertain("an upset of a remap entry while reads before an earlier change are out");
+      return;
+    end
+    touch(w);
+    sb_cyc[w] = c;
+    sb_sts[w] = sts[w];
+    sb_spare[w] = spare;
+  endfunction
+
   // word w stops reading spare s: the spare keeps what it holds, reads go to the macro row
   function automatic void sr_unserve(input longint w, input int s);
     int b;
@@ -523,8 +546,9 @@ class sk_model_repair_core;
     sr_count(b);
     foreach (ws[i]) new_s.push_back(sr_spare_of(ws[i]));
     foreach (ws[i]) if ((new_s[i] >= 0) != (old_s[i] >= 0)) sr_serve_note(ws[i], cycle, new_s[i] >= 0, 0);
-    // the spares that lose their row keep its word
+    // the spares that lose their row keep its word, and reads already accepted keep what they saw
     foreach (ws[i]) if (old_s[i] >= 0 && new_s[i] != old_s[i]) sr_unserve(ws[i], old_s[i]);
+    foreach (ws[i]) if (new_s[i] != old_s[i]) sr_hold_before(ws[i], cycle, old_s[i] >= 0);
     foreach (ws[i]) begin
       longint w;
       w = ws[i];
@@ -620,8 +644,10 @@ class sk_model_repair_core;
       return;
     end
     sr_partials_after(w);
+    if (sb_cyc.exists(w)) make_uncertain("a repair install while reads before an upset of the entry are out");
     sb_cyc[w] = c;
     sb_sts[w] = sts[w];
+    sb_spare[w] = 0;
     sr_read_done(w);
     pre = sts[w];
     if (rd >= 0) sr_copy_filter(w, rd, pre);
@@ -1158,9 +1184,11 @@ class sk_model_repair_core;
       if (!ar_v[l]) continue;
       ar_v[l] = 0;
       if (hl_v[l] && hl_fold[l] == ar_fold[l]) begin
-        // the pick of this cycle has taken the mark already
-        if (pick == l && ar_mark[l] && !hl_mark[l])
-          sr_give_up("a hard fault merged into its holder's request in the cycle of its pick");
+        // a request picked in this cycle takes the mark with it
+        if (pick == l) begin
+          o.mark |= ar_mark[l];
+          sr_pick_merged++;
+        end
         hl_mark[l] |= ar_mark[l];
         sr_hold_merged++;
         sr_hold_full[l]++;
@@ -1599,9 +1627,9 @@ class sk_model_repair_core;
   function automatic void sr_report();
     sr_flush();
     $display(
-        "model: repair prediction: %0d requests picked and %0d checked (%0d accepted, %0d refused, %0d merged, %0d dropped), %0d hard faults merged and %0d dropped at their holders, %0d repairs installed, %0d repair register reads checked, %0d not checked, %0d list marks not checked, %0d times given up%s",
+        "model: repair prediction: %0d requests picked and %0d checked (%0d accepted, %0d refused, %0d merged, %0d dropped), %0d hard faults merged (%0d in the pick cycle) and %0d dropped at their holders, %0d repairs installed, %0d repair register reads checked, %0d not checked, %0d list marks not checked, %0d times given up%s",
         sr_picks, sr_reqs, sr_accepted, sr_refused, sr_merged, sr_drops - sr_hold_drops,
-        sr_hold_merged, sr_hold_drops, sr_installs, sr_reads_checked,
+        sr_hold_merged, sr_pick_merged, sr_hold_drops, sr_installs, sr_reads_checked,
         sr_reads_skipped, sr_marks_skipped, sr_given_up, sr_lost ? {" after: ", sr_why} : "");
     if (sr_blind)
       $display("model: the repair state was left to the test, which checks it from the ports");

@@ -930,6 +930,135 @@ task automatic pk_served_round(input int d, input bit contended, input int row);
   unstick_all();
 endtask
 
+// Word x is repaired into spare 0 of its bank and word y, whose row differs from x's in bit 0, into
+// spare 1, and the pointer rests on port 0. An upset clears the valid bit of entry 0, so port 0's
+// read of x in cycle a is served by the macro row with its stuck bit, and makes a hard fault in
+// t = a + 15 without the served-by-spare mark. Ports 1 to 3 make hard faults in t as well and
+// commands are written in t, t + 2 and t + 4, so x's request is picked in t + 7. A second upset
+// turns entry 1's row into x's in a + 3, so port 0's next read of x is served by spare 1, which holds
+// y's word, and decodes as an address error. A full write of x accepted in a + 13 comes between the
+// two decodes, so the second read is a hard fault for x too, placed delta cycles from the pick. In
+// the pick cycle it merges and its mark goes with the picked request, which is refused with code 5.
+// One cycle earlier it merges into the held request, and one cycle later it is held on its own and
+// refused while the first request merges silently, so every run records a code 5 refusal.
+int pk_pick_merges;
+
+task automatic pk_mark_round(input int delta);
+  int          b;
+  longint      x;
+  longint      y;
+  longint      ys   [$];
+  logic [31:0] cmds [$];
+  longint      a;
+  longint      a2;
+  longint      t;
+  longint      k;
+  int          merged0;
+  bit          saw5;
+  bit          f;
+  bit          rp;
+  bit          rf;
+  logic [31:0] st;
+  logic [31:0] res [$];
+  logic [DATA_W-1:0] v;
+  pk_act_t     acts [$];
+  pk_what = $sformatf("repair_pick_served, a spare-served hard fault %0d cycles from the pick", delta);
+  start_all();
+  apb_wr(REG_IRQ_ENABLE, 32'h1 << PK_STATUS_REFUSED);
+  repair_auto(1'b1);
+  b = 5 % BANKS;
+  x = u_model.word_at(b, 200);
+  y = u_model.word_at(b, 201);
+  u_model.watch_word(x);
+
+  // x primed with a stuck macro bit and repaired, then y repaired
+  v = rand_data();
+  write_word(0, 1, x, v);
+  quiesce();
+  stick_data_bit(x, 57);
+  read_one(0, x);
+  write_word(0, 1, x, v);
+  quiesce();
+  repair_cmd_word(x);
+  pk_idle();
+  write_word(1 % PORTS, 1, y, rand_data());
+  quiesce();
+  repair_cmd_word(y);
+  pk_idle();
+  remap_expect(b, 0, 1, u_model.row_of(x), pk_what);
+  remap_expect(b, 1, 1, u_model.row_of(y), pk_what);
+  pk_point(0, 15 % BANKS, 120);
+  for (int p = 1; p < PORTS; p++) begin
+    ys.push_back(u_model.word_at((5 + p) % BANKS, 130));
+    pk_prime(ys[p-1], (17 * p + 3) % DATA_W, p);
+  end
+  for (int i = 0; i < 3; i++) cmds.push_back(fold_of_word(u_model.word_at((10 + i) % BANKS, 140)));
+
+  // the reads, the write between their decodes, the commands and the two upsets
+  a = pk_now() + 60;
+  t = a + PK_HARD_LAG;
+  k = t + 7;
+  a2 = k + delta - PK_HARD_LAG;
+  acts.push_back(pk_place(PK_READ, 0, x, a));
+  foreach (ys[i]) acts.push_back(pk_place(PK_READ, i + 1, ys[i], a));
+  acts.push_back(pk_place(PK_READ, 0, x, a2));
+  acts.push_back(pk_place(PK_WRITE, 1 % PORTS, x, a + PK_DECODE + 1));
+  merged0 = u_model.sr_pick_merged;
+  saw5 = 0;
+  fork
+    pk_fire(acts);
+    pk_cmd_run(t, cmds);
+    begin
+      pk_at(a - 5);
+      remap_flip(b, 0, REMAP_VALID);
+      pk_at(a + 2);
+      remap_flip(b, 1, 0);
+    end
+    begin
+      logic [31:0] r;
+      pk_at(k + 1);
+      for (int i = 0; i < 8; i++) begin
+        apb_rd(REG_REPAIR_RESULT, r);
+        res.push_back(r);
+      end
+    end
+  join
+  pk_idle();
+  quiesce();
+
+  // placement of the case
+  void'(pk_hit(acts[0], a, "first read of x"));
+  for (int i = 1; i < PORTS; i++) void'(pk_hit(acts[i], a, "read of a contending lane"));
+  void'(pk_hit(acts[PORTS], a2, "second read of x"));
+  void'(pk_hit(acts[PORTS+1], a + PK_DECODE + 1, "write of x"));
+  if (pk_hard_at(0, x, a) != t || pk_hard_at(0, x, t + 1) != a2 + PK_HARD_LAG) begin
+    $display("repair_pick: %s: hard faults of x in cycles %0d and %0d, wanted %0d and %0d", pk_what,
+             pk_hard_at(0, x, a), pk_hard_at(0, x, t + 1), t, a2 + PK_HARD_LAG);
+    pk_missed++;
+  end
+  if ((u_model.sr_pick_merged - merged0) != ((delta == 0) ? 1 : 0)) begin
+    $display("repair_pick: %s: %0d hard faults merged in their request's pick cycle", pk_what,
+             u_model.sr_pick_merged - merged0);
+    pk_missed++;
+  end
+  pk_pick_merges += u_model.sr_pick_merged - merged0;
+
+  // the refusal, its interrupt status and the list entry
+  foreach (res[i]) if ((res[i] & 32'h8000_001f) == {1'b1, 26'h0, 1'(RP_AUTO), 4'(RP_INSTALLED)}) saw5 = 1;
+  n_checks++;
+  if (!saw5) `SK_ERR(("%s: no code 5 refusal read after the pick", pk_what));
+  apb_rd(REG_STATUS, st);
+  n_checks++;
+  if (st[PK_STATUS_REFUSED] !== 1'b1) `SK_ERR(("%s: STATUS 0x%0h without REPAIR_REFUSED", pk_what, st));
+  pk_list_entry(x, f, rp, rf);
+  n_checks++;
+  if (!f || !rp || rf) `SK_ERR(("%s: list entry of x found %0d repaired %0d refused %0d", pk_what, f, rp, rf));
+  spares_expect(b, 2, pk_what);
+  unstick_all();
+  pk_regs();
+  check_log();
+endtask
+
 task automatic t_pick_served();
   int          runs;
   logic [31:0] st;
@@ -1020,6 +1149,13 @@ task automatic t_pick_served();
     end
     check_log();
   end
+
+  // a spare-served hard fault merged in its request's pick cycle, and one cycle either side
+  pk_pick_merges = 0;
+  for (int delta = -1; delta <= 1; delta++) begin
+    pk_mark_round(delta);
+    runs++;
+  end
   n_checks++;
   if (pk_macro_flight == 0 || pk_macro_silent == 0 || pk_spare_read == 0)
     `SK_ERR(("repair_pick_served: reads served by the macro with the repair in flight %0d, after its retirement %0d, by the spare %0d; each is expected",
@@ -1027,8 +1163,8 @@ task automatic t_pick_served();
   pk_what = "repair_pick_served";
   pk_report_missed(runs);
   summary = $sformatf(
-      "a fault in the spare refused with code 5 and irq raised; reads of a word in 50 cycles around its repair: served by the macro with the repair in flight %0d times, checked after the retirement and merged silently %0d times, served by the spare %0d times, with no refusal and irq low",
-      pk_macro_flight, pk_macro_silent, pk_spare_read);
+      "a fault in the spare refused with code 5 and irq raised; reads of a word in 50 cycles around its repair: served by the macro with the repair in flight %0d times, checked after the retirement and merged silently %0d times, served by the spare %0d times, with no refusal and irq low; a spare-served hard fault from a cycle before to a cycle after its held request's pick, %0d merged in the pick cycle, refused with code 5 each time",
+      pk_macro_flight, pk_macro_silent, pk_spare_read, pk_pick_merges);
 endtask
 
 // ---------------------------------------------------------------------------------------------
