@@ -1697,7 +1697,11 @@ module sk_ecc_model #(
         end else begin
           logic [4:0] om;
           om = classify(base[0], w);
-          if (om != 5'b00001) event_in(make_event(base[0], w, PORTS + 1, om), cycle + slack);
+          // injection hook: the pass's decode and write-back in their cycles, where the monitor
+          // gives them; a write-back follows a corrected, uncorrectable or address-error word
+          if (om != 5'b00001 && !(((om & 5'b10001) == 0 || om == 5'b10000) &&
+                                  ep_defer(w, make_event(base[0], w, PORTS + 1, om), om != 5'b10000)))
+            event_in(make_event(base[0], w, PORTS + 1, om), cycle + slack);
           nb = scrub_of(base[0], w);
         end
         sts[w].delete();

@@ -233,6 +233,18 @@ int mon_rmw_spare[32];
 // repair hook: copy reads of repairs seen at the banks whose install is still to come
 longint so_rd[longint];
 
+// Decodes and write-backs of an exit scrub pass, from the model's pass over the retained bank,
+// wait for the scrubber's accesses of their rows: the first is the read, whose event is taken in
+// its decode cycle, and the second the write-back, whose rewritten flag is set in its own cycle.
+typedef struct {
+  ev_t ev;
+  bit  wb;
+  bit  read;
+} ep_item_t;
+
+ep_item_t ep_pend[longint];
+int ep_placed;
+
 // events and writes at each address, and those of the access that fired a stored fault, whose
 // order against the fault is known
 longint rp_items[longint];
@@ -361,6 +373,7 @@ class sk_model_inject_core;
     rmw_inflight.delete();
     rmw_obs.delete();
     rmw_bad.delete();
+    ep_pend.delete();
     for (int k = 0; k < INJ_HARD_N; k++) begin
       hd_fold[k] = '0;
       hd_rep[k]  = 0;
@@ -761,6 +774,7 @@ class sk_model_inject_core;
       in_w[i] = w;
       in_p[i] = -1;
       in_void[i] = 0;
+      if (r == 2 * PORTS + 1) ep_access(w, c);
       if (r >= 2 * PORTS) continue;
       k = -1;
       if (r < PORTS) begin
@@ -1431,12 +1445,45 @@ class sk_model_inject_core;
   endfunction
 
   // counts of the hard-fault prediction, printed at the end of a test
+  // An exit pass's outcome for word w, placed at the scrubber's accesses of its row where the
+  // monitor gives them. A pass of a bank ends before the bank serves again, so an item of an
+  // earlier pass that is still waiting was never read.
+  function automatic bit ep_defer(input longint w, input ev_t e, input bit wb);
+    if (!inj_mon) return 0;
+    if (ep_pend.exists(w))
+      `SK_ERR(("model: exit pass of bank %0d did not read row %0d", bank_of(w), row_of(w)));
+    ep_pend[w].ev = e;
+    ep_pend[w].wb = wb;
+    ep_pend[w].read = 0;
+    return 1;
+  endfunction
+
+  function automatic void ep_access(input longint w, input longint c);
+    if (!ep_pend.exists(w)) return;
+    if (!ep_pend[w].read) begin
+      el_exact = c + EL_EVENT_LAG;
+      event_in(ep_pend[w].ev, c + EL_EVENT_LAG + 4);
+      el_exact = -1;
+      ep_placed++;
+      ep_pend[w].read = 1;
+      if (!ep_pend[w].wb) ep_pend.delete(w);
+      return;
+    end
+    el_exact = c;
+    el_written(w);
+    el_exact = -1;
+    ep_pend.delete(w);
+  endfunction
+
   function automatic void el_report();
     inj_settle();
     el_release();
+    foreach (ep_pend[w])
+      `SK_ERR(("model: exit pass of bank %0d did not %s row %0d", bank_of(w),
+               ep_pend[w].read ? "write back" : "read", row_of(w)));
     sr_report();  // repair hook
-    $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up%s",
-             el_checked, hard_seen, el_given_up, el_unsure ? {" after: ", el_why} : "");
+    $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up, %0d exit-pass decodes placed at the scrubber's reads%s",
+             el_checked, hard_seen, el_given_up, ep_placed, el_unsure ? {" after: ", el_why} : "");
     if (el_given_up != 0 && el_checked == 0)
       $display("model: no hard-fault prediction was checked in this test; the error log's bound checker alone covered them");
   endfunction
@@ -1746,6 +1793,10 @@ endfunction
 
 function automatic void el_report();
   inj_core.el_report();
+endfunction
+
+function automatic bit ep_defer(input longint w, input ev_t e, input bit wb);
+  return inj_core.ep_defer(w, e, wb);
 endfunction
 
 function automatic longint el_horizon();

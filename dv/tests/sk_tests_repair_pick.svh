@@ -377,8 +377,10 @@ endtask
 // one at a time in the order they were accepted, which REPAIR_ADDR read back to back shows. After
 // reset the lanes start at port 0. In the second round a lone request on port 2 has moved the
 // pointer, and the command names port 3's word, whose request then merges with the command's
-// pending repair. The scrubber's lane is not among them, because the model places no patrol or
-// exit-pass event in its cycle.
+// pending repair. In a third round after a reset, a retained bank's exit pass reads a primed word
+// through the scrubber's lane in the cycle of the ports' reads, so every lane and a command meet
+// their holders in one cycle. The pass's read cycle is taken from an earlier exit of the same bank.
+// That repair is handed off once the pass has ended, which is before its turn comes.
 task automatic t_pick_lanes();
   int used[32];
   int runs;
@@ -448,11 +450,102 @@ task automatic t_pick_lanes();
     check_log();
     runs++;
   end
+
+  // every lane, the scrubber's by an exit pass
+  begin
+    int          be;
+    int          lat;
+    longint      xe;
+    longint      ws   [$];
+    longint      wc;
+    longint      t0;
+    longint      a;
+    pk_act_t     acts [$];
+    logic [31:0] seq  [$];
+    logic [31:0] want [$];
+    pk_what = "repair_pick_lanes, every lane";
+    start_all();
+    used = '{default: 0};
+    repair_auto(1'b1);
+    be = 11 % BANKS;
+    xe = u_model.word_at(be, ROWS - 3);
+    u_model.watch_word(xe);
+    retain_bank(be);
+    t0 = pk_now() + 20;
+    pk_exit(be, t0);
+    lat = int'(pk_seen(xe, 2 * PORTS + 1, -1, t0) - t0);
+    $display("repair_pick: %s: the exit pass reads row %0d of bank %0d %0d cycles after the run request's call",
+             pk_what, ROWS - 3, be, lat);
+    for (int l = 0; l <= PORTS; l++) begin
+      longint w;
+      w = u_model.word_at((1 + l) % BANKS, 24);
+      pk_prime(w, (41 * l + 7) % DATA_W, (l < PORTS) ? l : 0);
+      ws.push_back(w);
+    end
+    pk_prime(xe, 97, 0);
+    ws.push_back(xe);
+    wc = u_model.word_at(6 % BANKS, 44);
+    u_model.watch_word(wc);
+    retain_bank(be);
+    t0 = pk_now() + 40;
+    a = t0 + lat;
+    for (int p = 0; p < PORTS; p++) acts.push_back(pk_place(PK_READ, p, ws[p], a));
+    acts.push_back(pk_place(PK_PARTIAL, 0, ws[PORTS], a));
+    acts.push_back(pk_place(PK_CMD, 0, wc, a + PK_HARD_LAG, fold_of_word(wc)));
+    fork
+      pk_fire(acts);
+      pk_exit(be, t0, 0);
+    join
+    pk_poll_addr(seq, 5 * ROWS + 3000);
+    wait_running(all_banks(), 5 * ROWS + 200);
+    quiesce();
+    foreach (acts[i]) void'(pk_hit(acts[i], (acts[i].kind == PK_CMD) ? a + PK_HARD_LAG : a, "access"));
+    if (pk_seen(xe, 2 * PORTS + 1, -1, t0) != a) begin
+      $display("repair_pick: %s: exit pass read of row %0d in cycle %0d, wanted %0d", pk_what, ROWS - 3,
+               pk_seen(xe, 2 * PORTS + 1, -1, t0), a);
+      pk_missed++;
+    end
+    for (int l = 0; l < PK_LANES; l++)
+    if (pk_hard_at(l, ws[l], a) != a + PK_HARD_LAG) begin
+      $display("repair_pick: %s: lane %0d made no hard fault in cycle %0d", pk_what, l, a + PK_HARD_LAG);
+      pk_missed++;
+    end
+    want.push_back(fold_of_word(wc));
+    foreach (ws[l]) want.push_back(fold_of_word(ws[l]));
+    pk_order_expect(seq, want);
+    foreach (ws[l]) begin
+      int b;
+      b = u_model.bank_of(ws[l]);
+      used[b]++;
+      spares_expect(b, used[b], pk_what);
+      remap_expect(b, used[b] - 1, 1, u_model.row_of(ws[l]), pk_what);
+    end
+    used[u_model.bank_of(wc)]++;
+    spares_expect(u_model.bank_of(wc), used[u_model.bank_of(wc)], pk_what);
+    reg_expect(REG_REPAIR_DROPPED, '1, 0, pk_what);
+    pk_regs();
+    check_log();
+    runs++;
+  end
   pk_what = "repair_pick_lanes";
   pk_report_missed(runs);
   summary = $sformatf(
-      "hard faults on %0d lanes and a command in one cycle, twice: repairs retired in pick order, the command first and the lanes round robin from port 0 after reset and from port 3 after a lone request on port 2",
-      PORTS + 1);
+      "hard faults on %0d lanes and a command in one cycle, twice: repairs retired in pick order, the command first and the lanes round robin from port 0 after reset and from port 3 after a lone request on port 2; then all %0d lanes, the scrubber's by an exit pass read, and a command in one cycle, retired in pick order",
+      PORTS + 1, PK_LANES);
+endtask
+
+// An exit scrub pass of retained bank b, its run request called in cycle t0. The model's pass
+// places the events and write-backs at the scrubber's accesses. Without wait_end the caller waits
+// for the pass to end, so that no register poll of the wait meets the caller's register writes.
+task automatic pk_exit(input int b, input longint t0, input bit wait_end = 1);
+  logic [31:0] m;
+  apb_rd(REG_EXIT_MODE, m);
+  m[b] = 1'b0;
+  apb_wr(REG_EXIT_MODE, m);
+  u_model.bank_pass(b, 0, 5 * ROWS + 2000);
+  pk_at(t0);
+  q_request_run(b);
+  if (wait_end) wait_running(all_banks(), 5 * ROWS + 200);
 endtask
 
 // ---------------------------------------------------------------------------------------------
