@@ -1428,10 +1428,12 @@ task automatic t_pick_retention();
   int runs;
   int n_den;
   int n_acc;
+  int n_next;
   int b;
   runs = 0;
   n_den = 0;
   n_acc = 0;
+  n_next = 0;
   b = 9 % BANKS;
   start_all();
   pk_missed = 0;
@@ -1486,6 +1488,7 @@ task automatic t_pick_retention();
       $display("repair_pick: %s: last drain cycle %0d, wanted %0d (response in %0d)", pk_what, d, t + j, r);
       pk_missed++;
     end
+    if (d >= 0 && r == d + 1) n_next++;
     if (d >= 0) begin
       pk_deny_expect(b, d, deny);
       n_checks++;
@@ -1521,8 +1524,8 @@ task automatic t_pick_retention();
   if (n_den == 0 || n_acc == 0)
     `SK_ERR(("%s: %0d denied and %0d accepted; both are expected", pk_what, n_den, n_acc));
   summary = $sformatf(
-      "a request held 10 cycles behind other lanes and commands, with the last drain cycle of its bank in each of 12 cycles around it: %0d denied while the request was held, checked or seen through QACTIVE, %0d accepted after; QACTIVE followed the request's work cycle by cycle",
-      n_den, n_acc);
+      "a request held 10 cycles behind other lanes and commands, with the last drain cycle of its bank in each of 12 cycles around it: %0d denied while the request was held, checked or seen through QACTIVE, %0d accepted after; QACTIVE followed the request's work cycle by cycle; response in the cycle after the last drain cycle in %0d runs",
+      n_den, n_acc, n_next);
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -1541,8 +1544,10 @@ task automatic t_pick_drain();
   int n_den;
   int n_acc;
   int n_in;
+  int n_next;
   string at;
   runs = 0;
+  n_next = 0;
   n_den = 0;
   n_acc = 0;
   n_in = 0;
@@ -1590,7 +1595,7 @@ task automatic t_pick_drain();
       $display("repair_pick: %s: no last drain cycle seen at the ports (response in %0d)", pk_what, r);
       pk_missed++;
       d = r - 1;
-    end
+    end else if (r == d + 1) n_next++;
     pk_deny_expect(b, d, deny);
     // a request of the bank held after the deny test while the bank is retained
     late = 0;
@@ -1634,7 +1639,7 @@ task automatic t_pick_drain();
   n_checks++;
   if (n_in == 0) `SK_ERR(("repair_pick_drain: no engine read reached a drain cycle"));
   summary = $sformatf(
-      "an engine read of a primed word placed from 4 cycles before the drain to 12 into it: %0d denied, %0d retained, no repair request held after a deny test; reads in the drain, in cycles before the response:%s",
-      n_den, n_acc, at);
+      "an engine read of a primed word placed from 4 cycles before the drain to 12 into it: %0d denied, %0d retained, no repair request held after a deny test; reads in the drain, in cycles before the response:%s; response in the cycle after the last drain cycle in %0d runs",
+      n_den, n_acc, at, n_next);
 endtask
 endclass
