@@ -44,9 +44,11 @@ counting the cycle in which the decision register is loaded, so 12 is the model'
 ``write_event_same_cycle`` sweeps a write over that cycle. Items wait until no read already
 accepted at a bank can still bring an earlier one. The reads and writes of a partial write, and of
 a stored fault, are timed by the RMW engine's accesses of the word while nothing else may use the
-engine on it. Other items (patrol and exit-pass write-backs, partial writes of several ports in
-flight on one word, a stored fault meeting a partial write) are known only to lie between their
-port handshake and the cycle the model learns of them. An event at an address where such an item
+engine on it. An exit scrub pass works on a bank that serves nothing else, so its decode of a row
+is taken 12 cycles after the scrubber's first access of the row and its write-back, if any, in the
+cycle of the second. Other items (patrol write-backs, partial writes of several ports in flight on
+one word, a stored fault meeting a partial write) are known only to lie between their port
+handshake and the cycle the model learns of them. An event at an address where such an item
 may have met another in either order ends the model's hard-fault prediction for the rest of the
 test, and the error log's bound checker then checks the hard-fault registers alone. A hard fault
 decoded in cycle D is counted in D + 3 and entered in the list in D + 4, the microarchitecture's
@@ -97,18 +99,25 @@ in access cycle P meets the command holder in P. In each cycle the model picks o
 the command first and otherwise the lanes round robin after the lane picked last, and checks it two
 cycles later. In one cycle the retirement is taken first and the check next, and the check sees
 neither that retirement nor that cycle's hand-off. A hard fault for the address that its holder
-holds merges and adds its mark, one for another address is held when the holder is empty or picked
+holds merges and adds its mark, also to a request picked in that cycle, one for another address is held when the holder is empty or picked
 in that cycle, and any other is dropped and counted from the next cycle. These are the cycles of
 the specification, so the order of a command and an automatic request for one address, and of two
-requests for the last spare of a bank, is predicted exactly.
+requests for the last spare of a bank, is predicted exactly. An exit pass's decodes are placed as
+above, so ``repair_pick_lanes`` also puts the scrubber's lane, by the exit-pass read of a primed
+word, in one cycle with the hard faults of every port and the engine and a command. A patrol read's
+decode is not placed (see the limits of the model below), so no test puts a patrol hard fault in a
+given cycle.
 
 A read carries the served-by-spare mark when its word had a valid remap entry in the cycle of its
 bank accept. The model takes the entry's history from the installs, which serve reads from the
 cycle after the install write, and from the testbench's upsets of entries, whose cycle it knows to
 two cycles either way. A request for an installed address is refused with code 5 when it is a
 command or carries the mark, and otherwise merges without a result and marks the list entry as
-code 5 does. For each bank the model also keeps the cycles in which a request of the bank is held,
-picked, pending or in flight, which the retention tests compare with QACTIVE and the deny test.
+code 5 does. A read accepted before an upset that changes its word's entry is checked against the states before
+the upset, as a read before an install is. For each bank the model also keeps the cycles in which a
+request of the bank is work, from the cycle in which it is held through the cycle of its check or,
+if accepted, of its retirement. The retention tests compare them with QACTIVE and the deny test in
+every cycle.
 
 A read of a repair register is checked once every step of its window has been taken, against
 every value the register held from 3 cycles before the read's setup cycle (6 for ``REMAP`` and
@@ -121,13 +130,13 @@ no repair step is outstanding, and an entry made within a cycle of a result may 
 The model gives up the repair state for the rest of a test, or
 until a reset, where an automatic
 request may have come from a hard fault that it cannot place: an event whose repeat-address check
-it gave up, a hard fault of an event at an unknown cycle (a patrol or exit-pass read), the patrol
+it gave up, a hard fault of an event at an unknown cycle (a patrol read, or an exit-pass read
+without the monitor), the patrol
 running while ``AUTO`` is 1 and the injection unit is locked, or ``AUTO`` or the lock changing
 within two cycles of a hard fault. It also gives up at a hard fault of a read within two cycles of
-an upset of its word's remap entry, and at a spare-served hard fault that merges into its holder's
-request in the cycle of that request's pick, whose mark the specification does not place. It counts
-each such case. Every test prints the requests picked and checked, the hard faults merged and
-dropped at their holders, the repairs installed, the repair register reads checked and not
+an upset of its word's remap entry. It counts each such case. Every test prints the requests
+picked and checked, the hard faults merged and dropped at their holders (and how many merged in
+their request's pick cycle), the repairs installed, the repair register reads checked and not
 checked and the times the repair state was given up, and the repair unit's bound checker covers
 what the model gave up. The data and outcome of every read stay predicted, since installs are seen
 at the banks, and so do ``REMAP`` and ``REMAP_PARITY``. The model also leaves out the macro copy of
@@ -576,9 +585,18 @@ no new entry in the drain, so its read reached the bank in the drain only from 1
 before the retention response, the first drain cycles, and the later drain cycles were not reached.
 Every one of the 17 runs was denied, so no bank was retained with a repair request held at or
 after its deny test. A run that retains the bank fails if the engine's read was accepted in the
-drain, or if the model's record of the bank's repair work holds a request from the deny test on. ``repair_pick_retention`` holds a request ten cycles behind other lanes and
-commands and puts the deny test in each of 12 cycles around it: the bank denied while the request
-was held or checked and accepted after, and QACTIVE followed the request cycle by cycle.
+drain, or if the model's record of the bank's repair work holds a request in or after the last
+drain cycle.
+
+``repair_pick_retention`` holds a request ten cycles behind other lanes and commands and puts the
+last drain cycle of its bank in each of 12 cycles around it. The test takes that cycle from the
+ports, as the last of the three cycles in which ARREADY is held low at every port, and the
+response came in the cycle after it in every run. The request is work through its check, so the
+bank must deny exactly when the last drain cycle or the cycle before it holds the request, and
+QACTIVE must follow the request's work in every cycle. Both held in all 12 runs, 8 denied and 4
+accepted. A scratch copy of the model that checks requests one cycle late fails the test on 12
+QACTIVE samples and one accepted retention, where it passed the earlier form of the test, which
+allowed either outcome in the cycle of the check.
 
 Ordering models
 ~~~~~~~~~~~~~~~
@@ -719,13 +737,21 @@ events with 37 hard faults, and gave up none.
 The reference model keeps at most 4096 possible states per word. It places injection triggers and
 the order of events and writes at the error log from a monitor of the bank accesses, which the
 netlist runs leave out. Its hard-fault prediction stops for the rest of a test at an address where
-an event and a write may have met in either order. That remains possible with patrol and exit-pass
-write-backs, with partial writes of several ports in flight on one word, and with a stored fault
-meeting a partial write. The bound checker of the error log then checks the hard-fault registers
-alone, and ``inj_race`` and ``inj_race_patrol`` are checked that way throughout. An event of more
-than ``ECC_T + 1`` errors, whose outcome the code does not fix, stops the prediction as well
-(``errlog_counters``, ``inj_on_error``). Every test prints how many events the model checked
-against the repeat list and how many it gave up.
+an event and a write may have met in either order. That remains possible with patrol write-backs,
+with exit-pass write-backs in the netlist runs, with partial writes of several ports in flight on
+one word, and with a stored fault meeting a partial write. The bound checker of the error log then
+checks the hard-fault registers alone, and ``inj_race`` and ``inj_race_patrol`` are checked that
+way throughout. An event of more than ``ECC_T + 1`` errors, whose outcome the code does not fix,
+stops the prediction as well (``errlog_counters``, ``inj_on_error``). Every test prints how many
+events the model checked against the repeat list and how many it gave up.
+
+The monitor gives the bank cycle of every patrol read, but the model places no patrol event in its
+cycle. It takes the patrol's events in visiting order once the test has turned the patrol off, and
+it does not follow a patrol write-back through the engine, whose re-read and write share the
+engine's accesses of the word with partial writes. Placing them would need the patrol's words
+modeled access by access, with the engine's accesses of each word assigned to a write-back or a
+partial write. The model therefore gives up the repair state while the patrol runs with ``AUTO``
+at 1, and the scrubber's lane reaches the one-cycle pick cases only through an exit pass.
 
 APB transfer at the end of reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
