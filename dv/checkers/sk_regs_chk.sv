@@ -121,8 +121,13 @@ module sk_regs_chk #(
   assert property (@(posedge clk) apb_pslverr |-> apb_pready);
   a_reset_low :
   assert property (@(posedge clk) !rst_n |-> !apb_pready && !apb_pslverr);
+  // An access set up after reset completes in its first access cycle. One still open in the last
+  // reset cycle waits through the first cycle after reset and completes in the second.
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup |=> apb_pready);
+  a_reset_wait :
+  assert property (@(posedge clk)
+    !rst_n && apb_psel ##1 rst_n |-> !apb_pready ##1 (apb_pready || !rst_n));
   a_prdata_stable :
   assert property (@(posedge clk) disable iff (!rst_n) up_q && $changed(
       apb_prdata
@@ -133,6 +138,9 @@ module sk_regs_chk #(
   // requester side, checked so that a bench fault shows here
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> access);
+  // the block takes its write enables from the capture, so a waiting access must stay open
+  a_wait_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !apb_pready |=> access);
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) setup || (access && !apb_pready) |=> $stable(
       {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb, apb_pprot}
