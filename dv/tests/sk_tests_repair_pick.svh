@@ -377,8 +377,10 @@ endtask
 // one at a time in the order they were accepted, which REPAIR_ADDR read back to back shows. After
 // reset the lanes start at port 0. In the second round a lone request on port 2 has moved the
 // pointer, and the command names port 3's word, whose request then merges with the command's
-// pending repair. The scrubber's lane is not among them, because the model places no patrol or
-// exit-pass event in its cycle.
+// pending repair. In a third round after a reset, a retained bank's exit pass reads a primed word
+// through the scrubber's lane in the cycle of the ports' reads, so every lane and a command meet
+// their holders in one cycle. The pass's read cycle is taken from an earlier exit of the same bank.
+// That repair is handed off once the pass has ended, which is before its turn comes.
 task automatic t_pick_lanes();
   int used[32];
   int runs;
@@ -448,11 +450,102 @@ task automatic t_pick_lanes();
     check_log();
     runs++;
   end
+
+  // every lane, the scrubber's by an exit pass
+  begin
+    int          be;
+    int          lat;
+    longint      xe;
+    longint      ws   [$];
+    longint      wc;
+    longint      t0;
+    longint      a;
+    pk_act_t     acts [$];
+    logic [31:0] seq  [$];
+    logic [31:0] want [$];
+    pk_what = "repair_pick_lanes, every lane";
+    start_all();
+    used = '{default: 0};
+    repair_auto(1'b1);
+    be = 11 % BANKS;
+    xe = u_model.word_at(be, ROWS - 3);
+    u_model.watch_word(xe);
+    retain_bank(be);
+    t0 = pk_now() + 20;
+    pk_exit(be, t0);
+    lat = int'(pk_seen(xe, 2 * PORTS + 1, -1, t0) - t0);
+    $display("repair_pick: %s: the exit pass reads row %0d of bank %0d %0d cycles after the run request's call",
+             pk_what, ROWS - 3, be, lat);
+    for (int l = 0; l <= PORTS; l++) begin
+      longint w;
+      w = u_model.word_at((1 + l) % BANKS, 24);
+      pk_prime(w, (41 * l + 7) % DATA_W, (l < PORTS) ? l : 0);
+      ws.push_back(w);
+    end
+    pk_prime(xe, 97, 0);
+    ws.push_back(xe);
+    wc = u_model.word_at(6 % BANKS, 44);
+    u_model.watch_word(wc);
+    retain_bank(be);
+    t0 = pk_now() + 40;
+    a = t0 + lat;
+    for (int p = 0; p < PORTS; p++) acts.push_back(pk_place(PK_READ, p, ws[p], a));
+    acts.push_back(pk_place(PK_PARTIAL, 0, ws[PORTS], a));
+    acts.push_back(pk_place(PK_CMD, 0, wc, a + PK_HARD_LAG, fold_of_word(wc)));
+    fork
+      pk_fire(acts);
+      pk_exit(be, t0, 0);
+    join
+    pk_poll_addr(seq, 5 * ROWS + 3000);
+    wait_running(all_banks(), 5 * ROWS + 200);
+    quiesce();
+    foreach (acts[i]) void'(pk_hit(acts[i], (acts[i].kind == PK_CMD) ? a + PK_HARD_LAG : a, "access"));
+    if (pk_seen(xe, 2 * PORTS + 1, -1, t0) != a) begin
+      $display("repair_pick: %s: exit pass read of row %0d in cycle %0d, wanted %0d", pk_what, ROWS - 3,
+               pk_seen(xe, 2 * PORTS + 1, -1, t0), a);
+      pk_missed++;
+    end
+    for (int l = 0; l < PK_LANES; l++)
+    if (pk_hard_at(l, ws[l], a) != a + PK_HARD_LAG) begin
+      $display("repair_pick: %s: lane %0d made no hard fault in cycle %0d", pk_what, l, a + PK_HARD_LAG);
+      pk_missed++;
+    end
+    want.push_back(fold_of_word(wc));
+    foreach (ws[l]) want.push_back(fold_of_word(ws[l]));
+    pk_order_expect(seq, want);
+    foreach (ws[l]) begin
+      int b;
+      b = u_model.bank_of(ws[l]);
+      used[b]++;
+      spares_expect(b, used[b], pk_what);
+      remap_expect(b, used[b] - 1, 1, u_model.row_of(ws[l]), pk_what);
+    end
+    used[u_model.bank_of(wc)]++;
+    spares_expect(u_model.bank_of(wc), used[u_model.bank_of(wc)], pk_what);
+    reg_expect(REG_REPAIR_DROPPED, '1, 0, pk_what);
+    pk_regs();
+    check_log();
+    runs++;
+  end
   pk_what = "repair_pick_lanes";
   pk_report_missed(runs);
   summary = $sformatf(
-      "hard faults on %0d lanes and a command in one cycle, twice: repairs retired in pick order, the command first and the lanes round robin from port 0 after reset and from port 3 after a lone request on port 2",
-      PORTS + 1);
+      "hard faults on %0d lanes and a command in one cycle, twice: repairs retired in pick order, the command first and the lanes round robin from port 0 after reset and from port 3 after a lone request on port 2; then all %0d lanes, the scrubber's by an exit pass read, and a command in one cycle, retired in pick order",
+      PORTS + 1, PK_LANES);
+endtask
+
+// An exit scrub pass of retained bank b, its run request called in cycle t0. The model's pass
+// places the events and write-backs at the scrubber's accesses. Without wait_end the caller waits
+// for the pass to end, so that no register poll of the wait meets the caller's register writes.
+task automatic pk_exit(input int b, input longint t0, input bit wait_end = 1);
+  logic [31:0] m;
+  apb_rd(REG_EXIT_MODE, m);
+  m[b] = 1'b0;
+  apb_wr(REG_EXIT_MODE, m);
+  u_model.bank_pass(b, 0, 5 * ROWS + 2000);
+  pk_at(t0);
+  q_request_run(b);
+  if (wait_end) wait_running(all_banks(), 5 * ROWS + 200);
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -930,6 +1023,135 @@ task automatic pk_served_round(input int d, input bit contended, input int row);
   unstick_all();
 endtask
 
+// Word x is repaired into spare 0 of its bank and word y, whose row differs from x's in bit 0, into
+// spare 1, and the pointer rests on port 0. An upset clears the valid bit of entry 0, so port 0's
+// read of x in cycle a is served by the macro row with its stuck bit, and makes a hard fault in
+// t = a + 15 without the served-by-spare mark. Ports 1 to 3 make hard faults in t as well and
+// commands are written in t, t + 2 and t + 4, so x's request is picked in t + 7. A second upset
+// turns entry 1's row into x's in a + 3, so port 0's next read of x is served by spare 1, which holds
+// y's word, and decodes as an address error. A full write of x accepted in a + 13 comes between the
+// two decodes, so the second read is a hard fault for x too, placed delta cycles from the pick. In
+// the pick cycle it merges and its mark goes with the picked request, which is refused with code 5.
+// One cycle earlier it merges into the held request, and one cycle later it is held on its own and
+// refused while the first request merges silently, so every run records a code 5 refusal.
+int pk_pick_merges;
+
+task automatic pk_mark_round(input int delta);
+  int          b;
+  longint      x;
+  longint      y;
+  longint      ys   [$];
+  logic [31:0] cmds [$];
+  longint      a;
+  longint      a2;
+  longint      t;
+  longint      k;
+  int          merged0;
+  bit          saw5;
+  bit          f;
+  bit          rp;
+  bit          rf;
+  logic [31:0] st;
+  logic [31:0] res [$];
+  logic [DATA_W-1:0] v;
+  pk_act_t     acts [$];
+  pk_what = $sformatf("repair_pick_served, a spare-served hard fault %0d cycles from the pick", delta);
+  start_all();
+  apb_wr(REG_IRQ_ENABLE, 32'h1 << PK_STATUS_REFUSED);
+  repair_auto(1'b1);
+  b = 5 % BANKS;
+  x = u_model.word_at(b, 200);
+  y = u_model.word_at(b, 201);
+  u_model.watch_word(x);
+
+  // x primed with a stuck macro bit and repaired, then y repaired
+  v = rand_data();
+  write_word(0, 1, x, v);
+  quiesce();
+  stick_data_bit(x, 57);
+  read_one(0, x);
+  write_word(0, 1, x, v);
+  quiesce();
+  repair_cmd_word(x);
+  pk_idle();
+  write_word(1 % PORTS, 1, y, rand_data());
+  quiesce();
+  repair_cmd_word(y);
+  pk_idle();
+  remap_expect(b, 0, 1, u_model.row_of(x), pk_what);
+  remap_expect(b, 1, 1, u_model.row_of(y), pk_what);
+  pk_point(0, 15 % BANKS, 120);
+  for (int p = 1; p < PORTS; p++) begin
+    ys.push_back(u_model.word_at((5 + p) % BANKS, 130));
+    pk_prime(ys[p-1], (17 * p + 3) % DATA_W, p);
+  end
+  for (int i = 0; i < 3; i++) cmds.push_back(fold_of_word(u_model.word_at((10 + i) % BANKS, 140)));
+
+  // the reads, the write between their decodes, the commands and the two upsets
+  a = pk_now() + 60;
+  t = a + PK_HARD_LAG;
+  k = t + 7;
+  a2 = k + delta - PK_HARD_LAG;
+  acts.push_back(pk_place(PK_READ, 0, x, a));
+  foreach (ys[i]) acts.push_back(pk_place(PK_READ, i + 1, ys[i], a));
+  acts.push_back(pk_place(PK_READ, 0, x, a2));
+  acts.push_back(pk_place(PK_WRITE, 1 % PORTS, x, a + PK_DECODE + 1));
+  merged0 = u_model.sr_pick_merged;
+  saw5 = 0;
+  fork
+    pk_fire(acts);
+    pk_cmd_run(t, cmds);
+    begin
+      pk_at(a - 5);
+      remap_flip(b, 0, REMAP_VALID);
+      pk_at(a + 2);
+      remap_flip(b, 1, 0);
+    end
+    begin
+      logic [31:0] r;
+      pk_at(k + 1);
+      for (int i = 0; i < 8; i++) begin
+        apb_rd(REG_REPAIR_RESULT, r);
+        res.push_back(r);
+      end
+    end
+  join
+  pk_idle();
+  quiesce();
+
+  // placement of the case
+  void'(pk_hit(acts[0], a, "first read of x"));
+  for (int i = 1; i < PORTS; i++) void'(pk_hit(acts[i], a, "read of a contending lane"));
+  void'(pk_hit(acts[PORTS], a2, "second read of x"));
+  void'(pk_hit(acts[PORTS+1], a + PK_DECODE + 1, "write of x"));
+  if (pk_hard_at(0, x, a) != t || pk_hard_at(0, x, t + 1) != a2 + PK_HARD_LAG) begin
+    $display("repair_pick: %s: hard faults of x in cycles %0d and %0d, wanted %0d and %0d", pk_what,
+             pk_hard_at(0, x, a), pk_hard_at(0, x, t + 1), t, a2 + PK_HARD_LAG);
+    pk_missed++;
+  end
+  if ((u_model.sr_pick_merged - merged0) != ((delta == 0) ? 1 : 0)) begin
+    $display("repair_pick: %s: %0d hard faults merged in their request's pick cycle", pk_what,
+             u_model.sr_pick_merged - merged0);
+    pk_missed++;
+  end
+  pk_pick_merges += u_model.sr_pick_merged - merged0;
+
+  // the refusal, its interrupt status and the list entry
+  foreach (res[i]) if ((res[i] & 32'h8000_001f) == {1'b1, 26'h0, 1'(RP_AUTO), 4'(RP_INSTALLED)}) saw5 = 1;
+  n_checks++;
+  if (!saw5) `SK_ERR(("%s: no code 5 refusal read after the pick", pk_what));
+  apb_rd(REG_STATUS, st);
+  n_checks++;
+  if (st[PK_STATUS_REFUSED] !== 1'b1) `SK_ERR(("%s: STATUS 0x%0h without REPAIR_REFUSED", pk_what, st));
+  pk_list_entry(x, f, rp, rf);
+  n_checks++;
+  if (!f || !rp || rf) `SK_ERR(("%s: list entry of x found %0d repaired %0d refused %0d", pk_what, f, rp, rf));
+  spares_expect(b, 2, pk_what);
+  unstick_all();
+  pk_regs();
+  check_log();
+endtask
+
 task automatic t_pick_served();
   int          runs;
   logic [31:0] st;
@@ -1020,6 +1242,13 @@ task automatic t_pick_served();
     end
     check_log();
   end
+
+  // a spare-served hard fault merged in its request's pick cycle, and one cycle either side
+  pk_pick_merges = 0;
+  for (int delta = -1; delta <= 1; delta++) begin
+    pk_mark_round(delta);
+    runs++;
+  end
   n_checks++;
   if (pk_macro_flight == 0 || pk_macro_silent == 0 || pk_spare_read == 0)
     `SK_ERR(("repair_pick_served: reads served by the macro with the repair in flight %0d, after its retirement %0d, by the spare %0d; each is expected",
@@ -1027,8 +1256,8 @@ task automatic t_pick_served();
   pk_what = "repair_pick_served";
   pk_report_missed(runs);
   summary = $sformatf(
-      "a fault in the spare refused with code 5 and irq raised; reads of a word in 50 cycles around its repair: served by the macro with the repair in flight %0d times, checked after the retirement and merged silently %0d times, served by the spare %0d times, with no refusal and irq low",
-      pk_macro_flight, pk_macro_silent, pk_spare_read);
+      "a fault in the spare refused with code 5 and irq raised; reads of a word in 50 cycles around its repair: served by the macro with the repair in flight %0d times, checked after the retirement and merged silently %0d times, served by the spare %0d times, with no refusal and irq low; a spare-served hard fault from a cycle before to a cycle after its held request's pick, %0d merged in the pick cycle, refused with code 5 each time",
+      pk_macro_flight, pk_macro_silent, pk_spare_read, pk_pick_merges);
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -1140,20 +1369,40 @@ task automatic t_pick_retire();
       n6, n5);
 endtask
 
-// the deny test of a drain whose response came in cycle r: its cycle is taken as r - 1, give or
-// take one, and the deny is required where repair work holds in every such cycle or the one before
-// (QACTIVE), and allowed where it may hold in any of them
-task automatic pk_deny_expect(input int b, input longint r, output bit must, output bit may);
-  must = 1;
-  may = 0;
-  for (longint d = r - 2; d <= r; d++) begin
-    bit k0, m0, y0, k1, m1, y1;
-    u_model.repair_work(b, d, k0, m0, y0);
-    u_model.repair_work(b, d - 1, k1, m1, y1);
-    if (!k0 || !k1) `SK_ERR(("%s: repair work of bank %0d in cycle %0d not known to the model", pk_what, b, d));
-    if (!(m0 || m1)) must = 0;
-    if (y0 || y1) may = 1;
+// The deny test of the drain's last cycle d denies for repair work in d and, through QACTIVE, in
+// d - 1.
+task automatic pk_deny_expect(input int b, input longint d, output bit deny);
+  deny = 0;
+  for (longint c = d - 1; c <= d; c++) begin
+    bit known;
+    bit busy;
+    u_model.repair_work(b, c, known, busy);
+    if (!known) `SK_ERR(("%s: repair work of bank %0d in cycle %0d not known to the model", pk_what, b, c));
+    if (busy) deny = 1;
   end
+endtask
+
+// ARREADY of every port is held low in the last three cycles of a drain, so the last drain cycle
+// is the last of the only three such cycles in a row from t0 to t1, or -1
+task automatic pk_sample_drain(input longint t0, input longint t1, output longint d);
+  int run;
+  int runs;
+  d = -1;
+  run = 0;
+  runs = 0;
+  pk_at(t0);
+  for (longint c = t0; c <= t1 + 1; c++) begin
+    if (c <= t1 && s_axi_arready === '0) run++;
+    else begin
+      if (run != 0) begin
+        runs++;
+        if (run == 3) d = c - 1;
+      end
+      run = 0;
+    end
+    @(negedge clk);
+  end
+  if (runs != 1) d = -1;
 endtask
 
 // QACTIVE of bank b sampled in the second half of each cycle from t0 to t1
@@ -1171,16 +1420,20 @@ endtask
 // ports 1 to 3, the engine and four commands written every two cycles, so it is held from t + 1
 // and checked with code 7 in t + 11 for its hard fault in t. A retention request of the bank is
 // made so that its deny test falls in each cycle from t + 5, the first after a drain that began
-// once the read was accepted, to t + 16. The bank denies while the request is held, being checked
-// or seen through QACTIVE, and accepts after, and QACTIVE follows the request's work cycle by cycle.
+// once the read was accepted, to t + 16. The request is work for the bank through its check, so
+// QACTIVE is high from t + 2 through t + 12 and the bank denies exactly when its last drain cycle
+// falls in that span. The last drain cycle is taken from the ports' ARREADY, held low in the last
+// three drain cycles.
 task automatic t_pick_retention();
   int runs;
   int n_den;
   int n_acc;
+  int n_next;
   int b;
   runs = 0;
   n_den = 0;
   n_acc = 0;
+  n_next = 0;
   b = 9 % BANKS;
   start_all();
   pk_missed = 0;
@@ -1192,12 +1445,12 @@ task automatic t_pick_retention();
     longint      t;
     longint      q0;
     longint      r;
+    longint      d;
     logic [31:0] cmds [$];
     pk_act_t     acts [$];
     bit          acc;
     bit          den;
-    bit          must;
-    bit          may;
+    bit          deny;
     bit          qa   [$];
     pk_what = $sformatf("repair_pick_retention, deny test %0d cycles after the hard fault", j);
     start_all();
@@ -1223,6 +1476,7 @@ task automatic t_pick_retention();
         r = pk_now();
       end
       pk_sample_qactive(b, t + 1, t + 24, qa);
+      pk_sample_drain(q0, q0 + pk_q_lat + 4, d);
     join
     pk_wait_stepped(t + 30);
     foreach (acts[i]) void'(pk_hit(acts[i], a, "access"));
@@ -1230,22 +1484,26 @@ task automatic t_pick_retention();
       $display("repair_pick: %s: no hard fault of port 0 in cycle %0d", pk_what, t);
       pk_missed++;
     end
-    if (r != t + j + 1) begin
-      $display("repair_pick: %s: response in cycle %0d, wanted %0d", pk_what, r, t + j + 1);
+    if (d != t + j) begin
+      $display("repair_pick: %s: last drain cycle %0d, wanted %0d (response in %0d)", pk_what, d, t + j, r);
       pk_missed++;
     end
-    pk_deny_expect(b, r, must, may);
-    n_checks++;
-    if ((must && !den) || (!may && !acc))
-      `SK_ERR(("%s: retention accepted %0d denied %0d, repair work must %0d may %0d", pk_what, acc, den,
-               must, may));
-    foreach (qa[i]) begin
-      bit k0, m0, y0;
-      u_model.repair_work(b, t + i, k0, m0, y0);
+    if (d >= 0 && r == d + 1) n_next++;
+    if (d >= 0) begin
+      pk_deny_expect(b, d, deny);
       n_checks++;
-      if ((m0 && qa[i] !== 1'b1) || (!y0 && qa[i] !== 1'b0))
-        `SK_ERR(("%s: QACTIVE %b in cycle %0d, repair work in the cycle before must %0d may %0d", pk_what,
-                 qa[i], t + 1 + i, m0, y0));
+      if (den !== deny || acc === deny)
+        `SK_ERR(("%s: retention accepted %0d denied %0d with the last drain cycle in %0d, repair work there or in the cycle before %0d",
+                 pk_what, acc, den, d, deny));
+    end
+    foreach (qa[i]) begin
+      bit known;
+      bit busy;
+      u_model.repair_work(b, t + i, known, busy);
+      n_checks++;
+      if (!known || qa[i] !== busy)
+        `SK_ERR(("%s: QACTIVE %b in cycle %0d, repair work in the cycle before %0d (known %0d)", pk_what,
+                 qa[i], t + 1 + i, busy, known));
     end
     if (acc) begin
       n_acc++;
@@ -1266,8 +1524,8 @@ task automatic t_pick_retention();
   if (n_den == 0 || n_acc == 0)
     `SK_ERR(("%s: %0d denied and %0d accepted; both are expected", pk_what, n_den, n_acc));
   summary = $sformatf(
-      "a request held 10 cycles behind other lanes and commands, with the deny test of its bank in each of 12 cycles around it: %0d denied while the request was held or checked, %0d accepted after; QACTIVE followed it",
-      n_den, n_acc);
+      "a request held 10 cycles behind other lanes and commands, with the last drain cycle of its bank in each of 12 cycles around it: %0d denied while the request was held, checked or seen through QACTIVE, %0d accepted after; QACTIVE followed the request's work cycle by cycle; response in the cycle after the last drain cycle in %0d runs",
+      n_den, n_acc, n_next);
 endtask
 
 // ---------------------------------------------------------------------------------------------
@@ -1286,8 +1544,10 @@ task automatic t_pick_drain();
   int n_den;
   int n_acc;
   int n_in;
+  int n_next;
   string at;
   runs = 0;
+  n_next = 0;
   n_den = 0;
   n_acc = 0;
   n_in = 0;
@@ -1307,8 +1567,8 @@ task automatic t_pick_drain();
     pk_act_t     acts [$];
     bit          acc;
     bit          den;
-    bit          must;
-    bit          may;
+    longint      d;
+    bit          deny;
     bit          late;
     pk_what = $sformatf("repair_pick_drain, engine read %0d cycles into the drain", j);
     b = (8 + j + 4) % BANKS;
@@ -1326,23 +1586,30 @@ task automatic t_pick_drain();
         q_request_stop(b, acc, den);
         r = pk_now();
       end
+      pk_sample_drain(q0, q0 + pk_q_lat + 4, d);
     join
     quiesce();
     a = pk_got(acts[0]);
     pk_wait_stepped(r + 40);
-    pk_deny_expect(b, r, must, may);
+    if (d < 0) begin
+      $display("repair_pick: %s: no last drain cycle seen at the ports (response in %0d)", pk_what, r);
+      pk_missed++;
+      d = r - 1;
+    end else if (r == d + 1) n_next++;
+    pk_deny_expect(b, d, deny);
     // a request of the bank held after the deny test while the bank is retained
     late = 0;
     if (acc)
-      for (longint c = r; c <= r + 40; c++) begin
-        bit k0, m0, y0;
-        u_model.repair_work(b, c, k0, m0, y0);
-        if (m0) late = 1;
+      for (longint c = d + 1; c <= d + 40; c++) begin
+        bit known;
+        bit busy;
+        u_model.repair_work(b, c, known, busy);
+        if (busy) late = 1;
       end
     n_checks++;
-    if (acc && (must || late))
+    if (acc && (deny || late))
       `SK_ERR(("%s: bank %0d retained with a repair request %s the deny test", pk_what, b,
-               must ? "held at" : "held after"));
+               deny ? "held at" : "held after"));
     // named by the cycles from the read to the response of the deny test, which comes a cycle or
     // two after the last drain cycle
     if (a >= r - pk_drain() && a < r) begin
@@ -1367,10 +1634,12 @@ task automatic t_pick_drain();
     runs++;
   end
   check_log();
+  pk_what = "repair_pick_drain";
+  pk_report_missed(runs);
   n_checks++;
   if (n_in == 0) `SK_ERR(("repair_pick_drain: no engine read reached a drain cycle"));
   summary = $sformatf(
-      "an engine read of a primed word placed from 4 cycles before the drain to 12 into it: %0d denied, %0d retained, no repair request held after a deny test; reads in the drain, in cycles before the response:%s",
-      n_den, n_acc, at);
+      "an engine read of a primed word placed from 4 cycles before the drain to 12 into it: %0d denied, %0d retained, no repair request held after a deny test; reads in the drain, in cycles before the response:%s; response in the cycle after the last drain cycle in %0d runs",
+      n_den, n_acc, at, n_next);
 endtask
 endclass
