@@ -10,7 +10,7 @@ file, line, column and kind. Covergroup bins are added up by name over builds an
 bin, line or branch that no test hits needs an answer, which says why it cannot be reached, and
 an answer that matches a bin, line or branch that a test hits is wrong. Exit status 1 when a
 figure is below its target, an input is missing, a line cannot be parsed, an exclusion or an
-answer for lines matches no point, or a bin or point and its answers disagree.
+answer matches no point or bin, or a bin or point and its answers disagree.
 """
 
 import argparse
@@ -402,6 +402,18 @@ def main():
             out.append(f"{unanswered} unhit bins have no answer; this subset lists them and does not check them")
         elif unanswered:
             fails.append(f"{unanswered} unhit bins have no answer in {args.answers}")
+
+        # an answer that matches no bin names a bin that has gone or been renamed; a subset's
+        # builds may lack bins of the others, so there it is listed only
+        stale = [where for pat, _, where in answers if not any(pat.match(b) for b in counts)]
+        out.append("")
+        out.append(f"answers that match no bin: {len(stale)}")
+        for where in stale:
+            out.append(f"  {where}")
+        if stale and args.bins_listed_only:
+            out.append("this subset lists them and does not check them")
+        elif stale:
+            fails.append(f"{len(stale)} answers in {args.answers} match no bin")
 
         # an answer says why its bins cannot be reached, so a hit bin proves it wrong
         answered_hit = []
