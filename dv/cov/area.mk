@@ -87,8 +87,7 @@ cov-vectors:
 
 # The CI subset: short top-level tests of the small build, chosen so that the line, branch and
 # unit targets hold with a margin, with every corner-case test but hard_count_saturate. The repair
-# tests hit every bin of the repair and spare-lookup covergroups that a test hits, but an
-# automatic repair with a clean copy read (repair_case15_lanes and repair_random in the full run).
+# tests hit every bin of the repair and spare-lookup covergroups that a top-level test hits.
 # The saturation of REPAIR_DROPPED takes about 45,000 cycles (3 minutes in Verilator), so it runs
 # here from the long list. One testbench build serves them all, and none needs the galois vectors.
 # The unit benches run in make test.
@@ -97,7 +96,8 @@ COV_CI_TOP ?= exclusive apb_regs_small cfg_mismatch illegal decerr narrow random
               write_event_same_cycle exit_scrub qch_fill_request qch_withdraw inj_dev_lock \
               inj_dev_return inj_dev_draw hard_fault_repeat irq_spacing errlog_hard_overflow \
               repair_cmd_kinds repair_spares_exhaust repair_regs repair_retained repair_case14_two_faults \
-              repair_pending_full repair_dropped_count cov_repair_auto cov_hard_two_lanes
+              repair_pending_full repair_dropped_count cov_repair_auto cov_hard_two_lanes \
+              repair_pick_lanes repair_pick_served
 COV_CI_LONG ?= repair_dropped_saturate
 # every build elaborates the flop branch of the SRAM wrapper for the spare rows
 COV_CI_NOT_BUILT :=
