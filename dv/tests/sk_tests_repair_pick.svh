@@ -17,6 +17,8 @@ localparam int PK_STATUS_REFUSED = 6;
 localparam int PK_DECODE = 12;
 localparam int PK_HARD_LAG = PK_DECODE + 3;
 localparam int PK_CMD_CHECK = 3;
+// long enough that the patrol reads one word in a run
+localparam int PK_PATROL_PERIOD = 2000;
 
 // one access placed in a given cycle: a read, a full or partial write, or a repair command
 localparam int PK_READ = 0;
@@ -56,6 +58,8 @@ task automatic t_dispatch_repair_pick(input string name, inout bit found);
     "repair_pick_retire": t_pick_retire();
     "repair_pick_retention": t_pick_retention();
     "repair_pick_drain": t_pick_drain();
+    "repair_pick_spare_merge": t_pick_spare_merge();
+    "repair_pick_bound": t_pick_bound();
     default: found = 0;
   endcase
 endtask
@@ -1372,5 +1376,238 @@ task automatic t_pick_drain();
   summary = $sformatf(
       "an engine read of a primed word placed from 4 cycles before the drain to 12 into it: %0d denied, %0d retained, no repair request held after a deny test; reads in the drain, in cycles before the response:%s",
       n_den, n_acc, at);
+endtask
+// ---------------------------------------------------------------------------------------------
+// A hard fault of a read that a spare served merges into the held request of its address. Every
+// spare of bank b is installed, spare 0 for its top row x. Upsets of spare 0's entry flip its
+// highest row bit, which moves it onto the row of word y and back: y is read from the spare as an
+// address error and then written, which enters it in the repeat list and sets its rewritten flag,
+// x is written into the spare again while the entry is back on x's row, and the entry is then
+// moved onto y's row once more. With the pointer on port 0, port 0 reads y in cycles a and a + 2
+// while ports 1 to 3 read primed words in a, so port 0's request is held from a + 16 and picked
+// last, in a + 19. Both reads return x's word from the spare as an address error, and a full write
+// of y in a + 13 sets the rewritten flag between their decodes, so the second read is a hard fault
+// with the served-by-spare mark in a + 17, and it merges. Bank b has no spare left, so the request
+// is refused with code 7.
+task automatic t_pick_spare_merge();
+  int      b;
+  longint  x;
+  longint  y;
+  longint  ws   [$];
+  longint  a;
+  pk_act_t acts [$];
+  int      merged0;
+  int      marks[2];
+  bit      f;
+  bit      rp;
+  bit      rf;
+  start_all();
+  pk_missed = 0;
+  pk_calibrate();
+  repair_auto(1'b1);
+  pk_what = "repair_pick_spare_merge";
+  b = 9 % BANKS;
+  x = u_model.word_at(b, ROWS - 1);
+  y = u_model.word_at(b, (ROWS - 1) ^ (1 << (ROW_W - 1)));
+  pk_use_spares(b, 0);
+  pk_point(0, 15 % BANKS, 70);
+
+  // spare 0 holds x's word with its entry on y's row, and y rewritten since its last error
+  u_model.watch_word(y);
+  remap_flip(b, 0, ROW_W - 1);
+  repeat (4) @(posedge clk);
+  read_one(0, y);
+  write_word(0, 1, y, rand_data());
+  quiesce();
+  remap_flip(b, 0, ROW_W - 1);
+  repeat (4) @(posedge clk);
+  write_word(0, 1, x, rand_data());
+  quiesce();
+  remap_flip(b, 0, ROW_W - 1);
+  repeat (4) @(posedge clk);
+  for (int p = 1; p < PORTS; p++) begin
+    ws.push_back(u_model.word_at((1 + p) % BANKS, 110));
+    pk_prime(ws[p-1], (23 * p + 1) % DATA_W, p);
+  end
+
+  // two reads of y on port 0 and the write between their decodes
+  a = pk_now() + 40;
+  acts.push_back(pk_place(PK_READ, 0, y, a));
+  for (int p = 1; p < PORTS; p++) acts.push_back(pk_place(PK_READ, p, ws[p-1], a));
+  acts.push_back(pk_place(PK_READ, 0, y, a + 2));
+  acts.push_back(pk_place(PK_WRITE, 1 % PORTS, y, a + PK_DECODE + 1));
+  merged0 = u_model.sr_hold_merged;
+  pk_fire(acts);
+  pk_idle();
+  quiesce();
+
+  // every access in its cycle, and both hard faults of y marked
+  for (int i = 0; i < PORTS; i++) void'(pk_hit(acts[i], a, "first read"));
+  if (pk_seen(y, 0, 0, a + 1) != a + 2) begin
+    $display("repair_pick: %s: second read in cycle %0d, wanted %0d", pk_what, pk_seen(y, 0, 0, a + 1),
+             a + 2);
+    pk_missed++;
+  end
+  void'(pk_hit(acts[PORTS+1], a + PK_DECODE + 1, "write"));
+  for (int p = 1; p < PORTS; p++)
+  if (pk_hard_at(p, ws[p-1], a) != a + PK_HARD_LAG) begin
+    $display("repair_pick: %s: lane %0d made no hard fault in cycle %0d", pk_what, p, a + PK_HARD_LAG);
+    pk_missed++;
+  end
+  marks = '{-1, -1};
+  foreach (u_model.sr_hf_log[i])
+  if (u_model.sr_hf_log[i].lane == 0 && u_model.sr_hf_log[i].fold == fold_of_word(y))
+    for (int k = 0; k < 2; k++)
+    if (u_model.sr_hf_log[i].t == a + 2 * k + PK_HARD_LAG) marks[k] = u_model.sr_hf_log[i].mark;
+  foreach (marks[k])
+  if (marks[k] != 1) begin
+    $display("repair_pick: %s: hard fault %0d of y in cycle %0d %s", pk_what, k + 1,
+             a + 2 * k + PK_HARD_LAG, (marks[k] < 0) ? "missing" : "without the served-by-spare mark");
+    pk_missed++;
+  end
+
+  // merged at the holder, refused for want of a spare
+  n_checks++;
+  if (u_model.sr_hold_merged != merged0 + 1)
+    `SK_ERR(("%s: the model merged %0d hard faults at a holder, one expected", pk_what,
+             u_model.sr_hold_merged - merged0));
+  reg_expect(REG_REPAIR_DROPPED, '1, 0, pk_what);
+  spares_expect(b, SPARE_ROWS, pk_what);
+  foreach (ws[i]) spares_expect(u_model.bank_of(ws[i]), 1, pk_what);
+  pk_list_entry(y, f, rp, rf);
+  n_checks++;
+  if (!f || rp || !rf)
+    `SK_ERR(("%s: list entry of y found %0d repaired %0d refused %0d, expected refused", pk_what, f,
+             rp, rf));
+  pk_regs();
+  check_log();
+  pk_report_missed(1);
+  summary = "two reads of one word that a spare served, after an upset moved the entry onto its row: the second hard fault, with the served-by-spare mark, merged with the held request of the first, whose check then found no spare";
+endtask
+
+// the last n commands in access cycles c, c + 2 and on
+task automatic pk_cmd_expect(input longint c, input int n);
+  for (int i = 0; i < n; i++) begin
+    longint g;
+    g = (n <= u_model.sr_cmd_log.size()) ? u_model.sr_cmd_log[u_model.sr_cmd_log.size()-n+i] : -1;
+    if (g != c + 2 * i) begin
+      $display("repair_pick: %s: command %0d in cycle %0d, wanted %0d", pk_what, i, g, c + 2 * i);
+      pk_missed++;
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------------------------
+// The longest wait of a held request, 2 x LANES cycles. The pointer rests on port 0. Ports 0 to 3
+// read primed words and a partial write of port 0 reads another through the engine, all at their
+// banks in cycle a, and the patrol, turned on so that its first read comes in a + 4, reads primed
+// word 0, so every lane makes a hard fault. Commands outside the build every two cycles from
+// a + 15 take every second pick, so the lanes are picked from port 1 to the scrubber in a + 17 to
+// a + 25 and port 0 in a + 27, its request held since a + 16. The repairs retire in pick order,
+// and every word's hard-fault list entry is marked repaired. The model gives up the repair state
+// once the patrol runs with automatic repair on, so the order is taken from REPAIR_ADDR read back
+// to back.
+task automatic t_pick_bound();
+  longint      w0;
+  int          b0;
+  longint      ws   [$];
+  longint      a;
+  longint      t0;
+  longint      g;
+  int          lat;
+  logic [31:0] pos;
+  logic [31:0] fill [$];
+  logic [31:0] seq  [$];
+  logic [31:0] want [$];
+  pk_act_t     acts [$];
+  bit          f;
+  bit          rp;
+  bit          rf;
+  start_all();
+  pk_missed = 0;
+  pk_calibrate();
+  pk_what = "repair_pick_bound";
+
+  // cycles from the patrol's turn-on to its first read, measured with automatic repair off
+  w0 = 0;
+  b0 = u_model.bank_of(w0);
+  apb_wr(REG_SCRUB_PERIOD, PK_PATROL_PERIOD);
+  u_model.watch_word(w0);
+  pk_at(pk_now() + 4);
+  t0 = pk_now();
+  apb_wr(REG_PATROL_CTRL, 32'h1);
+  repeat (60) @(posedge clk);
+  g = pk_seen(w0, 2 * PORTS + 1, 0, t0);
+  lat = int'(g - t0);
+  apb_rd(REG_PATROL_POS, pos);
+  scrub_stop();
+  quiesce();
+  u_model.patrol_settle(1, 0, longint'(pos[WORD_W-1:0]));
+  $display("repair_pick: %s: patrol read of word 0 %0d cycles after the call of its turn-on", pk_what,
+           lat);
+  n_checks++;
+  if (g < 0) `SK_ERR(("%s: the patrol did not read word 0 after its turn-on", pk_what));
+
+  // words primed on every lane
+  repair_auto(1'b1);
+  pk_point(0, (b0 + 8) % BANKS, 70);
+  for (int l = 0; l <= PORTS; l++) begin
+    ws.push_back(u_model.word_at((b0 + 1 + l) % BANKS, 20));
+    pk_prime(ws[l], (31 * l + 9) % DATA_W, l % PORTS);
+  end
+  pk_prime(w0, 45, 1 % PORTS);
+  for (int k = 0; k < PK_LANES; k++) fill.push_back((32'h1 << WORD_W) | 32'(k + 1));
+
+  a = pk_now() + 60;
+  for (int p = 0; p < PORTS; p++) acts.push_back(pk_place(PK_READ, p, ws[p], a));
+  acts.push_back(pk_place(PK_PARTIAL, 0, ws[PORTS], a));
+  fork
+    pk_fire(acts);
+    pk_cmd_run(a + PK_HARD_LAG, fill);
+    begin
+      pk_at(a + 4 - lat);
+      apb_wr(REG_PATROL_CTRL, 32'h1);
+      pk_at(a + 2 * PK_HARD_LAG);
+      apb_rd(REG_PATROL_POS, pos);
+      apb_wr(REG_PATROL_CTRL, 32'h0);
+    end
+  join
+  pk_poll_addr(seq);
+  quiesce();
+  u_model.patrol_settle(1, 0, longint'(pos[WORD_W-1:0]));
+
+  // every access in its cycle, the patrol's read early enough that the scrubber holds its request
+  // before its pick in a + 25 and late enough that it is not picked before the others
+  foreach (acts[i]) void'(pk_hit(acts[i], a, "access"));
+  pk_cmd_expect(a + PK_HARD_LAG, fill.size());
+  g = pk_seen(w0, 2 * PORTS + 1, 0, a - PK_HARD_LAG);
+  if (g < a || g > a + 2 * PK_LANES - 3) begin
+    $display("repair_pick: %s: patrol read of word 0 in cycle %0d, wanted %0d to %0d", pk_what, g, a,
+             a + 2 * PK_LANES - 3);
+    pk_missed++;
+  end
+
+  // port 1 to the scrubber, then port 0
+  for (int l = 1; l <= PORTS; l++) want.push_back(fold_of_word(ws[l]));
+  want.push_back(fold_of_word(w0));
+  want.push_back(fold_of_word(ws[0]));
+  pk_order_expect(seq, want);
+  reg_expect(REG_REPAIR_DROPPED, '1, 0, pk_what);
+  foreach (ws[i]) spares_expect(u_model.bank_of(ws[i]), 1, pk_what);
+  spares_expect(b0, 1, pk_what);
+  ws.push_back(w0);
+  foreach (ws[i]) begin
+    pk_list_entry(ws[i], f, rp, rf);
+    n_checks++;
+    if (!f || !rp || rf)
+      `SK_ERR(("%s: list entry of word 0x%0h found %0d repaired %0d refused %0d, expected repaired",
+               pk_what, ws[i], f, rp, rf));
+  end
+  pk_regs();
+  check_log();
+  pk_report_missed(1);
+  summary = $sformatf(
+      "hard faults on all %0d lanes in one window and commands every two cycles: the lane after them all picked %0d cycles after it was held, and the repairs retired in pick order",
+      PK_LANES, 2 * PK_LANES);
 endtask
 endclass
