@@ -180,7 +180,7 @@ Simulators
 The simulator of record runs every top-level test. Verilator runs the same testbench, because it
 measures line and branch coverage. ``make test-top-verilator`` runs in Verilator every test of the
 full and small builds (``TB_VL_WHOLE``) and the random and repair random tests of each sweep build,
-172 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
+175 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
 ``TB_VL_BUILDS`` empty, so it runs no Verilator top-level test. A Verilator build holds one
 configuration and one test group, as ``dv/tb/area.mk`` describes, and is compiled at ``-O1``
 (``TB_VL_OPT``), since the compiler takes several times longer at its usual ``-Os``.
@@ -374,7 +374,7 @@ conditional operator. Continuous assignments carry no points, so the top, the AX
 encoder, the syndrome and the Chien search have no figures of their own. The check fails when
 ``rtl/`` is below 90 % of its lines or branches, a file is below 80 % on either, a file of the RTL
 list has no data, a line of the data cannot be parsed, an exclusion matches no point (its line has
-moved), a corner case is not hit in the run of its own test, a bin that no test hits has no
+moved), an answer matches no bin (the bin has gone), a corner case is not hit in the run of its own test, a bin that no test hits has no
 answer, or an answer matches a bin that a test hits.
 
 Exclusions are listed with their reasons in ``dv/cov/exclusions.tsv``, the answers for bins that
@@ -390,18 +390,21 @@ size, length class and port and the decodes by outcome, source and bank (``sk_to
 kind by target and trigger, error weight by region and back-to-back firings (``sk_inject_chk``),
 Q-channel transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and three
 corner cases (``sk_rmw_chk``), a write and an event in one cycle and a saturated ``HARD_COUNT``
-(``sk_errlog_chk``), and remap lookup hits by access kind (``sk_bank_chk``). Array bins are numbered from the first value of their range, so
+(``sk_errlog_chk``), remap lookup hits by access kind (``sk_bank_chk``), and repair results by
+trigger, copy outcomes, merges by kind and served-by-spare mark, drops and the wait of a held
+request (``sk_repair_chk``). Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
-``make coverage-ci`` is the subset for CI. It runs the 33 short top-level tests of ``COV_CI_TOP``
+``make coverage-ci`` is the subset for CI. It runs the 38 short top-level tests of ``COV_CI_TOP``
 and the long run ``repair_dropped_saturate``, all of the small build, so one testbench build serves
 them, and it needs neither the unit benches nor the galois vectors. They include every corner-case
-test but ``hard_count_saturate``, and eight directed repair tests, the shortest set found that hits
-the repair and spare-lookup bins of the directed repair tests, the full pending set and the
-saturation of ``REPAIR_DROPPED`` among them. The subset is held to the same line, branch and
-file targets. It lists the bins that it leaves unhit without checking their answers, fails on an
-answer that matches a bin that it hits, and skips the corner cases of the tests that it leaves
-out. The spare rows use the flop branch of the SRAM wrapper, so every build counts the wrapper's
+test but ``hard_count_saturate``, ``patrol_regs``, which is the one test of the small build that
+reads ``SCRUB_LAST``, and twelve directed repair tests, which hit every bin of the repair and
+spare-lookup covergroups that a top-level test hits, the full pending set and the saturation of
+``REPAIR_DROPPED`` among them. The subset is held to the same line, branch and file targets. It
+lists the bins that it leaves unhit and the answers that match no bin without checking them, fails
+on an answer that matches a bin that it hits, and skips the corner cases of the tests that it
+leaves out. The spare rows use the flop branch of the SRAM wrapper, so every build counts the wrapper's
 points. On the shared build machine, with other jobs keeping its load average between 35 and 45,
 ``make coverage-ci COV_JOBS=2 JOBS=2`` took 11.3 minutes of wall-clock time from an empty build
 folder, of which the testbench build took 8.2 minutes.
@@ -562,6 +565,10 @@ The RMW bench runs ``repload.default.21`` and ``repload.b4.23`` hold a continuou
 load on the word of a repair. The repair waited at most 110 cycles at the RMW intake at the
 default build and 129 at four banks. The bench's bounds were 420 and 455 cycles, which is
 ``PORTS + 3`` times the longest entry life of the run plus two.
+
+``repair_pick_bound`` makes a hard fault on every lane in one window, the scrubber's from the
+patrol's first read, while a command is written every two cycles. The request of the lane picked
+last is then held for 12 cycles, the bound of 2 x ``LANES``, and the repairs retire in pick order.
 
 Patrol slot
 ~~~~~~~~~~~
@@ -760,13 +767,13 @@ case was hit. All 204 runs (160 top-level and 44 unit bench) passed at their fir
 run took 91.5 minutes at a load average of 13 to 53. The nine ``hunt_*`` tests added after that
 commit were not in the run.
 
-The CI subset (``make coverage-ci COV_JOBS=2 JOBS=2``) runs 33 short top-level tests and the long
-run ``repair_dropped_saturate`` of the small build from one testbench build. On the RTL of commit
-``63782a4``, in a dry run of the CI script, it reached 99.8 % of lines (2,786 of 2,789) and 99.8 %
-of branches (985 of 986). The lowest file was ``sk_regs.v`` at 98.9 % of lines and 98.8 % of
-branches, and every other file was at 100 %. It hit 560 of 1,063 bins. It took 65 minutes beside
-the other CI steps at a load average of 18 to 50, against the 11.3 minutes of a run alone on an
-earlier commit (Coverage).
+The CI subset (``make coverage-ci COV_JOBS=2 JOBS=2``) runs 38 short top-level tests and the long
+run ``repair_dropped_saturate`` of the small build from one testbench build. Run alone on commit
+``2c1f831``, all 39 runs passed, and it reached 100 % of the 2,742 lines and of the 1,012 branches
+of ``rtl/``, with every file at 100 %. It hit 562 of 1,057 bins, every bin of the repair unit's
+checker among them, and took 4.4 minutes with the testbench build. On commit ``63782a4``, with 33
+tests, it took 65 minutes beside the other CI steps at a load average of 18 to 50. The whole run
+has not been repeated on the rebuilt repair unit.
 
 Verilator runs
 ~~~~~~~~~~~~~~
