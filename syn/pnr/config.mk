@@ -23,7 +23,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
-export PLACE_DENSITY    ?= 0.60
+# At 0.60 the hold buffers on the port inputs had no room beside their logic and cost setup
+# (-42.7 ps at WC on an AR input path); 0.50 leaves them room.
+export PLACE_DENSITY    ?= 0.50
 export MACRO_PLACE_HALO  = 2 2
 
 # repair margins
