@@ -872,20 +872,30 @@ The layout uses ``syn/pnr/config.mk`` and ``syn/pnr/sk_ecc.sdc`` with the stock 
 ``syn/pnr/pnr_report.py`` prints the corner figures, counts the nets of the final layout with two
 or more connections and no wiring, and fails on a missing report or a missed target.
 
-The layout of commit ``0731ff3``, which holds the RTL of ``63782a4`` and the layout constraints
-that time every AXI and APB input, gave a setup slack of +126.3 ps at WC and +666.3 ps at BC and a
-hold slack of +27.1 ps at WC and +7.6 ps at BC. It has no DRC or antenna violation, and none of
-its 512,306 nets is unwired. Cells and macros take 83,857 um2 at 45 % utilization, and the power
-is 156 mW at WC and 216 mW at BC.
+The layout of commit ``f253ac3`` (the RTL of ``cdfaa5a``, with the rebuilt repair unit and the
+register block's registered write enables) gives a setup slack of +15.4 ps at WC and +750.7 ps at
+BC and a hold slack of +38.6 ps at WC and +13.3 ps at BC. It has no DRC or antenna violation, and
+none of its 495,110 nets is unwired. Cells and macros take 82,603 um2 at 45 % utilization, and the
+power is 166 mW at WC and 230 mW at BC. The routed netlist is proved equal to the synthesized one.
+
+The first layout of that RTL, with the placement density of 0.60 that every earlier layout used,
+failed setup at WC by 42.7 ps at 10 endpoints, all on AR input paths of port 0 into its burst
+check and AR queue. The path from ``s_axi_arsize[1]`` ran through 14 hold buffers (about 550 ps)
+before its logic, and the resizer reported that the rows were packed where 7,553 hold fixes wanted
+their cells. Hold, DRC, antenna and routing were met. The second layout lowered the placement
+density to 0.50 (``syn/pnr/config.mk``), which is a floorplan setting and leaves the clock, the
+delays and every margin as they were, and met every target. The earlier layout of commit
+``0731ff3`` (RTL of ``63782a4``) gave +126.3 ps and +666.3 ps of setup slack and +27.1 ps and
++7.6 ps of hold slack at WC and BC.
 
 The layout, the netlist tests and both equivalence checks were run with::
 
     make pnr test-netlist equiv-synth equiv-route
 
 The netlist tests and the unit-by-unit check read only the synthesized netlist, so they ran beside
-the layout once ``make synth-pnr4`` had finished. At a load average of 28 to 47 the synthesis took
-127 s, the layout 30 minutes on four cores (6.5 GB at its peak), the netlist tests 12 minutes, the
-unit-by-unit check 6 minutes with two jobs at a time, and the routed check 46 s.
+the layout once ``make synth-pnr4`` had finished. At a load average of 20 to 48 on commit
+``cdfaa5a`` the synthesis of the default build took 68 s, the second layout 11 minutes on five
+cores, the netlist tests 286 s with two at a time, and the routed check 20 s.
 
 The clock-tree stage of the layout inserts about 45,000 hold buffers for the port inputs and warns
 that it could not repair every hold check within its 20 ps margin. The final layout meets hold at
