@@ -888,12 +888,11 @@ delays and every margin as they were, and met every target. The earlier layout o
 ``0731ff3`` (RTL of ``63782a4``) gave +126.3 ps and +666.3 ps of setup slack and +27.1 ps and
 +7.6 ps of hold slack at WC and BC.
 
-The layout, the netlist tests and both equivalence checks were run with::
-
-    make pnr test-netlist equiv-synth equiv-route
-
-The netlist tests and the unit-by-unit check read only the synthesized netlist, so they ran beside
-the layout once ``make synth-pnr4`` had finished. At a load average of 20 to 48 on commit
+The first layout ran with ``make pnr``, the second from the same synthesized netlist with
+``make pnr-layout PLACE_DENSITY=0.50`` and ``make pnr-report``, and the checks with
+``make test-netlist``, ``make equiv-synth`` and ``make equiv-route``. The netlist tests and the
+unit-by-unit check read only the synthesized netlist, so they ran beside the layout once
+``make synth-pnr4`` had finished. At a load average of 20 to 48 on commit
 ``cdfaa5a`` the synthesis of the default build took 68 s, the second layout 11 minutes on five
 cores, the netlist tests 286 s with two at a time, and the routed check 20 s.
 
