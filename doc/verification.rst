@@ -916,19 +916,19 @@ Netlist tests
 
 ``make test-netlist`` runs six tests on the synthesized netlist of the reduced build: smoke,
 random, a flip of one flop of a configuration copy, reset from X and from a random start, and
-command repairs checked at the ports (``nl_repair``). All 6 passed on commit ``63782a4`` in 705 s,
-598 s of them in the reset from a random start. The flip raises the mismatch alarm one cycle
-later.
+command repairs checked at the ports (``nl_repair``). All 6 passed on commit ``cdfaa5a`` in 286 s
+with two at a time, 210 s of them in the reset from a random start. On commit ``63782a4`` they
+took 705 s.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make equiv-synth`` proves the synthesized netlist of the reduced build equal to the RTL unit by
 unit. Each of the 29 modules of 12 units in the netlist is checked against its RTL module with
-the parameters of its instance, and the top with its units as black boxes. On commit ``63782a4``
-all 30 jobs were proved (exit 0), the repair unit among them, each in 2 to 96 s and all in 371 s
-with two jobs at a time. ``make equiv-route`` proved the routed netlist of the layout above equal
-to the synthesized one (exit 0) in 46 s.
+the parameters of its instance, and the top with its units as black boxes. On commit ``cdfaa5a``
+all 30 jobs were proved (exit 0), the rebuilt repair unit and the register block among them.
+``make equiv-route`` proved the routed netlist of the layout above equal to the synthesized one
+(exit 0) in 20 s.
 
 The routed netlist is proved equal to the RTL only in these two steps, because the router writes a
 flat netlist. Each job starts from a reset of four clocks with ``rst_n`` low, and registers need
