@@ -438,6 +438,11 @@ Ordering
    * - a patrol read and a write
      - free order; a patrol read never changes the word, and its write-back re-reads the word
        under the lock
+   * - a read of a bank and a zero-fill exit of that bank
+     - a read accepted before QACCEPTn falls is performed before the retention; a read accepted
+       from then until the fill ends is performed after the fill and returns zero data, or the data
+       of a write performed after the fill; the fill counts as a later write for the read-after-B
+       rule
    * - a repair and any other request
      - see Spare-row repair
 
@@ -537,10 +542,43 @@ Reset
 ``rst_n`` is an active-low asynchronous reset, released to the logic through a three-flop
 synchronizer, so the block leaves reset on the third rising clock edge after ``rst_n`` rises. The
 block has one clock domain, so a reset resets the whole block and every outstanding transaction is
-lost. While the block is in reset, every AXI ready and valid, PREADY and PSLVERR are low, and an APB
-access that reaches its access phase then waits with PREADY low until the block has left reset. The first
+lost. While the block is in reset, every AXI ready and valid, PREADY and PSLVERR are low. The first
 AXI transfer after reset is accepted as soon as a ready is high and is served once its bank has
 been filled.
+
+The last cycle of reset ends on the rising edge on which the block leaves reset, and the first
+cycle after reset starts on it. An APB access whose setup cycle is the first cycle after reset or
+later completes in its first access cycle. An access that is still open (PSEL high, the transfer
+held stable) in the last cycle of reset is decoded in the first cycle after reset, holds PREADY low
+in that cycle and completes in the second. This includes an access set up in reset and an access
+that was in its access phase when reset was asserted, which is not completed before the reset.
+
+.. list-table:: APB accesses meeting reset
+   :header-rows: 1
+
+   * - Setup cycle
+     - Access cycles in reset
+     - Completing cycle
+     - Wait states
+   * - in reset, before the last cycle, or before reset with the access still open when reset is
+       asserted
+     - n (at least 1)
+     - second cycle after reset
+     - n + 1
+   * - last cycle of reset
+     - 0
+     - second cycle after reset
+     - 1
+   * - first cycle after reset or later
+     - 0
+     - first access cycle
+     - 0
+
+A read completed in the second cycle after reset returns the register's value in the first cycle
+after reset, which for a configuration or control register is its reset value. A write completed
+then is refused or applied by the rules of Registers as they stand after reset (``CFG_LOCK`` clear,
+injection unit locked), and an applied write takes effect at the end of its completing cycle like
+any other.
 
 After reset the register file holds its reset values, the error log is empty, the alarms and the
 interrupt are low, and each bank is stopped with QACCEPTn low. A bank starts when its synchronized
@@ -624,10 +662,18 @@ A bank that does not serve requests is not granted to any port stream, the read-
 engine takes no entry for it, and the patrol skips it. Requests for it wait in the windows and are
 never dropped or answered with an error.
 
-In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 12`` cycles, so that every access it was
-granted before has left the decoder lanes, every patrol write-back that such an access caused is
-queued, and every hard fault that such an access caused has reached its repair holder (see
-Spare-row repair), read-modify-write reads accepted in the drain cycles included. In the last drain cycle it then denies when any of these holds: the read-modify-write
+In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 10 = 18`` cycles, with ``DEC_LAT = 8`` the
+decoder's latency, so that every access it was granted before has left the decoder lanes, every
+patrol write-back that such an access caused is queued, and every hard fault that such an access
+caused has reached its repair holder (see Spare-row repair). The port streams and the patrol get no
+new grant for the bank in the drain, and their last accesses are accepted at the bank no later than
+the second drain cycle. A read accepted at its bank in cycle A has its hard fault held from
+A + 16, so a port or patrol read accepted in the second drain cycle has it held in the last drain
+cycle. The read-modify-write engine goes on with the table entries that it holds for the bank, so
+its reads and writes can be accepted in any drain cycle. An entry whose read is accepted in A
+stays in the table at least until A + 18, so the deny test of any drain cycle sees either the
+entry or the hard fault of its read in its holder. In the last drain cycle the bank then denies
+when any of these holds: the read-modify-write
 table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
 waits for the bank in that cycle (below), or QACTIVE is high. Otherwise it accepts, QACCEPTn falls
 and the macro clock is gated. No port burst accepted before QACCEPTn falls, no partial write, no
@@ -646,8 +692,8 @@ Work waits for bank b in cycle t when any of the following is for b in that cycl
 - a merged write word, full or partial, in a write stream's encoder stage
 - a stored fault that the injection unit offers to the read-modify-write engine, from the cycle
   after ``INJ_STATUS`` bit 4 rises until the engine takes it
-- a repair request for a word of the bank, from the cycle in which it is held until the cycle in
-  which it is checked and, if accepted, until the cycle in which its repair retires
+- a repair request for a word of the bank, from the cycle in which it is held through the cycle in
+  which it is checked and, if accepted, through the cycle in which its repair retires
 - an accepted burst whose AR or AW handshake was in cycle t - 3 or earlier and which has not yet
   been sequenced, meaning that its last read beat enters the read window, or the W beat that ends
   it is taken, in cycle t or later
@@ -1000,7 +1046,8 @@ sampled in t, the cycle of the hard fault.
 
 A held request carries its fold address and a served-by-spare mark. The bank marks every read
 that a valid remap entry served (see Lookup), and the hard fault of such a read carries the mark.
-A hard fault merged into a held request adds its mark to the request's. A command carries no mark.
+A hard fault merged into a held request adds its mark to the request's, also when the request is
+picked in the cycle of the merge. A command carries no mark.
 
 A check in cycle k sees every accept, hand-off and retirement of the cycles before k and none of
 cycle k. A request is checked against the following conditions in this order, and the first that
@@ -1042,8 +1089,9 @@ hard-fault list like code 5. A request whose read a spare served reports a fault
 itself, so it is refused. A bit of
 ``REPAIR_CMD`` above bit 23 is ignored. A dropped request is not retried by the block. The stuck
 word makes a new hard fault at its next rewrite and error, so its request comes again.
-``REPAIR_DROPPED`` counts a hard fault dropped at its holder in cycle t and a request dropped at
-its check in cycle k from t + 1 and k + 1, and a write of its clear in that cycle keeps the drop.
+``REPAIR_DROPPED`` adds a hard fault dropped at its holder in cycle t, and a request dropped at its
+check in cycle t, at the end of cycle t + 1, so a read sees the drop from t + 2, and a clear whose
+access cycle is t + 1 leaves the drop in the count.
 
 Repair
 ~~~~~~
@@ -1129,8 +1177,8 @@ reserved and installed spares. ``REMAP`` shows each remap entry as it stands in 
 Power, reset and parity
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A repair request is work for its bank (see Q-channels) from the cycle in which it is held until
-the cycle in which it is checked, and, if accepted, until the cycle in which its repair retires:
+A repair request is work for its bank (see Q-channels) from the cycle in which it is held through
+the cycle in which it is checked, and, if accepted, through the cycle in which its repair retires:
 QACTIVE is high and a retention request on the bank is denied. An automatic request is held from
 t + 1 = D + 4 for its hard fault in t, and a command from P + 1. A hard fault that is merged or
 dropped at its holder adds no work, and a command refused with code 4 is work for no bank. A
@@ -1213,13 +1261,15 @@ Races
 Registers
 ---------
 
-The APB4 port has a 12-bit byte address and 32-bit data. Every access completes in its first
-access cycle with PREADY high. An access to an unmapped offset, a write to a configuration register
+The APB4 port has a 12-bit byte address and 32-bit data. Every access whose setup cycle comes
+after reset completes in its first access cycle with PREADY high. An access still open when the
+block leaves reset completes in the second cycle after reset (see Reset). An access to an unmapped offset, a write to a configuration register
 while ``CFG_LOCK`` is set, and a write with PPROT[0] low (unprivileged) to a configuration or
 control register are refused with PSLVERR and change nothing. Writes to read-only registers are
 ignored without error. PSTRB selects the bytes written. Reserved fields read zero.
 
-PADDR[1:0] is ignored. PRDATA returns the register's value in the setup cycle of the read. A
+PADDR[1:0] is ignored. PRDATA returns the register's value in the setup cycle of the read, or in
+the first cycle after reset for a read still open when the block leaves reset. A
 counter is cleared by any write with a PSTRB bit set. A write to ``STATUS`` or ``CAPTURE_CLEAR``
 acts only when PSTRB[0] is set, and a capture clear zeroes every field of that capture. The
 unprivileged-write rule covers every writable register: the configuration registers, ``CTRL``,

@@ -44,9 +44,11 @@ counting the cycle in which the decision register is loaded, so 12 is the model'
 ``write_event_same_cycle`` sweeps a write over that cycle. Items wait until no read already
 accepted at a bank can still bring an earlier one. The reads and writes of a partial write, and of
 a stored fault, are timed by the RMW engine's accesses of the word while nothing else may use the
-engine on it. Other items (patrol and exit-pass write-backs, partial writes of several ports in
-flight on one word, a stored fault meeting a partial write) are known only to lie between their
-port handshake and the cycle the model learns of them. An event at an address where such an item
+engine on it. An exit scrub pass works on a bank that serves nothing else, so its decode of a row
+is taken 12 cycles after the scrubber's first access of the row and its write-back, if any, in the
+cycle of the second. Other items (patrol write-backs, partial writes of several ports in flight on
+one word, a stored fault meeting a partial write) are known only to lie between their port
+handshake and the cycle the model learns of them. An event at an address where such an item
 may have met another in either order ends the model's hard-fault prediction for the rest of the
 test, and the error log's bound checker then checks the hard-fault registers alone. A hard fault
 decoded in cycle D is counted in D + 3 and entered in the list in D + 4, the microarchitecture's
@@ -54,6 +56,13 @@ cycles, so a write of ``HARD_COUNT``, ``HARD_CLEAR`` or ``STATUS.HARD_FAULT`` in
 hard faults counted or entered in T or later. Every test ends
 with a line that gives the events checked against the list, the hard faults among them and the
 events given up, and says so when none was checked.
+
+The event of a partial write's engine read is counted, and sets its ``STATUS`` bit, in its decode
+cycle when the model has placed that read as above, so an interrupt that the event raises before
+the B is checked. Where the read is not placed, the model learns the event at the B, and the
+interrupt pin is not checked while such a write that may meet an error is in flight. Every test
+prints how many engine reads were placed and how many events with an error possible were taken at
+the B.
 
 Spare-row repair
 ~~~~~~~~~~~~~~~~
@@ -77,40 +86,61 @@ the word's states, until every such read has returned. A read accepted after the
 checked against the states after it. The copy read's
 event enters the error log in its decode cycle with the engine as source and no part in
 repeat-address detection, and the install write sets the rewritten flag in its own cycle. A
-monitor on the engine's repair intake gives the hand-off.
+monitor on the engine's repair intake gives the hand-off, which must take the oldest pending repair
+of its bank and, while the test knows which banks run, no repair younger than one of a running
+bank.
 
-The repair unit's bookkeeping (the checks of requests, the record of spares, the pending set, the
-repair in flight, the results, ``REPAIR_DROPPED``, the list marks and ``STATUS.REPAIR_REFUSED``)
-is kept as steps with cycles, taken in cycle order once no earlier step can still come. An
-automatic request from a hard fault decoded in cycle D is checked in D + 5 with ``AUTO`` and the
-injection lock as they stood in D + 4, a command written in access cycle T is checked in T + 2,
-a hand-off counts in its cycle and a retirement in the cycle after the install write. These are
-the microarchitecture's cycles, the model's reading of the specification's bounds. In one cycle
-the retirement comes first, then the requests by source with the command last. A command and an
-automatic request for one address checked within 8 cycles of each other are taken in either
-order: the repair's trigger may be either, and the command's code 6 and ``REPAIR_REFUSED`` may or
-may not be recorded.
+The repair unit's bookkeeping (the request holders, the checks of requests, the record of spares,
+the pending set, the repair in flight, the results, ``REPAIR_DROPPED``, the list marks and
+``STATUS.REPAIR_REFUSED``) is kept as steps with cycles and stepped one cycle at a time once no
+earlier step can still come. A hard fault of a read accepted at its bank in cycle A meets its
+lane's holder in A + 15, with ``AUTO`` and the injection lock of that cycle, and a command written
+in access cycle P meets the command holder in P. In each cycle the model picks one held request,
+the command first and otherwise the lanes round robin after the lane picked last, and checks it two
+cycles later. In one cycle the retirement is taken first and the check next, and the check sees
+neither that retirement nor that cycle's hand-off. A hard fault for the address that its holder
+holds merges and adds its mark, also to a request picked in that cycle, one for another address is held when the holder is empty or picked
+in that cycle, and any other is dropped and counted from the next cycle. These are the cycles of
+the specification, so the order of a command and an automatic request for one address, and of two
+requests for the last spare of a bank, is predicted exactly. An exit pass's decodes are placed as
+above, so ``repair_pick_lanes`` also puts the scrubber's lane, by the exit-pass read of a primed
+word, in one cycle with the hard faults of every port and the engine and a command. A patrol read's
+decode is not placed (see the limits of the model below), so no test puts a patrol hard fault in a
+given cycle.
+
+A read carries the served-by-spare mark when its word had a valid remap entry in the cycle of its
+bank accept. The model takes the entry's history from the installs, which serve reads from the
+cycle after the install write, and from the testbench's upsets of entries, whose cycle it knows to
+two cycles either way. A request for an installed address is refused with code 5 when it is a
+command or carries the mark, and otherwise merges without a result and marks the list entry as
+code 5 does. A read accepted before an upset that changes its word's entry is checked against the states before
+the upset, as a read before an install is. For each bank the model also keeps the cycles in which a
+request of the bank is work, from the cycle in which it is held through the cycle of its check or,
+if accepted, of its retirement. The retention tests compare them with QACTIVE and the deny test in
+every cycle.
 
 A read of a repair register is checked once every step of its window has been taken, against
 every value the register held from 3 cycles before the read's setup cycle (6 for ``REMAP`` and
 ``STATUS``, whose entry copy and parity bit may lag) to 1 cycle after it (3 for
-``REPAIR_STATUS``). ``BUSY`` must read 1 while a repair is pending or in flight and after a
-command until its result, may read 1 near a request's check stages, and must read 0 otherwise.
+``REPAIR_STATUS``). ``BUSY`` must read 1 while a request is held, picked and not yet checked,
+pending or in flight, and after a command until its result, and must read 0 otherwise.
 The ``REPAIRED`` and ``REFUSED`` marks of ``HARD_ADDR`` are checked where the list is settled and
 no repair step is outstanding, and an entry made within a cycle of a result may carry either mark.
 
 The model gives up the repair state for the rest of a test, or
 until a reset, where an automatic
 request may have come from a hard fault that it cannot place: an event whose repeat-address check
-it gave up, a hard fault of an event at an unknown cycle (a patrol or exit-pass read), the patrol
+it gave up, a hard fault of an event at an unknown cycle (a patrol read, or an exit-pass read
+without the monitor), the patrol
 running while ``AUTO`` is 1 and the injection unit is locked, or ``AUTO`` or the lock changing
-within two cycles of a request's first stage. It counts each such case. Every test prints the
-requests checked, the repairs installed, the repair register reads checked and not checked and
-the times the repair state was given up, and the repair unit's bound checker covers what the
-model gave up. The data and outcome of every read stay predicted, since installs are seen at the
-banks, and so do ``REMAP`` and ``REMAP_PARITY``. The model also leaves out the order of a hand-off
-and a request checked in the same cycle while the pending set is full, the macro copy of a
-remapped row after an address fault on its write (an entry lost there afterwards makes the
+within two cycles of a hard fault. It also gives up at a hard fault of a read within two cycles of
+an upset of its word's remap entry. It counts each such case. Every test prints the requests
+picked and checked, the hard faults merged and dropped at their holders (and how many merged in
+their request's pick cycle), the repairs installed, the repair register reads checked and not
+checked and the times the repair state was given up, and the repair unit's bound checker covers
+what the model gave up. The data and outcome of every read stay predicted, since installs are seen
+at the banks, and so do ``REMAP`` and ``REMAP_PARITY``. The model also leaves out the macro copy of
+a remapped row after an address fault on its write (an entry lost there afterwards makes the
 counters unpredictable), an install into a spare whose row a lower entry already holds, and the
 copy read of a word of several possible states with different outcomes, after which the counters
 and captures are not predicted, as after a read that matches such states.
@@ -127,6 +157,12 @@ build holds one configuration and one test group, as ``dv/tb/groups.list`` names
 not named there is in the group ``all``. Tests are listed with their build, seed and plusargs in
 ``dv/tb/tests.list``, and the long runs in ``dv/tb/tests_long.list``.
 
+The APB bus-functional model waits for PREADY for up to 64 access cycles and fails the access
+past that. It reports the wait states of the last access, which the tests read as
+``apb_q_waits``, and asserts the wait rule of the interface specification (Reset) from its own
+copy of the reset release, so that it also holds in the netlist runs, which leave the bound
+checkers out.
+
 The repair steps of ``dv/tb/sk_tb_tasks.svh`` are ``repair_auto``, ``repair_cmd`` (a write of
 ``REPAIR_CMD``), ``repair_wait_idle`` (``REPAIR_STATUS`` polled until ``BUSY`` reads 0),
 ``repair_expect``, ``remap_expect``, ``spares_expect`` and ``repair_regs``, which reads every
@@ -139,13 +175,21 @@ upset would. Each step also tells the model. The spare words are flops without a
 the tests see them only through reads of remapped rows, and put errors into them with stored
 faults of the injection unit.
 
+The tests of the request holders place accesses in given cycles from latencies that they measure
+on the idle block after reset. ``watch_word`` makes the model keep every bank access of a word with
+its requester, direction and repair mark, beside the access cycle of every command and every hard
+fault with its lane, cycle and mark, so that a test can confirm that its accesses met their cycles,
+and a run whose accesses miss them fails. ``repair_work`` gives the repair work of a bank in a cycle
+once the model has stepped past it. ``write_run`` of the APB master writes registers back to back,
+two cycles apart.
+
 Simulators
 ----------
 
 The simulator of record runs every top-level test. Verilator runs the same testbench, because it
 measures line and branch coverage. ``make test-top-verilator`` runs in Verilator every test of the
 full and small builds (``TB_VL_WHOLE``) and the random and repair random tests of each sweep build,
-147 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
+175 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
 ``TB_VL_BUILDS`` empty, so it runs no Verilator top-level test. A Verilator build holds one
 configuration and one test group, as ``dv/tb/area.mk`` describes, and is compiled at ``-O1``
 (``TB_VL_OPT``), since the compiler takes several times longer at its usual ``-Os``.
@@ -339,7 +383,7 @@ conditional operator. Continuous assignments carry no points, so the top, the AX
 encoder, the syndrome and the Chien search have no figures of their own. The check fails when
 ``rtl/`` is below 90 % of its lines or branches, a file is below 80 % on either, a file of the RTL
 list has no data, a line of the data cannot be parsed, an exclusion matches no point (its line has
-moved), a corner case is not hit in the run of its own test, a bin that no test hits has no
+moved), an answer matches no bin (the bin has gone), a corner case is not hit in the run of its own test, a bin that no test hits has no
 answer, or an answer matches a bin that a test hits.
 
 Exclusions are listed with their reasons in ``dv/cov/exclusions.tsv``, the answers for bins that
@@ -355,18 +399,21 @@ size, length class and port and the decodes by outcome, source and bank (``sk_to
 kind by target and trigger, error weight by region and back-to-back firings (``sk_inject_chk``),
 Q-channel transitions and deny reasons (``sk_pwr_chk``), lock hits by requester kind and three
 corner cases (``sk_rmw_chk``), a write and an event in one cycle and a saturated ``HARD_COUNT``
-(``sk_errlog_chk``), and remap lookup hits by access kind (``sk_bank_chk``). Array bins are numbered from the first value of their range, so
+(``sk_errlog_chk``), remap lookup hits by access kind (``sk_bank_chk``), and repair results by
+trigger, copy outcomes, merges by kind and served-by-spare mark, drops and the wait of a held
+request (``sk_repair_chk``). Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
-``make coverage-ci`` is the subset for CI. It runs the 33 short top-level tests of ``COV_CI_TOP``
+``make coverage-ci`` is the subset for CI. It runs the 38 short top-level tests of ``COV_CI_TOP``
 and the long run ``repair_dropped_saturate``, all of the small build, so one testbench build serves
 them, and it needs neither the unit benches nor the galois vectors. They include every corner-case
-test but ``hard_count_saturate``, and eight directed repair tests, the shortest set found that hits
-the repair and spare-lookup bins of the directed repair tests, the full pending set and the
-saturation of ``REPAIR_DROPPED`` among them. The subset is held to the same line, branch and
-file targets. It lists the bins that it leaves unhit without checking their answers, fails on an
-answer that matches a bin that it hits, and skips the corner cases of the tests that it leaves
-out. The spare rows use the flop branch of the SRAM wrapper, so every build counts the wrapper's
+test but ``hard_count_saturate``, ``patrol_regs``, which is the one test of the small build that
+reads ``SCRUB_LAST``, and twelve directed repair tests, which hit every bin of the repair and
+spare-lookup covergroups that a top-level test hits, the full pending set and the saturation of
+``REPAIR_DROPPED`` among them. The subset is held to the same line, branch and file targets. It
+lists the bins that it leaves unhit and the answers that match no bin without checking them, fails
+on an answer that matches a bin that it hits, and skips the corner cases of the tests that it
+leaves out. The spare rows use the flop branch of the SRAM wrapper, so every build counts the wrapper's
 points. On the shared build machine, with other jobs keeping its load average between 35 and 45,
 ``make coverage-ci COV_JOBS=2 JOBS=2`` took 11.3 minutes of wall-clock time from an empty build
 folder, of which the testbench build took 8.2 minutes.
@@ -571,6 +618,10 @@ load on the word of a repair. The repair waited at most 110 cycles at the RMW in
 default build and 129 at four banks. The bench's bounds were 420 and 455 cycles, which is
 ``PORTS + 3`` times the longest entry life of the run plus two.
 
+``repair_pick_bound`` makes a hard fault on every lane in one window, the scrubber's from the
+patrol's first read, while a command is written every two cycles. The request of the lane picked
+last is then held for 12 cycles, the bound of 2 x ``LANES``, and the repairs retire in pick order.
+
 Patrol slot
 ~~~~~~~~~~~
 
@@ -584,10 +635,24 @@ of its interval without the slot and 1.000 with a backlog of 4 (``patrol_starve_
 Drain margin
 ~~~~~~~~~~~~
 
-A read-modify-write read accepted in the third or fourth drain cycle, whose entry writes back
-quickly, can bring a repair request to the pending set after the deny test. The bank then retains
-and QACTIVE wakes it again, which costs an extra exit pass but loses nothing. The drain covers port
-and patrol reads with a margin of one cycle.
+``repair_pick_drain`` places a partial write of a primed word so that the engine's read of it
+comes in each cycle from 4 before its bank's drain to 12 into it, one run each. The engine takes
+no new entry in the drain, so its read reached the bank in the drain only from 18 to 16 cycles
+before the retention response, the first drain cycles, and the later drain cycles were not reached.
+Every one of the 17 runs was denied, so no bank was retained with a repair request held at or
+after its deny test. A run that retains the bank fails if the engine's read was accepted in the
+drain, or if the model's record of the bank's repair work holds a request in or after the last
+drain cycle.
+
+``repair_pick_retention`` holds a request ten cycles behind other lanes and commands and puts the
+last drain cycle of its bank in each of 12 cycles around it. The test takes that cycle from the
+ports, as the last of the three cycles in which ARREADY is held low at every port, and the
+response came in the cycle after it in every run. The request is work through its check, so the
+bank must deny exactly when the last drain cycle or the cycle before it holds the request, and
+QACTIVE must follow the request's work in every cycle. Both held in all 12 runs, 8 denied and 4
+accepted. A scratch copy of the model that checks requests one cycle late fails the test on 12
+QACTIVE samples and one accepted retention, where it passed the earlier form of the test, which
+allowed either outcome in the cycle of the check.
 
 Ordering models
 ~~~~~~~~~~~~~~~
@@ -627,20 +692,19 @@ Unit proofs
        of an entry never installed holds the poison word of fold {0, bank} after the reset fill.
      - unbounded, PDR
    * - ``formal-repair``
-     - 2 banks, 8 rows, 2 spares, one port and a pending set cut to 3. No spare is given out
-       twice, no address is pending twice or both pending and in flight, the spares in use never
-       exceed ``SPARE_ROWS``, at most one repair is in flight, and every accept is written into
-       its slot. In the hard-fault list a request is marked only with code 5 or 7 and with its
-       own address, an entry is marked repaired exactly when its address is installed, and a
-       retirement is marked repaired.
-     - unbounded, PDR, and bounded at depth 12 with 4 banks and a pending set of 4
-   * - ``formal-repair``
-     - The same unit against a shadow of the request checks built from its ports. The shadow
-       predicts the result code, trigger, address and refusal status of ``REPAIR_RESULT`` and
-       ``REPAIR_ADDR``, the marks of codes 5 and 7, the pending count, the spares in use, the
-       banks pending and the spare of each hand-off.
-     - bounded at depth 9 (95 s), the first depth that holds the result of a retired repair,
-       with every result code reached by a cover point
+     - 2 banks, 8 rows, 2 spares, one port (three lanes) and a pending set cut to 3. A shadow of the
+       request path built from the unit's ports alone (holders with merge, hold and drop, the pick
+       order, the check two cycles after the pick, codes, marks with the silent merge, pending set,
+       repair in flight, spares in use, busy, banks pending, ``REPAIR_DROPPED`` and the hand-off)
+       predicts every output of the unit. The offer is the oldest pending repair whose bank runs,
+       with its reserved spare, and never while one is in flight. No spare is given out twice, a
+       command is never dropped and is checked in its fourth cycle, a lane request is picked within
+       ``2 x LANES`` cycles, and the pending set gains at most one entry a cycle, at its lowest free
+       slot. The same shadow and properties run as assertions in every top-level simulation.
+     - unbounded, PDR (260 s of processor time), and bounded at depth 13 with 4 banks and a pending
+       set of 4, the longest path from a hard fault to its result, because PDR at 4 banks did not
+       finish in 30 minutes; 20 cover points reach every result code, a holder drop and merge, a
+       check drop, the full pending set and the ``2 x LANES`` wait
    * - ``formal-xbar-win``
      - 4 entries. Per bank, entries leave in push order, each once, and a partial word is
        offered only with no older entry of its bank.
@@ -705,7 +769,11 @@ deep environment, made outside the make targets, gave no answer within 900 s.
 With more than one request in flight, read after B rests on the proofs of its parts (hazard
 table, reorder buffer, window order) and on a bound checker in every top-level simulation at full
 size. That checker skips a byte while a write to it is in flight and stops once the injection unit
-is unlocked.
+is unlocked. A zero fill sets every byte of its bank to zero in the checker, and a byte with a
+write in flight at the fill stays open until no write to it is in flight. A read accepted after
+QACCEPTn of its bank fell waits for the exit (interface specification, Q-channels), so after a
+zero-fill exit it is held to zero wherever no write to the byte was in flight at its AR. A read
+accepted before the fall keeps the expectation of its AR.
 
 Codec sweep
 ~~~~~~~~~~~
@@ -724,24 +792,37 @@ events with 37 hard faults, and gave up none.
 The reference model keeps at most 4096 possible states per word. It places injection triggers and
 the order of events and writes at the error log from a monitor of the bank accesses, which the
 netlist runs leave out. Its hard-fault prediction stops for the rest of a test at an address where
-an event and a write may have met in either order. That remains possible with patrol and exit-pass
-write-backs, with partial writes of several ports in flight on one word, and with a stored fault
-meeting a partial write. The bound checker of the error log then checks the hard-fault registers
-alone, and ``inj_race`` and ``inj_race_patrol`` are checked that way throughout. An event of more
-than ``ECC_T + 1`` errors, whose outcome the code does not fix, stops the prediction as well
-(``errlog_counters``, ``inj_on_error``). Every test prints how many events the model checked
-against the repeat list and how many it gave up.
+an event and a write may have met in either order. That remains possible with patrol write-backs,
+with exit-pass write-backs in the netlist runs, with partial writes of several ports in flight on
+one word, and with a stored fault meeting a partial write. The bound checker of the error log then
+checks the hard-fault registers alone, and ``inj_race`` and ``inj_race_patrol`` are checked that
+way throughout. An event of more than ``ECC_T + 1`` errors, whose outcome the code does not fix,
+stops the prediction as well (``errlog_counters``, ``inj_on_error``). Every test prints how many
+events the model checked against the repeat list and how many it gave up.
+
+The monitor gives the bank cycle of every patrol read, but the model places no patrol event in its
+cycle. It takes the patrol's events in visiting order once the test has turned the patrol off, and
+it does not follow a patrol write-back through the engine, whose re-read and write share the
+engine's accesses of the word with partial writes. Placing them would need the patrol's words
+modeled access by access, with the engine's accesses of each word assigned to a write-back or a
+partial write. The model therefore gives up the repair state while the patrol runs with ``AUTO``
+at 1, and the scrubber's lane reaches the one-cycle pick cases only through an exit pass.
 
 APB transfer at the end of reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An APB transfer whose setup cycle is the last cycle of reset is answered one cycle late. PREADY is
-low in its access cycle, the first cycle after the block has left reset, and high in the next.
-``hunt_reset_apb`` fails on this in both simulators, and the zero-wait assertion of the register
-checker reports it as well. The register block captures the decode of an access in its setup
-phase, which a setup cycle in reset cannot do. The wait is legal APB, but the interface
-specification promises completion in the first access cycle to every access whose access phase
-starts after reset, so the design or the specification must change. Neither has been changed.
+The register block captures the decode of an access in its setup phase, which a setup cycle in
+reset cannot do, and keeps that registered decode for timing. The interface specification
+(Reset) therefore gives an APB access still open in the last cycle of reset one wait state in the
+first cycle after reset and completion in the second. ``hunt_reset_apb`` checks the one wait state
+of a read set up in the last reset cycle and none for the accesses behind it.
+``hunt_reset_apb_held`` holds reads and writes open through reset, with the reset asserted before,
+in and after the setup cycle, and checks the completing edge, the wait states reported by the
+bus-functional model, the reset value read and the write applied. Both pass in the simulator of
+record and in Verilator on the RTL of commit ``8417a07``. Against two altered copies of
+``sk_regs.v``, one that adds a second wait state and one that no longer decodes an open access
+after reset, both tests failed in the simulator of record, the first also through the register
+checker and the bus-functional model. The altered copies were not run in Verilator.
 
 Coverage runs
 ~~~~~~~~~~~~~
@@ -755,13 +836,13 @@ case was hit. All 204 runs (160 top-level and 44 unit bench) passed at their fir
 run took 91.5 minutes at a load average of 13 to 53. The nine ``hunt_*`` tests added after that
 commit were not in the run.
 
-The CI subset (``make coverage-ci COV_JOBS=2 JOBS=2``) runs 33 short top-level tests and the long
-run ``repair_dropped_saturate`` of the small build from one testbench build. On the RTL of commit
-``63782a4``, in a dry run of the CI script, it reached 99.8 % of lines (2,786 of 2,789) and 99.8 %
-of branches (985 of 986). The lowest file was ``sk_regs.v`` at 98.9 % of lines and 98.8 % of
-branches, and every other file was at 100 %. It hit 560 of 1,063 bins. It took 65 minutes beside
-the other CI steps at a load average of 18 to 50, against the 11.3 minutes of a run alone on an
-earlier commit (Coverage).
+The CI subset (``make coverage-ci COV_JOBS=2 JOBS=2``) runs 38 short top-level tests and the long
+run ``repair_dropped_saturate`` of the small build from one testbench build. Run alone on commit
+``2c1f831``, all 39 runs passed, and it reached 100 % of the 2,742 lines and of the 1,012 branches
+of ``rtl/``, with every file at 100 %. It hit 562 of 1,057 bins, every bin of the repair unit's
+checker among them, and took 4.4 minutes with the testbench build. On commit ``63782a4``, with 33
+tests, it took 65 minutes beside the other CI steps at a load average of 18 to 50. The whole run
+has not been repeated on the rebuilt repair unit.
 
 Verilator runs
 ~~~~~~~~~~~~~~
@@ -801,37 +882,31 @@ margin is claimed below that spread.
 Alone, the decoder has a worst stage slack at the slow corner of +887 ps at t = 2 and +634 ps at
 t = 3 (``make synth-codec``), and the crossbar with its windows +381.4 ps (``make synth-xbar``).
 
-The default build (``make synth``) gave -92.9 ps on commit ``63782a4``, at 24 failing endpoints,
-all in the pending set of the repair unit. The layout estimate of that run met the clock by 3 ps.
-The best figure with spare-row repair was -67.0 ps on commit ``171ebef``, whose repair unit is the
-present one, and the intake change between the two commits touches no path of the repair unit.
-Before repair the same target gave +129.7 ps. Four rounds of changes were made for the new logic:
+The default build (``make synth``) gives +54.2 ps on commit ``cdfaa5a`` with no failing endpoint,
+and its layout estimate meets the clock by 53 ps. Its worst path runs from ``apb_paddr`` through
+the read multiplexer of the register block into ``rg_rdata_q``. The same target gave +136.3 ps on
+commit ``3f71400``, before the register block took its write enables from flops, with the worst
+path in the error log's counters, a difference within the spread of runs given above.
 
-- The spare array of the bank takes its own copies of the access flags. The first run with repair
-  failed there by 71.9 ps.
-- The repair unit selects the bank record of each request in its first check stage and passes the
-  accepts of each cycle to the requests behind them. It had failed by up to 195 ps.
-- The injection unit registers the per-bank enable of the address fault in its match cycle, which
-  was the worst path of the second round at -83.2 ps.
-- Six versions of the check stages of the repair unit were synthesized and none was kept, because
-  each was worse, from -136 to -294 ps. They registered the free-spare count of each request in
-  the first check stage, forwarded it one-hot, built the age rows of the pending set from its
-  valid bits, or did both. Each version took one path off and left two others of the unit longer.
-
-Those two paths are the rank of each free slot of the pending set, a count of the free slots below
-it that synthesis builds as a ripple of adders from ``pend_valid_q``, and the count of earlier
-candidates of the bank of a request. Every failing endpoint is in the repair unit, from
-``pend_valid_q`` through the slot ranks into the fields and age matrix of the pending set. The next
-step named is to register the rank of each free slot and to give the candidate count a shallow
-form. The default build has not been laid out.
+The repair unit with the check of every request of a cycle at once missed the clock. It gave
+-92.9 ps on commit ``63782a4`` and -67.0 ps at best (commit ``171ebef``), every failing endpoint in
+its pending set, after four rounds of changes (the spare array's own copies of the access flags,
+the bank record selected in the first check stage, the injection unit's registered address-fault
+enable, and six versions of the check stages, none kept). The cause was the unit's structure:
+each request was checked as if the earlier ones of its cycle had been applied, which needed the
+rank of each free slot, the count of earlier candidates of a bank and forwarding between
+requests. The unit now holds requests per lane and checks one a cycle, and its worst endpoint in
+the default build has +263.7 ps (commit ``3f71400``). Before repair the target gave +129.7 ps.
 
 The reduced build is synthesized with its units (ports, reorder buffers, crossbar, banks, power
-controllers, scrubber, decoders, injection unit, RMW engine, error log and register block) kept as
-modules of their own, so that its netlist can be proved unit by unit, and that netlist is laid out
-and simulated. On the RTL of commit ``63782a4`` it gives -47.2 ps before layout at 20 endpoints,
-all in the pending set of the repair unit, and the layout estimate meets the clock by 19 ps
-(``make synth-pnr4``). The layout then meets every target. Before repair, on commit ``ba9ce21``,
-it gave +119.3 ps.
+controllers, scrubber, decoders, injection unit, RMW engine, repair unit, error log and register
+block) kept as modules of their own, so that its netlist can be proved unit by unit, and that
+netlist is laid out and simulated. With the rebuilt repair unit it gave -45.0 ps on commit
+``453f051`` at 58 endpoints, every one from the port input ``apb_psel`` through the register
+block's write enable into the injection unit's mask. The register block now forms every write
+enable from flops set in the setup phase, so PWDATA is the only port input on the write paths,
+and the target gives +178.0 ps on commit ``cdfaa5a`` with a layout estimate that meets the clock
+by 9 ps (``make synth-pnr4``). Before repair, on commit ``ba9ce21``, it gave +119.3 ps.
 
 Layout
 ~~~~~~
@@ -840,20 +915,29 @@ The layout uses ``syn/pnr/config.mk`` and ``syn/pnr/sk_ecc.sdc`` with the stock 
 ``syn/pnr/pnr_report.py`` prints the corner figures, counts the nets of the final layout with two
 or more connections and no wiring, and fails on a missing report or a missed target.
 
-The layout of commit ``0731ff3``, which holds the RTL of ``63782a4`` and the layout constraints
-that time every AXI and APB input, gave a setup slack of +126.3 ps at WC and +666.3 ps at BC and a
-hold slack of +27.1 ps at WC and +7.6 ps at BC. It has no DRC or antenna violation, and none of
-its 512,306 nets is unwired. Cells and macros take 83,857 um2 at 45 % utilization, and the power
-is 156 mW at WC and 216 mW at BC.
+The layout of commit ``f253ac3`` (the RTL of ``cdfaa5a``, with the rebuilt repair unit and the
+register block's registered write enables) gives a setup slack of +15.4 ps at WC and +750.7 ps at
+BC and a hold slack of +38.6 ps at WC and +13.3 ps at BC. It has no DRC or antenna violation, and
+none of its 495,110 nets is unwired. Cells and macros take 82,603 um2 at 45 % utilization, and the
+power is 166 mW at WC and 230 mW at BC. The routed netlist is proved equal to the synthesized one.
 
-The layout, the netlist tests and both equivalence checks were run with::
+The first layout of that RTL, with the placement density of 0.60 that every earlier layout used,
+failed setup at WC by 42.7 ps at 10 endpoints, all on AR input paths of port 0 into its burst
+check and AR queue. The path from ``s_axi_arsize[1]`` ran through 14 hold buffers (about 550 ps)
+before its logic, and the resizer reported that the rows were packed where 7,553 hold fixes wanted
+their cells. Hold, DRC, antenna and routing were met. The second layout lowered the placement
+density to 0.50 (``syn/pnr/config.mk``), which is a floorplan setting and leaves the clock, the
+delays and every margin as they were, and met every target. The earlier layout of commit
+``0731ff3`` (RTL of ``63782a4``) gave +126.3 ps and +666.3 ps of setup slack and +27.1 ps and
++7.6 ps of hold slack at WC and BC.
 
-    make pnr test-netlist equiv-synth equiv-route
-
-The netlist tests and the unit-by-unit check read only the synthesized netlist, so they ran beside
-the layout once ``make synth-pnr4`` had finished. At a load average of 28 to 47 the synthesis took
-127 s, the layout 30 minutes on four cores (6.5 GB at its peak), the netlist tests 12 minutes, the
-unit-by-unit check 6 minutes with two jobs at a time, and the routed check 46 s.
+The first layout ran with ``make pnr``, the second from the same synthesized netlist with
+``make pnr-layout PLACE_DENSITY=0.50`` and ``make pnr-report``, and the checks with
+``make test-netlist``, ``make equiv-synth`` and ``make equiv-route``. The netlist tests and the
+unit-by-unit check read only the synthesized netlist, so they ran beside the layout once
+``make synth-pnr4`` had finished. At a load average of 20 to 48 on commit
+``cdfaa5a`` the synthesis of the default build took 68 s, the second layout 11 minutes on five
+cores, the netlist tests 286 s with two at a time, and the routed check 20 s.
 
 The clock-tree stage of the layout inserts about 45,000 hold buffers for the port inputs and warns
 that it could not repair every hold check within its 20 ps margin. The final layout meets hold at
@@ -875,19 +959,19 @@ Netlist tests
 
 ``make test-netlist`` runs six tests on the synthesized netlist of the reduced build: smoke,
 random, a flip of one flop of a configuration copy, reset from X and from a random start, and
-command repairs checked at the ports (``nl_repair``). All 6 passed on commit ``63782a4`` in 705 s,
-598 s of them in the reset from a random start. The flip raises the mismatch alarm one cycle
-later.
+command repairs checked at the ports (``nl_repair``). All 6 passed on commit ``cdfaa5a`` in 286 s
+with two at a time, 210 s of them in the reset from a random start. On commit ``63782a4`` they
+took 705 s.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make equiv-synth`` proves the synthesized netlist of the reduced build equal to the RTL unit by
 unit. Each of the 29 modules of 12 units in the netlist is checked against its RTL module with
-the parameters of its instance, and the top with its units as black boxes. On commit ``63782a4``
-all 30 jobs were proved (exit 0), the repair unit among them, each in 2 to 96 s and all in 371 s
-with two jobs at a time. ``make equiv-route`` proved the routed netlist of the layout above equal
-to the synthesized one (exit 0) in 46 s.
+the parameters of its instance, and the top with its units as black boxes. On commit ``cdfaa5a``
+all 30 jobs were proved (exit 0), the rebuilt repair unit and the register block among them.
+``make equiv-route`` proved the routed netlist of the layout above equal to the synthesized one
+(exit 0) in 20 s.
 
 The routed netlist is proved equal to the RTL only in these two steps, because the router writes a
 flat netlist. Each job starts from a reset of four clocks with ``rst_n`` low, and registers need

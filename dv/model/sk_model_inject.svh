@@ -230,8 +230,34 @@ bit mon_rmw_we[32];
 bit mon_rmw_rep[32];
 int mon_rmw_spare[32];
 
+// Partial writes of each word from their W beats to their B, in AW order. Where the monitor
+// places the engine's read of one of them, its event is due in the read's decode cycle.
+typedef struct {
+  int     id;
+  longint at;
+} rmw_early_t;
+
+int rmw_ids[longint][$];
+bit rmw_open[int];
+bit rmw_placed[int];
+rmw_early_t rmw_early[$];
+int rmw_early_n;
+int rmw_late_n;
+
 // repair hook: copy reads of repairs seen at the banks whose install is still to come
 longint so_rd[longint];
+
+// Decodes and write-backs of an exit scrub pass, from the model's pass over the retained bank,
+// wait for the scrubber's accesses of their rows: the first is the read, whose event is taken in
+// its decode cycle, and the second the write-back, whose rewritten flag is set in its own cycle.
+typedef struct {
+  ev_t ev;
+  bit  wb;
+  bit  read;
+} ep_item_t;
+
+ep_item_t ep_pend[longint];
+int ep_placed;
 
 // events and writes at each address, and those of the access that fired a stored fault, whose
 // order against the fault is known
@@ -269,7 +295,7 @@ end
 
 always @(posedge clk) begin
   if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2]) ||
-      (r_irq_enable[7:6] != 0 && sr_irq_unsure())) begin
+      (r_irq_enable[7:6] != 0 && sr_irq_unsure()) || rmw_irq_unsure()) begin
     irq_q <= irq;
     irq_cond_chg = cycle;
     irq_cond_q = 0;
@@ -361,6 +387,13 @@ class sk_model_inject_core;
     rmw_inflight.delete();
     rmw_obs.delete();
     rmw_bad.delete();
+    ep_pend.delete();
+    rmw_ids.delete();
+    rmw_open.delete();
+    rmw_placed.delete();
+    rmw_early.delete();
+    rmw_early_n = 0;
+    rmw_late_n = 0;
     for (int k = 0; k < INJ_HARD_N; k++) begin
       hd_fold[k] = '0;
       hd_rep[k]  = 0;
@@ -748,6 +781,7 @@ class sk_model_inject_core;
     longint out_s    [32];
     int     best;
     int     kind;
+    rmw_early_step();
     el_release();
     sr_step();  // repair hook: the repair unit's steps that no event can still precede
     if (!inj_mon || mon_cyc != cycle) return;
@@ -761,6 +795,7 @@ class sk_model_inject_core;
       in_w[i] = w;
       in_p[i] = -1;
       in_void[i] = 0;
+      if (r == 2 * PORTS + 1) ep_access(w, c);
       if (r >= 2 * PORTS) continue;
       k = -1;
       if (r < PORTS) begin
@@ -927,9 +962,55 @@ class sk_model_inject_core;
     o.c = c;
     o.we = we;
     rmw_obs[w].push_back(o);
+    // the n-th read seen belongs to the n-th partial write in flight
+    if (!we) begin
+      int n;
+      n = 0;
+      for (int j = 0; j < rmw_obs[w].size(); j++) if (!rmw_obs[w][j].we) n++;
+      if (rmw_ids.exists(w) && n <= rmw_ids[w].size()) begin
+        rmw_early.push_back('{id: rmw_ids[w][n-1], at: c + EL_EVENT_LAG});
+        rmw_placed[rmw_ids[w][n-1]] = 1;
+      end
+    end
   endfunction
 
-  function automatic void inj_rmw_partial(input longint w, input int p, input int d);
+  // events of placed engine reads whose decode cycle has come
+  function automatic void rmw_early_step();
+    while (rmw_early.size() != 0 && rmw_early[0].at <= longint'(cycle)) begin
+      rmw_early_t x;
+      x = rmw_early.pop_front();
+      if (rmw_open.exists(x.id)) begin
+        rmw_event_early(x.id, x.at);
+        rmw_early_n++;
+      end
+    end
+  endfunction
+
+  // A partial write whose engine read is not placed may raise the interrupt before its B, where
+  // the model learns its event.
+  function automatic bit rmw_irq_unsure();
+    foreach (rmw_open[id])
+    if (!rmw_placed.exists(id) && wrs.exists(id) && (wrs[id].ev_dirty || wrs[id].ev_multi)) return 1;
+    return 0;
+  endfunction
+
+  function automatic void inj_rmw_partial(input longint w, input int p, input int d, input int id);
+    if (d > 0) begin
+      rmw_ids[w].push_back(id);
+      rmw_open[id] = 1;
+    end else begin
+      if (rmw_open.exists(id) && !rmw_placed.exists(id) && wrs.exists(id) && wrs[id].ev_dirty)
+        rmw_late_n++;
+      rmw_open.delete(id);
+      rmw_placed.delete(id);
+      if (rmw_ids.exists(w)) begin
+        int k;
+        k = -1;
+        for (int j = 0; j < rmw_ids[w].size() && k < 0; j++) if (rmw_ids[w][j] == id) k = j;
+        if (k >= 0) rmw_ids[w].delete(k);
+        if (rmw_ids[w].size() == 0) rmw_ids.delete(w);
+      end
+    end
     if (!rmw_inflight.exists(w)) begin
       rmw_inflight[w] = 0;
       rmw_port[w] = p;
@@ -1431,12 +1512,47 @@ class sk_model_inject_core;
   endfunction
 
   // counts of the hard-fault prediction, printed at the end of a test
+  // An exit pass's outcome for word w, placed at the scrubber's accesses of its row where the
+  // monitor gives them. A pass of a bank ends before the bank serves again, so an item of an
+  // earlier pass that is still waiting was never read.
+  function automatic bit ep_defer(input longint w, input ev_t e, input bit wb);
+    if (!inj_mon) return 0;
+    if (ep_pend.exists(w))
+      `SK_ERR(("model: exit pass of bank %0d did not read row %0d", bank_of(w), row_of(w)));
+    ep_pend[w].ev = e;
+    ep_pend[w].wb = wb;
+    ep_pend[w].read = 0;
+    return 1;
+  endfunction
+
+  function automatic void ep_access(input longint w, input longint c);
+    if (!ep_pend.exists(w)) return;
+    if (!ep_pend[w].read) begin
+      el_exact = c + EL_EVENT_LAG;
+      event_in(ep_pend[w].ev, c + EL_EVENT_LAG + 4);
+      el_exact = -1;
+      ep_placed++;
+      ep_pend[w].read = 1;
+      if (!ep_pend[w].wb) ep_pend.delete(w);
+      return;
+    end
+    el_exact = c;
+    el_written(w);
+    el_exact = -1;
+    ep_pend.delete(w);
+  endfunction
+
   function automatic void el_report();
     inj_settle();
     el_release();
+    foreach (ep_pend[w])
+      `SK_ERR(("model: exit pass of bank %0d did not %s row %0d", bank_of(w),
+               ep_pend[w].read ? "write back" : "read", row_of(w)));
     sr_report();  // repair hook
-    $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up%s",
-             el_checked, hard_seen, el_given_up, el_unsure ? {" after: ", el_why} : "");
+    $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up, %0d exit-pass decodes placed at the scrubber's reads%s",
+             el_checked, hard_seen, el_given_up, ep_placed, el_unsure ? {" after: ", el_why} : "");
+    $display("model: partial-write reads placed at the engine: %0d, taken at the B with an error possible: %0d",
+             rmw_early_n, rmw_late_n);
     if (el_given_up != 0 && el_checked == 0)
       $display("model: no hard-fault prediction was checked in this test; the error log's bound checker alone covered them");
   endfunction
@@ -1716,8 +1832,12 @@ function automatic void inj_bank_cycle();
   inj_core.inj_bank_cycle();
 endfunction
 
-function automatic void inj_rmw_partial(input longint w, input int p, input int d);
-  inj_core.inj_rmw_partial(w, p, d);
+function automatic void inj_rmw_partial(input longint w, input int p, input int d, input int id);
+  inj_core.inj_rmw_partial(w, p, d, id);
+endfunction
+
+function automatic bit rmw_irq_unsure();
+  return inj_core.rmw_irq_unsure();
 endfunction
 
 function automatic bit inj_rmw_pair(input longint w, output longint rc, output longint wc);
@@ -1737,6 +1857,7 @@ function automatic void mon_rmw(input longint c, input int b, input int row, inp
   mon_rmw_rep[mon_rmw_n] = rep;
   mon_rmw_spare[mon_rmw_n] = spare;
   mon_rmw_n++;
+  sr_note_access(b, row, 2 * PORTS, c, we, rep);  // repair hook: watched words
 endfunction
 
 function automatic void inj_sf_step();
@@ -1745,6 +1866,10 @@ endfunction
 
 function automatic void el_report();
   inj_core.el_report();
+endfunction
+
+function automatic bit ep_defer(input longint w, input ev_t e, input bit wb);
+  return inj_core.ep_defer(w, e, wb);
 endfunction
 
 function automatic longint el_horizon();
@@ -1764,6 +1889,7 @@ function automatic void mon_access(input int b, input int src, input int row);
   mon_in_src[mon_in_n] = src;
   mon_in_row[mon_in_n] = row;
   mon_in_n++;
+  if (src != 2 * PORTS) sr_note_access(b, row, src, mon_cyc, 0, 0);  // repair hook: watched words
 endfunction
 
 function automatic void mon_output(input int b, input int src, input int row);

@@ -1,13 +1,16 @@
 # repair unit proof: make formal-repair
 
-# The pending set's size is a localparam of the shared include, so the proofs take copies of it
-# cut down to fewer entries than the build has spares, so that a full set is reachable: 3 for
-# the unbounded proof at 2 banks and 4 for the bounded one at 4 banks.
+# Every property compares the unit's ports with the shadow of the request path that the bound
+# checker also uses, built from the ports alone. The pending set's size is a localparam of the
+# shared include, so the proofs take copies of it cut down to fewer entries than the build has
+# spares, so that a full set is reachable: 3 for the unbounded proof at 2 banks and 4 for the
+# bounded one at 4 banks.
 #
-# The shadow task checks REPAIR_RESULT, REPAIR_ADDR, the refusal status and the list marks of
-# every request and retirement against the checks redone from the ports. It is bounded at depth 9,
-# the first depth that holds a retired repair's result: PDR left it undecided after 9 minutes,
-# and each further BMC step costs about five times the one before.
+# The wide task is bounded at depth 13. A hard fault in the first cycle after reset that waits
+# the full 2 x LANES cycles at its holder (LANES = 3) is checked in cycle 9, is pending and
+# offered in cycle 10, and a repair retired by the intake in the cycle after the hand-off shows
+# its result in cycle 12, so depth 13 holds the longest path from an event to its result. PDR
+# at 4 banks was still open after 30 minutes.
 REPAIR_FV_OUT := $(BUILD)/formal/repair
 REPAIR_FV_INC := $(BUILD)/formal/repair-include
 
@@ -24,9 +27,10 @@ $(REPAIR_FV_INC)/pend%/sk_params.vh: $(RTL)/include/sk_params.vh
 formal-repair: $(REPAIR_FV_INC)/pend3/sk_params.vh $(REPAIR_FV_INC)/pend4/sk_params.vh
 	@mkdir -p $(REPAIR_FV_OUT)
 	@pass=0; fail=0; \
-	for t in prove wide shadow cover; do \
+	for t in prove wide cover; do \
 	  start=$$(date +%s); \
 	  if (cd formal/repair && FV_RTL=$(abspath $(RTL)) FV_INC=$(abspath $(REPAIR_FV_INC)) \
+	        FV_DV=$(CURDIR)/dv/checkers \
 	        sby -f -d $(abspath $(REPAIR_FV_OUT))/$$t repair.sby $$t) > $(REPAIR_FV_OUT)/$$t.log 2>&1 \
 	     && grep -q "DONE (PASS" $(REPAIR_FV_OUT)/$$t.log; then \
 	    pass=$$((pass+1)); echo "formal-repair $$t: pass in $$(( $$(date +%s) - start )) s"; \
