@@ -571,6 +571,13 @@ last top-level test and ran alone for the last 4 minutes, and the coverage subse
 galois vectors a second time beside the vector step. Both runs passed every step with 439 runs and
 one known failure.
 
+A run of the script on a clean clone of commit ``c5ffd2d``, with the rebuilt repair unit and its
+new tests, on an almost idle machine (load average 3 to 25), passed every step with 456 runs and
+no known failure in 20 minutes (1,198 s). Its steps took, in wall-clock and processor seconds:
+vectors 31 and 114, lint 401 and 186, elab 2 and 1, formal 1,185 and 887, coverage subset 596 and
+509, test 775 and 3,632, mutants 575 and 1,386. The formal step set the end: the repair proof's
+unbounded task took 646 s and its bounded task at four banks about 500 s, one after the other.
+
 Results and runs
 ----------------
 
