@@ -354,12 +354,6 @@ task automatic pk_list_entry(input longint w, output bit found, output bit repai
   end
 endtask
 
-task automatic pk_spares(input int b, output int n);
-  logic [31:0] v;
-  apb_rd(REG_SPARES_USED0 + 12'(4 * (b / 8)), v);
-  n = int'(v[4*(b%8)+:4]);
-endtask
-
 // every repair register and the list, for the model to check
 task automatic pk_regs();
   logic [31:0] v;
