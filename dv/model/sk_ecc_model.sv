@@ -57,6 +57,7 @@ module sk_ecc_model #(
     input logic                      alarm_ue,
     input logic                      alarm_hard,
     input logic                      alarm_cfg,
+    input logic                      alarm_dec,
     input logic                      irq,
     input logic                      inj_strap  // injection hook
 );
@@ -144,6 +145,7 @@ module sk_ecc_model #(
     logic [M_FOLD_W-1:0]   ev_fsrc;
     logic                  ev_dirty;  // some state it may meet is not clean
     logic                  ev_early;  // its event was taken at the engine's decode
+    logic                  dec_poison;  // both its reads flagged by the decoder comparison
   } wr_t;
 
   longint trace_word;
@@ -222,7 +224,7 @@ module sk_ecc_model #(
   logic  [15:0] r_scrub_backlog;
   logic  [31:0] r_exit_mode;
   logic  [15:0] r_irq_spacing;
-  logic  [ 7:0] r_irq_enable;
+  logic  [ 8:0] r_irq_enable;
   logic         r_scrub_enable;
   logic         r_repair_auto;
   logic  [31:0] bank_run_expect;
@@ -293,6 +295,7 @@ module sk_ecc_model #(
         if (bvalid[p] && (!bv_q[p] || bh_q[p])) b_present[p] = cycle;
       end
       inj_bank_cycle();  // injection hook: this cycle's bank accesses
+      df_step();  // decoder hook: accesses at their lane inputs
       rv_q <= rvalid;
       rh_q <= rvalid & rready;
       bv_q <= bvalid;
@@ -363,6 +366,9 @@ module sk_ecc_model #(
 
   // spare-row repair
   `include "sk_model_repair.svh"
+
+  // duplicated decoder
+  `include "sk_model_dec.svh"
 
   class sk_model_core;
 
@@ -549,6 +555,13 @@ module sk_ecc_model #(
       if (!x.partial) begin
         ns.val = x.data;
         ns.poison = 1'b0;
+      end else if (x.dec_poison) begin
+        // decoder hook: both reads flagged, the bytes go over the raw data as poison
+        ns.val = merge(s.val ^ s.flips[DATA_W-1:0], x.data, x.mask);
+        ns.poison = 1'b1;
+        x.saw_bad = 1'b1;
+        x.ev_dirty = 1'b1;
+        wrs[id] = x;
       end else begin
         om = classify(s, w);
         if (is_bad(om)) begin
@@ -1073,9 +1086,11 @@ module sk_ecc_model #(
       bit     ev_have;
       ev_t    ev;
       int     inj_rb;
+      bit     df_flag;
       bit     xdec_okay;
       xdec_okay = 0;
       inj_rb = inj_rbeat(p, d, resp, poison);  // injection hook
+      df_flag = df_rbeat(p);  // decoder hook
       if (rd_q[p].size() == 0) begin
         `SK_ERR(("model: port %0d r beat with no read outstanding", p));
         return;
@@ -1098,6 +1113,13 @@ module sk_ecc_model #(
         a = axb_addr(x.addr, x.len, x.size, x.burst, n);
         w = a >> OFF_W;
         touch(w);
+        // decoder hook: a beat flagged by the comparison is SLVERR with poison and no event
+        if (df_flag) begin
+          df_check_beat(p, id, n, w, resp, poison);
+          sr_read_done(w);
+          if (last) void'(rd_q[p].pop_front());
+          return;
+        end
         begin
           st_t    seen[$];
           longint m   [4];
@@ -1249,7 +1271,8 @@ module sk_ecc_model #(
     function automatic bit is_writable(input logic [11:0] a);
       if (is_config(a)) return 1;
       case (a)
-        12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c, 12'h204, 12'h214: return 1;
+        12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c, 12'h204, 12'h214, 12'h240:
+        return 1;
         default: ;
       endcase
       return a >= 12'h100 && a < 12'h100 + 4 * BANKS;
@@ -1261,7 +1284,7 @@ module sk_ecc_model #(
         12'h000, 12'h004, 12'h034, 12'h038, 12'h03c, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050,
         12'h054, 12'h058, 12'h05c, 12'h060, 12'h064, 12'h068, 12'h06c, 12'h070, 12'h074, 12'h078,
         12'h204, 12'h208, 12'h20c, 12'h210, 12'h214, 12'h220, 12'h224, 12'h228, 12'h22c, 12'h300,
-        12'h304, 12'h308:
+        12'h304, 12'h308, 12'h240, 12'h244, 12'h248, 12'h24c, 12'h250:
         return 1;
         default: ;
       endcase
@@ -1283,11 +1306,12 @@ module sk_ecc_model #(
       return {1'b1, 23'h0, 4'(e.source), 1'b0, code};
     endfunction
 
-    function automatic logic [4:0] alarm_levels();
-      logic [4:0] a;
+    function automatic logic [5:0] alarm_levels();
+      logic [5:0] a;
       a[2:0] = status[2:0];
       a[3]   = status[3] | status[7];
-      a[4]   = el_irq_level(|(status & r_irq_enable));  // injection hook: spacing
+      a[4]   = el_irq_level(el_irq_cond());  // injection hook: spacing
+      a[5]   = df_status_now();  // decoder hook
       return a;
     endfunction
 
@@ -1334,6 +1358,7 @@ module sk_ecc_model #(
       apb_checks++;
       if (pwrite) inj_apb_write_seen(a);  // injection hook
       if (el_apb_xfer(a)) return;  // injection hook
+      if (df_apb_xfer(a)) return;  // decoder hook
       if (a >= 12'h080 && a < 12'h100) begin
         inj_apb_xfer(a);
         return;
@@ -1347,6 +1372,7 @@ module sk_ecc_model #(
                a, pprot, pslverr, exp_err));
       if (exp_err) return;
       if (pwrite) begin
+        df_note_write(a);  // decoder hook: STATUS and capture clears
         case (a)
           12'h008: if (pstrb[0] && pwdata[0]) cfg_lock = 1;
           12'h010: r_wrr0 = strobed(r_wrr0, pwdata, pstrb) & wrr_mask(0);
@@ -1358,7 +1384,7 @@ module sk_ecc_model #(
           r_exit_mode = strobed(r_exit_mode, pwdata, pstrb) &
               ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
           12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
-          12'h02c: r_irq_enable = 8'(strobed({24'h0, r_irq_enable}, pwdata, pstrb));
+          12'h02c: r_irq_enable = 9'(strobed({23'h0, r_irq_enable}, pwdata, pstrb));
           12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
           12'h040: begin
             if (pstrb[0] && pwdata[2]) el_before_write("a STATUS write", 3);  // injection hook
@@ -1412,7 +1438,7 @@ module sk_ecc_model #(
         12'h020: exp = {16'h0, r_scrub_backlog};
         12'h024: exp = r_exit_mode;
         12'h028: exp = {16'h0, r_irq_spacing};
-        12'h02c: exp = {24'h0, r_irq_enable};
+        12'h02c: exp = {23'h0, r_irq_enable};
         12'h030: exp = {31'h0, r_scrub_enable};
         12'h034: begin
           chk = 0;
@@ -1433,6 +1459,8 @@ module sk_ecc_model #(
           // repair hook: REPAIR_REFUSED and REMAP_PARITY are checked in the order of the repair unit
           sr_read(a, prdata);
           exp[7:6] = prdata[7:6];
+          // decoder hook: DEC_FAULT where no event is near the read
+          if (!df_status_at(longint'(cycle) - 1, exp[8])) exp[8] = prdata[8];
           chk = quiet() && !uncertain && !scrub_unsettled;
           if (!late_known) begin
             exp[5] = prdata[5];
@@ -1442,9 +1470,10 @@ module sk_ecc_model #(
           if (!known[2] && (prdata[2] === 1'b0 || prdata[2] === 1'b1)) exp[2] = prdata[2];
         end
         12'h044: begin
-          exp = {27'h0, alarm_levels()};
+          exp = {26'h0, alarm_levels()};
           for (int i = 0; i < 5; i++)
           if (!known[i] && (prdata[i] === 1'b0 || prdata[i] === 1'b1)) exp[i] = prdata[i];
+          if (!df_status_at(longint'(cycle) - 1, exp[5])) exp[5] = prdata[5];
           chk = quiet() && !uncertain && !scrub_unsettled && (late_known || !r_irq_enable[5]);
         end
         // hard-fault values are predicted with the injection unit
@@ -1536,13 +1565,15 @@ module sk_ecc_model #(
 
     // alarm pins against the prediction, when nothing is in flight
     function automatic void check_alarms();
-      logic [4:0] lv;
-      logic [4:0] known;
-      lv    = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
-      known = el_alarms_known();  // injection hook
+      logic [5:0] lv;
+      logic [5:0] known;
+      bit         dv;
+      lv    = {alarm_dec, irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+      known = {df_status_at(longint'(cycle), dv), el_alarms_known()};  // injection hook
+      if (df_irq_unsure()) known[4] = 1'b0;
       if (uncertain || scrub_unsettled || (!late_known && r_irq_enable[5])) return;
       if ((lv & known) !== (alarm_levels() & known))
-        `SK_ERR(("model: alarms {irq, cfg, hard, ue, ce} = %b, expected %b", lv, alarm_levels()));
+        `SK_ERR(("model: alarms {dec, irq, cfg, hard, ue, ce} = %b, expected %b", lv, alarm_levels()));
     endfunction
 
     // ---------------------------------------------------------------------------------------------
@@ -1639,6 +1670,7 @@ module sk_ecc_model #(
                                          input longint upto = -1);
       longint ws  [$];
       st_t    cur [longint];
+      bit     kept[longint];
       gc_sweep = 1;
       if (scrub_on()) `SK_ERR(("model: patrol settled while it is still on"));
       foreach (sts[w]) ws.push_back(w);
@@ -1649,6 +1681,15 @@ module sk_ecc_model #(
         base_states(w, base);
         if (visits == 0 || skip[bank_of(w)] || (upto >= 0 && w >= upto)) begin
           sts[w] = base;
+          continue;
+        end
+        // decoder hook: a word whose every visit was flagged, at the patrol read or at both
+        // reads of its write-back, is not written
+        if (df_unwritten(w, visits)) begin
+          kept[w] = 1;
+          sts[w]  = base;
+          if (base.size() == 1) cur[w] = base[0];
+          else make_uncertain("the patrol met a word with several possible states");
           continue;
         end
         if (base.size() == 1) cur[w] = base[0];
@@ -1673,15 +1714,42 @@ module sk_ecc_model #(
         foreach (cur[w]) begin
           logic [4:0] om;
           om = classify(cur[w], w);
+          // decoder hook: a flagged patrol read does nothing
+          if (df_patrol_skip.exists(w) && df_patrol_skip[w] > 0) begin
+            df_patrol_skip[w]--;
+            continue;
+          end
           if (om == 5'b00001) continue;
           event_in(make_event(cur[w], w, PORTS + 1, om), cycle + 4);
           if (om == 5'b10000 || om == OM_ANY) continue;
+          // a write-back whose two reads were flagged writes nothing
+          if (df_wb_skip.exists(w) && df_wb_skip[w] > 0) begin
+            df_wb_skip[w]--;
+            continue;
+          end
           event_in(make_event(cur[w], w, PORTS, om), cycle + 4);
           cur[w] = scrub_of(cur[w], w);
         end
       end
+      df_patrol_skip.delete();
+      df_wb_skip.delete();
       scrub_live      = 0;
       scrub_unsettled = 0;
+    endfunction
+
+    // the patrol's visits of w wrote nothing, each flagged at its read or at both write-back reads
+    function automatic bit df_unwritten(input longint w, input int visits);
+      int ps;
+      int ws;
+      ps = df_patrol_skip.exists(w) ? df_patrol_skip[w] : 0;
+      ws = df_wb_skip.exists(w) ? df_wb_skip[w] : 0;
+      if (ps == 0 && ws == 0) return 0;
+      for (int v = 0; v < visits; v++) begin
+        if (ps > 0) ps--;
+        else if (ws > 0) ws--;
+        else return 0;
+      end
+      return 1;
     endfunction
 
     // states of bank b's words with no pending write applied
@@ -1725,7 +1793,8 @@ module sk_ecc_model #(
           // injection hook: the pass's decode and write-back in their cycles, where the monitor
           // gives them; a write-back follows a corrected, uncorrectable or address-error word
           if (om != 5'b00001 && !(((om & 5'b10001) == 0 || om == 5'b10000) &&
-                                  ep_defer(w, make_event(base[0], w, PORTS + 1, om), om != 5'b10000)))
+                                  ep_defer(w, make_event(base[0], w, PORTS + 1, om), om != 5'b10000,
+                                           base[0])))
             event_in(make_event(base[0], w, PORTS + 1, om), cycle + slack);
           nb = scrub_of(base[0], w);
         end

@@ -65,6 +65,7 @@ typedef struct {
   longint                rd;
   longint                wr;
   bit                    rmw_bad;
+  bit                    dec_flag;  // its engine read was flagged by the decoder comparison
 } inj_sf_t;
 
 // the engine's read event and write of a stored fault resolved in the word states, waiting for
@@ -139,6 +140,12 @@ typedef struct {
 } inj_beat_t;
 
 inj_beat_t inj_beats[4][longint];
+// masks of the last self-test firing, the lane access it fired on, and the serial of each port's
+// beat now returned
+logic [M_STORED_W-1:0] inj_st_mask;
+logic [M_FOLD_W-1:0] inj_st_fmask;
+longint df_st_id;
+longint inj_rx_serial[4];
 longint inj_rd_serial[4];
 longint inj_rd_taken[4];
 
@@ -186,8 +193,9 @@ string el_why;
 // then marked, and an event at a marked address ends the prediction.
 // An event's cycle is the one in which the lane's full output holds the decode, EL_EVENT_LAG
 // cycles after the read's bank accept (lane input loaded 3 cycles after the accept, decision
-// register DEC_LAT = 8 cycles later). A write accepted in that cycle is taken first.
-localparam int EL_EVENT_LAG = 12;
+// register DEC_LAT = 8 cycles later, comparison register one more). A write accepted in that
+// cycle is taken first.
+localparam int EL_EVENT_LAG = 13;
 
 typedef struct {
   longint key;
@@ -254,6 +262,10 @@ typedef struct {
   ev_t ev;
   bit  wb;
   bit  read;
+  // decoder hook: the scrubber's read at the bank, whose event waits for its lane input, and the
+  // word's states before the pass, kept where the read is flagged
+  longint rd;
+  st_t base;
 } ep_item_t;
 
 ep_item_t ep_pend[longint];
@@ -295,7 +307,8 @@ end
 
 always @(posedge clk) begin
   if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2]) ||
-      (r_irq_enable[7:6] != 0 && sr_irq_unsure()) || rmw_irq_unsure()) begin
+      (r_irq_enable[7:6] != 0 && sr_irq_unsure()) || rmw_irq_unsure() ||
+      (r_irq_enable[8] && df_irq_unsure())) begin
     irq_q <= irq;
     irq_cond_chg = cycle;
     irq_cond_q = 0;
@@ -413,6 +426,7 @@ class sk_model_inject_core;
     irq_cond_chg = cycle;
     inj_rst_cycle = cycle;
     sr_reset();  // repair hook
+    df_reset();  // decoder hook
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -532,6 +546,11 @@ class sk_model_inject_core;
     end
     if (inj_unlocked && inj_rr_cycle == cycle && inj_beats[inj_rr_port].exists(inj_rr_serial)) begin
       inj_beats[inj_rr_port].delete(inj_rr_serial);
+      inj_fired = inj_rr_fired;
+      inj_last = inj_rr_last;
+    end
+    // decoder hook: a self-test fired in this cycle is dropped too
+    if (inj_unlocked && inj_rr_cycle == cycle && df_st_drop()) begin
       inj_fired = inj_rr_fired;
       inj_last = inj_rr_last;
     end
@@ -663,7 +682,7 @@ class sk_model_inject_core;
   // without the monitor no firing can be placed, so an armed unit that a port access may match
   // fails the test
   function automatic void inj_nomon(input int p);
-    if (inj_mon || !inj_armed || !inj_unlocked || inj_ctrl[1:0] == 3 || !inj_ctrl[16+p]) return;
+    if (inj_mon || !inj_armed || !inj_unlocked || !inj_ctrl[16+p]) return;
     if (!inj_nomon_told)
       `SK_ERR(("model: injection armed in a build without the bank-access monitor, firings not predicted"));
     inj_nomon_told = 1;
@@ -762,6 +781,7 @@ class sk_model_inject_core;
     f.rd = -1;
     f.wr = -1;
     f.rmw_bad = 0;
+    f.dec_flag = 0;
     inj_sfs.push_back(f);
     inj_wait = 1;
   endfunction
@@ -781,6 +801,8 @@ class sk_model_inject_core;
     longint out_s    [32];
     int     best;
     int     kind;
+    int     out_l    [32];
+    int     out_kind [32];
     rmw_early_step();
     el_release();
     sr_step();  // repair hook: the repair unit's steps that no event can still precede
@@ -826,6 +848,11 @@ class sk_model_inject_core;
       int k;
       r = mon_out_src[i];
       out_p[i] = -1;
+      out_s[i] = -1;
+      out_w[i] = word_at(mon_out_bank[i], mon_out_row[i]);
+      out_kind[i] = 0;
+      // decoder hook: the lane of every read, the engine's and the scrubber's too
+      out_l[i] = (r < PORTS) ? r : (r == 2 * PORTS) ? PORTS : (r == 2 * PORTS + 1) ? PORTS + 1 : -1;
       if (r >= PORTS) continue;
       // the window accepts out of beat order, and every bank has the same latency
       k = -1;
@@ -850,11 +877,34 @@ class sk_model_inject_core;
     // the draw is brought up to this cycle only where an access may count, since a register read
     // at this edge shows the cycle before
     kind = inj_ctrl[1:0];
-    if (inj_armed && inj_unlocked && !inj_wait && kind != 3 && (mon_in_n != 0 || mon_out_n != 0))
+    if (inj_armed && inj_unlocked && !inj_wait && (mon_in_n != 0 || mon_out_n != 0))
       inj_draw_to(c - 1);
-    if (inj_armed && inj_unlocked && !inj_wait && !inj_drawing && kind != 3) begin
+    if (inj_armed && inj_unlocked && !inj_wait && !inj_drawing) begin
       best = -1;
-      if (kind == 1) begin
+      if (kind == 3) begin
+        // self-test: port reads of the selected ports, the engine's and the scrubber's reads
+        for (int i = 0; i < mon_out_n; i++) begin
+          bit sel;
+          if (out_l[i] < 0) continue;
+          if (out_l[i] < PORTS) sel = out_p[i] >= 0 && inj_ctrl[16+out_l[i]];
+          else sel = inj_ctrl[(out_l[i] == PORTS) ? 20 : 21];
+          if (sel && ((fold_of(out_w[i]) ^ inj_match) & inj_mmask) == '0 &&
+              (best < 0 || out_l[i] < out_l[best]))
+            best = i;
+        end
+        if (best >= 0 && inj_count_one()) begin
+          inj_rr_cycle = c;
+          inj_rr_port = 0;
+          inj_rr_serial = -1;
+          inj_rr_fired = inj_fired;
+          inj_rr_last = inj_last;
+          out_kind[best] = 3;
+          inj_st_mask = inj_mask;
+          inj_st_fmask = inj_fold_flip;
+          inj_note_fired(out_w[best], 3);
+          inj_after_fire(c);
+        end
+      end else if (kind == 1) begin
         for (int i = 0; i < mon_out_n; i++)
         if (out_p[i] >= 0 && inj_matches(out_p[i], out_w[i]) && (best < 0 || out_p[i] < out_p[best]))
           best = i;
@@ -870,6 +920,7 @@ class sk_model_inject_core;
           f.fmask = inj_fold_flip;
           f.victim = out_w[best];
           inj_beats[out_p[best]][out_s[best]] = f;
+          out_kind[best] = 1;
           inj_note_fired(out_w[best], 1);
           inj_after_fire(c);
         end
@@ -909,6 +960,17 @@ class sk_model_inject_core;
       end
     end
 
+    // decoder hook: every read on its way to its lane, with the fault put on it; the masks of a
+    // firing are those before the draw that it starts
+    for (int i = 0; i < mon_out_n; i++) begin
+      longint id;
+      if (out_l[i] < 0) continue;
+      id = df_push(mon_out_src[i], out_w[i], out_s[i], out_kind[i],
+                   (out_kind[i] == 3) ? inj_st_mask : (out_kind[i] == 1) ? inj_beats[out_p[i]][out_s[i]].mask : '0,
+                   (out_kind[i] == 3) ? inj_st_fmask : (out_kind[i] == 1) ? inj_beats[out_p[i]][out_s[i]].fmask : '0);
+      if (out_kind[i] == 3) df_st_id = id;
+    end
+
     // A write sent to another row by an address fault sets no rewritten flag, at either row.
     for (int i = 0; i < mon_in_n; i++)
     if (in_p[i] >= PORTS && !in_void[i]) begin
@@ -936,6 +998,7 @@ class sk_model_inject_core;
   // the fault's read and write, in that order.
   function automatic void inj_rmw_seen(input longint w, input longint c, input bit we);
     rmw_obs_t o;
+    if (we) df_engine_write(w);  // decoder hook
     for (int k = 0; k < inj_sf_el.size(); k++) begin
       if (inj_sf_el[k].word != w) continue;
       if (rmw_inflight.exists(w) || scrub_live) inj_sf_el_lose(k);
@@ -1069,6 +1132,7 @@ class sk_model_inject_core;
                                    input bit poison);
     longint s;
     s = inj_rd_taken[p]++;
+    inj_rx_serial[p] = s;
     inj_trigger_sid = -1;
     foreach (inj_sfs[k])
     if (inj_sfs[k].read && inj_sfs[k].port == p && inj_sfs[k].serial == s) inj_trigger_sid = inj_sfs[k].sid;
@@ -1205,7 +1269,7 @@ class sk_model_inject_core;
         int oc;
         oc = dec_exact(err_of(pre[0]), pre[0].fsrc ^ fold_of(w), fix);
         x.word = w;
-        x.has_ev = (oc != OC_CLEAN);
+        x.has_ev = (oc != OC_CLEAN) && !f.dec_flag;
         x.ev = make_event(pre[0], w, PORTS, 5'(1 << oc));
         x.rd = f.rd;
         x.wr = f.wr;
@@ -1218,7 +1282,7 @@ class sk_model_inject_core;
         // the engine took the fault at some cycle since the firing, after the access that fired it
         if (rp_items.exists(longint'(fold_of(w))) && rp_items[longint'(fold_of(w))] > f.items + f.own)
           el_mark(fold_of(w), "a stored fault taken among other events and writes");
-        if (oc != OC_CLEAN) event_in(make_event(pre[0], w, PORTS, 5'(1 << oc)), cycle + 40);
+        if (oc != OC_CLEAN && !f.dec_flag) event_in(make_event(pre[0], w, PORTS, 5'(1 << oc)), cycle + 40);
         el_written(w);
       end else begin
         make_uncertain("a stored fault taken while the word had several possible states");
@@ -1315,6 +1379,10 @@ class sk_model_inject_core;
     foreach (inj_sf_el[k]) if (inj_sf_el[k].rd >= 0 && 2 * (inj_sf_el[k].rd + EL_EVENT_LAG) + 1 < h) h = 2 * (inj_sf_el[k].rd + EL_EVENT_LAG) + 1;
     // repair hook: copy reads whose install is still to come
     foreach (so_rd[w]) if (2 * (so_rd[w] + EL_EVENT_LAG) + 1 < h) h = 2 * (so_rd[w] + EL_EVENT_LAG) + 1;
+    // decoder hook: exit-pass reads waiting for their lane input
+    foreach (ep_pend[w])
+    if (!ep_pend[w].read && ep_pend[w].rd >= 0 && 2 * (ep_pend[w].rd + EL_EVENT_LAG) + 1 < h)
+      h = 2 * (ep_pend[w].rd + EL_EVENT_LAG) + 1;
     return h;
   endfunction
 
@@ -1515,25 +1583,44 @@ class sk_model_inject_core;
   // An exit pass's outcome for word w, placed at the scrubber's accesses of its row where the
   // monitor gives them. A pass of a bank ends before the bank serves again, so an item of an
   // earlier pass that is still waiting was never read.
-  function automatic bit ep_defer(input longint w, input ev_t e, input bit wb);
+  function automatic bit ep_defer(input longint w, input ev_t e, input bit wb, input st_t base);
     if (!inj_mon) return 0;
     if (ep_pend.exists(w))
       `SK_ERR(("model: exit pass of bank %0d did not read row %0d", bank_of(w), row_of(w)));
     ep_pend[w].ev = e;
     ep_pend[w].wb = wb;
     ep_pend[w].read = 0;
+    ep_pend[w].rd = -1;
+    ep_pend[w].base = base;
     return 1;
+  endfunction
+
+  // decoder hook: the pass's read of w at its lane input; a flagged read has no event and the
+  // pass writes nothing, so the word keeps its states from before the pass
+  function automatic void ep_lane(input longint w, input longint c, input bit flag);
+    if (!ep_pend.exists(w) || ep_pend[w].read || ep_pend[w].rd < 0) return;
+    if (flag) begin
+      sts[w].delete();
+      sts[w].push_back(ep_pend[w].base);
+      dirty[w] = 1;
+      gc_sweep = 1;
+      expand(w);
+      ep_pend.delete(w);
+      return;
+    end
+    el_exact = ep_pend[w].rd + EL_EVENT_LAG;
+    event_in(ep_pend[w].ev, ep_pend[w].rd + EL_EVENT_LAG + 4);
+    el_exact = -1;
+    ep_placed++;
+    ep_pend[w].read = 1;
+    if (!ep_pend[w].wb) ep_pend.delete(w);
   endfunction
 
   function automatic void ep_access(input longint w, input longint c);
     if (!ep_pend.exists(w)) return;
     if (!ep_pend[w].read) begin
-      el_exact = c + EL_EVENT_LAG;
-      event_in(ep_pend[w].ev, c + EL_EVENT_LAG + 4);
-      el_exact = -1;
-      ep_placed++;
-      ep_pend[w].read = 1;
-      if (!ep_pend[w].wb) ep_pend.delete(w);
+      // the event waits for the lane input, where the comparison's flag is known
+      if (ep_pend[w].rd < 0) ep_pend[w].rd = c;
       return;
     end
     el_exact = c;
@@ -1549,6 +1636,7 @@ class sk_model_inject_core;
       `SK_ERR(("model: exit pass of bank %0d did not %s row %0d", bank_of(w),
                ep_pend[w].read ? "write back" : "read", row_of(w)));
     sr_report();  // repair hook
+    df_report();  // decoder hook
     $display("model: hard-fault prediction: %0d events checked against the repeat list (%0d hard faults), %0d given up, %0d exit-pass decodes placed at the scrubber's reads%s",
              el_checked, hard_seen, el_given_up, ep_placed, el_unsure ? {" after: ", el_why} : "");
     $display("model: partial-write reads placed at the engine: %0d, taken at the B with an error possible: %0d",
@@ -1574,7 +1662,7 @@ class sk_model_inject_core;
   // ---------------------------------------------------------------------------------------------
   // interrupt spacing: the pin is checked here, the level only where it is settled
   function automatic bit el_irq_cond();
-    return |(status & r_irq_enable);
+    return |(status & r_irq_enable[7:0]) || (r_irq_enable[8] && df_status_now());
   endfunction
 
   function automatic bit el_irq_level(input bit cond);
@@ -1592,7 +1680,7 @@ class sk_model_inject_core;
   endfunction
 
   function automatic logic [31:0] inj_ctrl_mask();
-    return 32'h800f077f;
+    return 32'h803f077f;
   endfunction
 
   function automatic logic [31:0] inj_reg_value(input logic [11:0] a, output bit chk);
@@ -1868,8 +1956,12 @@ function automatic void el_report();
   inj_core.el_report();
 endfunction
 
-function automatic bit ep_defer(input longint w, input ev_t e, input bit wb);
-  return inj_core.ep_defer(w, e, wb);
+function automatic bit ep_defer(input longint w, input ev_t e, input bit wb, input st_t base);
+  return inj_core.ep_defer(w, e, wb, base);
+endfunction
+
+function automatic void ep_lane(input longint w, input longint c, input bit flag);
+  inj_core.ep_lane(w, c, flag);
 endfunction
 
 function automatic longint el_horizon();

@@ -85,7 +85,8 @@ bind sk_inject sk_model_mon #(
 );
 
 // the read-modify-write engine's accesses, with their direction and the repair marks of their
-// tags, which the injection unit's inputs do not carry
+// tags, which the injection unit's inputs do not carry, and the lane input registers, whose cycle
+// places a decoder-fault event and whose tag tells a repair's copy read and an exit-pass read
 module sk_model_mon_xbar #(
     parameter DATA_W = 256,
     parameter ECC_T  = 2,
@@ -102,7 +103,10 @@ module sk_model_mon_xbar #(
     bk_in_we,
     bk_in_src,
     bk_in_row,
-    bk_in_tag
+    bk_in_tag,
+    ln_valid,
+    ln_fold,
+    ln_tag
 );
 
   `include "sk_params.vh"
@@ -114,6 +118,17 @@ module sk_model_mon_xbar #(
   input logic [BANKS*REQ_W-1:0] bk_in_src;
   input logic [BANKS*ROW_W-1:0] bk_in_row;
   input logic [BANKS*TAG_W-1:0] bk_in_tag;
+  input logic [LANES-1:0] ln_valid;
+  input logic [LANES*WORD_W-1:0] ln_fold;
+  input logic [LANES*TAG_W-1:0] ln_tag;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1)
+      for (int l = 0; l < LANES; l++)
+      if (ln_valid[l] === 1'b1)
+        tb.u_model.mon_lane(tb.cycle, l, longint'(ln_fold[l*WORD_W+:WORD_W]),
+                            {ln_tag[l*TAG_W+TAG_REPAIR] === 1'b1, ln_tag[l*TAG_W] === 1'b1});
+  end
 
   always @(negedge clk) begin
     if (rst_n === 1'b1)
@@ -142,7 +157,10 @@ bind sk_xbar sk_model_mon_xbar #(
     .bk_in_we   (bk_in_we),
     .bk_in_src  (bk_in_src),
     .bk_in_row  (bk_in_row),
-    .bk_in_tag  (bk_in_tag)
+    .bk_in_tag  (bk_in_tag),
+    .ln_valid   (ln_valid),
+    .ln_fold    (ln_fold),
+    .ln_tag     (ln_tag)
 );
 
 // repairs handed from the repair unit to the read-modify-write engine
@@ -199,4 +217,27 @@ bind sk_rmw sk_model_mon_rmw #(
     .in_rep_word (in_rep_word),
     .in_rep_bank (in_rep_bank),
     .in_rep_spare(in_rep_spare)
+);
+
+// repairs the engine retires, for a retirement without a write
+module sk_model_mon_repair (
+    clk,
+    rst_n,
+    rp_done_valid
+);
+
+  input logic clk;
+  input logic rst_n;
+  input logic rp_done_valid;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && rp_done_valid === 1'b1) tb.u_model.mon_repair_done(tb.cycle);
+  end
+
+endmodule
+
+bind sk_repair sk_model_mon_repair u_model_mon_repair (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rp_done_valid(rp_done_valid)
 );

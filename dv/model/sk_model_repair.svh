@@ -15,6 +15,7 @@ localparam int RC_INSTALLED = 5;
 localparam int RC_QUEUED = 6;
 localparam int RC_NO_SPARE = 7;
 localparam int RC_FULL = 8;
+localparam int RC_DEC_FAULT = 9;
 
 // steps of the repair unit, taken in cycle order once no earlier one can still come
 localparam int OP_CLEAR = 0;
@@ -1406,6 +1407,19 @@ class sk_model_repair_core;
     sr_pend.delete(k);
   endfunction
 
+  // the engine retired the repair of w without a write, its copy read flagged twice
+  function automatic void sr_retire_fault(input longint w, input longint c);
+    sr_op_t o;
+    o = '{default: 0};
+    o.kind = OP_RETIRE;
+    o.cyc = c;
+    o.rank = RK_RETIRE;
+    o.bank = bank_of(w);
+    o.row = row_of(w);
+    o.value = RC_DEC_FAULT;
+    sr_push(o);
+  endfunction
+
   function automatic void sr_retire(input sr_op_t o);
     logic [31:0] fold;
     bit first;
@@ -1413,6 +1427,19 @@ class sk_model_repair_core;
     rt_cyc = o.cyc;
     rt_bank = o.bank;
     rt_row = o.row;
+    // decoder hook: a repair whose copy read was flagged twice frees its spare
+    if (o.value == RC_DEC_FAULT) begin
+      if (sr_fl_v && sr_fl.bank == o.bank && sr_fl.row == o.row) begin
+        rc_used[o.bank][sr_fl.spare] = 0;
+        if (!sr_lost) sr_result(sr_pair(RC_DEC_FAULT, sr_fl.trig, fold), 0);
+        if (sr_fl.cmd >= 0 && !sr_lost) sr_cmd_done(sr_fl.cmd);
+        sr_work_close(sr_fl.wid, o.cyc);
+        sr_fl_v = 0;
+      end else if (!sr_lost)
+        `SK_ERR(("model: repair of bank %0d row %0d retired with code 9 in cycle %0d with no such repair in flight",
+                 o.bank, o.row, o.cyc));
+      return;
+    end
     if (sr_lost) begin
       rc_inst[o.bank][o.spare] = 1;
       if (sr_fl_v) sr_work_close(sr_fl.wid, o.cyc);
@@ -1817,4 +1844,8 @@ endfunction
 // the repair unit's monitor: a repair handed to the engine
 function automatic void mon_handoff(input longint c, input longint word, input int b, input int s);
   sr_core.sr_handoff(c, word, b, s);
+endfunction
+
+function automatic void sr_retire_fault(input longint w, input longint c);
+  sr_core.sr_retire_fault(w, c);
 endfunction
