@@ -39,6 +39,11 @@ typedef struct {
   logic [M_FOLD_W-1:0]   fmask;
   bit                    forced;
   int                    fpoint;
+  // a lane rule: flag words that decode clean, flag the others, and those at the fast point
+  bit                    ruled;
+  bit                    rule_clean;
+  bit                    rule_other;
+  bit                    rule_fast;
   longint                out_c;
 } df_acc_t;
 
@@ -68,6 +73,9 @@ string    df_why;
 // force knobs, kept over a reset as the forces in the design are
 int       df_force_n[DF_LANES];
 int       df_force_pt[DF_LANES];
+bit       df_rule_clean[DF_LANES];
+bit       df_rule_other[DF_LANES];
+bit       df_rule_fast[DF_LANES];
 
 // port beats by serial: flagged, and self-test put on them
 bit       df_beat[4][longint];
@@ -98,6 +106,9 @@ initial begin
   for (int l = 0; l < DF_LANES; l++) begin
     df_force_n[l]  = 0;
     df_force_pt[l] = -1;
+    df_rule_clean[l] = 0;
+    df_rule_other[l] = 0;
+    df_rule_fast[l] = 0;
   end
   df_lane_mon = 0;
   df_in_lag = -1;
@@ -158,6 +169,20 @@ class sk_model_dec_core;
     df_force_n[lane] = 0;
   endfunction
 
+  // a lasting fault of one copy of a lane: its accesses whose word the primary decodes clean are
+  // flagged at the fast point when flag_clean, the others when flag_other, at the fast point
+  // when other_at_fast and at the slow exit otherwise
+  function automatic void dec_lane_rule(input int lane, input bit flag_clean, input bit flag_other,
+                                        input bit other_at_fast);
+    if (lane < 0 || lane >= DF_LANES) begin
+      `SK_ERR(("model: dec_lane_rule on lane %0d of %0d", lane, DF_LANES));
+      return;
+    end
+    df_rule_clean[lane] = flag_clean;
+    df_rule_other[lane] = flag_other;
+    df_rule_fast[lane] = other_at_fast;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // accesses leaving the banks for a lane, in the injection unit's cycle; kind and masks of the
   // fault that fired on it, if any
@@ -176,6 +201,10 @@ class sk_model_dec_core;
     a.fmask = fmask;
     a.forced = 0;
     a.fpoint = -1;
+    a.ruled = df_rule_clean[l] || df_rule_other[l];
+    a.rule_clean = df_rule_clean[l];
+    a.rule_other = df_rule_other[l];
+    a.rule_fast = df_rule_fast[l];
     a.out_c = cycle;
     if (df_force_n[l] != 0) begin
       a.forced = 1;
@@ -294,6 +323,10 @@ class sk_model_dec_core;
         oc_c = dec_exact(ec, fc, xc);
         f = gf_syndrome(ep, fp) != gf_syndrome(ec, fc) || oc_p != oc_c ||
             ((ep ^ xp) != (ec ^ xc) && oc_p <= OC_CORR);
+      end
+      if (a.ruled && !f) begin
+        f = pc ? a.rule_clean : a.rule_other;
+        s = !pc && !a.rule_fast;
       end
       if (a.forced) begin
         f = 1;
@@ -755,4 +788,17 @@ endfunction
 
 function automatic void mon_repair_done(input longint c);
   dec_core.df_repair_done(c);
+endfunction
+
+function automatic void dec_lane_rule(input int lane, input bit flag_clean, input bit flag_other,
+                                     input bit other_at_fast);
+  dec_core.dec_lane_rule(lane, flag_clean, flag_other, other_at_fast);
+endfunction
+
+function automatic void dec_lane_rule_off();
+  for (int l = 0; l < DF_LANES; l++) dec_core.dec_lane_rule(l, 0, 0, 0);
+endfunction
+
+function automatic void dec_lane_once(input int lane);
+  dec_core.dec_force(lane, 1, -1);
 endfunction
