@@ -537,6 +537,7 @@ class sk_model_dec_core;
   // the engine retired a repair in cycle c
   function automatic void df_repair_done(input longint c);
     longint w;
+    if ($test$plusargs("TRACE_REPAIR")) $display("repair trace %0d: the engine signals a retirement", c);
     if (df_rep_fault.size() == 0) return;
     w = df_rep_fault.pop_front();
     df_rep9++;

@@ -213,17 +213,21 @@ task automatic t_dec_self_partial();
       int n;
       n = 3 * corrected + k;
       w = 200 + 16 * n;
-      for (int i = -2; i <= 2; i++) dt_word(w + i, (i == 0) ? corrected : (i % 2 != 0), n + i + 3);
+      for (int i = -2; i <= 2; i++) dt_word(w + i, (i == 0) ? corrected : 1, n + i + 3);
       dt_masks(n);
       dt_arm(w, 4'h0, 1, 0);
       s = '0;
       s[(5 * n) % STRB_W] = 1'b1;
       s[(5 * n + 3) % STRB_W] = 1'b1;
       write_partial(k % PORTS, 5, w, rand_data(), s);
-      // partial writes of the neighbours through the same lane, and reads of both paths
+      // partial writes of corrected neighbours through the same lane, and port reads of
+      // corrected and clean words
       write_partial((k + 1) % PORTS, 6, w - 1, rand_data(), s);
       write_partial((k + 1) % PORTS, 6, w + 1, rand_data(), s);
-      for (int i = -2; i <= 2; i++) if (i != 0) read_word((k + 2) % PORTS, 7, w + i);
+      read_word((k + 2) % PORTS, 7, w - 2);
+      read_word((k + 2) % PORTS, 7, w + 2);
+      read_word((k + 3) % PORTS, 7, w + 8);
+      read_word((k + 3) % PORTS, 7, w - 2);
       quiesce();
       dt_event(PORTS, DT_READ_ENGINE, corrected, $sformatf("dec_self_partial: %s word, write on port %0d",
                                                         corrected ? "corrected" : "clean", k % PORTS));
@@ -281,7 +285,7 @@ task automatic t_dec_self_patrol();
   u_model.patrol_settle(1);
   slow = 0;
   fast = 0;
-  foreach (u_model.df_log[i]) begin
+  for (int i = 0; i < u_model.df_log.size(); i++) begin
     if (u_model.df_log[i].lane != PORTS + 1 || u_model.df_log[i].reading != DT_READ_PATROL) continue;
     if (u_model.df_log[i].slow) slow++;
     else fast++;
@@ -326,7 +330,7 @@ task automatic t_dec_self_exit();
       begin
         for (int i = 0; i < 6 * PORTS; i++) begin
           longint y;
-          y = u_model.word_at((b + 1 + i) % BANKS, 100 + i);
+          y = u_model.word_at((b + 1 + i % (BANKS - 1)) % BANKS, 100 + i);
           read_word(i % PORTS, 2, y);
           repeat (30) @(posedge clk);
         end
