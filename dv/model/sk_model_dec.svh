@@ -245,6 +245,7 @@ class sk_model_dec_core;
 
   // every edge: lane inputs met with the bank outputs that fed them
   function automatic void df_step();
+    df_ep_overdue();
     while (df_in.size() != 0) begin
       df_lane_t s;
       df_acc_t  a;
@@ -555,6 +556,21 @@ class sk_model_dec_core;
     if (!flag) return;
     if (!df_patrol_skip.exists(w)) df_patrol_skip[w] = 0;
     df_patrol_skip[w]++;
+  endfunction
+
+  // An exit-pass read whose lane input the model missed, in a pause of the testbench, is taken
+  // as not flagged.
+  function automatic void df_ep_overdue();
+    longint ws[$];
+    foreach (ep_pend[w])
+    if (!ep_pend[w].read && ep_pend[w].rd >= 0 && longint'(cycle) > ep_pend[w].rd + DF_LANE_IN + 4)
+      ws.push_back(w);
+    foreach (ws[i]) begin
+      if (!df_paused_near(ep_pend[ws[i]].rd + DF_LANE_IN))
+        `SK_ERR(("model: exit-pass read of word 0x%0h at the bank in %0d never reached the lane",
+                 ws[i], ep_pend[ws[i]].rd));
+      ep_lane(ws[i], ep_pend[ws[i]].rd + DF_LANE_IN, 0);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
