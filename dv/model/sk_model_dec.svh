@@ -3,9 +3,9 @@
 localparam int DF_LANES = PORTS + 2;
 localparam int DF_FAST_LAT = 2;
 localparam int DF_SLOW_LAT = 9;
-// the error log adds an event to DEC_COUNT, the captures and STATUS two cycles after the lane
-// hands it on, and alarm_dec follows one cycle later
-localparam int DF_LOG_LAG = 2;
+// the error log registers an event in the cycle after the lane hands it on and adds it to
+// DEC_COUNT, the captures and STATUS at the end of that cycle; alarm_dec follows a cycle later
+localparam int DF_LOG_LAG = 1;
 localparam int DF_ALARM_LAG = 4;
 // a port or engine read accepted at its bank in A enters its lane in A + 3, one cycle after the
 // bank output that the injection unit sees
@@ -32,6 +32,7 @@ typedef struct packed {
 // an access between the bank output and the lane input, with the faults put on it there
 typedef struct {
   longint                id;
+  int                    lane;
   longint                word;
   longint                serial;
   int                    kind;  // 0 none, 1 read-return fault, 3 self-test
@@ -194,6 +195,7 @@ class sk_model_dec_core;
     l = df_lane_of(src);
     if (l < 0) return -1;
     a.id = df_acc_seq++;
+    a.lane = l;
     a.word = w;
     a.serial = serial;
     a.kind = kind;
@@ -281,14 +283,20 @@ class sk_model_dec_core;
                                     output bit flag_known, output bit pt_known);
     longint w;
     bit     have;
+    st_t    seen[$];
     w = a.word;
     touch(w);
     have = 0;
+    // a scrubber's read sees the word before its own write-back: an exit pass's states from
+    // before the pass, a patrol read the states that are no write-back image
+    if (a.lane == PORTS + 1 && ep_pend.exists(w)) seen.push_back(ep_pend[w].base);
+    else if (a.lane == PORTS + 1 && scrub_live) core.base_states(w, seen);
+    else seen = sts[w];
     flag = 0;
     slow = 0;
     flag_known = 1;
     pt_known = 1;
-    for (int i = 0; i < sts[w].size(); i++) begin
+    for (int i = 0; i < seen.size(); i++) begin
       logic [M_STORED_W-1:0] ep;
       logic [  M_FOLD_W-1:0] fp;
       logic [M_STORED_W-1:0] ec;
@@ -299,8 +307,8 @@ class sk_model_dec_core;
       bit                    cc;
       bit                    f;
       bit                    s;
-      ep = err_of(sts[w][i]);
-      fp = sts[w][i].fsrc ^ fold_of(w);
+      ep = err_of(seen[i]);
+      fp = seen[i].fsrc ^ fold_of(w);
       if (a.kind == 1) begin
         ep = ep ^ a.mask;
         fp = fp ^ a.fmask;
@@ -468,9 +476,11 @@ class sk_model_dec_core;
       if (rmw_obs[w][j].we) nw++;
       else k = j;
     end
-    if (k < 0 || rmw_obs[w][k].c != c - DF_LANE_IN) begin
+    // the engine holds the word's lock, so its last read of the word is this one
+    if (k < 0 || rmw_obs[w][k].c >= c || rmw_obs[w][k].c < c - DF_LANE_IN - 3) begin
       `SK_ERR(("model: flagged engine read of word 0x%0h at lane input %0d with no read of it at the bank in %0d",
                w, c, c - DF_LANE_IN));
+      foreach (rmw_obs[w][j]) $display("model:   engine access of the word in %0d, write %0d", rmw_obs[w][j].c, rmw_obs[w][j].we);
       return;
     end
     rc = rmw_obs[w][k].c;

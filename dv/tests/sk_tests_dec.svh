@@ -101,7 +101,7 @@ task automatic dt_event(input int lane, input int reading, input bit slow, input
     return;
   end
   if (u_model.df_log[n-1].lane != lane || u_model.df_log[n-1].reading != reading ||
-      u_model.df_log[n-1].slow != slow || u_model.df_log[n-1].src != lane + 8)
+      dt_last_slow() != slow || u_model.df_log[n-1].src != lane + 8)
     `SK_ERR(("%s: decoder-fault event of lane %0d source %0d reading %0d slow %0d, expected lane %0d source %0d reading %0d slow %0d",
              what, u_model.df_log[n-1].lane, u_model.df_log[n-1].src, u_model.df_log[n-1].reading,
              u_model.df_log[n-1].slow, lane, lane + 8, reading, slow));
@@ -116,6 +116,24 @@ task automatic dt_event(input int lane, input int reading, input bit slow, input
   apb_rd(DT_INJ_FIRED, v);
   apb_rd(DT_INJ_LAST, v);
 endtask
+
+// the point of the event that the last capture takes: the latest hand-on, the slow exit first
+// within a cycle
+function automatic bit dt_last_slow();
+  longint best;
+  bit     slow;
+  best = -1;
+  slow = 0;
+  for (int i = 0; i < u_model.df_log.size(); i++) begin
+    longint key;
+    key = u_model.df_log[i].cyc * 64 + u_model.df_log[i].lane * 2 + (u_model.df_log[i].slow ? 0 : 1);
+    if (key > best) begin
+      best = key;
+      slow = u_model.df_log[i].slow;
+    end
+  end
+  return slow;
+endfunction
 
 // every decoder-fault register, for the model
 task automatic dt_regs();
@@ -295,8 +313,7 @@ task automatic t_dec_self_patrol();
     `SK_ERR(("dec_self_patrol: %0d slow-exit and %0d fast-point patrol events, expected one each",
              slow, fast));
   expect_events++;
-  dt_event(PORTS + 1, DT_READ_PATROL, u_model.df_log[u_model.df_log.size()-1].slow,
-           "dec_self_patrol: the later of the two");
+  dt_event(PORTS + 1, DT_READ_PATROL, dt_last_slow(), "dec_self_patrol: the later of the two");
   dt_regs();
   foreach (tw[i]) check_stored(tw[i], "dec_self_patrol: a flagged word is not written back");
   foreach (cw[i]) check_stored(cw[i], "dec_self_patrol: other words written back");
