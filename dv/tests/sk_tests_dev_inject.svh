@@ -189,7 +189,7 @@ task automatic t_dinj_lock();
   dinj_wr(IJD_SEED, 32'h0001_beef, 0);
   dinj_expect(IJD_SEED, 32'h0000_beef, "INJ_SEED");
   dinj_wr(IJD_CTRL, 32'h7fff_ffff, 0);
-  dinj_expect(IJD_CTRL, 32'h000f_077f, "INJ_CTRL fields");
+  dinj_expect(IJD_CTRL, 32'h003f_077f, "INJ_CTRL fields");
   dinj_wr(IJD_CTRL, 32'h0, 0);
   dinj_wr(IJD_NTH, 32'h0, 0);
   dinj_wr(IJD_MATCH, 32'h0, 0);
