@@ -291,6 +291,7 @@ class sk_model_dec_core;
     // before the pass, a patrol read the states that are no write-back image
     if (a.lane == PORTS + 1 && ep_pend.exists(w)) seen.push_back(ep_pend[w].base);
     else if (a.lane == PORTS + 1 && scrub_live) core.base_states(w, seen);
+    else if (a.lane == PORTS) df_entry_states(w, seen);
     else seen = sts[w];
     flag = 0;
     slow = 0;
@@ -352,6 +353,30 @@ class sk_model_dec_core;
         flag = flag | f;
       end
     end
+  endfunction
+
+  // An engine read of a partial write sees the word without that write: the entry's write is the
+  // first in AW order of those whose write the engine has not made, found as in df_partial_flag.
+  function automatic void df_entry_states(input longint w, ref st_t seen[$]);
+    int     nw;
+    int     id;
+    longint key;
+    longint ai;
+    seen = sts[w];
+    if (!rmw_inflight.exists(w) || rmw_bad.exists(w) || !rmw_obs.exists(w) || !rmw_ids.exists(w))
+      return;
+    nw = 0;
+    for (int j = 0; j < rmw_obs[w].size(); j++) if (rmw_obs[w][j].we) nw++;
+    if (nw >= rmw_ids[w].size()) return;
+    id = rmw_ids[w][nw];
+    if (!wrs.exists(id)) return;
+    key = key_of(w, wrs[id].port);
+    ai = -1;
+    for (int i = 0; i < pw[key].size(); i++) if (pw[key][i] == id) ai = pbase[key] + i;
+    if (ai < 0) return;
+    seen.delete();
+    for (int i = 0; i < sts[w].size(); i++) if (sts[w][i].pre[wrs[id].port] == ai) seen.push_back(sts[w][i]);
+    if (seen.size() == 0) seen = sts[w];
   endfunction
 
   // tag: bit 0 the scrubber's exit-pass mark, bit 1 the repair mark
@@ -480,7 +505,7 @@ class sk_model_dec_core;
     if (k < 0 || rmw_obs[w][k].c >= c || rmw_obs[w][k].c < c - DF_LANE_IN - 3) begin
       `SK_ERR(("model: flagged engine read of word 0x%0h at lane input %0d with no read of it at the bank in %0d",
                w, c, c - DF_LANE_IN));
-      foreach (rmw_obs[w][j]) $display("model:   engine access of the word in %0d, write %0d", rmw_obs[w][j].c, rmw_obs[w][j].we);
+      for (int j = 0; j < rmw_obs[w].size(); j++) $display("model:   engine access of the word in %0d, write %0d", rmw_obs[w][j].c, rmw_obs[w][j].we);
       return;
     end
     rc = rmw_obs[w][k].c;
