@@ -357,12 +357,18 @@ class sk_model_dec_core;
 
   // An engine read of a partial write sees the word without that write: the entry's write is the
   // first in AW order of those whose write the engine has not made, found as in df_partial_flag.
+  // The read of a patrol write-back sees the word before it.
   function automatic void df_entry_states(input longint w, ref st_t seen[$]);
     int     nw;
     int     id;
     longint key;
     longint ai;
     seen = sts[w];
+    // a patrol write-back's read sees the word before the write-back
+    if (scrub_live && !rmw_inflight.exists(w)) begin
+      core.base_states(w, seen);
+      return;
+    end
     if (!rmw_inflight.exists(w) || rmw_bad.exists(w) || !rmw_obs.exists(w) || !rmw_ids.exists(w))
       return;
     nw = 0;

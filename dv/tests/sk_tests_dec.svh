@@ -325,6 +325,42 @@ task automatic t_dec_self_patrol();
 endtask
 
 // ---------------------------------------------------------------------------------------------
+// a patrol write-back's read is flagged once; its re-read corrects the word as usual
+task automatic t_dec_self_writeback();
+  logic [31:0] passes;
+  longint      w;
+  longint      cw[$];
+  dt_start();
+  w = u_model.word_at(11 % BANKS, ROWS / 2 + 5);
+  dt_word(w, 1, 50);
+  for (int i = 0; i < 3; i++) begin
+    cw.push_back(u_model.word_at((2 * i + 3) % BANKS, 60 + 5 * i));
+    dt_word(cw[i], 1, 51 + i);
+  end
+  dt_masks(5);
+  dt_arm(w, 4'h0, 1, 0);
+  check_log();
+  scrub_start(2);
+  for (int i = 0; i < 8 * PORTS; i++) begin
+    read_word(i % PORTS, 3, u_model.word_at(i % BANKS, ROWS - 1 - i % 4));
+    repeat (50) @(posedge clk);
+  end
+  scrub_wait_passes(1, 4 * 2 * NWORDS, passes);
+  scrub_stop();
+  quiesce();
+  u_model.patrol_settle(1);
+  dt_event(PORTS, DT_READ_ENGINE, 1, "dec_self_writeback: the write-back's first read");
+  dt_regs();
+  check_stored(w, "dec_self_writeback: the word corrected by the re-read");
+  foreach (cw[i]) check_stored(cw[i], "dec_self_writeback: other words written back");
+  check_log();
+  read_one(1 % PORTS, w);
+  check_log();
+  dt_clear("dec_self_writeback");
+  summary = "self-test on a patrol write-back's read: flagged once, the re-read writes the corrected word";
+endtask
+
+// ---------------------------------------------------------------------------------------------
 // an exit-pass read is flagged: the pass writes nothing to that word
 task automatic t_dec_self_exit();
   dt_start();
@@ -467,6 +503,7 @@ task automatic t_dispatch_dec(input string name, inout bit found);
     "dec_self_port": t_dec_self_port();
     "dec_self_partial": t_dec_self_partial();
     "dec_self_patrol": t_dec_self_patrol();
+    "dec_self_writeback": t_dec_self_writeback();
     "dec_self_exit": t_dec_self_exit();
     "dec_self_repair": t_dec_self_repair();
     "dec_self_twice": t_dec_self_twice();
