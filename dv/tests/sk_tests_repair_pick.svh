@@ -12,9 +12,9 @@ localparam logic [11:0] PK_INJ_STATUS = 12'h0c4;
 localparam int PK_LANES = PORTS + 2;
 localparam int PK_HARD_N = 8;
 localparam int PK_STATUS_REFUSED = 6;
-// the error log takes a read's decode 12 cycles after its bank accept and counts its hard fault 3
+// the error log takes a read's decode 13 cycles after its bank accept and counts its hard fault 3
 // cycles later, and a command is checked 3 cycles after its access cycle
-localparam int PK_DECODE = 12;
+localparam int PK_DECODE = 13;
 localparam int PK_HARD_LAG = PK_DECODE + 3;
 localparam int PK_CMD_CHECK = 3;
 // long enough that the patrol reads one word in a run
