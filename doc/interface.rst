@@ -177,7 +177,7 @@ W is the width of one instance's signal.
      - in
      - 1
      - injection allowed, asynchronous
-   * - ``alarm_ce``, ``alarm_ue``, ``alarm_hard``, ``alarm_cfg``
+   * - ``alarm_ce``, ``alarm_ue``, ``alarm_hard``, ``alarm_cfg``, ``alarm_dec``
      - out
      - 1 each
      - level alarms to the safety manager
@@ -336,6 +336,10 @@ leave in AR acceptance order across all IDs, which keeps every ID in order.
      - SLVERR
      - 1
      - unspecified
+   * - a beat flagged by the decoder comparison
+     - SLVERR
+     - 1
+     - unspecified
    * - burst starts outside the cube
      - DECERR
      - 0
@@ -364,7 +368,9 @@ beat's byte replacing an earlier one's. The merged word is then handled by its s
 
 A partial write reads the stored word, corrects it, merges the new bytes and writes the result. If
 the stored word is uncorrectable, an address error or poison, the new bytes are merged over the
-raw data, the word is written as poison and the burst's B response is SLVERR.
+raw data, the word is written as poison and the burst's B response is SLVERR. A read flagged by
+the decoder comparison is repeated once, and when the second read is flagged too the word is
+written as poison in the same way (see Decoder comparison).
 
 B responses leave in AW acceptance order. A burst's B is sent once every word it writes is visible
 to every port, meaning that a full write has been accepted at its bank and a partial write's
@@ -377,7 +383,8 @@ read-modify-write has been accepted at its bank.
      - BRESP
    * - every word written, clean or corrected where read
      - OKAY
-   * - a partial word of the burst found uncorrectable, address error or poison
+   * - a partial word of the burst found uncorrectable, address error or poison, or read flagged
+       twice by the decoder comparison
      - SLVERR
    * - a W framing error (WLAST early or missing)
      - SLVERR
@@ -662,16 +669,16 @@ A bank that does not serve requests is not granted to any port stream, the read-
 engine takes no entry for it, and the patrol skips it. Requests for it wait in the windows and are
 never dropped or answered with an error.
 
-In the drain the bank waits ``DRAIN_CYCLES = DEC_LAT + 10 = 18`` cycles, with ``DEC_LAT = 8`` the
-decoder's latency, so that every access it was granted before has left the decoder lanes, every
+In the drain the bank waits ``DRAIN_CYCLES = LANE_LAT + 10 = 19`` cycles, with ``LANE_LAT = 9`` the
+decoder lane's latency (see Decoder comparison), so that every access it was granted before has left the decoder lanes, every
 patrol write-back that such an access caused is queued, and every hard fault that such an access
 caused has reached its repair holder (see Spare-row repair). The port streams and the patrol get no
 new grant for the bank in the drain, and their last accesses are accepted at the bank no later than
 the second drain cycle. A read accepted at its bank in cycle A has its hard fault held from
-A + 16, so a port or patrol read accepted in the second drain cycle has it held in the last drain
+A + 17, so a port or patrol read accepted in the second drain cycle has it held in the last drain
 cycle. The read-modify-write engine goes on with the table entries that it holds for the bank, so
 its reads and writes can be accepted in any drain cycle. An entry whose read is accepted in A
-stays in the table at least until A + 18, so the deny test of any drain cycle sees either the
+stays in the table at least until A + 19, so the deny test of any drain cycle sees either the
 entry or the hard fault of its read in its holder. In the last drain cycle the bank then denies
 when any of these holds: the read-modify-write
 table holds an entry of the bank, a patrol write-back for the bank is queued in the scrubber, work
@@ -776,6 +783,8 @@ A patrol read's outcome decides what follows:
      - a write-back request for the word is queued to the read-modify-write engine
    * - poison
      - none; the word stays poison
+   * - flagged by the decoder comparison
+     - none
 
 The scrubber queues up to ``SC_WBQ_N = 4`` write-back requests and makes no patrol read while the
 queue is full. The read-modify-write engine reads the word again under its lock and acts on that
@@ -791,13 +800,127 @@ not ended ``SCRUB_PERIOD x BANKS x ROWS`` cycles after it started is late: ``STA
 set once for that pass, which can raise ``irq``. ``SCRUB_POS`` shows the word address of the next
 visit and whether the patrol is on.
 
+Decoder comparison
+------------------
+
+Every decoder lane decodes each word in two copies of the decoder, the primary and the checker,
+which take the same word from separate input registers. A comparator pairs their results by
+access and hands each access on once. An access whose two results differ is flagged as a decoder
+fault. A fault in either copy, in its input register or in its control is therefore seen on the
+first access that it changes, and never turns a word into a different good word.
+
+A copy finishes an access at the fast point, one cycle after the lane input, when the word's
+syndrome is zero, and at the slow exit, ``DEC_LAT`` cycles after the lane input, otherwise. Each
+copy also takes every access through its slow path. The lane keeps a token for every access, with
+its tag and fold address, outside both copies, and the token alone decides when the access is
+handed on:
+
+- both copies finish the access at the fast point: their data are compared and the access is
+  handed on at the fast point;
+- one copy finishes it at the fast point and the other does not: it is handed on there, flagged,
+  and the later slow result of either copy for it is neither compared nor counted;
+- neither copy finishes it at the fast point: at the slow exit the results are compared and the
+  access is handed on, flagged when either copy has no result for it or the results differ.
+
+At the slow exit the outcome, the data, the error count, the error positions in check-bit and
+fold-address positions and the syndrome are compared, all in full. Error positions in data
+positions show in the data. A result from a copy with no access behind it is dropped. The
+comparison takes one registered stage, so a lane hands on an access at the fast point two cycles
+after its input and at the slow exit ``LANE_LAT = DEC_LAT + 1 = 9`` cycles after it. The unloaded
+read latency is 11 cycles for a clean word and 18 for a corrected one.
+
+A flagged access is handed on with the primary's result where the primary finished it, and with
+the word as read otherwise, and it is never an event of its bank (see Error log, alarms and
+interrupt):
+
+.. list-table:: Flagged accesses
+   :header-rows: 1
+
+   * - Access
+     - Effect
+   * - port read
+     - the beat returns SLVERR with RPOISON set
+   * - read of a partial write, a patrol write-back or a repair
+     - the engine reads the word once more, still under its lock; if that read is flagged too, a
+       partial write merges its bytes over the raw data and writes the word as poison with a
+       SLVERR B, a patrol write-back retires with no write, and a repair writes neither the spare
+       nor the row and retires with result code 9; a second read that is not flagged is used as
+       any read
+   * - read of a stored injection fault
+     - none; the fault is written whatever the decode
+   * - patrol read or exit-pass read
+     - no write-back and no write; the word is not counted as found poison
+
+A transient fault in one copy therefore costs a partial write one more read and nothing else,
+while a permanent fault can poison the words of partial writes, always with a SLVERR B, but never
+makes the patrol or an exit pass write over stored data. A read after such a B returns poison and
+never the old word as good.
+
+Every flagged access is a decoder-fault event: ``DEC_COUNT`` adds one (saturating at 0xFFFF), the
+first capture ``DEC_FIRST_*`` takes it while empty, the last capture ``DEC_LAST_*`` takes every
+one, and ``STATUS.DEC_FAULT`` and ``alarm_dec`` are set. ``alarm_dec`` rises no later than 4 cycles
+after the cycle in which the lane hands the access on, and falls when ``STATUS.DEC_FAULT`` is
+cleared. A lane can hand on two accesses in one cycle, one at the slow exit and a younger one at
+the fast point, so a cycle can bring up to ``2 x LANES`` events, every one counted. They are
+ordered by lane and, within a lane, the slow-exit access first, so the first capture takes the
+first of them and the last capture the last. A decoder fault is not a correctable,
+uncorrectable or address-error event of the bank, takes no part in repeat-address detection and
+makes no repair request. A partial write whose both reads are flagged brings two events.
+
+The capture's information word holds the source as the other captures do (the lane, plus 8 when
+a read-return or self-test fault was injected into the access), the reading and the point at
+which the access was handed on:
+
+.. list-table:: Reading codes of a decoder-fault capture
+   :header-rows: 1
+
+   * - Code
+     - Reading
+   * - 0
+     - port read
+   * - 1
+     - engine read of a partial write, a patrol write-back or a stored fault
+   * - 2
+     - engine read of a repair (the copy read)
+   * - 3
+     - patrol read
+   * - 4
+     - exit-pass read
+
+The injection unit's self-test kind (see Error injection) applies its masks to the checker's input
+alone, so the copies decode different words and the access is flagged whenever a mask bit is set:
+at the fast point for a clean word, at the slow exit for any other.
+
+.. list-table:: Races of the decoder comparison
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - a decoder-fault event and a write of ``DEC_COUNT`` in one cycle
+     - the clear takes effect first, then the cycle's events are added
+   * - a decoder-fault event and a write of 1 to ``STATUS.DEC_FAULT``
+     - the bit stays set and ``alarm_dec`` stays high
+   * - a decoder-fault event and a capture clear of the same capture
+     - the event is captured
+   * - a self-test on a word that also holds a real error
+     - flagged at the slow exit, or at the fast point when the masks cancel the error exactly; the
+       real error is neither counted nor captured for the bank
+   * - a partial write's flagged read and a port write to the same word
+     - the word stays locked through the second read, so the port write waits as for any partial
+       write
+   * - a repair retiring with code 9 and a request for the same fold address or bank checked in
+       the next cycle
+     - the check sees the spare free and the address neither pending nor in flight
+   * - a retention request while an engine entry re-reads its word
+     - the entry is in the table, so the bank denies as for any entry
+
 Error log, alarms and interrupt
 -------------------------------
 
 Every decode on a port read, a read-modify-write read, a patrol read or an exit-pass read that is
-not clean is an event with its bank, fold address, syndrome, outcome and source. The sources are
+not clean and not flagged by the decoder comparison is an event with its bank, fold address, syndrome, outcome and source. The sources are
 numbered as the decoder lanes: port 0 to ``PORTS - 1``, then the read-modify-write engine, then the
-scrubber, ``LANES = PORTS + 2`` in all. Source bit 3 is set when a read-return fault was injected into the word (see Error
+scrubber, ``LANES = PORTS + 2`` in all. Source bit 3 is set when a read-return or self-test fault was injected into the word (see Error
 injection), so an injected event reads as source ``8 + p``. The event's fold address is the one the
 lane decoded against, so a read-return fault with a fold mask is captured at the word's fold address
 XOR the mask.
@@ -827,8 +950,9 @@ ordered by decoder lane, whatever their source bit 3, so the first capture takes
 the last capture the highest.
 The overflow bit is set by every event that finds the first capture full.
 
-The alarms are levels. Each is set by its event, and ``alarm_cfg`` by a configuration mismatch or
-a remap entry's parity error (see Spare-row repair). An alarm stays set until its ``STATUS`` bit
+The alarms are levels. Each is set by its event, ``alarm_dec`` by a decoder-fault event (see
+Decoder comparison), and ``alarm_cfg`` by a configuration mismatch or a remap entry's parity error
+(see Spare-row repair). An alarm stays set until its ``STATUS`` bit
 is cleared, and ``alarm_cfg`` until both of its bits are. An alarm rises no later than 4 cycles after the
 decode that caused it. For a port read with RREADY high and no older beat pending, that is no later
 than 3 cycles after RVALID rises on the beat.
@@ -895,7 +1019,9 @@ Targets and triggers
 
 ``INJ_CTRL.KIND`` selects the fault. A matching access is one of the following, where the fold
 address {row, bank} of the access, before any address fault, must equal ``INJ_MATCH`` in the bits
-set in ``INJ_MATCH_MASK``, and the access must come from a port selected in ``INJ_CTRL.PORTS``:
+set in ``INJ_MATCH_MASK``, and the access must come from a port selected in ``INJ_CTRL.PORTS``
+(for the self-test kind also from the engine or the scrubber when ``INJ_CTRL.ENGINE`` or
+``INJ_CTRL.SCRUB`` is set):
 
 .. list-table:: Fault kinds
    :header-rows: 1
@@ -914,9 +1040,16 @@ set in ``INJ_MATCH_MASK``, and the access must come from a port selected in ``IN
    * - 2, address
      - a read or write of a port's read or write stream, accepted at its bank
      - ``INJ_ROW_FLIP`` is XORed into the row address of that access at the macro
-   * - 3
-     - none
-     - none
+   * - 3, self-test
+     - a word read for a selected port, or by the read-modify-write engine (``ENGINE``) or the
+       scrubber (``SCRUB``), entering that requester's decoder lane
+     - as a read-return fault, but applied to the checker copy's input alone, so the access is
+       flagged by the decoder comparison whenever a mask bit is set (see Decoder comparison)
+
+``ENGINE`` and ``SCRUB`` are kept and read back whatever the kind, and only the self-test kind
+uses them. An engine read is the read of a partial write, a patrol write-back, a stored fault or
+a repair, and a scrubber read is a patrol or exit-pass read. A self-test sets source bit 3 of its
+access as a read-return fault does.
 
 The unit is armed by writing ``INJ_CTRL`` with ``ARM`` set and is disarmed by a write with ``ARM``
 clear. A write without PSTRB[3] leaves the arm state as it is. Every write with ``ARM`` set arms
@@ -924,19 +1057,19 @@ the unit afresh, also when it is already armed: the count restarts and, with ``L
 draw starts. Disarming does not drop a stored fault that is already waiting for the engine.
 ``INJ_NTH`` written below the current count makes the next matching access fire. ``PORTS`` bits of
 ports that the build does not have are kept and read back, and never match. While armed it counts matching accesses, at most one a cycle. When several match in one
-cycle only the one at the lowest bank (lowest lane for read-return faults) counts. The Nth matching
+cycle only the one at the lowest bank (lowest lane for read-return and self-test faults) counts. The Nth matching
 access fires, with N = ``INJ_NTH`` (0 taken as 1), and the count restarts. With ``EVERY`` clear the
 unit disarms when it fires. With ``EVERY`` set it stays armed. A stored fault waits in the unit
 until the read-modify-write engine takes it, and matching accesses are not counted meanwhile. The
 engine takes it only when the word is not locked and its bank serves requests. ``INJ_FIRED``
 counts faults applied: a stored fault when the engine takes it, the others when they fire.
-``INJ_LAST`` records the fold address and kind of the last one. A stored or read-return fault that
+``INJ_LAST`` records the fold address and kind of the last one. A stored, read-return or self-test fault that
 fires in the cycle the unit is locked is dropped and not counted. An address fault that fires in
 that cycle is applied.
 
 The stored mask holds one bit per logical stored bit (``INJ_MASK0`` bit 0 is stored bit 0,
 ``INJ_MASK0`` bit 31 is stored bit 31, and so on up to ``STORED_W - 1``). The fold mask is
-``INJ_FOLD_FLIP``. It is used by read-return faults only. A stored fault cannot reach the fold
+``INJ_FOLD_FLIP``. It is used by read-return and self-test faults only. A stored fault cannot reach the fold
 address, which is not stored.
 
 With ``INJ_CTRL.LFSR`` clear the masks are taken from the registers as written. With it set, the
@@ -1037,7 +1170,7 @@ first. Otherwise the lanes are picked round robin: the first lane that holds a r
 order (port 0 to ``PORTS - 1``, then the read-modify-write engine, then the scrubber), starting
 after the lane picked last and wrapping around, with the last lane taken as picked last after
 reset. A request picked in cycle k is checked in cycle k + 2. A command is therefore checked in
-P + 3. For a read accepted at its bank in cycle A, D = A + 12 is the cycle in which the error log
+P + 3. For a read accepted at its bank in cycle A, D = A + 13 is the cycle in which the error log
 takes its decode, and its hard fault, if any, is counted in D + 3 and makes its automatic request
 in that cycle, so an uncontended automatic request is held from D + 4 and checked in D + 6. With
 every holder busy and a command every two cycles, a lane's request is checked no later than
@@ -1125,6 +1258,14 @@ read:
    * - uncorrectable, address error or poison
      - poison over the raw data
      - 3
+   * - flagged by the decoder comparison, and flagged again when read once more
+     - nothing; neither the spare nor the row is written and no entry is installed
+     - 9
+
+A copy read flagged once is repeated under the same lock and the repair goes on with the second
+read's outcome. A repair that retires with code 9 frees its reserved spare in its retirement
+cycle, so ``SPARES_USED`` counts it no longer from the next cycle, and the word stays in the
+macro row.
 
 The copy read is an error-log event like every read-modify-write read, counted and captured with
 the engine as source, but it takes no part in repeat-address detection. The install write sets
@@ -1153,6 +1294,8 @@ Results
      - refused, no spare left in the bank
    * - 8
      - refused, pending set full
+   * - 9
+     - not repaired, the copy read flagged twice by the decoder comparison
 
 ``REPAIR_RESULT`` and ``REPAIR_ADDR`` hold the last result with its trigger and fold address. For
 code 4 ``REPAIR_ADDR`` holds only the bits of the command's value below ``FOLD_W``, the others read
@@ -1160,7 +1303,7 @@ zero. A refusal is recorded when its request is checked. A cycle records at most
 and one refusal, in that order, and the registers keep the last. Every refusal sets
 ``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
 with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
-and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. An
+and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes, 9 among them, leave the marks alone. An
 automatic request merged silently with an installed address marks the entry as code 5 does, in its
 check cycle, without a result. A
 result marks the entries that the list holds in the cycle the result is recorded, which were made
@@ -1273,7 +1416,7 @@ the first cycle after reset for a read still open when the block leaves reset. A
 counter is cleared by any write with a PSTRB bit set. A write to ``STATUS`` or ``CAPTURE_CLEAR``
 acts only when PSTRB[0] is set, and a capture clear zeroes every field of that capture. The
 unprivileged-write rule covers every writable register: the configuration registers, ``CTRL``,
-``STATUS``, the counters, ``CAPTURE_CLEAR`` and ``REPAIR_CMD``. Weight fields of requesters at or above
+``STATUS``, the counters (``DEC_COUNT`` among them), ``CAPTURE_CLEAR`` and ``REPAIR_CMD``. Weight fields of requesters at or above
 ``NREQ`` and ``EXIT_MODE`` bits at or above ``BANKS`` are reserved and read zero, so at
 ``PORTS = 1`` the reset value of ``WRR_WEIGHT0`` is 0x00001111.
 
@@ -1366,7 +1509,7 @@ Every configuration register is held in two copies that are compared every cycle
      - IRQ_ENABLE
      - RW, config
      - 0
-     - [7:0] enable of the ``STATUS`` bits [7:0]
+     - [8:0] enable of the ``STATUS`` bits [8:0]
    * - 0x030
      - SCRUB_CTRL
      - RW, config
@@ -1392,12 +1535,13 @@ Every configuration register is held in two copies that are compared every cycle
      - W1C
      - 0
      - [0] ``CE_THRESH``, [1] ``UE``, [2] ``HARD_FAULT``, [3] ``CFG_MISMATCH``, [4] ``OVERFLOW``,
-       [5] ``SCRUB_LATE``, [6] ``REPAIR_REFUSED``, [7] ``REMAP_PARITY``
+       [5] ``SCRUB_LATE``, [6] ``REPAIR_REFUSED``, [7] ``REMAP_PARITY``, [8] ``DEC_FAULT``
    * - 0x044
      - ALARM
      - RO
      - 0
-     - [0] ``alarm_ce``, [1] ``alarm_ue``, [2] ``alarm_hard``, [3] ``alarm_cfg``, [4] ``irq``
+     - [0] ``alarm_ce``, [1] ``alarm_ue``, [2] ``alarm_hard``, [3] ``alarm_cfg``, [4] ``irq``,
+       [5] ``alarm_dec``
    * - 0x048
      - UE_COUNT
      - RW
@@ -1447,7 +1591,8 @@ Every configuration register is held in two copies that are compared every cycle
      - CAPTURE_CLEAR
      - WO
      - 
-     - write 1 to [0] empties the first capture, to [1] the last
+     - write 1 to [0] empties the first capture, to [1] the last, to [2] the first decoder-fault
+       capture, to [3] the last decoder-fault capture
    * - 0x070
      - LAST_ADDR
      - RO
@@ -1473,7 +1618,8 @@ Every configuration register is held in two copies that are compared every cycle
      - RW, injection, locked
      - 0
      - [1:0] ``KIND``, [2] ``EVERY``, [3] ``LFSR``, [6:4] ``BITS``, [10:8] ``REGION``,
-       [19:16] ``PORTS`` (bit p for port p), [31] ``ARM`` (reads 1 while armed)
+       [19:16] ``PORTS`` (bit p for port p), [20] ``ENGINE``, [21] ``SCRUB``, [31] ``ARM`` (reads 1
+       while armed)
    * - 0x088
      - INJ_MATCH
      - RW, injection, locked
@@ -1503,7 +1649,7 @@ Every configuration register is held in two copies that are compared every cycle
      - INJ_FOLD_FLIP
      - RW, injection, locked
      - 0
-     - [``FOLD_W``-1:0] fold mask of read-return faults
+     - [``FOLD_W``-1:0] fold mask of read-return and self-test faults
    * - 0x0A0 + 4k
      - INJ_MASK[k], k = 0 to 8
      - RW, injection, locked
@@ -1573,6 +1719,32 @@ Every configuration register is held in two copies that are compared every cycle
      - 0
      - spares installed or reserved in bank 8k + i in bits [4i+3:4i]; banks at or above ``BANKS``
        read zero
+   * - 0x240
+     - DEC_COUNT
+     - RW
+     - 0
+     - [15:0] decoder-fault events, saturating, a write clears
+   * - 0x244
+     - DEC_FIRST_ADDR
+     - RO
+     - 0
+     - [``FOLD_W``-1:0] fold address {row, bank} of the first decoder-fault capture
+   * - 0x248
+     - DEC_FIRST_INFO
+     - RO
+     - 0
+     - [7:4] source, [10:8] reading (see Decoder comparison), [12] handed on at the slow exit,
+       [31] valid
+   * - 0x24C
+     - DEC_LAST_ADDR
+     - RO
+     - 0
+     - as DEC_FIRST_ADDR, for the last decoder-fault capture
+   * - 0x250
+     - DEC_LAST_INFO
+     - RO
+     - 0
+     - as DEC_FIRST_INFO
    * - 0x300
      - BANK_RUN
      - RO

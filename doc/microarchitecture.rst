@@ -57,25 +57,28 @@ Read path
    * - 7
      - return network, lane input register
    * - 8
-     - syndrome and fast decision, fast output register
+     - syndrome and fast decision in both decoder copies, their fast output registers
    * - 9
-     - head bypass into the R output register
+     - fast-point comparison, the lane's fast output register
    * - 10
+     - head bypass into the R output register
+   * - 11
      - RVALID of a clean beat
    * - 15
-     - decision register, the full output of a word that was not clean (``DEC_LAT = 8`` cycles
-       after the lane input register)
+     - decision registers of both copies (``DEC_LAT = 8`` cycles after the lane input register)
    * - 16
-     - head bypass of the corrected beat into the R output register
+     - slow-exit comparison, the lane's full output of a word that was not clean
    * - 17
+     - head bypass of the corrected beat into the R output register
+   * - 18
      - RVALID of a corrected beat
 
 The plan of the architecture counted the macro as sampling the mux output directly. The bank
 input register is kept so that the 275-bit mux and the macro pins are in different cycles, which
 costs one cycle against the latency targets. The window computes a pushed entry's eligibility in
 the cycle after the push, so that the sequencer's address path does not reach the eligibility
-flops, which costs another cycle. This leaves 2 cycles of margin for a clean word and 5 for a
-corrected one.
+flops, which costs another cycle, and the decoder comparison costs a third. This leaves 1 cycle
+of margin for a clean word and 4 for a corrected one.
 
 Write path
 ----------
@@ -720,12 +723,69 @@ order. At the default build 88 of the 275 stored bits sit off their identity col
 Decoder lanes and reorder buffers
 ---------------------------------
 
-Each lane is an ``sk_bch_dec`` fed from the return network register. The read-return fault point
-XORs ``ln_flip`` into the codeword before the decoder. Each group of ``FLIP_GRP`` = 32 flipped bits
-takes its own copy of the lane enable (``ln_flip_rep``), so no flop drives a whole lane ahead of
-the syndromes. A port lane's fast output carries clean
-words one cycle after the lane input, and its full output carries every word ``DEC_LAT`` cycles
-after it. The reorder buffer takes fast outputs and the full outputs of words that were not clean.
+Each lane holds two ``sk_bch_dec`` copies, the primary ``u_dec`` and the checker ``u_chk``, and
+the comparator ``sk_dec_cmp``. The return network register in ``sk_xbar`` feeds the primary and
+the lane's token. A second register set of the same inputs (``ln_chk_valid``, ``ln_chk_code``,
+``ln_chk_fold``) feeds the checker. The checker's registers and instance carry the ``keep``
+attribute, so synthesis neither merges the two register sets nor the two decoders. The
+read-return fault point XORs ``ln_flip`` into each copy's codeword and fold address, with its own
+enable replicas per copy: ``ln_flip_rep`` for the primary (read-return faults) and ``ln_chk_rep``
+for the checker (read-return and self-test faults). Each group of ``FLIP_GRP`` = 32 flipped bits
+takes its own copy of the lane enable, so no flop drives a whole lane ahead of the syndromes. The
+copies take no tag, since the token carries it, and report their error positions outside the data
+(``dec_out_roots``, the Chien roots of the check-bit and fold positions) from the decision
+register.
+
+``sk_dec_cmp`` keeps a token for every access from stage 1 to stage ``DEC_LAT`` with its valid
+bit, tag, fold address and two marks: done (handed on at the fast point) and fault (flagged
+there). It pairs the copies' outputs by stage, so a result is always compared with the other
+copy's result for the same access, and a copy's valid without a token is ignored.
+
+.. list-table:: Lane stages, lane input register in stage 0
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - fast output registers of both copies; the fast-point comparison (either fast valid with a
+       token: hand on, fault when the valids or the data differ) and the token's done mark
+   * - 2
+     - the lane's fast output register: valid, the primary's fast data, tag, fold address and fault
+   * - ``DEC_LAT``
+     - decision registers of both copies; the slow-exit comparison (a token not done: fault when a
+       copy's valid is low or the outcome, data, count, roots or syndrome differ)
+   * - ``LANE_LAT``
+     - the lane's full output register: every token, with the primary's result, the raw word, the
+       fault bit and the new-fault bit
+
+A done token leaves with outcome clean and the raw data, whatever the copies' slow results, so the
+reorder buffer takes no second beat for it and the engine and scrubber see the fast-point fault.
+A token flagged at the slow exit leaves with outcome uncorrectable, the primary's data where its
+valid was high and the raw data otherwise, so the reorder buffer returns it as a poisoned beat. The
+error log takes a fast-point event from the fast output (fault set) and a slow-exit event from the
+full output (new-fault set), two a lane in a cycle at most. The compare trees (275 data and check
+bits of each path) and the output mux fit in one cycle ahead of the output register.
+
+.. list-table:: ``sk_dec_cmp`` outputs
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``ln_fast_valid``, ``ln_fast_data``, ``ln_fast_tag``, ``ln_fast_fold``, ``ln_fast_fault``
+     - 1, ``DATA_W``, ``TAG_W``, ``FOLD_W``, 1
+     - an access handed on at the fast point
+   * - ``ln_out_valid``, ``ln_out_status``, ``ln_out_count``, ``ln_out_data``, ``ln_out_raw``,
+       ``ln_out_syndrome``, ``ln_out_fold``, ``ln_out_tag``
+     - 1, 3, 2, ``DATA_W``, ``STORED_W``, ``SYN_W``, ``FOLD_W``, ``TAG_W``
+     - every access at the slow exit
+   * - ``ln_out_fault``, ``ln_out_fault_new``
+     - 1, 1
+     - the access is flagged, and flagged at the slow exit (a decoder-fault event)
+
+A port lane's fast output carries clean words two cycles after the lane input, and its full
+output carries every word ``LANE_LAT`` cycles after it. The reorder buffer takes fast outputs,
+with their fault bit, and the full outputs of words that were not clean.
 
 The reorder buffer ``sk_rob`` has 64 slots, allocated in AR order by the sequencer. Each slot keeps
 its ID, last flag, response and ready bit in flops, and its data in ``sk_rf_1r1w`` with 8 bits of
@@ -769,10 +829,10 @@ slot's flops at allocation, with zero data.
      - in
      - 1, 2
      - a beat with no bank access and its response
-   * - ``rob_fast_valid``, ``rob_fast_slot``, ``rob_fast_data``
+   * - ``rob_fast_valid``, ``rob_fast_slot``, ``rob_fast_data``, ``rob_fast_fault``
      - in
-     - 1, ``ROB_W``, ``DATA_W``
-     - a clean word from the lane's fast output
+     - 1, ``ROB_W``, ``DATA_W``, 1
+     - a word from the lane's fast output, returned as SLVERR with poison when the fault bit is set
    * - ``rob_full_valid``, ``rob_full_slot``, ``rob_full_data``, ``rob_full_status``
      - in
      - 1, ``ROB_W``, ``DATA_W``, 3
@@ -805,6 +865,14 @@ requests its write. The RMW engine requests one bank a cycle and prefers writes.
 released in the cycle after the write is accepted, or when the entry retires without a write.
 Entry data and strobes sit in ``sk_rf_1r1w`` with interleaved parity. A parity error makes the
 entry write poison and answer SLVERR.
+
+An entry whose read returns with the lane's fault bit set and whose retry bit is clear sets the
+bit and goes back to requesting its read, keeping its lock, its age and its data, so it is the
+oldest read of its bank again and waits for no other source. Its second decode decides as any
+decode does, unless it is flagged too: a partial write then merges over the raw data and writes
+poison with SLVERR, as for an uncorrectable word, a patrol write-back retires without a write and
+a repair retires without a write with the outcome that ``sk_repair`` records as code 9. A stored
+fault's entry ignores the fault bit. Each flagged read is its own event in the error log.
 
 A table entry is cleared at the end of the cycle in which its write is accepted, and a freed slot
 can be reused from the next cycle. The engine is exempt from the window-order rule. It makes one
@@ -895,7 +963,7 @@ over, each followed by the waiters of a bar on its word.
    * - ``rmw_ln_*``
      - in
      - lane full output
-     - the RMW lane's decoder output, tag = entry number
+     - the RMW lane's decoder output with its fault bit, tag = entry number
    * - ``done_valid``, ``done_tag``, ``done_err``
      - out
      - ``PORTS``, ``PORTS x TAG_W``, ``PORTS``
@@ -1099,10 +1167,10 @@ them and load the macro enable net with the compares. A write accepted in cycle 
 in cycle D therefore meet in the same stage when W = D, and the specified order (a write first
 when both fall in one cycle) holds for every write accepted up to and including the decode cycle.
 A port or RMW read accepted at its bank in cycle A reaches its lane's input register in A + 3, and
-its outcome is registered at the end of A + 11 (``DEC_LAT`` = 8), so its event is in the error
-log's entry stage, cycle D above, in A + 12 at the earliest. A write to the same word accepted in
-A + 12 or before therefore counts first, and one accepted in A + 13 or later counts after the
-event. In D + 1 every event fold is compared with every entry, and each entry compares its row
+its outcome is registered in the lane's comparison register at the end of A + 12
+(``LANE_LAT`` = 9), so its event is in the error log's entry stage, cycle D above, in A + 13 at
+the earliest. A write to the same word accepted in A + 13 or before therefore counts first, and
+one accepted in A + 14 or later counts after the event. In D + 1 every event fold is compared with every entry, and each entry compares its row
 with the registered write of its own bank (an entry of bank b can only be hit by bank b's write),
 so the compares are ``LANES x REPEAT_N`` and ``REPEAT_N`` row compares, registered. In D + 2 the
 entries are updated: a write hit sets the flag, an event hit on a set flag (including a flag set by
@@ -1118,6 +1186,13 @@ source order from the first free entry, and the rest set the overflow. The entri
 of D + 3 are supplied by a compare with the folds then in D + 4. Both outcomes of the list update,
 with and without a ``HARD_CLEAR`` in that cycle, are built and the clear selects one at the
 registers, because the clear takes PWDATA bit 0, which arrives late in the access phase.
+
+Decoder-fault events take their own path beside the bank events: each lane offers its
+fast-point event (fast output with its fault bit) and its slow-exit event (full output with its
+new-fault bit), both registered in D + 1 with fold address, lane, reading and point, where D is the
+cycle of the lane's output register. ``DEC_COUNT`` adds the number of events in D + 2, the captures
+take the first and last of them in lane order (the slow-exit event of a lane ahead of its
+fast-point event), and ``STATUS.DEC_FAULT`` is set in D + 2, so ``alarm_dec`` is high in D + 3.
 
 ``irq`` is a flop loaded with the enabled bits of the next status, so it rises in the cycle the
 status bit is set. The spacing counter is loaded with ``IRQ_SPACING`` in the cycle after ``irq``
@@ -1405,17 +1480,17 @@ the write's access cycle, and reads the repair registers from ``sk_repair``'s ou
 
 A command written in access cycle P is held in P + 1, compared in P + 2 and checked in P + 3.
 
-A port or patrol read accepted at the bank in A has D = A + 12 = A + ``DEC_LAT`` + 4, so its hard
-fault is held in A + 16. The port streams and the patrol make their last accesses no later than the
+A port or patrol read accepted at the bank in A has D = A + 13 = A + ``LANE_LAT`` + 4, so its
+hard fault is held in A + 17. The port streams and the patrol make their last accesses no later than the
 second drain cycle, the last that a grant registered before the drain allows, so a drain of
-``DRAIN_CYCLES = DEC_LAT + 10 = 18`` cycles holds that request in its last cycle, where the deny
+``DRAIN_CYCLES = LANE_LAT + 10 = 19`` cycles holds that request in its last cycle, where the deny
 test sees it. The RMW engine goes on with the entries it holds through the drain, so one of its
-reads can be accepted in any drain cycle. Its word returns on the RMW lane in A + 12, is merged in
-A + 13 and encoded in A + 14, the entry requests its write in A + 16, and the write is accepted in
-A + 17 at the earliest. The entry is released in A + 18 and free from A + 19, so the table holds it
-in every cycle before its hard fault is held in A + 16, and the deny test of any drain cycle sees
-the entry or the held request. In the random test and ``qch_deny_rmw`` in the simulator, no RMW
-read's bank left the busy set earlier than 19 cycles after the read was accepted.
+reads can be accepted in any drain cycle. Its word returns on the RMW lane in A + 13, is merged in
+A + 14 and encoded in A + 15, the entry requests its write in A + 17, and the write is accepted in
+A + 18 at the earliest. The entry is released in A + 19 and free from A + 20, so the table holds it
+in every cycle before its hard fault is held in A + 17, and the deny test of any drain cycle sees
+the entry or the held request. An entry that reads its word once more after a flagged read stays
+in the table longer still.
 
 Wrappers
 --------
