@@ -436,6 +436,8 @@ Ordering
        write, and concurrent partial writes never lose each other's bytes
    * - a partial write and a full write of different ports
      - free order; the result is the full word, or the full word with the partial bytes merged
+       (written as poison with a SLVERR B when the word is uncorrectable or its reads are flagged
+       twice by the decoder comparison)
    * - a patrol write-back and a partial write
      - serialized by the lock; the partial bytes are never lost and the patrol never writes stale
        data
@@ -729,8 +731,9 @@ after its handshake, so the controller learns of it and can raise QREQn.
 
 The exit pass reads every row of the bank in row order through the scrub lane and, with exclusive
 access to the bank, writes a corrected word back as corrected, and an uncorrectable or
-address-error word as poison over its raw data. Clean and poison words are left as they are. Every
-decode of the pass that is not clean is an error-log event with the scrubber as source. Exit passes
+address-error word as poison over its raw data. Clean and poison words, and words flagged by the
+decoder comparison, are left as they are. Every decode of the pass that is not clean and not
+flagged is an error-log event with the scrubber as source. Exit passes
 of several banks run one after another, lowest bank first, and share the scrubber's one access a
 cycle with the patrol, ahead of it. An exit scrub pass of one bank takes at most 5 cycles a row. A zero fill writes every row with the encoded zero word, one row
 a cycle, in every filling bank at once.
@@ -792,7 +795,8 @@ second outcome: clean retires without a write, corrected writes the corrected wo
 uncorrectable or address error writes poison over the raw data, and poison retires without a
 write. A partial write that meets a patrol write-back on one word is therefore serialized by the
 lock. Its bytes are never lost and the patrol never writes stale data. Every patrol decode that is
-not clean, and every read-modify-write decode, is an error-log event.
+not clean, and every read-modify-write decode, is an error-log event unless the decoder comparison
+flags it.
 
 ``SCRUB_PASSES`` counts completed passes. ``SCRUB_LAST`` holds the number of cycles of the last
 completed pass, from its first cycle to the cycle of its last visit, both counted. A pass that has
@@ -865,7 +869,11 @@ the fast point, so a cycle can bring up to ``2 x LANES`` events, every one count
 ordered by lane and, within a lane, the slow-exit access first, so the first capture takes the
 first of them and the last capture the last. A decoder fault is not a correctable,
 uncorrectable or address-error event of the bank, takes no part in repeat-address detection and
-makes no repair request. A partial write whose both reads are flagged brings two events.
+makes no repair request. A partial write whose both reads are flagged brings two events. Decoder-fault events never set
+``STATUS.OVERFLOW``, which belongs to the bank events' first capture. The captured fold address is
+the one the primary decoded against: with a read-return fault's fold mask it is the word's fold
+address XOR the mask, and with a self-test it is the word's own. An access handed on at the fast
+point is one fast-point event, whatever the copies' later slow results.
 
 The capture's information word holds the source as the other captures do (the lane, plus 8 when
 a read-return or self-test fault was injected into the access), the reading and the point at
@@ -888,8 +896,10 @@ which the access was handed on:
      - exit-pass read
 
 The injection unit's self-test kind (see Error injection) applies its masks to the checker's input
-alone, so the copies decode different words and the access is flagged whenever a mask bit is set:
-at the fast point for a clean word, at the slow exit for any other.
+alone, so the copies decode different words and the access is flagged whenever a mask bit is set,
+at the fast point for a clean word and at the slow exit for any other. The one exception is a stored
+mask and fold mask that together form a codeword, which takes at least ``2 x ECC_T + 2`` set
+bits, more than a position draw makes.
 
 .. list-table:: Races of the decoder comparison
    :header-rows: 1
@@ -913,6 +923,12 @@ at the fast point for a clean word, at the slow exit for any other.
      - the check sees the spare free and the address neither pending nor in flight
    * - a retention request while an engine entry re-reads its word
      - the entry is in the table, so the bank denies as for any entry
+   * - an automatic request for the fold address of a repair in flight that then retires with code 9
+     - the request was merged into the repair and is not made again; the hard-fault list keeps the
+       address without a ``REPAIRED`` mark, and software repeats the repair with ``REPAIR_CMD``
+   * - a self-test whose masks are all zero
+     - not flagged; the access is handed on as a read-return fault without a mask would be, so an
+       event of its bank carries source bit 3
 
 Error log, alarms and interrupt
 -------------------------------

@@ -419,7 +419,7 @@ same edge as the state.
      - 1
      - 1
 
-The drain counts ``DRAIN_CYCLES = DEC_LAT + 10`` cycles, derived under Error log and registers
+The drain counts ``DRAIN_CYCLES = LANE_LAT + 10`` cycles, derived under Error log and registers
 for repair. The bank enters the drain in the cycle after it sees QREQn low, so QACCEPTn falls
 ``DRAIN_CYCLES + 3`` clock edges after the edge at which the first synchronizer flop samples QREQn
 low. In the last drain cycle the bank
@@ -1150,7 +1150,8 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
 Error log (``sk_errlog``) and registers (``sk_regs``)
 -----------------------------------------------------
 
-Each lane's full output, when not clean, is an event with the lane number as source, and with
+Each lane's full output, when not clean and not flagged by the comparison, is an event with the
+lane number as source, and with
 source bit 3 when the lane's tag carries the read-return fault mark. The error log registers the
 events in the cycle after decode (D + 1), adds them to the counters in the next, and sets the
 status bits and alarms in the cycle after that, three cycles in all. A bank's correctable counter
