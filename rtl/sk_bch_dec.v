@@ -21,7 +21,8 @@ module sk_bch_dec #(
     output wire [DATA_W+GF_M*ECC_T+1-1:0] dec_out_raw,
     output wire [       GF_M*ECC_T+1-1:0] dec_out_syndrome,
     output wire [             FOLD_W-1:0] dec_out_fold,
-    output wire [              TAG_W-1:0] dec_out_tag
+    output wire [              TAG_W-1:0] dec_out_tag,
+    output wire [  GF_M*ECC_T+FOLD_W-1:0] dec_out_roots
 );
 
   `include "sk_bch.vh"
@@ -44,6 +45,7 @@ module sk_bch_dec #(
   localparam CHIEN_BLOCKS = (BCH_N + CHIEN_BLOCK - 1) / CHIEN_BLOCK;
   localparam GROUP_BITS = 32;
   localparam GROUPS = (BCH_N + GROUP_BITS - 1) / GROUP_BITS;
+  localparam ROOTS_W = BCH_CHECK_W + FOLD_W;
   localparam integer FIXES_LIMIT = ECC_T;
   localparam [2:0] MAX_FIXES = FIXES_LIMIT[2:0];
 
@@ -182,6 +184,9 @@ module sk_bch_dec #(
   reg [2:0] dec_roots_s7;
   reg dec_fold_root_s7;
   reg [DATA_W-1:0] dec_fixed_s7;
+  // roots outside the data, at check-bit and fold positions
+  reg [ROOTS_W-1:0] dec_outside_s6;
+  reg [ROOTS_W-1:0] dec_outside_s7;
 
   genvar group;
   generate
@@ -206,6 +211,7 @@ module sk_bch_dec #(
     dec_group_s6 <= dec_group_in;
     dec_fold_root_s6 <= |dec_root_s5[BCH_N-1:BCH_FOLD_POS];
     dec_fix_s6 <= dec_root_s5[BCH_FOLD_POS-1:BCH_DATA_POS];
+    dec_outside_s6 <= {dec_root_s5[BCH_N-1:BCH_FOLD_POS], dec_root_s5[BCH_CHECK_W-1:0]};
   end
 
   sk_bch_satsum #(
@@ -219,6 +225,7 @@ module sk_bch_dec #(
     dec_roots_s7 <= dec_roots_in;
     dec_fold_root_s7 <= dec_fold_root_s6;
     dec_fixed_s7 <= dec_carry_q[ST_GROUP][DATA_W-1:0] ^ dec_fix_s6;
+    dec_outside_s7 <= dec_outside_s6;
   end
 
   // outcome
@@ -265,11 +272,13 @@ module sk_bch_dec #(
   reg [2:0] dec_status_q;
   reg [1:0] dec_count_q;
   reg [DATA_W-1:0] dec_data_q;
+  reg [ROOTS_W-1:0] dec_outside_q;
 
   always @(posedge clk) begin
     dec_status_q <= dec_status_next;
-    dec_count_q  <= dec_count_next;
-    dec_data_q   <= dec_use_fixed_next ? dec_fixed_s7 : dec_carry_q[ST_COUNT][DATA_W-1:0];
+    dec_count_q <= dec_count_next;
+    dec_data_q <= dec_use_fixed_next ? dec_fixed_s7 : dec_carry_q[ST_COUNT][DATA_W-1:0];
+    dec_outside_q <= dec_outside_s7;
   end
 
   assign dec_out_valid = dec_valid_q[BCH_DEC_LAT];
@@ -277,5 +286,6 @@ module sk_bch_dec #(
   assign dec_out_count = dec_count_q;
   assign dec_out_data = dec_data_q;
   assign {dec_out_syndrome, dec_out_tag, dec_out_fold, dec_out_raw} = dec_carry_q[BCH_DEC_LAT];
+  assign dec_out_roots = dec_outside_q;
 
 endmodule

@@ -68,6 +68,7 @@ module tb_codec;
   logic [SYN_W-1:0] dec_out_syndrome;
   logic [FOLD_W-1:0] dec_out_fold;
   logic [TAG_W-1:0] dec_out_tag;
+  logic [CHECK_W+FOLD_W-1:0] dec_out_roots;
 
   sk_bch_dec #(
       .GF_M  (GF_M),
@@ -92,7 +93,8 @@ module tb_codec;
       .dec_out_raw     (dec_out_raw),
       .dec_out_syndrome(dec_out_syndrome),
       .dec_out_fold    (dec_out_fold),
-      .dec_out_tag     (dec_out_tag)
+      .dec_out_tag     (dec_out_tag),
+      .dec_out_roots   (dec_out_roots)
   );
 
   bind sk_bch_dec sk_bch_dec_chk #(

@@ -186,6 +186,7 @@ module tb_rmw #(
   wire [1:0] dec_out_count;
   wire [SYN_W-1:0] dec_out_syndrome;
   wire [WORD_W-1:0] dec_out_fold;
+  wire [ROOTS_W-1:0] dec_out_roots;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sk_bch_dec #(
@@ -211,7 +212,8 @@ module tb_rmw #(
       .dec_out_raw     (rmw_ln_raw),
       .dec_out_syndrome(dec_out_syndrome),
       .dec_out_fold    (dec_out_fold),
-      .dec_out_tag     (rmw_ln_tag)
+      .dec_out_tag     (rmw_ln_tag),
+      .dec_out_roots   (dec_out_roots)
   );
 
   // test settings

@@ -36,6 +36,7 @@ module sk_bch_fv #(
   logic [BCH_SYN_W-1:0] dec_out_syndrome;
   logic [FOLD_W-1:0] dec_out_fold;
   logic [TAG_W-1:0] dec_out_tag;
+  logic [BCH_CHECK_W+FOLD_W-1:0] dec_out_roots;
 
   assign fv_word_data = fv_data;
   assign fv_word_fold = fv_fold;
@@ -75,7 +76,8 @@ module sk_bch_fv #(
       .dec_out_raw     (dec_out_raw),
       .dec_out_syndrome(dec_out_syndrome),
       .dec_out_fold    (dec_out_fold),
-      .dec_out_tag     (dec_out_tag)
+      .dec_out_tag     (dec_out_tag),
+      .dec_out_roots   (dec_out_roots)
   );
 
   // inputs delayed to the decoder output
