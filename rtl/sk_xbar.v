@@ -35,7 +35,10 @@ module sk_xbar #(
     ln_valid,
     ln_code,
     ln_fold,
-    ln_tag
+    ln_tag,
+    ln_chk_valid,
+    ln_chk_code,
+    ln_chk_fold
 );
 
   `include "sk_params.vh"
@@ -81,6 +84,11 @@ module sk_xbar #(
   output [LANES*WORD_W-1:0] ln_fold;
   output [LANES*TAG_W-1:0] ln_tag;
 
+  // checker decoder inputs, a register set of their own
+  output [LANES-1:0] ln_chk_valid;
+  output [LANES*STORED_W-1:0] ln_chk_code;
+  output [LANES*WORD_W-1:0] ln_chk_fold;
+
   integer b;
   integer r;
   integer l;
@@ -106,6 +114,11 @@ module sk_xbar #(
   reg  [LANES*STORED_W-1:0] ln_code_q;
   reg  [  LANES*WORD_W-1:0] ln_fold_q;
   reg  [   LANES*TAG_W-1:0] ln_tag_q;
+
+  // kept apart from the primary set so that one flop fault reaches one decoder copy only
+  (* keep = "true" *)reg  [         LANES-1:0] ln_chk_valid_q;
+  (* keep = "true" *)reg  [LANES*STORED_W-1:0] ln_chk_code_q;
+  (* keep = "true" *)reg  [  LANES*WORD_W-1:0] ln_chk_fold_q;
 
   // requester of a lane
   function [REQ_W-1:0] sk_lane_req;
@@ -215,20 +228,31 @@ module sk_xbar #(
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ln_valid_q <= {LANES{1'b0}};
-    else ln_valid_q <= ln_valid_d;
+    if (!rst_n) begin
+      ln_valid_q     <= {LANES{1'b0}};
+      ln_chk_valid_q <= {LANES{1'b0}};
+    end else begin
+      ln_valid_q     <= ln_valid_d;
+      ln_chk_valid_q <= ln_valid_d;
+    end
   end
 
   // lane payload, no reset
   always @(posedge clk) begin
-    ln_code_q <= ln_code_d;
-    ln_fold_q <= ln_fold_d;
-    ln_tag_q  <= ln_tag_d;
+    ln_code_q     <= ln_code_d;
+    ln_fold_q     <= ln_fold_d;
+    ln_tag_q      <= ln_tag_d;
+    ln_chk_code_q <= ln_code_d;
+    ln_chk_fold_q <= ln_fold_d;
   end
 
   assign ln_valid = ln_valid_q;
   assign ln_code  = ln_code_q;
   assign ln_fold  = ln_fold_q;
   assign ln_tag   = ln_tag_q;
+
+  assign ln_chk_valid = ln_chk_valid_q;
+  assign ln_chk_code  = ln_chk_code_q;
+  assign ln_chk_fold  = ln_chk_fold_q;
 
 endmodule

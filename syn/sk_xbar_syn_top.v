@@ -52,7 +52,10 @@ module sk_xbar_syn_top #(
     ln_valid,
     ln_code,
     ln_fold,
-    ln_tag
+    ln_tag,
+    ln_chk_valid,
+    ln_chk_code,
+    ln_chk_fold
 );
 
   `include "sk_params.vh"
@@ -113,6 +116,9 @@ module sk_xbar_syn_top #(
   output [LANES*STORED_W-1:0] ln_code;
   output [LANES*WORD_W-1:0] ln_fold;
   output [LANES*TAG_W-1:0] ln_tag;
+  output [LANES-1:0] ln_chk_valid;
+  output [LANES*STORED_W-1:0] ln_chk_code;
+  output [LANES*WORD_W-1:0] ln_chk_fold;
 
   genvar gw;
 
@@ -391,7 +397,10 @@ module sk_xbar_syn_top #(
       .ln_valid    (ln_valid),
       .ln_code     (ln_code),
       .ln_fold     (ln_fold),
-      .ln_tag      (ln_tag)
+      .ln_tag      (ln_tag),
+      .ln_chk_valid(ln_chk_valid),
+      .ln_chk_code (ln_chk_code),
+      .ln_chk_fold (ln_chk_fold)
   );
 
   assign push_ready  = push_ready_q;

@@ -37,7 +37,10 @@ module sk_xbar_chk #(
     ln_valid,
     ln_code,
     ln_fold,
-    ln_tag
+    ln_tag,
+    ln_chk_valid,
+    ln_chk_code,
+    ln_chk_fold
 );
 
   `include "sk_params.vh"
@@ -69,6 +72,9 @@ module sk_xbar_chk #(
   input logic [LANES*STORED_W-1:0] ln_code;
   input logic [LANES*WORD_W-1:0] ln_fold;
   input logic [LANES*TAG_W-1:0] ln_tag;
+  input logic [LANES-1:0] ln_chk_valid;
+  input logic [LANES*STORED_W-1:0] ln_chk_code;
+  input logic [LANES*WORD_W-1:0] ln_chk_fold;
 
   logic [ NREQ*BANKS-1:0] chk_head;
   logic [ BANKS*NREQ-1:0] chk_gnt_of_bank;
@@ -203,6 +209,13 @@ module sk_xbar_chk #(
       ) && $past(
           rst_n
       )));
+
+      // the checker copy's register set holds the same access
+      assert property (@(posedge clk) disable iff (!rst_n) ln_chk_valid[gl] == ln_valid[gl]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ln_valid[gl] |->
+                           ln_chk_code[gl*STORED_W+:STORED_W] == ln_code[gl*STORED_W+:STORED_W] &&
+                           ln_chk_fold[gl*WORD_W+:WORD_W] == ln_fold[gl*WORD_W+:WORD_W]);
     end
   endgenerate
 
@@ -278,5 +291,8 @@ bind sk_xbar sk_xbar_chk #(
     .ln_valid    (ln_valid),
     .ln_code     (ln_code),
     .ln_fold     (ln_fold),
-    .ln_tag      (ln_tag)
+    .ln_tag      (ln_tag),
+    .ln_chk_valid(ln_chk_valid),
+    .ln_chk_code (ln_chk_code),
+    .ln_chk_fold (ln_chk_fold)
 );

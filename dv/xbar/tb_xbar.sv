@@ -85,6 +85,9 @@ module tb_xbar #(
   wire [LANES*STORED_W-1:0] ln_code;
   wire [LANES*WORD_W-1:0] ln_fold;
   wire [LANES*TAG_W-1:0] ln_tag;
+  wire [LANES-1:0] ln_chk_valid;
+  wire [LANES*STORED_W-1:0] ln_chk_code;
+  wire [LANES*WORD_W-1:0] ln_chk_fold;
 
   // the rmw engine and scrubber requesters of the bench
   logic [2*BANKS-1:0] eng_req;
@@ -187,7 +190,10 @@ module tb_xbar #(
       .ln_valid    (ln_valid),
       .ln_code     (ln_code),
       .ln_fold     (ln_fold),
-      .ln_tag      (ln_tag)
+      .ln_tag      (ln_tag),
+      .ln_chk_valid(ln_chk_valid),
+      .ln_chk_code (ln_chk_code),
+      .ln_chk_fold (ln_chk_fold)
   );
 
   // hash property at 4, 16 and 32 banks

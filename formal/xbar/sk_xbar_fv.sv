@@ -36,6 +36,9 @@ module sk_xbar_fv #(
   logic [LANES*STORED_W-1:0] ln_code;
   logic [LANES*WORD_W-1:0] ln_fold;
   logic [LANES*TAG_W-1:0] ln_tag;
+  logic [LANES-1:0] ln_chk_valid;
+  logic [LANES*STORED_W-1:0] ln_chk_code;
+  logic [LANES*WORD_W-1:0] ln_chk_fold;
 
   // banks as fixed-latency pipes that return what they took
   logic [BANK_LAT*BANKS-1:0] pipe_valid_q;
@@ -83,7 +86,10 @@ module sk_xbar_fv #(
       .ln_valid    (ln_valid),
       .ln_code     (ln_code),
       .ln_fold     (ln_fold),
-      .ln_tag      (ln_tag)
+      .ln_tag      (ln_tag),
+      .ln_chk_valid(ln_chk_valid),
+      .ln_chk_code (ln_chk_code),
+      .ln_chk_fold (ln_chk_fold)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,10 +217,13 @@ module sk_xbar_fv #(
         end
         assert (n_ret <= 1);
         assert (ln_valid[l] == fv_ret_q[l]);
+        assert (ln_chk_valid[l] == fv_ret_q[l]);
         if (ln_valid[l]) begin
           assert (ln_code[l*STORED_W+:STORED_W] == fv_ret_code_q[l*STORED_W+:STORED_W]);
           assert (ln_fold[l*WORD_W+:WORD_W] == fv_ret_fold_q[l*WORD_W+:WORD_W]);
           assert (ln_tag[l*TAG_W+:TAG_W] == fv_ret_tag_q[l*TAG_W+:TAG_W]);
+          assert (ln_chk_code[l*STORED_W+:STORED_W] == fv_ret_code_q[l*STORED_W+:STORED_W]);
+          assert (ln_chk_fold[l*WORD_W+:WORD_W] == fv_ret_fold_q[l*WORD_W+:WORD_W]);
         end
       end
     end
