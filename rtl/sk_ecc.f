@@ -5,6 +5,7 @@ sk_bch_chien.v
 sk_bch_satsum.v
 sk_bch_enc.v
 sk_bch_dec.v
+sk_dec_cmp.v
 sk_fifo.v
 sk_sync3.v
 sk_reset_sync.v

@@ -89,6 +89,11 @@ localparam DEC_POISON  = 3'd4;
 localparam DEC_LAT     = BCH_DEC_LAT;
 localparam DEC_FAST_LAT = BCH_FAST_LAT;
 
+// decoder lane: two copies, compared, then the lane output register
+localparam ROOTS_W       = CHECK_W + FOLD_W;
+localparam LANE_LAT      = DEC_LAT + 1;
+localparam LANE_FAST_LAT = DEC_FAST_LAT + 1;
+
 // axi responses
 localparam RESP_OKAY   = 2'b00;
 localparam RESP_EXOKAY = 2'b01;
