@@ -133,19 +133,26 @@ module sk_ecc_top #(
   wire [LANES*STORED_W-1:0] ln_code;
   wire [  LANES*FOLD_W-1:0] ln_fold;
   wire [   LANES*TAG_W-1:0] ln_tag;
+  wire [         LANES-1:0] ln_chk_valid;
+  wire [LANES*STORED_W-1:0] ln_chk_code;
+  wire [  LANES*FOLD_W-1:0] ln_chk_fold;
   /* verilator lint_off UNUSEDSIGNAL */
-  // each lane's user takes a subset of the decoder outputs
-  wire [         LANES-1:0] dec_fast_valid;
-  wire [  LANES*DATA_W-1:0] dec_fast_data;
-  wire [   LANES*TAG_W-1:0] dec_fast_tag;
-  wire [         LANES-1:0] dec_out_valid;
-  wire [       LANES*3-1:0] dec_out_status;
-  wire [       LANES*2-1:0] dec_out_count;
-  wire [  LANES*DATA_W-1:0] dec_out_data;
-  wire [LANES*STORED_W-1:0] dec_out_raw;
-  wire [   LANES*SYN_W-1:0] dec_out_syndrome;
-  wire [  LANES*FOLD_W-1:0] dec_out_fold;
-  wire [   LANES*TAG_W-1:0] dec_out_tag;
+  // each lane's user takes a subset of the lane outputs
+  wire [         LANES-1:0] ln_fast_valid;
+  wire [  LANES*DATA_W-1:0] ln_fast_data;
+  wire [   LANES*TAG_W-1:0] ln_fast_tag;
+  wire [  LANES*FOLD_W-1:0] ln_fast_fold;
+  wire [         LANES-1:0] ln_fast_fault;
+  wire [         LANES-1:0] ln_out_valid;
+  wire [       LANES*3-1:0] ln_out_status;
+  wire [       LANES*2-1:0] ln_out_count;
+  wire [  LANES*DATA_W-1:0] ln_out_data;
+  wire [LANES*STORED_W-1:0] ln_out_raw;
+  wire [   LANES*SYN_W-1:0] ln_out_syndrome;
+  wire [  LANES*FOLD_W-1:0] ln_out_fold;
+  wire [   LANES*TAG_W-1:0] ln_out_tag;
+  wire [         LANES-1:0] ln_out_fault;
+  wire [         LANES-1:0] ln_out_fault_new;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         LANES-1:0] ev_valid;
   wire [         LANES-1:0] ev_inj;
@@ -156,8 +163,22 @@ module sk_ecc_top #(
   // lane inputs after the read-return fault point
   wire [         LANES-1:0] ln_flip_en;
   wire [LANES*FLIP_REP-1:0] ln_flip_rep;
+  wire [LANES*FLIP_REP-1:0] ln_chk_rep;
   wire [      STORED_W-1:0] ln_flip_code;
   wire [        FOLD_W-1:0] ln_flip_fold;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // decoder-fault flags to the scrubber and the rmw engine, decoder-fault events to the log
+  wire                      sc_ln_fast_fault;
+  wire                      sc_ln_fault;
+  wire                      rmw_ln_fault;
+  wire [         LANES-1:0] dc_out_valid;
+  wire [  LANES*FOLD_W-1:0] dc_out_fold;
+  wire [   LANES*TAG_W-1:0] dc_out_tag;
+  wire [         LANES-1:0] dc_fast_valid;
+  wire [  LANES*FOLD_W-1:0] dc_fast_fold;
+  wire [   LANES*TAG_W-1:0] dc_fast_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // hazard table broadcast
   wire [         HAZ_N-1:0] lock_valid;
@@ -388,7 +409,11 @@ module sk_ecc_top #(
 
       // port lane outcomes into the reorder buffer
       wire rob_full_valid;
-      assign rob_full_valid = dec_out_valid[p] && (dec_out_status[p*3+:3] != DEC_CLEAN);
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire rob_fast_fault;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign rob_full_valid = ln_out_valid[p] && (ln_out_status[p*3+:3] != DEC_CLEAN);
+      assign rob_fast_fault = ln_fast_fault[p];
 
       sk_rob #(
           .DATA_W(DATA_W),
@@ -409,13 +434,13 @@ module sk_ecc_top #(
           .rob_alloc_last (rob_alloc_last),
           .rob_alloc_done (rob_alloc_done),
           .rob_alloc_resp (rob_alloc_resp),
-          .rob_fast_valid (dec_fast_valid[p]),
-          .rob_fast_slot  (dec_fast_tag[p*TAG_W+:ROB_W]),
-          .rob_fast_data  (dec_fast_data[p*DATA_W+:DATA_W]),
+          .rob_fast_valid (ln_fast_valid[p]),
+          .rob_fast_slot  (ln_fast_tag[p*TAG_W+:ROB_W]),
+          .rob_fast_data  (ln_fast_data[p*DATA_W+:DATA_W]),
           .rob_full_valid (rob_full_valid),
-          .rob_full_slot  (dec_out_tag[p*TAG_W+:ROB_W]),
-          .rob_full_data  (dec_out_data[p*DATA_W+:DATA_W]),
-          .rob_full_status(dec_out_status[p*3+:3]),
+          .rob_full_slot  (ln_out_tag[p*TAG_W+:ROB_W]),
+          .rob_full_data  (ln_out_data[p*DATA_W+:DATA_W]),
+          .rob_full_status(ln_out_status[p*3+:3]),
           .s_axi_rvalid   (s_axi_rvalid[p]),
           .s_axi_rready   (s_axi_rready[p]),
           .s_axi_rid      (s_axi_rid[p*ID_W+:ID_W]),
@@ -465,7 +490,10 @@ module sk_ecc_top #(
       .ln_valid    (ln_valid),
       .ln_code     (ln_code),
       .ln_fold     (ln_fold),
-      .ln_tag      (ln_tag)
+      .ln_tag      (ln_tag),
+      .ln_chk_valid(ln_chk_valid),
+      .ln_chk_code (ln_chk_code),
+      .ln_chk_fold (ln_chk_fold)
   );
 
   // banks and their power control
@@ -586,14 +614,14 @@ module sk_ecc_top #(
       .sc_acc_row       (xb_acc_row[REQ_SCRUB*ROW_W+:ROW_W]),
       .sc_acc_code      (xb_acc_code[REQ_SCRUB*STORED_W+:STORED_W]),
       .sc_acc_tag       (xb_acc_tag[REQ_SCRUB*TAG_W+:TAG_W]),
-      .sc_ln_fast_valid (dec_fast_valid[LANE_SCRUB]),
-      .sc_ln_fast_tag   (dec_fast_tag[LANE_SCRUB*TAG_W+:TAG_W]),
-      .sc_ln_valid      (dec_out_valid[LANE_SCRUB]),
-      .sc_ln_status     (dec_out_status[LANE_SCRUB*3+:3]),
-      .sc_ln_data       (dec_out_data[LANE_SCRUB*DATA_W+:DATA_W]),
-      .sc_ln_raw        (dec_out_raw[LANE_SCRUB*STORED_W+:STORED_W]),
-      .sc_ln_fold       (dec_out_fold[LANE_SCRUB*FOLD_W+:FOLD_W]),
-      .sc_ln_tag        (dec_out_tag[LANE_SCRUB*TAG_W+:TAG_W]),
+      .sc_ln_fast_valid (ln_fast_valid[LANE_SCRUB]),
+      .sc_ln_fast_tag   (ln_fast_tag[LANE_SCRUB*TAG_W+:TAG_W]),
+      .sc_ln_valid      (ln_out_valid[LANE_SCRUB]),
+      .sc_ln_status     (ln_out_status[LANE_SCRUB*3+:3]),
+      .sc_ln_data       (ln_out_data[LANE_SCRUB*DATA_W+:DATA_W]),
+      .sc_ln_raw        (ln_out_raw[LANE_SCRUB*STORED_W+:STORED_W]),
+      .sc_ln_fold       (ln_out_fold[LANE_SCRUB*FOLD_W+:FOLD_W]),
+      .sc_ln_tag        (ln_out_tag[LANE_SCRUB*TAG_W+:TAG_W]),
       .sc_wb_valid      (scrub_wb_valid),
       .sc_wb_ready      (scrub_wb_ready),
       .sc_wb_word       (scrub_wb_word),
@@ -626,10 +654,14 @@ module sk_ecc_top #(
       wire [  FOLD_W-1:0] ln_in_fold;
       wire [   TAG_W-1:0] ln_in_tag;
       wire [  FLIP_W-1:0] ln_flip_mask;
+      wire [STORED_W-1:0] ln_chk_in_code;
+      wire [  FOLD_W-1:0] ln_chk_in_fold;
+      wire [  FLIP_W-1:0] ln_chk_mask;
 
       // each group of flipped bits takes its own copy of the lane enable
       for (g = 0; g < FLIP_W; g = g + 1) begin : g_flip
         assign ln_flip_mask[g] = ln_flip_rep[l*FLIP_REP+g/FLIP_GRP];
+        assign ln_chk_mask[g]  = ln_chk_rep[l*FLIP_REP+g/FLIP_GRP];
       end
 
       assign ln_in_code = ln_code[l*STORED_W+:STORED_W] ^
@@ -637,45 +669,177 @@ module sk_ecc_top #(
       assign ln_in_fold = ln_fold[l*FOLD_W+:FOLD_W] ^
           (ln_flip_fold & ln_flip_mask[FLIP_W-1:STORED_W]);
       assign ln_in_tag = ln_tag[l*TAG_W+:TAG_W] | ({{(TAG_W - 1) {1'b0}}, ln_flip_en[l]} << TAG_INJ);
+      assign ln_chk_in_code = ln_chk_code[l*STORED_W+:STORED_W] ^
+          (ln_flip_code & ln_chk_mask[STORED_W-1:0]);
+      assign ln_chk_in_fold = ln_chk_fold[l*FOLD_W+:FOLD_W] ^
+          (ln_flip_fold & ln_chk_mask[FLIP_W-1:STORED_W]);
+
+      // decoder copies; the comparator carries the tag, so the copies take one constant bit
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                primary_fast_valid;
+      wire [  DATA_W-1:0] primary_fast_data;
+      wire                primary_fast_tag;
+      wire                primary_out_valid;
+      wire [         2:0] primary_out_status;
+      wire [         1:0] primary_out_count;
+      wire [  DATA_W-1:0] primary_out_data;
+      wire [STORED_W-1:0] primary_out_raw;
+      wire [   SYN_W-1:0] primary_out_syndrome;
+      wire [  FOLD_W-1:0] primary_out_fold;
+      wire                primary_out_tag;
+      wire [ ROOTS_W-1:0] primary_out_roots;
+      wire                checker_fast_valid;
+      wire [  DATA_W-1:0] checker_fast_data;
+      wire                checker_fast_tag;
+      wire                checker_out_valid;
+      wire [         2:0] checker_out_status;
+      wire [         1:0] checker_out_count;
+      wire [  DATA_W-1:0] checker_out_data;
+      wire [STORED_W-1:0] checker_out_raw;
+      wire [   SYN_W-1:0] checker_out_syndrome;
+      wire [  FOLD_W-1:0] checker_out_fold;
+      wire                checker_out_tag;
+      wire [ ROOTS_W-1:0] checker_out_roots;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       sk_bch_dec #(
           .GF_M  (GF_M),
           .ECC_T (ECC_T),
           .DATA_W(DATA_W),
           .FOLD_W(FOLD_W),
-          .TAG_W (TAG_W)
+          .TAG_W (1)
       ) u_dec (
           .clk             (clk),
           .rst_n           (top_rst_n),
           .dec_in_valid    (ln_valid[l]),
           .dec_in_code     (ln_in_code),
           .dec_in_fold     (ln_in_fold),
-          .dec_in_tag      (ln_in_tag),
-          .dec_fast_valid  (dec_fast_valid[l]),
-          .dec_fast_data   (dec_fast_data[l*DATA_W+:DATA_W]),
-          .dec_fast_tag    (dec_fast_tag[l*TAG_W+:TAG_W]),
-          .dec_out_valid   (dec_out_valid[l]),
-          .dec_out_status  (dec_out_status[l*3+:3]),
-          .dec_out_count   (dec_out_count[l*2+:2]),
-          .dec_out_data    (dec_out_data[l*DATA_W+:DATA_W]),
-          .dec_out_raw     (dec_out_raw[l*STORED_W+:STORED_W]),
-          .dec_out_syndrome(dec_out_syndrome[l*SYN_W+:SYN_W]),
-          .dec_out_fold    (dec_out_fold[l*FOLD_W+:FOLD_W]),
-          .dec_out_tag     (dec_out_tag[l*TAG_W+:TAG_W])
+          .dec_in_tag      (1'b0),
+          .dec_fast_valid  (primary_fast_valid),
+          .dec_fast_data   (primary_fast_data),
+          .dec_fast_tag    (primary_fast_tag),
+          .dec_out_valid   (primary_out_valid),
+          .dec_out_status  (primary_out_status),
+          .dec_out_count   (primary_out_count),
+          .dec_out_data    (primary_out_data),
+          .dec_out_raw     (primary_out_raw),
+          .dec_out_syndrome(primary_out_syndrome),
+          .dec_out_fold    (primary_out_fold),
+          .dec_out_tag     (primary_out_tag),
+          .dec_out_roots   (primary_out_roots)
       );
-      assign ev_valid[l] = dec_out_valid[l] && (dec_out_status[l*3+:3] != DEC_CLEAN);
-      assign ev_inj[l]   = dec_out_tag[l*TAG_W+TAG_INJ];
-      assign ev_flip[l]  = dec_out_tag[l*TAG_W+TAG_FLIP];
-      assign ev_spare[l] = dec_out_tag[l*TAG_W+TAG_REMAP];
+
+      // kept as its own instance, so that synthesis does not share logic between the copies
+      (* keep = "true" *)
+      sk_bch_dec #(
+          .GF_M  (GF_M),
+          .ECC_T (ECC_T),
+          .DATA_W(DATA_W),
+          .FOLD_W(FOLD_W),
+          .TAG_W (1)
+      ) u_chk (
+          .clk             (clk),
+          .rst_n           (top_rst_n),
+          .dec_in_valid    (ln_chk_valid[l]),
+          .dec_in_code     (ln_chk_in_code),
+          .dec_in_fold     (ln_chk_in_fold),
+          .dec_in_tag      (1'b0),
+          .dec_fast_valid  (checker_fast_valid),
+          .dec_fast_data   (checker_fast_data),
+          .dec_fast_tag    (checker_fast_tag),
+          .dec_out_valid   (checker_out_valid),
+          .dec_out_status  (checker_out_status),
+          .dec_out_count   (checker_out_count),
+          .dec_out_data    (checker_out_data),
+          .dec_out_raw     (checker_out_raw),
+          .dec_out_syndrome(checker_out_syndrome),
+          .dec_out_fold    (checker_out_fold),
+          .dec_out_tag     (checker_out_tag),
+          .dec_out_roots   (checker_out_roots)
+      );
+
+      // token pipeline, comparison and lane output register
+      sk_dec_cmp #(
+          .DATA_W(DATA_W),
+          .ECC_T (ECC_T),
+          .GF_M  (GF_M),
+          .BANKS (BANKS),
+          .ROWS  (ROWS),
+          .PORTS (PORTS),
+          .ID_W  (ID_W),
+          .ADDR_W(ADDR_W),
+          .LANE  (l)
+      ) u_cmp (
+          .clk                 (clk),
+          .rst_n               (top_rst_n),
+          .cmp_in_valid        (ln_valid[l]),
+          .cmp_in_tag          (ln_in_tag),
+          .cmp_in_fold         (ln_in_fold),
+          .primary_fast_valid  (primary_fast_valid),
+          .primary_fast_data   (primary_fast_data),
+          .primary_out_valid   (primary_out_valid),
+          .primary_out_status  (primary_out_status),
+          .primary_out_count   (primary_out_count),
+          .primary_out_data    (primary_out_data),
+          .primary_out_raw     (primary_out_raw),
+          .primary_out_syndrome(primary_out_syndrome),
+          .primary_out_roots   (primary_out_roots),
+          .checker_fast_valid  (checker_fast_valid),
+          .checker_fast_data   (checker_fast_data),
+          .checker_out_valid   (checker_out_valid),
+          .checker_out_status  (checker_out_status),
+          .checker_out_count   (checker_out_count),
+          .checker_out_data    (checker_out_data),
+          .checker_out_syndrome(checker_out_syndrome),
+          .checker_out_roots   (checker_out_roots),
+          .ln_fast_valid       (ln_fast_valid[l]),
+          .ln_fast_data        (ln_fast_data[l*DATA_W+:DATA_W]),
+          .ln_fast_tag         (ln_fast_tag[l*TAG_W+:TAG_W]),
+          .ln_fast_fold        (ln_fast_fold[l*FOLD_W+:FOLD_W]),
+          .ln_fast_fault       (ln_fast_fault[l]),
+          .ln_out_valid        (ln_out_valid[l]),
+          .ln_out_status       (ln_out_status[l*3+:3]),
+          .ln_out_count        (ln_out_count[l*2+:2]),
+          .ln_out_data         (ln_out_data[l*DATA_W+:DATA_W]),
+          .ln_out_raw          (ln_out_raw[l*STORED_W+:STORED_W]),
+          .ln_out_syndrome     (ln_out_syndrome[l*SYN_W+:SYN_W]),
+          .ln_out_fold         (ln_out_fold[l*FOLD_W+:FOLD_W]),
+          .ln_out_tag          (ln_out_tag[l*TAG_W+:TAG_W]),
+          .ln_out_fault        (ln_out_fault[l]),
+          .ln_out_fault_new    (ln_out_fault_new[l])
+      );
+
+      // a flagged access is a decoder fault, not an event of its bank
+      assign ev_valid[l] = ln_out_valid[l] && (ln_out_status[l*3+:3] != DEC_CLEAN) &&
+          !ln_out_fault[l];
+      assign ev_inj[l] = ln_out_tag[l*TAG_W+TAG_INJ];
+      assign ev_flip[l] = ln_out_tag[l*TAG_W+TAG_FLIP];
+      assign ev_spare[l] = ln_out_tag[l*TAG_W+TAG_REMAP];
 
       // only the rmw engine sets the repair mark, on a repair's copy read
       if (l == LANE_RMW) begin : g_norep
-        assign ev_norep[l] = dec_out_tag[l*TAG_W+TAG_REPAIR];
+        assign ev_norep[l] = ln_out_tag[l*TAG_W+TAG_REPAIR];
       end else begin : g_rep
         assign ev_norep[l] = 1'b0;
       end
     end
   endgenerate
+
+  // checker copy masks: tied to the primary's until the injection unit drives ln_chk_rep
+  assign ln_chk_rep = ln_flip_rep;
+
+  // decoder-fault flags of the engine lanes
+  assign sc_ln_fast_fault = ln_fast_fault[LANE_SCRUB];
+  assign sc_ln_fault = ln_out_fault[LANE_SCRUB];
+  assign rmw_ln_fault = ln_out_fault[LANE_RMW];
+
+  // decoder-fault events; a slow-exit event belongs to an older access than a fast-point event
+  assign dc_out_valid = ln_out_valid & ln_out_fault_new;
+  assign dc_out_fold = ln_out_fold;
+  assign dc_out_tag = ln_out_tag;
+  assign dc_fast_valid = ln_fast_valid & ln_fast_fault;
+  assign dc_fast_fold = ln_fast_fold;
+  assign dc_fast_tag = ln_fast_tag;
 
   // no address handshake in any bank's last three drain cycles
   assign axi_hold = |bank_acc_hold;
@@ -771,11 +935,11 @@ module sk_ecc_top #(
       .rmw_acc_row     (xb_acc_row[REQ_RMW*ROW_W+:ROW_W]),
       .rmw_acc_code    (xb_acc_code[REQ_RMW*STORED_W+:STORED_W]),
       .rmw_acc_tag     (xb_acc_tag[REQ_RMW*TAG_W+:TAG_W]),
-      .rmw_ln_valid    (dec_out_valid[LANE_RMW]),
-      .rmw_ln_status   (dec_out_status[LANE_RMW*3+:3]),
-      .rmw_ln_data     (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
-      .rmw_ln_raw      (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
-      .rmw_ln_tag      (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      .rmw_ln_valid    (ln_out_valid[LANE_RMW]),
+      .rmw_ln_status   (ln_out_status[LANE_RMW*3+:3]),
+      .rmw_ln_data     (ln_out_data[LANE_RMW*DATA_W+:DATA_W]),
+      .rmw_ln_raw      (ln_out_raw[LANE_RMW*STORED_W+:STORED_W]),
+      .rmw_ln_tag      (ln_out_tag[LANE_RMW*TAG_W+:TAG_W]),
       .done_valid      (rmw_done_valid),
       .done_tag        (rmw_done_tag),
       .done_err        (rmw_done_err),
@@ -821,7 +985,7 @@ module sk_ecc_top #(
   wire [       HARD_N-1:0] el_hard_refused;
   wire [      LANES*3-1:0] ev_status;
 
-  assign ev_status = dec_out_status;
+  assign ev_status = ln_out_status;
   assign map_perr  = |bk_map_perr;
 
   sk_errlog #(
@@ -838,8 +1002,8 @@ module sk_ecc_top #(
       .rst_n             (top_rst_n),
       .ev_valid          (ev_valid),
       .ev_status         (ev_status),
-      .ev_fold           (dec_out_fold),
-      .ev_syn            (dec_out_syndrome),
+      .ev_fold           (ln_out_fold),
+      .ev_syn            (ln_out_syndrome),
       .ev_inj            (ev_inj),
       .ev_flip           (ev_flip),
       .ev_spare          (ev_spare),

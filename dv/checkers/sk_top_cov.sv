@@ -175,8 +175,8 @@ bind sk_ecc_top sk_top_cov #(
     .arlen       (s_axi_arlen),
     .arsize      (s_axi_arsize),
     .arburst     (s_axi_arburst),
-    .dec_valid   (dec_out_valid),
-    .dec_status  (dec_out_status),
-    .dec_fold    (dec_out_fold),
+    .dec_valid   (ln_out_valid),
+    .dec_status  (ln_out_status),
+    .dec_fold    (ln_out_fold),
     .bank_in_pass(bank_in_pass)
 );
