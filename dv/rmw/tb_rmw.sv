@@ -19,7 +19,7 @@ module tb_rmw #(
   localparam int NSRC = PORTS + 3;
   localparam int NW = 24;
   localparam int NHOT = 4;
-  localparam int LANE_LAT = 3;
+  localparam int RETURN_LAT = 3;
   localparam int PAY_W = (DATA_W + STRB_W > STORED_W) ? DATA_W + STRB_W : STORED_W;
   localparam int RF_W = PAY_W + 8;
 

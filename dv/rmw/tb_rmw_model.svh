@@ -544,7 +544,7 @@ task automatic sample_access();
     if_class[i] = class_of(i);
     st_class[if_class[i]]++;
     expect_write(i, mem[i]);
-    l.due  = cycle + LANE_LAT;
+    l.due  = cycle + RETURN_LAT;
     l.code = mem[i];
     l.fold = m_fold_of(wd_addr[i]);
     l.tag  = rmw_acc_tag;
