@@ -19,7 +19,7 @@ module tb_rmw #(
   localparam int NSRC = PORTS + 3;
   localparam int NW = 24;
   localparam int NHOT = 4;
-  localparam int LANE_LAT = 3;
+  localparam int RETURN_LAT = 3;
   localparam int PAY_W = (DATA_W + STRB_W > STORED_W) ? DATA_W + STRB_W : STORED_W;
   localparam int RF_W = PAY_W + 8;
 
@@ -186,6 +186,7 @@ module tb_rmw #(
   wire [1:0] dec_out_count;
   wire [SYN_W-1:0] dec_out_syndrome;
   wire [WORD_W-1:0] dec_out_fold;
+  wire [ROOTS_W-1:0] dec_out_roots;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sk_bch_dec #(
@@ -211,7 +212,8 @@ module tb_rmw #(
       .dec_out_raw     (rmw_ln_raw),
       .dec_out_syndrome(dec_out_syndrome),
       .dec_out_fold    (dec_out_fold),
-      .dec_out_tag     (rmw_ln_tag)
+      .dec_out_tag     (rmw_ln_tag),
+      .dec_out_roots   (dec_out_roots)
   );
 
   // test settings
