@@ -156,6 +156,10 @@ module sk_ecc_top #(
   // lane inputs after the read-return fault point
   wire [         LANES-1:0] ln_flip_en;
   wire [LANES*FLIP_REP-1:0] ln_flip_rep;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // checker copies' enables, unread until the lane's checker copy is connected
+  wire [LANES*FLIP_REP-1:0] ln_chk_rep;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [      STORED_W-1:0] ln_flip_code;
   wire [        FOLD_W-1:0] ln_flip_fold;
 
@@ -717,6 +721,7 @@ module sk_ecc_top #(
       .inj_mask       (inj_mask),
       .ln_flip_en     (ln_flip_en),
       .ln_flip_rep    (ln_flip_rep),
+      .ln_chk_rep     (ln_chk_rep),
       .ln_flip_code   (ln_flip_code),
       .ln_flip_fold   (ln_flip_fold),
       .bk_addr_flip_en(bk_addr_flip_en),

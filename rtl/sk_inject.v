@@ -37,6 +37,7 @@ module sk_inject #(
     inj_mask,
     ln_flip_en,
     ln_flip_rep,
+    ln_chk_rep,
     ln_flip_code,
     ln_flip_fold,
     bk_addr_flip_en,
@@ -87,9 +88,11 @@ module sk_inject #(
   output [BANK_W-1:0] inj_bank;
   output [STORED_W-1:0] inj_mask;
 
-  // read-return faults, aligned with the lane input register
+  // read-return faults, aligned with the lane input register; the checker copy of a lane takes
+  // its own enables, which a self-test sets alone
   output [LANES-1:0] ln_flip_en;
   output [LANES*FLIP_REP-1:0] ln_flip_rep;
+  output [LANES*FLIP_REP-1:0] ln_chk_rep;
   output [STORED_W-1:0] ln_flip_code;
   output [FOLD_W-1:0] ln_flip_fold;
 
@@ -104,6 +107,8 @@ module sk_inject #(
   localparam CT_BITS = 4;
   localparam CT_REGION = 8;
   localparam CT_PORTS = 16;
+  localparam CT_ENGINE = 20;
+  localparam CT_SCRUB = 21;
   localparam CT_ARM = 31;
   localparam KIND_W = 2;
   localparam BITS_W = 3;
@@ -112,6 +117,7 @@ module sk_inject #(
   localparam [KIND_W-1:0] KIND_STORED = 2'd0;
   localparam [KIND_W-1:0] KIND_RETURN = 2'd1;
   localparam [KIND_W-1:0] KIND_ADDR = 2'd2;
+  localparam [KIND_W-1:0] KIND_SELF = 2'd3;
 
   // draw regions and their sizes
   localparam [REGION_W-1:0] REGION_DATA = 3'd1;
@@ -150,7 +156,18 @@ module sk_inject #(
 
   integer b;
   integer p;
+  integer l;
   integer k;
+
+  // requester whose reads enter a lane
+  function [REQ_W-1:0] ij_lane_src;
+    input integer lane;
+    begin
+      if (lane == LANE_RMW) ij_lane_src = REQ_RMW[REQ_W-1:0];
+      else if (lane == LANE_SCRUB) ij_lane_src = REQ_SCRUB[REQ_W-1:0];
+      else ij_lane_src = lane[REQ_W-1:0];
+    end
+  endfunction
 
   // count of a new draw, from the fields as they stand
   function [DRAW_W-1:0] ij_draw_count;
@@ -181,6 +198,8 @@ module sk_inject #(
   reg [BITS_W-1:0] ij_bits_q;
   reg [REGION_W-1:0] ij_region_q;
   reg [PSEL_W-1:0] ij_ports_q;
+  reg ij_engine_q;
+  reg ij_scrub_q;
   reg [FOLD_W-1:0] ij_match_q;
   reg [FOLD_W-1:0] ij_mmask_q;
   reg [NTH_W-1:0] ij_nth_q;
@@ -197,9 +216,12 @@ module sk_inject #(
   reg ij_pend_q;
   reg [LANES-1:0] ij_ln_en_q;
   // The lane enable would drive every flipped bit of its lane. It is kept in one copy for each
-  // group of bits, apart through synthesis, so that no flop loads a whole lane.
+  // group of bits, apart through synthesis, so that no flop loads a whole lane. The primary
+  // copies serve read-return faults of the port lanes, the checker copies every lane.
   (* keep = "true" *)
   reg [PORTS*FLIP_REP-1:0] ij_ln_rep_q;
+  (* keep = "true" *)
+  reg [LANES*FLIP_REP-1:0] ij_chk_rep_q;
   reg [RG_DATA_W-1:0] ij_fired_q;
   reg ij_last_valid_q;
   reg [KIND_W-1:0] ij_last_kind_q;
@@ -225,6 +247,7 @@ module sk_inject #(
   reg ij_fn_arm_q;
   reg ij_fn_nth_q;
   reg [SRC_N-1:0] ij_req_sel_q;
+  reg [SRC_N-1:0] ij_out_sel_q;
   reg [BANKS-1:0] ij_bank_ok_q;
 
   // bank input event of the previous cycle, booked a cycle late
@@ -256,6 +279,8 @@ module sk_inject #(
   reg [BITS_W-1:0] ij_bits_d;
   reg [REGION_W-1:0] ij_region_d;
   reg [PSEL_W-1:0] ij_ports_d;
+  reg ij_engine_d;
+  reg ij_scrub_d;
   reg [FOLD_W-1:0] ij_match_d;
   reg [FOLD_W-1:0] ij_mmask_d;
   reg [NTH_W-1:0] ij_nth_d;
@@ -275,6 +300,7 @@ module sk_inject #(
   reg [RG_DATA_W-1:0] ij_fired_up1;
   reg [RG_DATA_W-1:0] ij_fired_up2;
   reg [SRC_N-1:0] ij_req_sel_d;
+  reg [SRC_N-1:0] ij_out_sel_d;
   reg [BANKS-1:0] ij_bank_ok_d;
 
   // register writes
@@ -313,9 +339,9 @@ module sk_inject #(
   reg [BANKS-1:0] ij_in_lower;
   reg [BANKS-1:0] ij_ad_en_d;
   reg [BANKS-1:0] ij_out_hit;
-  reg [PORTS-1:0] ij_rr_hit;
-  reg [PORTS-1:0] ij_rr_pick;
-  reg [PORTS-1:0] ij_rr_lower;
+  reg [LANES-1:0] ij_rr_hit;
+  reg [LANES-1:0] ij_rr_pick;
+  reg [LANES-1:0] ij_rr_lower;
   reg [FOLD_W-1:0] ij_rr_fold;
   wire ij_in_any;
   wire ij_rr_any;
@@ -397,6 +423,8 @@ module sk_inject #(
     ij_ctrl_view[CT_BITS+:BITS_W] = ij_bits_q;
     ij_ctrl_view[CT_REGION+:REGION_W] = ij_region_q;
     ij_ctrl_view[CT_PORTS+:PSEL_W] = ij_ports_q;
+    ij_ctrl_view[CT_ENGINE] = ij_engine_q;
+    ij_ctrl_view[CT_SCRUB] = ij_scrub_q;
     ij_ctrl_view[CT_ARM] = ij_armed_eff;
     ij_mask_view = {MASK_VIEW_W{1'b0}};
     ij_mask_view[STORED_W-1:0] = ij_mask_eff;
@@ -433,29 +461,28 @@ module sk_inject #(
     ij_ad_en_d = ij_in_hit & ~ij_in_lower & {BANKS{ij_go_ad && inj_strap && ij_fire_next}};
   end
 
-  // bank outputs: reads of a port's read stream, then the lowest lane
+  // bank outputs: reads of a selected requester, then the lowest lane
   always @* begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      ij_out_hit[b] = bk_out_valid[b] && ij_req_sel_q[bk_out_src[b*REQ_W+:REQ_W]] &&
-          bk_out_src[b*REQ_W+:REQ_W] < REQ_WR0 && ij_bank_ok_q[b] &&
-          ~|((bk_out_row[b*ROW_W+:ROW_W] ^ ij_match_q[FOLD_W-1:ROW_LO]) &
+      ij_out_hit[b] = bk_out_valid[b] && ij_out_sel_q[bk_out_src[b*REQ_W+:REQ_W]] &&
+          ij_bank_ok_q[b] && ~|((bk_out_row[b*ROW_W+:ROW_W] ^ ij_match_q[FOLD_W-1:ROW_LO]) &
           ij_mmask_q[FOLD_W-1:ROW_LO]);
     end
-    for (p = 0; p < PORTS; p = p + 1) begin
-      ij_rr_hit[p] = 1'b0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      ij_rr_hit[l] = 1'b0;
       for (b = 0; b < BANKS; b = b + 1) begin
-        if (ij_out_hit[b] && bk_out_src[b*REQ_W+:REQ_W] == p[REQ_W-1:0]) ij_rr_hit[p] = 1'b1;
+        if (ij_out_hit[b] && bk_out_src[b*REQ_W+:REQ_W] == ij_lane_src(l)) ij_rr_hit[l] = 1'b1;
       end
     end
     ij_rr_lower[0] = 1'b0;
-    for (p = 1; p < PORTS; p = p + 1) begin
-      ij_rr_lower[p] = ij_rr_lower[p-1] | ij_rr_hit[p-1];
+    for (l = 1; l < LANES; l = l + 1) begin
+      ij_rr_lower[l] = ij_rr_lower[l-1] | ij_rr_hit[l-1];
     end
     ij_rr_pick = ij_rr_hit & ~ij_rr_lower;
     ij_rr_fold = {FOLD_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      for (p = 0; p < PORTS; p = p + 1) begin
-        if (ij_out_hit[b] && ij_rr_pick[p] && bk_out_src[b*REQ_W+:REQ_W] == p[REQ_W-1:0])
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (ij_out_hit[b] && ij_rr_pick[l] && bk_out_src[b*REQ_W+:REQ_W] == ij_lane_src(l))
           ij_rr_fold = ij_rr_fold | {bk_out_row[b*ROW_W+:ROW_W], b[BANK_W-1:0]};
       end
     end
@@ -588,6 +615,8 @@ module sk_inject #(
     ij_bits_d   = ij_bits_q;
     ij_region_d = ij_region_q;
     ij_ports_d  = ij_ports_q;
+    ij_engine_d = ij_engine_q;
+    ij_scrub_d  = ij_scrub_q;
     if (ij_wr_ctrl) begin
       ij_kind_d   = ij_ctrl_next[CT_KIND+:KIND_W];
       ij_every_d  = ij_ctrl_next[CT_EVERY];
@@ -595,6 +624,8 @@ module sk_inject #(
       ij_bits_d   = ij_ctrl_next[CT_BITS+:BITS_W];
       ij_region_d = ij_ctrl_next[CT_REGION+:REGION_W];
       ij_ports_d  = ij_ctrl_next[CT_PORTS+:PSEL_W];
+      ij_engine_d = ij_ctrl_next[CT_ENGINE];
+      ij_scrub_d  = ij_ctrl_next[CT_SCRUB];
     end
     ij_match_d = ij_wr_match ? ij_match_next[FOLD_W-1:0] : ij_match_q;
     ij_mmask_d = ij_wr_mmask ? ij_mmask_next[FOLD_W-1:0] : ij_mmask_q;
@@ -669,7 +700,7 @@ module sk_inject #(
       ij_last_kind_d = KIND_STORED;
       ij_last_fold_d = ij_pend_fold_q;
     end else if (ij_rr_apply) begin
-      ij_last_kind_d = KIND_RETURN;
+      ij_last_kind_d = ij_kind_q;
       ij_last_fold_d = ij_rr_fold;
     end else if (ij_lt_ad_q) begin
       ij_last_kind_d = KIND_ADDR;
@@ -679,10 +710,14 @@ module sk_inject #(
     // gates for the next cycle, and whether its access is the nth after each event of this one
     ij_go_d = ij_armed_d && ij_unlocked_d && !ij_pend_d && !ij_drawing_d;
     ij_req_sel_d = {SRC_N{1'b0}};
+    ij_out_sel_d = {SRC_N{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
       ij_req_sel_d[REQ_RD0+p] = ij_ports_d[p];
       ij_req_sel_d[REQ_WR0+p] = ij_ports_d[p];
+      ij_out_sel_d[REQ_RD0+p] = ij_ports_d[p];
     end
+    ij_out_sel_d[REQ_RMW]   = ij_engine_d && ij_kind_d == KIND_SELF;
+    ij_out_sel_d[REQ_SCRUB] = ij_scrub_d && ij_kind_d == KIND_SELF;
     for (b = 0; b < BANKS; b = b + 1) begin
       ij_bank_ok_d[b] = ~|((b[BANK_W-1:0] ^ ij_match_d[BANK_W-1:0]) & ij_mmask_d[BANK_W-1:0]);
     end
@@ -699,6 +734,8 @@ module sk_inject #(
       ij_bits_q       <= {BITS_W{1'b0}};
       ij_region_q     <= {REGION_W{1'b0}};
       ij_ports_q      <= {PSEL_W{1'b0}};
+      ij_engine_q     <= 1'b0;
+      ij_scrub_q      <= 1'b0;
       ij_match_q      <= {FOLD_W{1'b0}};
       ij_mmask_q      <= {FOLD_W{1'b0}};
       ij_nth_q        <= {NTH_W{1'b0}};
@@ -713,6 +750,7 @@ module sk_inject #(
       ij_pend_q       <= 1'b0;
       ij_ln_en_q      <= {LANES{1'b0}};
       ij_ln_rep_q     <= {PORTS * FLIP_REP{1'b0}};
+      ij_chk_rep_q    <= {LANES * FLIP_REP{1'b0}};
       ij_fired_q      <= {RG_DATA_W{1'b0}};
       ij_last_valid_q <= 1'b0;
       ij_last_kind_q  <= {KIND_W{1'b0}};
@@ -730,6 +768,7 @@ module sk_inject #(
       ij_fn_arm_q     <= 1'b0;
       ij_fn_nth_q     <= 1'b0;
       ij_req_sel_q    <= {SRC_N{1'b0}};
+      ij_out_sel_q    <= {SRC_N{1'b0}};
       ij_bank_ok_q    <= {BANKS{1'b0}};
       ij_lt_cnt_q     <= 1'b0;
       ij_lt_fire_q    <= 1'b0;
@@ -739,37 +778,43 @@ module sk_inject #(
       ij_lt_draw_q    <= 1'b0;
       ij_ad_en_q      <= {BANKS{1'b0}};
     end else begin
-      ij_unlocked_q   <= ij_unlocked_d;
-      ij_key1_q       <= ij_key1_d;
-      ij_armed_q      <= ij_armed_d;
-      ij_kind_q       <= ij_kind_d;
-      ij_every_q      <= ij_every_d;
-      ij_lfsr_q       <= ij_lfsr_d;
-      ij_bits_q       <= ij_bits_d;
-      ij_region_q     <= ij_region_d;
-      ij_ports_q      <= ij_ports_d;
-      ij_match_q      <= ij_match_d;
-      ij_mmask_q      <= ij_mmask_d;
-      ij_nth_q        <= ij_nth_d;
-      ij_seed_q       <= ij_seed_d;
-      ij_row_flip_q   <= ij_row_flip_d;
-      ij_fold_flip_q  <= ij_fold_flip_d;
-      ij_mask_q       <= ij_mask_view_d[STORED_W-1:0];
-      ij_count_q      <= ij_count_d;
-      ij_lfsr_s_q     <= ij_lfsr_s_d;
-      ij_drawing_q    <= ij_drawing_d;
-      ij_left_q       <= ij_left_d;
-      ij_pend_q       <= ij_pend_d;
-      ij_ln_en_q      <= {{(LANES - PORTS) {1'b0}}, ij_rr_pick & {PORTS{ij_rr_apply}}};
+      ij_unlocked_q  <= ij_unlocked_d;
+      ij_key1_q      <= ij_key1_d;
+      ij_armed_q     <= ij_armed_d;
+      ij_kind_q      <= ij_kind_d;
+      ij_every_q     <= ij_every_d;
+      ij_lfsr_q      <= ij_lfsr_d;
+      ij_bits_q      <= ij_bits_d;
+      ij_region_q    <= ij_region_d;
+      ij_ports_q     <= ij_ports_d;
+      ij_engine_q    <= ij_engine_d;
+      ij_scrub_q     <= ij_scrub_d;
+      ij_match_q     <= ij_match_d;
+      ij_mmask_q     <= ij_mmask_d;
+      ij_nth_q       <= ij_nth_d;
+      ij_seed_q      <= ij_seed_d;
+      ij_row_flip_q  <= ij_row_flip_d;
+      ij_fold_flip_q <= ij_fold_flip_d;
+      ij_mask_q      <= ij_mask_view_d[STORED_W-1:0];
+      ij_count_q     <= ij_count_d;
+      ij_lfsr_s_q    <= ij_lfsr_s_d;
+      ij_drawing_q   <= ij_drawing_d;
+      ij_left_q      <= ij_left_d;
+      ij_pend_q      <= ij_pend_d;
+      ij_ln_en_q     <= ij_rr_pick & {LANES{ij_rr_apply}};
       for (p = 0; p < PORTS; p = p + 1) begin
-        ij_ln_rep_q[p*FLIP_REP+:FLIP_REP] <= {FLIP_REP{ij_rr_pick[p] & ij_rr_apply}};
+        ij_ln_rep_q[p*FLIP_REP+:FLIP_REP] <=
+            {FLIP_REP{ij_rr_pick[p] & ij_rr_apply & (ij_kind_q == KIND_RETURN)}};
+      end
+      for (l = 0; l < LANES; l = l + 1) begin
+        ij_chk_rep_q[l*FLIP_REP+:FLIP_REP] <= {FLIP_REP{ij_rr_pick[l] & ij_rr_apply}};
       end
       ij_fired_q      <= ij_fired_d;
       ij_last_valid_q <= ij_last_valid_d;
       ij_last_kind_q  <= ij_last_kind_d;
       ij_last_fold_q  <= ij_last_fold_d;
       ij_go_st_q      <= ij_go_d && ij_kind_d == KIND_STORED;
-      ij_go_rr_q      <= ij_go_d && ij_kind_d == KIND_RETURN;
+      ij_go_rr_q      <= ij_go_d && (ij_kind_d == KIND_RETURN || ij_kind_d == KIND_SELF);
       ij_go_ad_q      <= ij_go_d && ij_kind_d == KIND_ADDR;
       ij_none_keep_q  <= ij_fn_none_keep;
       ij_none_new_q   <= ij_fn_none_new;
@@ -781,6 +826,7 @@ module sk_inject #(
       ij_fn_arm_q     <= ij_arm_wr;
       ij_fn_nth_q     <= ij_wr_nth;
       ij_req_sel_q    <= ij_req_sel_d;
+      ij_out_sel_q    <= ij_out_sel_d;
       ij_bank_ok_q    <= ij_bank_ok_d;
       ij_lt_cnt_q     <= ij_lt_cnt_d;
       ij_lt_fire_q    <= ij_lt_fire_d;
@@ -862,6 +908,7 @@ module sk_inject #(
   assign inj_mask = ij_fire_mask_q;
   assign ln_flip_en = ij_ln_en_q;
   assign ln_flip_rep = {{((LANES - PORTS) * FLIP_REP) {1'b0}}, ij_ln_rep_q};
+  assign ln_chk_rep = ij_chk_rep_q;
   assign ln_flip_code = ij_fire_mask_q;
   assign ln_flip_fold = ij_fire_fold_q;
   // an address fault reaches its bank's macro in the cycle after the match

@@ -28,6 +28,7 @@ module sk_inject_chk #(
     inj_mask,
     ln_flip_en,
     ln_flip_rep,
+    ln_chk_rep,
     bk_addr_flip_en,
     drawing,
     draw_start,
@@ -35,6 +36,7 @@ module sk_inject_chk #(
     ctrl_region,
     mask,
     fold_mask,
+    ctrl_kind,
     ctrl_every,
     ctrl_lfsr,
     ctrl_nth,
@@ -61,6 +63,7 @@ module sk_inject_chk #(
   input logic [STORED_W-1:0] inj_mask;
   input logic [LANES-1:0] ln_flip_en;
   input logic [LANES*FLIP_REP-1:0] ln_flip_rep;
+  input logic [LANES*FLIP_REP-1:0] ln_chk_rep;
   input logic [BANKS-1:0] bk_addr_flip_en;
   input logic drawing;
   input logic draw_start;
@@ -68,6 +71,7 @@ module sk_inject_chk #(
   input logic [2:0] ctrl_region;
   input logic [STORED_W-1:0] mask;
   input logic [FOLD_W-1:0] fold_mask;
+  input logic [1:0] ctrl_kind;
   input logic ctrl_every;
   input logic ctrl_lfsr;
   input logic [15:0] ctrl_nth;
@@ -77,6 +81,7 @@ module sk_inject_chk #(
   localparam int K_STORED = 0;
   localparam int K_RETURN = 1;
   localparam int K_ADDR = 2;
+  localparam int K_SELF = 3;
   localparam int T_WORD_MASK = 0;
   localparam int T_WORD_LFSR = 1;
   localparam int T_WIDE_MASK = 2;
@@ -137,7 +142,7 @@ module sk_inject_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cov_fire_q <= '0;
-    else cov_fire_q <= {fire_addr, fire_return, fire_stored};
+    else cov_fire_q <= {fire_addr, fire_return && ctrl_kind == K_RETURN, fire_stored};
   end
 
   always @(posedge clk) begin
@@ -148,10 +153,11 @@ module sk_inject_chk #(
       target  = target + (ctrl_lfsr ? 1 : 0);
       trigger = (ctrl_every ? G_EVERY_FIRST : G_ONCE_FIRST) + (ctrl_nth > 1 ? 1 : 0);
       if (fire_stored) cov_inj_fault.sample(K_STORED, target, trigger);
-      if (fire_return) cov_inj_fault.sample(K_RETURN, target, trigger);
+      if (fire_return && ctrl_kind == K_RETURN) cov_inj_fault.sample(K_RETURN, target, trigger);
       if (fire_addr) cov_inj_fault.sample(K_ADDR, target, trigger);
       if (fire_stored && cov_fire_q[0]) cov_back_to_back.sample(K_STORED);
-      if (fire_return && cov_fire_q[1]) cov_back_to_back.sample(K_RETURN);
+      if (fire_return && ctrl_kind == K_RETURN && cov_fire_q[1])
+        cov_back_to_back.sample(K_RETURN);
       if (fire_addr && cov_fire_q[2]) cov_back_to_back.sample(K_ADDR);
       if (inj_valid && inj_ready) cov_weight(inj_mask, '0);
       if (fire_return) cov_weight(mask, fold_mask);
@@ -215,12 +221,23 @@ module sk_inject_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bk_addr_flip_en));
   a_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ln_flip_en));
+  // A read-return fault flips both decoder copies of a port lane, a self-test the checker copy
+  // alone, of a port lane or, when selected, the engine's or the scrubber's lane. The kind that
+  // fired is the one of the cycle before the lane enable.
   a_port_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) ln_flip_en[LANES-1:PORTS] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ln_flip_en[LANES-1:PORTS] != '0 |-> $past(ctrl_kind) == K_SELF);
   for (genvar gl = 0; gl < LANES; gl++) begin : g_lane_copy
     a_lane_copies :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     ln_flip_rep[gl*FLIP_REP+:FLIP_REP] == {FLIP_REP{ln_flip_en[gl]}});
+        ln_flip_rep[gl*FLIP_REP+:FLIP_REP] ==
+        {FLIP_REP{ln_flip_en[gl] && $past(ctrl_kind) == K_RETURN}});
+    a_lane_checker_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ln_chk_rep[gl*FLIP_REP+:FLIP_REP] == {FLIP_REP{ln_flip_en[gl]}});
+    c_lane_self_test :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    ln_flip_en[gl] && $past(ctrl_kind) == K_SELF);
   end
 
   // the drawn masks: the drawn count of bits inside the region, none outside
@@ -333,6 +350,7 @@ bind sk_inject sk_inject_chk #(
     .inj_mask       (inj_mask),
     .ln_flip_en     (ln_flip_en),
     .ln_flip_rep    (ln_flip_rep),
+    .ln_chk_rep     (ln_chk_rep),
     .bk_addr_flip_en(bk_addr_flip_en),
     .drawing        (ij_drawing_eff),
     .draw_start     (ij_draw_start || ij_lt_draw_d),
@@ -340,6 +358,7 @@ bind sk_inject sk_inject_chk #(
     .ctrl_region    (ij_region_q),
     .mask           (ij_mask_eff),
     .fold_mask      (ij_fold_eff),
+    .ctrl_kind      (ij_kind_q),
     .ctrl_every     (ij_every_q),
     .ctrl_lfsr      (ij_lfsr_q),
     .ctrl_nth       (ij_nth_q),
