@@ -416,6 +416,8 @@ module sk_ecc_top #(
           .rob_fast_valid (dec_fast_valid[p]),
           .rob_fast_slot  (dec_fast_tag[p*TAG_W+:ROB_W]),
           .rob_fast_data  (dec_fast_data[p*DATA_W+:DATA_W]),
+          // tied low until the lane's comparator drives it
+          .rob_fast_fault (1'b0),
           .rob_full_valid (rob_full_valid),
           .rob_full_slot  (dec_out_tag[p*TAG_W+:ROB_W]),
           .rob_full_data  (dec_out_data[p*DATA_W+:DATA_W]),

@@ -23,6 +23,7 @@ module sk_rob #(
     rob_fast_valid,
     rob_fast_slot,
     rob_fast_data,
+    rob_fast_fault,
     rob_full_valid,
     rob_full_slot,
     rob_full_data,
@@ -42,7 +43,7 @@ module sk_rob #(
   localparam ENTRY_W = DATA_W + PAR_W;
   localparam CNT_W = ROB_W + 1;
   localparam SKID_N = DEC_LAT;
-  localparam SKID_W = ROB_W + ENTRY_W;
+  localparam SKID_W = ROB_W + ENTRY_W + 1;
 
   input clk;
   input rst_n;
@@ -56,10 +57,11 @@ module sk_rob #(
   input rob_alloc_done;
   input [1:0] rob_alloc_resp;
 
-  // lane fast output, clean words
+  // lane fast output, clean words and words that the decoder copies disagree on
   input rob_fast_valid;
   input [ROB_W-1:0] rob_fast_slot;
   input [DATA_W-1:0] rob_fast_data;
+  input rob_fast_fault;
 
   // lane full output, every other word
   input rob_full_valid;
@@ -130,9 +132,10 @@ module sk_rob #(
   assign rob_alloc_ready = rob_alloc_ready_q;
   assign rob_alloc_slot  = rob_tail_q;
 
-  // full-path outcome to response
+  // outcome to response; a flagged fast beat returns as an uncorrectable one
   wire rob_full_bad = !(rob_full_status == DEC_CLEAN || rob_full_status == DEC_CORR);
   wire [1:0] rob_full_resp = rob_full_bad ? RESP_SLVERR : RESP_OKAY;
+  wire [1:0] rob_fast_resp = rob_fast_fault ? RESP_SLVERR : RESP_OKAY;
 
   // buffer parity per source, ahead of the write mux
   wire [ENTRY_W-1:0] rob_full_entry = {rob_parity(rob_full_data), rob_full_data};
@@ -186,12 +189,13 @@ module sk_rob #(
   wire rob_skid_push = rob_fast_keep && (rob_full_keep || rob_skid_valid);
   wire rob_skid_pop = rob_wr_skid;
 
+  wire rob_wr_fault;
   wire [ROB_W-1:0] rob_wr_slot;
   wire [ENTRY_W-1:0] rob_wr_entry;
-  assign {rob_wr_slot, rob_wr_entry} =
-      rob_wr_full ? {rob_full_slot, rob_full_entry} :
-      rob_wr_skid ? rob_skid_data : {rob_fast_slot, rob_fast_entry};
-  wire [1:0] rob_wr_resp = rob_wr_full ? rob_full_resp : RESP_OKAY;
+  assign {rob_wr_fault, rob_wr_slot, rob_wr_entry} =
+      rob_wr_full ? {1'b0, rob_full_slot, rob_full_entry} :
+      rob_wr_skid ? rob_skid_data : {rob_fast_fault, rob_fast_slot, rob_fast_entry};
+  wire [1:0] rob_wr_resp = rob_wr_full ? rob_full_resp : rob_wr_fault ? RESP_SLVERR : RESP_OKAY;
 
   // skid for a fast beat that meets a full-path write. Each full-path word left the write port
   // free when it passed the fast output, fewer than DEC_LAT cycles earlier, so the skid never
@@ -203,7 +207,7 @@ module sk_rob #(
       .clk           (clk),
       .rst_n         (rst_n),
       .skid_push     (rob_skid_push),
-      .skid_push_data({rob_fast_slot, rob_fast_entry}),
+      .skid_push_data({rob_fast_fault, rob_fast_slot, rob_fast_entry}),
       .skid_pop      (rob_skid_pop),
       .skid_valid    (rob_skid_valid),
       .skid_data     (rob_skid_data)
@@ -325,6 +329,9 @@ module sk_rob #(
     end else if (rob_ld_full) begin
       rob_new_resp   = rob_full_resp;
       rob_new_poison = rob_full_bad;
+    end else if (rob_ld_fast) begin
+      rob_new_resp   = rob_fast_resp;
+      rob_new_poison = rob_fast_fault;
     end else begin
       rob_new_resp   = RESP_OKAY;
       rob_new_poison = 1'b0;

@@ -23,6 +23,7 @@ module sk_rob_chk #(
     rob_fast_valid,
     rob_fast_slot,
     rob_fast_data,
+    rob_fast_fault,
     rob_full_valid,
     rob_full_slot,
     rob_full_data,
@@ -74,6 +75,7 @@ module sk_rob_chk #(
   input logic rob_fast_valid;
   input logic [ROB_W-1:0] rob_fast_slot;
   input logic [DATA_W-1:0] rob_fast_data;
+  input logic rob_fast_fault;
   input logic rob_full_valid;
   input logic [ROB_W-1:0] rob_full_slot;
   input logic [DATA_W-1:0] rob_full_data;
@@ -161,8 +163,8 @@ module sk_rob_chk #(
       end
       if (rob_fast_valid) begin
         chk_got_q[rob_fast_slot] <= 1'b1;
-        chk_resp[chk_fast_seq] <= RESP_OKAY;
-        chk_bad[chk_fast_seq] <= 1'b0;
+        chk_resp[chk_fast_seq] <= rob_fast_fault ? RESP_SLVERR : RESP_OKAY;
+        chk_bad[chk_fast_seq] <= rob_fast_fault;
         chk_data[chk_fast_seq] <= rob_fast_data;
       end
       if (rob_full_valid) begin
@@ -314,6 +316,8 @@ module sk_rob_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) skid_count >= 2);
   c_bypass_fast :
   cover property (@(posedge clk) disable iff (!rst_n) rob_ld_fast);
+  c_fast_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) rob_fast_valid && rob_fast_fault);
   c_bypass_full :
   cover property (@(posedge clk) disable iff (!rst_n) rob_ld_full);
   c_hold_full :
@@ -349,6 +353,7 @@ bind sk_rob sk_rob_chk #(
     .rob_fast_valid (rob_fast_valid),
     .rob_fast_slot  (rob_fast_slot),
     .rob_fast_data  (rob_fast_data),
+    .rob_fast_fault (rob_fast_fault),
     .rob_full_valid (rob_full_valid),
     .rob_full_slot  (rob_full_slot),
     .rob_full_data  (rob_full_data),

@@ -19,6 +19,7 @@ module sk_rob_fv #(
     ln_in_slot,
     ln_in_data,
     ln_in_clean,
+    ln_in_fault,
     ln_in_status,
     s_axi_rready
 );
@@ -39,6 +40,7 @@ module sk_rob_fv #(
   input logic [ROB_W-1:0] ln_in_slot;
   input logic [DATA_W-1:0] ln_in_data;
   input logic ln_in_clean;
+  input logic ln_in_fault;
   input logic [STAT_W-1:0] ln_in_status;
   input logic s_axi_rready;
 
@@ -47,6 +49,7 @@ module sk_rob_fv #(
   logic rob_fast_valid;
   logic [ROB_W-1:0] rob_fast_slot;
   logic [DATA_W-1:0] rob_fast_data;
+  logic rob_fast_fault;
   logic rob_full_valid;
   logic [ROB_W-1:0] rob_full_slot;
   logic [DATA_W-1:0] rob_full_data;
@@ -80,6 +83,7 @@ module sk_rob_fv #(
       .rob_fast_valid (rob_fast_valid),
       .rob_fast_slot  (rob_fast_slot),
       .rob_fast_data  (rob_fast_data),
+      .rob_fast_fault (rob_fast_fault),
       .rob_full_valid (rob_full_valid),
       .rob_full_slot  (rob_full_slot),
       .rob_full_data  (rob_full_data),
@@ -110,9 +114,10 @@ module sk_rob_fv #(
     else assume (rst_n);
   end
 
-  // lane: a clean word leaves the fast output DEC_FAST_LAT cycles after the lane input, any
-  // other word the full output DEC_LAT cycles after it
+  // lane: a clean word leaves the fast output DEC_FAST_LAT cycles after the lane input, flagged
+  // or not, any other word the full output DEC_LAT cycles after it
   logic [DEC_FAST_LAT-1:0] fast_v_q;
+  logic [DEC_FAST_LAT-1:0] fast_f_q;
   logic [DEC_FAST_LAT*ROB_W-1:0] fast_slot_q;
   logic [DEC_FAST_LAT*DATA_W-1:0] fast_data_q;
   logic [DEC_LAT-1:0] full_v_q;
@@ -128,6 +133,7 @@ module sk_rob_fv #(
       fast_v_q <= {fast_v_q, ln_in_valid && ln_in_clean};
       full_v_q <= {full_v_q, ln_in_valid && !ln_in_clean};
     end
+    fast_f_q    <= {fast_f_q, ln_in_fault};
     fast_slot_q <= {fast_slot_q, ln_in_slot};
     fast_data_q <= {fast_data_q, ln_in_data};
     full_slot_q <= {full_slot_q, ln_in_slot};
@@ -138,6 +144,7 @@ module sk_rob_fv #(
   assign rob_fast_valid  = fast_v_q[DEC_FAST_LAT-1];
   assign rob_fast_slot   = fast_slot_q[(DEC_FAST_LAT-1)*ROB_W+:ROB_W];
   assign rob_fast_data   = fast_data_q[(DEC_FAST_LAT-1)*DATA_W+:DATA_W];
+  assign rob_fast_fault  = fast_f_q[DEC_FAST_LAT-1];
   assign rob_full_valid  = full_v_q[DEC_LAT-1];
   assign rob_full_slot   = full_slot_q[(DEC_LAT-1)*ROB_W+:ROB_W];
   assign rob_full_data   = full_data_q[(DEC_LAT-1)*DATA_W+:DATA_W];
@@ -190,6 +197,7 @@ module sk_rob_fv #(
   logic [1:0] trk_resp_q;
   logic [DATA_W-1:0] trk_data_q;
   logic trk_bad_q;
+  logic trk_fast_q;
 
   wire trk_start = alloc_fire && fv_pick && !trk_used_q;
   wire trk_out = trk_on_q && r_fire && trk_ahead_q == '0;
@@ -214,7 +222,8 @@ module sk_rob_fv #(
       if (trk_on_q && ln_in_valid && ln_in_slot == trk_slot_q && !trk_done_q && !trk_got_q) begin
         trk_got_q  <= 1'b1;
         trk_data_q <= ln_in_data;
-        trk_bad_q  <= !ln_in_clean && ln_in_status != DEC_CORR;
+        trk_bad_q  <= ln_in_clean ? ln_in_fault : ln_in_status != DEC_CORR;
+        trk_fast_q <= ln_in_clean;
       end
       if (trk_on_q && r_fire) trk_ahead_q <= trk_ahead_q - 1'b1;
       if (trk_out) trk_on_q <= 1'b0;
@@ -264,6 +273,7 @@ module sk_rob_fv #(
   logic [ROB_N-1:0] h_inrob;
   logic [ROB_N-1:0] h_inskid;
   logic [SKID_N-1:0] h_skid_valid;
+  logic h_skid_fault[SKID_N];
   logic [ROB_W-1:0] h_skid_slot[SKID_N];
   logic [ENTRY_W-1:0] h_skid_entry[SKID_N];
   logic [$clog2(SKID_N)-1:0] h_rd_idx;
@@ -283,7 +293,7 @@ module sk_rob_fv #(
     h_inskid = '0;
     for (int i = 0; i < SKID_N; i++) begin
       h_skid_valid[i] = ((i + SKID_N - h_rd_idx) % SKID_N) < u_dut.u_skid.skid_count_q;
-      {h_skid_slot[i], h_skid_entry[i]} = u_dut.u_skid.skid_mem_q[i];
+      {h_skid_fault[i], h_skid_slot[i], h_skid_entry[i]} = u_dut.u_skid.skid_mem_q[i];
       if (h_skid_valid[i]) h_inskid[h_skid_slot[i]] = 1'b1;
     end
     h_inlane = '0;
@@ -376,10 +386,11 @@ module sk_rob_fv #(
           end
           for (int i = 0; i < SKID_N; i++)
             if (h_skid_valid[i] && h_skid_slot[i] == trk_slot_q)
-              assert (trk_got_q && !trk_bad_q && h_skid_entry[i] == h_trk_entry);
+              assert (trk_got_q && h_skid_fault[i] == trk_bad_q && h_skid_entry[i] == h_trk_entry);
           for (int i = 0; i < DEC_FAST_LAT; i++)
             if (fast_v_q[i] && fast_slot_q[i*ROB_W+:ROB_W] == trk_slot_q)
-              assert (trk_got_q && !trk_bad_q && fast_data_q[i*DATA_W+:DATA_W] == trk_data_q);
+              assert (trk_got_q && fast_f_q[i] == trk_bad_q &&
+                      fast_data_q[i*DATA_W+:DATA_W] == trk_data_q);
           for (int i = 0; i < DEC_LAT; i++)
             if (full_v_q[i] && full_slot_q[i*ROB_W+:ROB_W] == trk_slot_q)
               assert (trk_got_q && full_data_q[i*DATA_W+:DATA_W] == trk_data_q &&
@@ -394,7 +405,8 @@ module sk_rob_fv #(
   always_ff @(posedge clk) begin
     if (rst_n && fv_live_q) begin
       c_trk_done : cover (trk_out && trk_done_q);
-      c_trk_bad : cover (trk_out && !trk_done_q && trk_bad_q);
+      c_trk_bad : cover (trk_out && !trk_done_q && trk_bad_q && !trk_fast_q);
+      c_trk_flagged : cover (trk_out && !trk_done_q && trk_bad_q && trk_fast_q);
       c_trk_good : cover (trk_out && !trk_done_q && !trk_bad_q && open_q > 2);
 `ifdef FV_HELP
       c_skid_full : cover (u_dut.u_skid.skid_count_q == DEC_LAT - 1);
