@@ -594,12 +594,16 @@ module sk_ecc_top #(
       .sc_acc_tag       (xb_acc_tag[REQ_SCRUB*TAG_W+:TAG_W]),
       .sc_ln_fast_valid (dec_fast_valid[LANE_SCRUB]),
       .sc_ln_fast_tag   (dec_fast_tag[LANE_SCRUB*TAG_W+:TAG_W]),
+      // tied low until the lane's comparator drives it
+      .sc_ln_fast_fault (1'b0),
       .sc_ln_valid      (dec_out_valid[LANE_SCRUB]),
       .sc_ln_status     (dec_out_status[LANE_SCRUB*3+:3]),
       .sc_ln_data       (dec_out_data[LANE_SCRUB*DATA_W+:DATA_W]),
       .sc_ln_raw        (dec_out_raw[LANE_SCRUB*STORED_W+:STORED_W]),
       .sc_ln_fold       (dec_out_fold[LANE_SCRUB*FOLD_W+:FOLD_W]),
       .sc_ln_tag        (dec_out_tag[LANE_SCRUB*TAG_W+:TAG_W]),
+      // tied low until the lane's comparator drives it
+      .sc_ln_fault      (1'b0),
       .sc_wb_valid      (scrub_wb_valid),
       .sc_wb_ready      (scrub_wb_ready),
       .sc_wb_word       (scrub_wb_word),

@@ -30,12 +30,14 @@ module sk_scrub #(
     sc_acc_tag,
     sc_ln_fast_valid,
     sc_ln_fast_tag,
+    sc_ln_fast_fault,
     sc_ln_valid,
     sc_ln_status,
     sc_ln_data,
     sc_ln_raw,
     sc_ln_fold,
     sc_ln_tag,
+    sc_ln_fault,
     sc_wb_valid,
     sc_wb_ready,
     sc_wb_word,
@@ -88,6 +90,7 @@ module sk_scrub #(
   // only the kind bit of the tag is used
   input [TAG_W-1:0] sc_ln_fast_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  input sc_ln_fast_fault;
 
   // scrub lane, full decoder output
   input sc_ln_valid;
@@ -99,6 +102,7 @@ module sk_scrub #(
   input [FOLD_W-1:0] sc_ln_fold;
   input [TAG_W-1:0] sc_ln_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  input sc_ln_fault;
 
   // write-back requests to the rmw intake
   output sc_wb_valid;
@@ -268,6 +272,7 @@ module sk_scrub #(
   wire                          ln_fast_patrol;
   wire                          ln_fast_exit;
   wire                          ln_poison;
+  wire                          ln_drop;
   wire    [          ROW_W-1:0] ln_row;
   wire    [         WORD_W-1:0] ln_word;
   reg                           en_valid_q;
@@ -391,7 +396,7 @@ module sk_scrub #(
   // write-back hold one
   assign pt_res_base = pt_res_q + {{(CNT_W - 1) {1'b0}}, acc_patrol} -
       {{(CNT_W - 1) {1'b0}}, ln_fast_patrol} -
-      {{(CNT_W - 1) {1'b0}}, sc_ln_valid & ~ln_exit & ln_poison};
+      {{(CNT_W - 1) {1'b0}}, sc_ln_valid & ~ln_exit & (ln_poison | ln_drop)};
   assign pt_res_pop = pt_res_base - {{(CNT_W - 1) {1'b0}}, 1'b1};
 
   // the intake's take of a write-back arrives late, so it only picks between two counts
@@ -424,7 +429,7 @@ module sk_scrub #(
   assign ex_rdall_d = ex_rdall_q | (acc_exit_rd && ex_row_q == LAST_ROW);
   assign ex_res_d = ex_res_q + {{(XCNT_W - 1) {1'b0}}, acc_exit_rd} -
       {{(XCNT_W - 1) {1'b0}}, ln_fast_exit} -
-      {{(XCNT_W - 1) {1'b0}}, sc_ln_valid & ln_exit & ln_poison} -
+      {{(XCNT_W - 1) {1'b0}}, sc_ln_valid & ln_exit & (ln_poison | ln_drop)} -
       {{(XCNT_W - 1) {1'b0}}, acc_exit_wr};
   assign xr_ok = ex_act_q && !ex_finish && !ex_rdall_d && ex_res_d < EXQ_SLOTS;
 
@@ -568,15 +573,18 @@ module sk_scrub #(
   assign sc_late = pt_late_q;
   assign sc_lock_wait = pt_wait_q;
 
-  // lane outcome: corrected, uncorrectable and address-error words are written back
+  // Lane outcome: corrected, uncorrectable and address-error words are written back. A word that
+  // the decoder copies disagree on is written nothing, whatever its status, and frees its slot.
   assign ln_exit = sc_ln_tag[0];
-  assign ln_fix = sc_ln_status == DEC_CORR || sc_ln_status == DEC_UNCORR ||
-      sc_ln_status == DEC_ADDRERR;
-  assign ln_poison = sc_ln_status == DEC_POISON;
+  assign ln_fix = !sc_ln_fault && (sc_ln_status == DEC_CORR || sc_ln_status == DEC_UNCORR ||
+      sc_ln_status == DEC_ADDRERR);
+  assign ln_poison = !sc_ln_fault && sc_ln_status == DEC_POISON;
+  assign ln_drop = sc_ln_fault;
 
-  // a fast-path word has a zero syndrome, so its full outcome will be clean
-  assign ln_fast_patrol = sc_ln_fast_valid & ~sc_ln_fast_tag[0];
-  assign ln_fast_exit = sc_ln_fast_valid & sc_ln_fast_tag[0];
+  // A fast-path word has a zero syndrome, so its full outcome will be clean and it frees its
+  // slot here. A flagged fast word keeps the slot until its full output, which carries the flag.
+  assign ln_fast_patrol = sc_ln_fast_valid & ~sc_ln_fast_fault & ~sc_ln_fast_tag[0];
+  assign ln_fast_exit = sc_ln_fast_valid & ~sc_ln_fast_fault & sc_ln_fast_tag[0];
   assign ln_row = sc_ln_fold[FOLD_W-1:BANK_W];
   assign ln_word = {ln_row, sc_ln_fold[BANK_W-1:0] ^ sk_bank_of({ln_row, {BANK_W{1'b0}}})};
 

@@ -26,6 +26,8 @@ module sk_scrub_chk #(
     sc_acc_bank,
     sc_acc_we,
     sc_acc_tag,
+    sc_ln_valid,
+    sc_ln_fault,
     sc_wb_valid,
     sc_wb_ready,
     sc_wb_pend,
@@ -73,6 +75,8 @@ module sk_scrub_chk #(
   input logic [BANK_W-1:0] sc_acc_bank;
   input logic sc_acc_we;
   input logic [TAG_W-1:0] sc_acc_tag;
+  input logic sc_ln_valid;
+  input logic sc_ln_fault;
   input logic sc_wb_valid;
   input logic sc_wb_ready;
   input logic [BANKS-1:0] sc_wb_pend;
@@ -186,6 +190,13 @@ module sk_scrub_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ex_res_q <= EXQ_N && $countones(
       exq_vld_q
   ) <= ex_res_q);
+  // a word that the decoder copies disagree on is written nothing
+  a_fault_no_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_ln_valid && sc_ln_fault |-> !wbq_push);
+  a_fault_no_exit_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_ln_valid && sc_ln_fault |=> !en_valid_q);
+
   a_wb_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sc_wb_ready |-> sc_wb_valid);
 
@@ -252,6 +263,8 @@ bind sk_scrub sk_scrub_chk #(
     .sc_acc_bank (sc_acc_bank),
     .sc_acc_we   (sc_acc_we),
     .sc_acc_tag  (sc_acc_tag),
+    .sc_ln_valid (sc_ln_valid),
+    .sc_ln_fault (sc_ln_fault),
     .sc_wb_valid (sc_wb_valid),
     .sc_wb_ready (sc_wb_ready),
     .sc_wb_pend  (sc_wb_pend),
