@@ -72,9 +72,10 @@ module sk_pwr #(
   localparam [ST_W-1:0] ST_EXIT_DENY = 4'd8;
 
   // Drain length. A port or patrol read accepted in the second drain cycle, the last one, has its
-  // hard fault held for repair DEC_LAT + 8 cycles later, in the last drain cycle. An rmw read
+  // hard fault held for repair LANE_LAT + 8 cycles later, in the last drain cycle. An rmw read
   // keeps its table entry, which the deny test also sees, until after its hard fault is held.
-  localparam DRAIN_CYCLES = DEC_LAT + 10;
+  localparam LANE_LAT = DEC_LAT + 1;
+  localparam DRAIN_CYCLES = LANE_LAT + 10;
   localparam DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_CYCLES - 1;
   // count of the drain cycle before the address hold

@@ -1,6 +1,6 @@
 module sk_pwr_chk #(
     parameter ST_W         = 4,
-    parameter DEC_LAT      = 11,
+    parameter LANE_LAT     = 9,
     parameter ST_STOPPED   = 0,
     parameter ST_FILL      = 1,
     parameter ST_FILL_DENY = 2,
@@ -34,7 +34,7 @@ module sk_pwr_chk #(
 );
 
   // the specification's drain length
-  localparam int DRAIN_CYCLES = DEC_LAT + 10;
+  localparam int DRAIN_CYCLES = LANE_LAT + 10;
 
   wire st_stopped = state_q == ST_STOPPED;
   wire st_fill = state_q == ST_FILL || state_q == ST_FILL_DENY;
@@ -306,7 +306,7 @@ endmodule
 
 bind sk_pwr sk_pwr_chk #(
     .ST_W        (ST_W),
-    .DEC_LAT     (DEC_LAT),
+    .LANE_LAT    (LANE_LAT),
     .ST_STOPPED  (ST_STOPPED),
     .ST_FILL     (ST_FILL),
     .ST_FILL_DENY(ST_FILL_DENY),

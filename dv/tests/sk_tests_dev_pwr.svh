@@ -1,7 +1,7 @@
 // q-channel retention, exit and withdrawal
 
 // QREQn passes three synchronizer flops before the state machine sees it; the drain length is
-// the specification's DRAIN_CYCLES = DEC_LAT + 10
+// the specification's DRAIN_CYCLES = LANE_LAT + 10
 localparam int PWR_SYNC = 3;
 localparam int PWR_SLACK = 4;
 
@@ -12,7 +12,7 @@ function automatic int pwr_drain_cycles();
   `SK_ERR(("tb: the drain length is read from the rtl hierarchy, which a netlist lacks"));
   return 0;
 `else
-  return u_dut.g_bank[0].u_pwr.DEC_LAT + 10;
+  return u_dut.g_bank[0].u_pwr.LANE_LAT + 10;
 `endif
 endfunction
 

@@ -1532,9 +1532,9 @@ endtask
 // entry or the hard fault of its read in its holder, and the request is accepted, so a read
 // accepted in the drain must be denied. No run may retain the bank with a repair request held for
 // it at or after the deny test. The runs report which drain cycles the engine's read reached.
-// the specification's DRAIN_CYCLES = DEC_LAT + 10
+// the specification's DRAIN_CYCLES = LANE_LAT + 10
 function automatic int pk_drain();
-  return u_dut.g_bank[0].u_pwr.DEC_LAT + 10;
+  return u_dut.g_bank[0].u_pwr.LANE_LAT + 10;
 endfunction
 
 task automatic t_pick_drain();
