@@ -169,8 +169,6 @@ module sk_ecc_top #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // decoder-fault flags to the scrubber and the rmw engine, decoder-fault events to the log
-  wire                      sc_ln_fast_fault;
-  wire                      sc_ln_fault;
   wire                      rmw_ln_fault;
   wire [         LANES-1:0] dc_out_valid;
   wire [  LANES*FOLD_W-1:0] dc_out_fold;
@@ -409,11 +407,7 @@ module sk_ecc_top #(
 
       // port lane outcomes into the reorder buffer
       wire rob_full_valid;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire rob_fast_fault;
-      /* verilator lint_on UNUSEDSIGNAL */
       assign rob_full_valid = ln_out_valid[p] && (ln_out_status[p*3+:3] != DEC_CLEAN);
-      assign rob_fast_fault = ln_fast_fault[p];
 
       sk_rob #(
           .DATA_W(DATA_W),
@@ -437,6 +431,7 @@ module sk_ecc_top #(
           .rob_fast_valid (ln_fast_valid[p]),
           .rob_fast_slot  (ln_fast_tag[p*TAG_W+:ROB_W]),
           .rob_fast_data  (ln_fast_data[p*DATA_W+:DATA_W]),
+          .rob_fast_fault (ln_fast_fault[p]),
           .rob_full_valid (rob_full_valid),
           .rob_full_slot  (ln_out_tag[p*TAG_W+:ROB_W]),
           .rob_full_data  (ln_out_data[p*DATA_W+:DATA_W]),
@@ -616,12 +611,14 @@ module sk_ecc_top #(
       .sc_acc_tag       (xb_acc_tag[REQ_SCRUB*TAG_W+:TAG_W]),
       .sc_ln_fast_valid (ln_fast_valid[LANE_SCRUB]),
       .sc_ln_fast_tag   (ln_fast_tag[LANE_SCRUB*TAG_W+:TAG_W]),
+      .sc_ln_fast_fault (ln_fast_fault[LANE_SCRUB]),
       .sc_ln_valid      (ln_out_valid[LANE_SCRUB]),
       .sc_ln_status     (ln_out_status[LANE_SCRUB*3+:3]),
       .sc_ln_data       (ln_out_data[LANE_SCRUB*DATA_W+:DATA_W]),
       .sc_ln_raw        (ln_out_raw[LANE_SCRUB*STORED_W+:STORED_W]),
       .sc_ln_fold       (ln_out_fold[LANE_SCRUB*FOLD_W+:FOLD_W]),
       .sc_ln_tag        (ln_out_tag[LANE_SCRUB*TAG_W+:TAG_W]),
+      .sc_ln_fault      (ln_out_fault[LANE_SCRUB]),
       .sc_wb_valid      (scrub_wb_valid),
       .sc_wb_ready      (scrub_wb_ready),
       .sc_wb_word       (scrub_wb_word),
@@ -825,12 +822,7 @@ module sk_ecc_top #(
     end
   endgenerate
 
-  // checker copy masks: tied to the primary's until the injection unit drives ln_chk_rep
-  assign ln_chk_rep = ln_flip_rep;
-
-  // decoder-fault flags of the engine lanes
-  assign sc_ln_fast_fault = ln_fast_fault[LANE_SCRUB];
-  assign sc_ln_fault = ln_out_fault[LANE_SCRUB];
+  // decoder-fault flag of the engine lane
   assign rmw_ln_fault = ln_out_fault[LANE_RMW];
 
   // decoder-fault events; a slow-exit event belongs to an older access than a fast-point event
@@ -881,6 +873,7 @@ module sk_ecc_top #(
       .inj_mask       (inj_mask),
       .ln_flip_en     (ln_flip_en),
       .ln_flip_rep    (ln_flip_rep),
+      .ln_chk_rep     (ln_chk_rep),
       .ln_flip_code   (ln_flip_code),
       .ln_flip_fold   (ln_flip_fold),
       .bk_addr_flip_en(bk_addr_flip_en),
