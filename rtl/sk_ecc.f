@@ -28,6 +28,7 @@ sk_inject.v
 sk_oldest.v
 sk_rmw.v
 sk_repair.v
+sk_errlog_dec.v
 sk_errlog.v
 sk_regs_shadow.v
 sk_regs.v

@@ -80,6 +80,7 @@ module sk_ecc_top #(
     output alarm_ue,
     output alarm_hard,
     output alarm_cfg,
+    output alarm_dec,
     output irq
 );
 
@@ -820,6 +821,38 @@ module sk_ecc_top #(
   wire [       HARD_N-1:0] el_hard_repaired;
   wire [       HARD_N-1:0] el_hard_refused;
   wire [      LANES*3-1:0] ev_status;
+  wire                     el_dec_clr;
+  wire                     el_dec_first_clr;
+  wire                     el_dec_last_clr;
+  wire [             15:0] el_dec_count;
+  wire                     el_dec_first_valid;
+  wire [              3:0] el_dec_first_src;
+  wire [              2:0] el_dec_first_read;
+  wire                     el_dec_first_slow;
+  wire [       FOLD_W-1:0] el_dec_first_addr;
+  wire                     el_dec_last_valid;
+  wire [              3:0] el_dec_last_src;
+  wire [              2:0] el_dec_last_read;
+  wire                     el_dec_last_slow;
+  wire [       FOLD_W-1:0] el_dec_last_addr;
+
+  // decoder-fault events of the lanes
+  wire [        LANES-1:0] dc_out_valid;
+  wire [ LANES*FOLD_W-1:0] dc_out_fold;
+  wire [  LANES*TAG_W-1:0] dc_out_tag;
+  wire [        LANES-1:0] dc_fast_valid;
+  wire [ LANES*FOLD_W-1:0] dc_fast_fold;
+  wire [  LANES*TAG_W-1:0] dc_fast_tag;
+
+  // Tied low until the lanes carry the decoder comparison. The lanes then drive the slow-exit
+  // events with ln_out_valid & ln_out_fault_new and the fast-point events with
+  // ln_fast_valid & ln_fast_fault, together with their folds and tags.
+  assign dc_out_valid  = {LANES{1'b0}};
+  assign dc_out_fold   = {LANES * FOLD_W{1'b0}};
+  assign dc_out_tag    = {LANES * TAG_W{1'b0}};
+  assign dc_fast_valid = {LANES{1'b0}};
+  assign dc_fast_fold  = {LANES * FOLD_W{1'b0}};
+  assign dc_fast_tag   = {LANES * TAG_W{1'b0}};
 
   assign ev_status = dec_out_status;
   assign map_perr  = |bk_map_perr;
@@ -845,6 +878,12 @@ module sk_ecc_top #(
       .ev_spare          (ev_spare),
       .ev_norep          (ev_norep),
       .ev_scrub_late     (sc_late),
+      .dc_out_valid      (dc_out_valid),
+      .dc_out_fold       (dc_out_fold),
+      .dc_out_tag        (dc_out_tag),
+      .dc_fast_valid     (dc_fast_valid),
+      .dc_fast_fold      (dc_fast_fold),
+      .dc_fast_tag       (dc_fast_tag),
       .el_wr_valid       (bank_wr_valid),
       .el_wr_row         (bank_wr_row),
       .cfg_ce_thresh     (cfg_ce_thresh),
@@ -869,6 +908,9 @@ module sk_ecc_top #(
       .el_last_clr       (el_last_clr),
       .el_hard_clr       (el_hard_clr),
       .el_hard_list_clr  (el_hard_list_clr),
+      .el_dec_clr        (el_dec_clr),
+      .el_dec_first_clr  (el_dec_first_clr),
+      .el_dec_last_clr   (el_dec_last_clr),
       .el_ce_count       (el_ce_count),
       .el_ue_count       (el_ue_count),
       .el_addr_count     (el_addr_count),
@@ -890,11 +932,23 @@ module sk_ecc_top #(
       .el_hard_addr      (el_hard_addr),
       .el_hard_repaired  (el_hard_repaired),
       .el_hard_refused   (el_hard_refused),
+      .el_dec_count      (el_dec_count),
+      .el_dec_first_valid(el_dec_first_valid),
+      .el_dec_first_src  (el_dec_first_src),
+      .el_dec_first_read (el_dec_first_read),
+      .el_dec_first_slow (el_dec_first_slow),
+      .el_dec_first_addr (el_dec_first_addr),
+      .el_dec_last_valid (el_dec_last_valid),
+      .el_dec_last_src   (el_dec_last_src),
+      .el_dec_last_read  (el_dec_last_read),
+      .el_dec_last_slow  (el_dec_last_slow),
+      .el_dec_last_addr  (el_dec_last_addr),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),
       .alarm_hard        (alarm_hard),
       .alarm_cfg         (alarm_cfg),
+      .alarm_dec         (alarm_dec),
       .irq               (irq)
   );
 
@@ -958,6 +1012,9 @@ module sk_ecc_top #(
       .el_last_clr       (el_last_clr),
       .el_hard_clr       (el_hard_clr),
       .el_hard_list_clr  (el_hard_list_clr),
+      .el_dec_clr        (el_dec_clr),
+      .el_dec_first_clr  (el_dec_first_clr),
+      .el_dec_last_clr   (el_dec_last_clr),
       .el_ce_count       (el_ce_count),
       .el_ue_count       (el_ue_count),
       .el_addr_count     (el_addr_count),
@@ -979,11 +1036,23 @@ module sk_ecc_top #(
       .el_hard_addr      (el_hard_addr),
       .el_hard_repaired  (el_hard_repaired),
       .el_hard_refused   (el_hard_refused),
+      .el_dec_count      (el_dec_count),
+      .el_dec_first_valid(el_dec_first_valid),
+      .el_dec_first_src  (el_dec_first_src),
+      .el_dec_first_read (el_dec_first_read),
+      .el_dec_first_slow (el_dec_first_slow),
+      .el_dec_first_addr (el_dec_first_addr),
+      .el_dec_last_valid (el_dec_last_valid),
+      .el_dec_last_src   (el_dec_last_src),
+      .el_dec_last_read  (el_dec_last_read),
+      .el_dec_last_slow  (el_dec_last_slow),
+      .el_dec_last_addr  (el_dec_last_addr),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),
       .alarm_hard        (alarm_hard),
       .alarm_cfg         (alarm_cfg),
+      .alarm_dec         (alarm_dec),
       .irq               (irq),
       .cmd_valid         (cmd_valid),
       .cmd_fold          (cmd_fold),

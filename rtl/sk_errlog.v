@@ -22,6 +22,12 @@ module sk_errlog #(
     ev_spare,
     ev_norep,
     ev_scrub_late,
+    dc_out_valid,
+    dc_out_fold,
+    dc_out_tag,
+    dc_fast_valid,
+    dc_fast_fold,
+    dc_fast_tag,
     el_wr_valid,
     el_wr_row,
     cfg_ce_thresh,
@@ -46,6 +52,9 @@ module sk_errlog #(
     el_last_clr,
     el_hard_clr,
     el_hard_list_clr,
+    el_dec_clr,
+    el_dec_first_clr,
+    el_dec_last_clr,
     el_ce_count,
     el_ue_count,
     el_addr_count,
@@ -67,11 +76,23 @@ module sk_errlog #(
     el_hard_addr,
     el_hard_repaired,
     el_hard_refused,
+    el_dec_count,
+    el_dec_first_valid,
+    el_dec_first_src,
+    el_dec_first_read,
+    el_dec_first_slow,
+    el_dec_first_addr,
+    el_dec_last_valid,
+    el_dec_last_src,
+    el_dec_last_read,
+    el_dec_last_slow,
+    el_dec_last_addr,
     el_status,
     alarm_ce,
     alarm_ue,
     alarm_hard,
     alarm_cfg,
+    alarm_dec,
     irq
 );
 
@@ -100,6 +121,14 @@ module sk_errlog #(
 
   // patrol overrun pulse
   input ev_scrub_late;
+
+  // decoder faults, as the lanes hand flagged accesses on at the slow exit and the fast point
+  input [LANES-1:0] dc_out_valid;
+  input [LANES*FOLD_W-1:0] dc_out_fold;
+  input [LANES*TAG_W-1:0] dc_out_tag;
+  input [LANES-1:0] dc_fast_valid;
+  input [LANES*FOLD_W-1:0] dc_fast_fold;
+  input [LANES*TAG_W-1:0] dc_fast_tag;
 
   // bank writes accepted this cycle, from the accept mux
   input [BANKS-1:0] el_wr_valid;
@@ -132,6 +161,9 @@ module sk_errlog #(
   input el_last_clr;
   input el_hard_clr;
   input el_hard_list_clr;
+  input el_dec_clr;
+  input el_dec_first_clr;
+  input el_dec_last_clr;
 
   // counters
   output [BANKS*RG_COUNT_W-1:0] el_ce_count;
@@ -160,12 +192,26 @@ module sk_errlog #(
   output [HARD_N-1:0] el_hard_repaired;
   output [HARD_N-1:0] el_hard_refused;
 
+  // decoder faults
+  output [RG_COUNT_W-1:0] el_dec_count;
+  output el_dec_first_valid;
+  output [RG_SRC_W-1:0] el_dec_first_src;
+  output [RG_READ_W-1:0] el_dec_first_read;
+  output el_dec_first_slow;
+  output [FOLD_W-1:0] el_dec_first_addr;
+  output el_dec_last_valid;
+  output [RG_SRC_W-1:0] el_dec_last_src;
+  output [RG_READ_W-1:0] el_dec_last_read;
+  output el_dec_last_slow;
+  output [FOLD_W-1:0] el_dec_last_addr;
+
   // status, alarms and interrupt
   output [ST_W-1:0] el_status;
   output alarm_ce;
   output alarm_ue;
   output alarm_hard;
   output alarm_cfg;
+  output alarm_dec;
   output irq;
 
   // saturating add of one cycle's events
@@ -321,6 +367,9 @@ module sk_errlog #(
   reg     [ 2*HARD_N*FOLD_W-1:0] hl_wr_addr_s4;
   reg     [    2*(HARD_W+1)-1:0] hl_n_s4;
   reg     [           POS_W-1:0] hl_sum_s4;
+
+  // decoder faults in stage 1
+  wire                           dc_any_s1;
 
   // interrupt spacing
   wire    [            ST_W-1:0] el_status_d;
@@ -495,6 +544,42 @@ module sk_errlog #(
       el_last_syn_q   <= {SYN_W{1'b0}};
     end
   end
+
+  // decoder-fault count and captures
+  sk_errlog_dec #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_dec (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dc_out_valid      (dc_out_valid),
+      .dc_out_fold       (dc_out_fold),
+      .dc_out_tag        (dc_out_tag),
+      .dc_fast_valid     (dc_fast_valid),
+      .dc_fast_fold      (dc_fast_fold),
+      .dc_fast_tag       (dc_fast_tag),
+      .el_dec_clr        (el_dec_clr),
+      .el_dec_first_clr  (el_dec_first_clr),
+      .el_dec_last_clr   (el_dec_last_clr),
+      .dc_any_s1         (dc_any_s1),
+      .el_dec_count      (el_dec_count),
+      .el_dec_first_valid(el_dec_first_valid),
+      .el_dec_first_src  (el_dec_first_src),
+      .el_dec_first_read (el_dec_first_read),
+      .el_dec_first_slow (el_dec_first_slow),
+      .el_dec_first_addr (el_dec_first_addr),
+      .el_dec_last_valid (el_dec_last_valid),
+      .el_dec_last_src   (el_dec_last_src),
+      .el_dec_last_read  (el_dec_last_read),
+      .el_dec_last_slow  (el_dec_last_slow),
+      .el_dec_last_addr  (el_dec_last_addr)
+  );
 
   // threshold on the counts just written
   always @* begin
@@ -776,6 +861,7 @@ module sk_errlog #(
   assign el_status_set_s2[ST_LATE] = el_late_s1;
   assign el_status_set_s2[ST_REFUSED] = rs_refused;
   assign el_status_set_s2[ST_REMAP] = map_perr;
+  assign el_status_set_s2[ST_DEC] = dc_any_s1;
 
   assign el_status_clr = el_status_w1c ? el_status_w1c_mask : {ST_W{1'b0}};
   assign el_status_d = (el_status_q & ~el_status_clr) | el_status_set_s2;
@@ -794,11 +880,12 @@ module sk_errlog #(
 
   // Event in cycle D, stage 1 register in D+1, counters and hit flags in D+2, status and alarms
   // in D+3. A hard fault is decided in D+2 and counted in D+3, so its status and alarm_hard
-  // follow in D+4, the limit.
+  // follow in D+4, the limit. A decoder fault sets its status bit from stage 1, in D+2.
   assign alarm_ce = el_status_q[ST_CE];
   assign alarm_ue = el_status_q[ST_UE];
   assign alarm_hard = el_status_q[ST_HARD];
   assign alarm_cfg = alarm_cfg_q;
+  assign alarm_dec = el_status_q[ST_DEC];
 
   // spacing counter, loaded in the cycle after irq falls
   assign irq_fell = irq_prev_q && !irq_q;

@@ -61,6 +61,9 @@ module sk_regs #(
     el_last_clr,
     el_hard_clr,
     el_hard_list_clr,
+    el_dec_clr,
+    el_dec_first_clr,
+    el_dec_last_clr,
     el_ce_count,
     el_ue_count,
     el_addr_count,
@@ -82,11 +85,23 @@ module sk_regs #(
     el_hard_addr,
     el_hard_repaired,
     el_hard_refused,
+    el_dec_count,
+    el_dec_first_valid,
+    el_dec_first_src,
+    el_dec_first_read,
+    el_dec_first_slow,
+    el_dec_first_addr,
+    el_dec_last_valid,
+    el_dec_last_src,
+    el_dec_last_read,
+    el_dec_last_slow,
+    el_dec_last_addr,
     el_status,
     alarm_ce,
     alarm_ue,
     alarm_hard,
     alarm_cfg,
+    alarm_dec,
     irq,
     cmd_valid,
     cmd_fold,
@@ -186,6 +201,9 @@ module sk_regs #(
   output el_last_clr;
   output el_hard_clr;
   output el_hard_list_clr;
+  output el_dec_clr;
+  output el_dec_first_clr;
+  output el_dec_last_clr;
 
   // error log read-back
   input [BANKS*RG_COUNT_W-1:0] el_ce_count;
@@ -209,11 +227,23 @@ module sk_regs #(
   input [HARD_N*FOLD_W-1:0] el_hard_addr;
   input [HARD_N-1:0] el_hard_repaired;
   input [HARD_N-1:0] el_hard_refused;
+  input [RG_COUNT_W-1:0] el_dec_count;
+  input el_dec_first_valid;
+  input [RG_SRC_W-1:0] el_dec_first_src;
+  input [RG_READ_W-1:0] el_dec_first_read;
+  input el_dec_first_slow;
+  input [FOLD_W-1:0] el_dec_first_addr;
+  input el_dec_last_valid;
+  input [RG_SRC_W-1:0] el_dec_last_src;
+  input [RG_READ_W-1:0] el_dec_last_read;
+  input el_dec_last_slow;
+  input [FOLD_W-1:0] el_dec_last_addr;
   input [ST_W-1:0] el_status;
   input alarm_ce;
   input alarm_ue;
   input alarm_hard;
   input alarm_cfg;
+  input alarm_dec;
   input irq;
 
   // spare-row repair: command, results, counts and the registered copy of the remap entries
@@ -240,7 +270,7 @@ module sk_regs #(
   localparam CL_CFG = 2'd3;
 
   // control write selects
-  localparam CS_N = 11;
+  localparam CS_N = 12;
   localparam CS_STATUS = 0;
   localparam CS_UE = 1;
   localparam CS_ADDR = 2;
@@ -252,6 +282,7 @@ module sk_regs #(
   localparam CS_INJ = 8;
   localparam CS_REPAIR_CMD = 9;
   localparam CS_DROPPED = 10;
+  localparam CS_DEC = 11;
 
   wire [RG_IDX_W-1:0] rg_idx;
   wire rg_capture;
@@ -308,6 +339,10 @@ module sk_regs #(
   reg [RG_DATA_W-1:0] rg_first_syn_view;
   reg [RG_DATA_W-1:0] rg_last_addr_view;
   reg [RG_DATA_W-1:0] rg_last_syn_view;
+  reg [RG_DATA_W-1:0] rg_dec_first_addr_view;
+  reg [RG_DATA_W-1:0] rg_dec_first_info_view;
+  reg [RG_DATA_W-1:0] rg_dec_last_addr_view;
+  reg [RG_DATA_W-1:0] rg_dec_last_info_view;
   reg [RG_DATA_W-1:0] rg_retained_view;
   reg [RG_DATA_W-1:0] rg_in_pass_view;
   reg [RG_DATA_W-1:0] rg_pos_view;
@@ -384,6 +419,10 @@ module sk_regs #(
     rg_first_syn_view = {RG_DATA_W{1'b0}};
     rg_last_addr_view = {RG_DATA_W{1'b0}};
     rg_last_syn_view = {RG_DATA_W{1'b0}};
+    rg_dec_first_addr_view = {RG_DATA_W{1'b0}};
+    rg_dec_first_info_view = {RG_DATA_W{1'b0}};
+    rg_dec_last_addr_view = {RG_DATA_W{1'b0}};
+    rg_dec_last_info_view = {RG_DATA_W{1'b0}};
     rg_retained_view = {RG_DATA_W{1'b0}};
     rg_in_pass_view = {RG_DATA_W{1'b0}};
     rg_pos_view = {RG_DATA_W{1'b0}};
@@ -402,6 +441,16 @@ module sk_regs #(
     rg_first_syn_view[SYN_W-1:0] = el_first_syn;
     rg_last_addr_view[FOLD_W-1:0] = el_last_addr;
     rg_last_syn_view[SYN_W-1:0] = el_last_syn;
+    rg_dec_first_addr_view[FOLD_W-1:0] = el_dec_first_addr;
+    rg_dec_first_info_view[7:4] = el_dec_first_src;
+    rg_dec_first_info_view[10:8] = el_dec_first_read;
+    rg_dec_first_info_view[12] = el_dec_first_slow;
+    rg_dec_first_info_view[31] = el_dec_first_valid;
+    rg_dec_last_addr_view[FOLD_W-1:0] = el_dec_last_addr;
+    rg_dec_last_info_view[7:4] = el_dec_last_src;
+    rg_dec_last_info_view[10:8] = el_dec_last_read;
+    rg_dec_last_info_view[12] = el_dec_last_slow;
+    rg_dec_last_info_view[31] = el_dec_last_valid;
     rg_retained_view[BANKS-1:0] = bank_retained;
     rg_in_pass_view[BANKS-1:0] = bank_in_pass;
     rg_pos_view[WORD_W-1:0] = sc_pos;
@@ -510,7 +559,7 @@ module sk_regs #(
       end
       RG_ALARM: begin
         rg_class = CL_RO;
-        rg_rdata[ALARM_W-1:0] = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+        rg_rdata[ALARM_W-1:0] = {alarm_dec, irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
       end
       RG_UE_COUNT: begin
         rg_class = CL_CTL;
@@ -612,6 +661,27 @@ module sk_regs #(
       RG_SPARES_USED + 10'd3: begin
         rg_class = CL_RO;
         rg_rdata = rg_used_view[3*RG_DATA_W+:RG_DATA_W];
+      end
+      RG_DEC_COUNT: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_DEC] = 1'b1;
+        rg_rdata[RG_COUNT_W-1:0] = el_dec_count;
+      end
+      RG_DEC_FIRST_ADDR: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_dec_first_addr_view;
+      end
+      RG_DEC_FIRST_INFO: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_dec_first_info_view;
+      end
+      RG_DEC_LAST_ADDR: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_dec_last_addr_view;
+      end
+      RG_DEC_LAST_INFO: begin
+        rg_class = CL_RO;
+        rg_rdata = rg_dec_last_info_view;
       end
       RG_BANK_RUN: begin
         rg_class = CL_RO;
@@ -804,6 +874,9 @@ module sk_regs #(
   assign el_first_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && rg_strb_q[0] && apb_pwdata[0];
   assign el_last_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && rg_strb_q[0] && apb_pwdata[1];
   assign el_hard_clr = rg_write && rg_ctl_sel_q[CS_HARD] && (|rg_strb_q);
+  assign el_dec_clr = rg_write && rg_ctl_sel_q[CS_DEC] && (|rg_strb_q);
+  assign el_dec_first_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && rg_strb_q[0] && apb_pwdata[2];
+  assign el_dec_last_clr = rg_write && rg_ctl_sel_q[CS_CAPTURE] && rg_strb_q[0] && apb_pwdata[3];
   assign el_hard_list_clr = rg_write && rg_ctl_sel_q[CS_HARD_CLR] && rg_strb_q[0] && apb_pwdata[0];
 
   // repair command, unselected bytes zero, and the dropped count's clear

@@ -43,6 +43,11 @@ localparam RG_REPAIR_RESULT = 10'h083;
 localparam RG_REPAIR_ADDR = 10'h084;
 localparam RG_REPAIR_DROPPED = 10'h085;
 localparam RG_SPARES_USED = 10'h088;
+localparam RG_DEC_COUNT = 10'h090;
+localparam RG_DEC_FIRST_ADDR = 10'h091;
+localparam RG_DEC_FIRST_INFO = 10'h092;
+localparam RG_DEC_LAST_ADDR = 10'h093;
+localparam RG_DEC_LAST_INFO = 10'h094;
 localparam RG_BANK_RUN = 10'h0C0;
 localparam RG_BANK_RETAINED = 10'h0C1;
 localparam RG_BANK_PASS = 10'h0C2;
@@ -91,6 +96,14 @@ localparam RG_SPACING_W = 16;
 localparam RG_COUNT_W = 16;
 localparam RG_KIND_W = 3;
 localparam RG_SRC_W = 4;
+localparam RG_READ_W = 3;
+
+// readings of a decoder-fault capture
+localparam [RG_READ_W-1:0] RG_READ_PORT = 3'd0;
+localparam [RG_READ_W-1:0] RG_READ_ENGINE = 3'd1;
+localparam [RG_READ_W-1:0] RG_READ_REPAIR = 3'd2;
+localparam [RG_READ_W-1:0] RG_READ_PATROL = 3'd3;
+localparam [RG_READ_W-1:0] RG_READ_EXIT = 3'd4;
 
 // reset values
 localparam [31:0] RG_ID_VALUE = 32'h534B4543;
@@ -101,7 +114,7 @@ localparam [15:0] RG_BACKLOG_RST = 16'h0004;
 localparam [15:0] RG_SPACING_RST = 16'h0000;
 
 // status and alarm bits
-localparam ST_W = 8;
+localparam ST_W = 9;
 localparam ST_CE = 0;
 localparam ST_UE = 1;
 localparam ST_HARD = 2;
@@ -110,7 +123,8 @@ localparam ST_OVF = 4;
 localparam ST_LATE = 5;
 localparam ST_REFUSED = 6;
 localparam ST_REMAP = 7;
-localparam ALARM_W = 5;
+localparam ST_DEC = 8;
+localparam ALARM_W = 6;
 /* verilator lint_on UNUSEDPARAM */
 
 // byte-masked write of a 32-bit register
