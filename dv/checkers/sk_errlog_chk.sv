@@ -19,6 +19,12 @@ module sk_errlog_chk #(
     ev_inj,
     ev_flip,
     ev_norep,
+    dc_out_valid,
+    dc_out_fold,
+    dc_out_tag,
+    dc_fast_valid,
+    dc_fast_fold,
+    dc_fast_tag,
     el_wr_valid,
     el_wr_row,
     cfg_ce_thresh,
@@ -42,6 +48,9 @@ module sk_errlog_chk #(
     el_last_clr,
     el_hard_clr,
     el_hard_list_clr,
+    el_dec_clr,
+    el_dec_first_clr,
+    el_dec_last_clr,
     el_ce_count,
     el_ue_count,
     el_addr_count,
@@ -58,12 +67,24 @@ module sk_errlog_chk #(
     el_hard_addr,
     el_hard_repaired,
     el_hard_refused,
+    el_dec_count,
+    el_dec_first_valid,
+    el_dec_first_src,
+    el_dec_first_read,
+    el_dec_first_slow,
+    el_dec_first_addr,
+    el_dec_last_valid,
+    el_dec_last_src,
+    el_dec_last_read,
+    el_dec_last_slow,
+    el_dec_last_addr,
     el_status,
     el_status_set,
     alarm_ce,
     alarm_ue,
     alarm_hard,
     alarm_cfg,
+    alarm_dec,
     irq
 );
 
@@ -82,6 +103,12 @@ module sk_errlog_chk #(
   input [LANES-1:0] ev_inj;
   input [LANES-1:0] ev_flip;
   input [LANES-1:0] ev_norep;
+  input [LANES-1:0] dc_out_valid;
+  input [LANES*FOLD_W-1:0] dc_out_fold;
+  input [LANES*TAG_W-1:0] dc_out_tag;
+  input [LANES-1:0] dc_fast_valid;
+  input [LANES*FOLD_W-1:0] dc_fast_fold;
+  input [LANES*TAG_W-1:0] dc_fast_tag;
   input [BANKS-1:0] el_wr_valid;
   input [BANKS*ROW_W-1:0] el_wr_row;
   input [RG_THRESH_W-1:0] cfg_ce_thresh;
@@ -105,6 +132,9 @@ module sk_errlog_chk #(
   input el_last_clr;
   input el_hard_clr;
   input el_hard_list_clr;
+  input el_dec_clr;
+  input el_dec_first_clr;
+  input el_dec_last_clr;
   input [BANKS*RG_COUNT_W-1:0] el_ce_count;
   input [RG_COUNT_W-1:0] el_ue_count;
   input [RG_COUNT_W-1:0] el_addr_count;
@@ -121,12 +151,24 @@ module sk_errlog_chk #(
   input [HARD_N*FOLD_W-1:0] el_hard_addr;
   input [HARD_N-1:0] el_hard_repaired;
   input [HARD_N-1:0] el_hard_refused;
+  input [RG_COUNT_W-1:0] el_dec_count;
+  input el_dec_first_valid;
+  input [RG_SRC_W-1:0] el_dec_first_src;
+  input [RG_READ_W-1:0] el_dec_first_read;
+  input el_dec_first_slow;
+  input [FOLD_W-1:0] el_dec_first_addr;
+  input el_dec_last_valid;
+  input [RG_SRC_W-1:0] el_dec_last_src;
+  input [RG_READ_W-1:0] el_dec_last_read;
+  input el_dec_last_slow;
+  input [FOLD_W-1:0] el_dec_last_addr;
   input [ST_W-1:0] el_status;
   input [ST_W-1:0] el_status_set;
   input alarm_ce;
   input alarm_ue;
   input alarm_hard;
   input alarm_cfg;
+  input alarm_dec;
   input irq;
 
   function automatic [RG_COUNT_W-1:0] sat_add(input [RG_COUNT_W-1:0] base, input [CNT_W-1:0] inc);
@@ -161,6 +203,58 @@ module sk_errlog_chk #(
       end
     end
   end
+
+  // Reference decoder-fault events: every slow-exit and fast-point hand-on of a flagged access,
+  // ordered by lane and, within a lane, the slow exit first. A capture is {source, reading,
+  // point, fold}, the point 1 for the slow exit.
+  localparam int DC_CAP_W = RG_SRC_W + RG_READ_W + 1 + FOLD_W;
+  int n_dec;
+  logic [DC_CAP_W-1:0] dec_low, dec_high;
+
+  function automatic logic [DC_CAP_W-1:0] dec_capture(
+      input int lane, input bit slow, input logic [TAG_W-1:0] tag, input logic [FOLD_W-1:0] fold);
+    logic [RG_READ_W-1:0] reading;
+    if (lane < PORTS) reading = RG_READ_PORT;
+    else if (lane == PORTS) reading = tag[TAG_REPAIR] ? RG_READ_REPAIR : RG_READ_ENGINE;
+    else reading = tag[0] ? RG_READ_EXIT : RG_READ_PATROL;
+    return {tag[TAG_INJ], (RG_SRC_W - 1)'(lane), reading, slow, fold};
+  endfunction
+
+  always_comb begin
+    n_dec = 0;
+    dec_low = '0;
+    dec_high = '0;
+    for (int l = LANES - 1; l >= 0; l--) begin
+      if (dc_fast_valid[l])
+        dec_low = dec_capture(l, 1'b0, dc_fast_tag[l*TAG_W+:TAG_W], dc_fast_fold[l*FOLD_W+:FOLD_W]);
+      if (dc_out_valid[l])
+        dec_low = dec_capture(l, 1'b1, dc_out_tag[l*TAG_W+:TAG_W], dc_out_fold[l*FOLD_W+:FOLD_W]);
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (dc_out_valid[l]) begin
+        n_dec++;
+        dec_high = dec_capture(l, 1'b1, dc_out_tag[l*TAG_W+:TAG_W], dc_out_fold[l*FOLD_W+:FOLD_W]);
+      end
+      if (dc_fast_valid[l]) begin
+        n_dec++;
+        dec_high =
+            dec_capture(l, 1'b0, dc_fast_tag[l*TAG_W+:TAG_W], dc_fast_fold[l*FOLD_W+:FOLD_W]);
+      end
+    end
+  end
+
+  wire [DC_CAP_W-1:0] dec_first = {
+    el_dec_first_src, el_dec_first_read, el_dec_first_slow, el_dec_first_addr
+  };
+  wire [DC_CAP_W-1:0] dec_last = {
+    el_dec_last_src, el_dec_last_read, el_dec_last_slow, el_dec_last_addr
+  };
+
+  function automatic [RG_COUNT_W-1:0] dec_sat_add(input [RG_COUNT_W-1:0] base, input int inc);
+    int sum;
+    sum = int'(base) + inc;
+    return (sum > int'(COUNT_MAX)) ? COUNT_MAX : RG_COUNT_W'(sum);
+  endfunction
 
   // cycles since reset, so that $past reaches valid history
   logic [2:0] up_q;
@@ -389,8 +483,8 @@ module sk_errlog_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) el_hard_n == $countones(el_hard_valid));
   a_alarm_map :
   assert property (@(posedge clk) disable iff (!rst_n)
-    {alarm_cfg, alarm_hard, alarm_ue, alarm_ce} ==
-      {el_status[ST_CFG] || el_status[ST_REMAP], el_status[ST_HARD:ST_CE]});
+    {alarm_dec, alarm_cfg, alarm_hard, alarm_ue, alarm_ce} ==
+      {el_status[ST_DEC], el_status[ST_CFG] || el_status[ST_REMAP], el_status[ST_HARD:ST_CE]});
 
   // repair status bits: a refusal and a remap parity error
   a_refused :
@@ -447,7 +541,7 @@ module sk_errlog_chk #(
   ) || space_q == 0)));
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !irq && !alarm_ce && !alarm_ue && !alarm_hard && !alarm_cfg);
+    !rst_n |-> !irq && !alarm_ce && !alarm_ue && !alarm_hard && !alarm_cfg && !alarm_dec);
 
   // status is write-one-to-clear, and a set wins
   for (genvar gs = 0; gs < ST_W; gs++) begin : g_status
@@ -487,6 +581,61 @@ module sk_errlog_chk #(
   a_overflow_same :
   assert property (@(posedge clk) disable iff (!rst_n) (n_all > 1) |-> ##3 el_status[ST_OVF]);
 
+
+  // decoder faults: every event counted, saturating, a clear taken before the cycle's events
+  a_dec_count :
+  assert property (@(posedge clk) disable iff (!rst_n) hist2 |-> el_dec_count == dec_sat_add(
+      $past(el_dec_clr) ? '0 : $past(el_dec_count), $past(n_dec, 2)
+  ));
+
+  // the status bit and alarm_dec within 4 cycles of the hand-on, never without an event
+  a_dec_status :
+  assert property (@(posedge clk) disable iff (!rst_n) (n_dec != 0) |=> el_status_set[ST_DEC]);
+  a_dec_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n) (n_dec != 0) |-> ##[1:4] alarm_dec);
+  a_dec_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) hist2 && $rose(
+      alarm_dec
+  ) |-> $past(
+      n_dec != 0, 2
+  ));
+
+  // decoder-fault captures: the last takes the cycle's last event, the first its first event
+  // unless it is full and not cleared in the same cycle
+  a_dec_last_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (n_dec != 0) |-> ##2 el_dec_last_valid && dec_last == $past(
+      dec_high, 2
+  ));
+  a_dec_first_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (n_dec != 0) ##1 !(el_dec_first_valid && !el_dec_first_clr) |=>
+      el_dec_first_valid && dec_first == $past(
+      dec_low, 2
+  ));
+  a_dec_first_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    el_dec_first_valid && !el_dec_first_clr |=> el_dec_first_valid && $stable(
+      dec_first
+  ));
+  a_dec_last_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (n_dec == 0) ##1 !el_dec_last_clr |=> $stable(
+      {el_dec_last_valid, dec_last}
+  ));
+  a_dec_first_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (n_dec == 0) ##1 el_dec_first_clr |=> !el_dec_first_valid && dec_first == '0);
+  a_dec_last_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (n_dec == 0) ##1 el_dec_last_clr |=> !el_dec_last_valid && dec_last == '0);
+  a_dec_first_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) hist2 && $rose(
+      el_dec_first_valid
+  ) |-> $past(
+      n_dec != 0, 2
+  ));
+
 endmodule
 
 bind sk_errlog sk_errlog_chk #(
@@ -507,6 +656,12 @@ bind sk_errlog sk_errlog_chk #(
     .ev_inj            (ev_inj),
     .ev_flip           (ev_flip),
     .ev_norep          (ev_norep),
+    .dc_out_valid      (dc_out_valid),
+    .dc_out_fold       (dc_out_fold),
+    .dc_out_tag        (dc_out_tag),
+    .dc_fast_valid     (dc_fast_valid),
+    .dc_fast_fold      (dc_fast_fold),
+    .dc_fast_tag       (dc_fast_tag),
     .el_wr_valid       (el_wr_valid),
     .el_wr_row         (el_wr_row),
     .cfg_ce_thresh     (cfg_ce_thresh),
@@ -530,6 +685,9 @@ bind sk_errlog sk_errlog_chk #(
     .el_last_clr       (el_last_clr),
     .el_hard_clr       (el_hard_clr),
     .el_hard_list_clr  (el_hard_list_clr),
+    .el_dec_clr        (el_dec_clr),
+    .el_dec_first_clr  (el_dec_first_clr),
+    .el_dec_last_clr   (el_dec_last_clr),
     .el_ce_count       (el_ce_count),
     .el_ue_count       (el_ue_count),
     .el_addr_count     (el_addr_count),
@@ -546,11 +704,23 @@ bind sk_errlog sk_errlog_chk #(
     .el_hard_addr      (el_hard_addr),
     .el_hard_repaired  (el_hard_repaired),
     .el_hard_refused   (el_hard_refused),
+    .el_dec_count      (el_dec_count),
+    .el_dec_first_valid(el_dec_first_valid),
+    .el_dec_first_src  (el_dec_first_src),
+    .el_dec_first_read (el_dec_first_read),
+    .el_dec_first_slow (el_dec_first_slow),
+    .el_dec_first_addr (el_dec_first_addr),
+    .el_dec_last_valid (el_dec_last_valid),
+    .el_dec_last_src   (el_dec_last_src),
+    .el_dec_last_read  (el_dec_last_read),
+    .el_dec_last_slow  (el_dec_last_slow),
+    .el_dec_last_addr  (el_dec_last_addr),
     .el_status         (el_status),
     .el_status_set     (el_status_set_s2),
     .alarm_ce          (alarm_ce),
     .alarm_ue          (alarm_ue),
     .alarm_hard        (alarm_hard),
     .alarm_cfg         (alarm_cfg),
+    .alarm_dec         (alarm_dec),
     .irq               (irq)
 );

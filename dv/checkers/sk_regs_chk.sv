@@ -33,6 +33,9 @@ module sk_regs_chk #(
     el_ue_clr,
     el_first_clr,
     el_last_clr,
+    el_dec_clr,
+    el_dec_first_clr,
+    el_dec_last_clr,
     ij_unlocked,
     cmd_valid,
     cmd_fold,
@@ -67,6 +70,9 @@ module sk_regs_chk #(
   input el_ue_clr;
   input el_first_clr;
   input el_last_clr;
+  input el_dec_clr;
+  input el_dec_first_clr;
+  input el_dec_last_clr;
   input ij_unlocked;
   input cmd_valid;
   input [RP_FOLD_W-1:0] cmd_fold;
@@ -80,10 +86,11 @@ module sk_regs_chk #(
   wire is_inj_rw = idx >= RG_INJ_BASE && idx < RG_INJ_BASE + IJ_STATUS;
   wire is_ctl = idx == RG_STATUS || (idx >= RG_UE_COUNT && idx <= RG_POISON_COUNT) ||
       idx == RG_CAPTURE_CLEAR || (idx >= RG_CE_COUNT && idx < RG_CE_COUNT + BANKS) || is_inj_rw ||
-      idx == RG_REPAIR_CMD || idx == RG_REPAIR_DROPPED;
+      idx == RG_REPAIR_CMD || idx == RG_REPAIR_DROPPED || idx == RG_DEC_COUNT;
   wire is_ro = idx == RG_ID || idx == RG_GEOMETRY || idx == RG_ALARM ||
       (idx >= RG_FIRST_ADDR && idx <= RG_FIRST_INFO) ||
-      (idx >= RG_LAST_ADDR && idx <= RG_LAST_INFO) || idx == RG_BANK_RUN || is_inj_ro;
+      (idx >= RG_LAST_ADDR && idx <= RG_LAST_INFO) || idx == RG_BANK_RUN || is_inj_ro ||
+      (idx >= RG_DEC_FIRST_ADDR && idx <= RG_DEC_LAST_INFO);
   wire is_cfg_patrol = idx == RG_SCRUB_CTRL;
   wire is_ctl_hard = idx == RG_HARD_COUNT || idx == RG_HARD_CLEAR;
   wire is_ro_state = (idx >= RG_SCRUB_PASSES && idx <= RG_SCRUB_POS) || idx == RG_HARD_INFO ||
@@ -193,8 +200,11 @@ module sk_regs_chk #(
     rs_dropped_clr == (write_done && idx == RG_REPAIR_DROPPED && apb_pstrb != 0));
   a_capture_clr :
   assert property (@(posedge clk) disable iff (!rst_n)
-    {el_last_clr, el_first_clr} ==
-      ({2{write_done && idx == RG_CAPTURE_CLEAR && apb_pstrb[0]}} & apb_pwdata[1:0]));
+    {el_dec_last_clr, el_dec_first_clr, el_last_clr, el_first_clr} ==
+      ({4{write_done && idx == RG_CAPTURE_CLEAR && apb_pstrb[0]}} & apb_pwdata[3:0]));
+  a_dec_clr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    el_dec_clr == (write_done && idx == RG_DEC_COUNT && apb_pstrb != 0));
 
 endmodule
 
@@ -241,6 +251,9 @@ bind sk_regs sk_regs_chk #(
     .el_ue_clr(el_ue_clr),
     .el_first_clr(el_first_clr),
     .el_last_clr(el_last_clr),
+    .el_dec_clr(el_dec_clr),
+    .el_dec_first_clr(el_dec_first_clr),
+    .el_dec_last_clr(el_dec_last_clr),
     .ij_unlocked(ij_unlocked),
     .cmd_valid(cmd_valid),
     .cmd_fold(cmd_fold),
