@@ -53,6 +53,11 @@
 #define SK_ECC_REPAIR_ADDR          0x210u
 #define SK_ECC_REPAIR_DROPPED       0x214u
 #define SK_ECC_SPARES_USED(k)       (0x220u + 4u * (unsigned)(k))
+#define SK_ECC_DEC_COUNT            0x240u
+#define SK_ECC_DEC_FIRST_ADDR       0x244u
+#define SK_ECC_DEC_FIRST_INFO       0x248u
+#define SK_ECC_DEC_LAST_ADDR        0x24Cu
+#define SK_ECC_DEC_LAST_INFO        0x250u
 #define SK_ECC_BANK_RUN             0x300u
 #define SK_ECC_BANK_RETAINED        0x304u
 #define SK_ECC_BANK_PASS            0x308u
@@ -96,6 +101,11 @@
 #define SK_ECC_REPAIR_DROPPED_RESET 0x00000000u
 #define SK_ECC_SPARES_USED_RESET    0x00000000u
 #define SK_ECC_REMAP_RESET          0x00000000u
+#define SK_ECC_DEC_COUNT_RESET      0x00000000u
+#define SK_ECC_DEC_FIRST_ADDR_RESET 0x00000000u
+#define SK_ECC_DEC_FIRST_INFO_RESET 0x00000000u
+#define SK_ECC_DEC_LAST_ADDR_RESET  0x00000000u
+#define SK_ECC_DEC_LAST_INFO_RESET  0x00000000u
 
 /* ID */
 #define SK_ECC_ID_VALUE             0x534B4543u
@@ -138,7 +148,8 @@
 #define SK_ECC_STATUS_SCRUB_LATE    0x00000020u
 #define SK_ECC_STATUS_REPAIR_REFUSED 0x00000040u
 #define SK_ECC_STATUS_REMAP_PARITY  0x00000080u
-#define SK_ECC_IRQ_ENABLE_MASK      0x000000FFu
+#define SK_ECC_STATUS_DEC_FAULT     0x00000100u
+#define SK_ECC_IRQ_ENABLE_MASK      0x000001FFu
 
 /* SCRUB_CTRL and SCRUB_POS */
 #define SK_ECC_SCRUB_CTRL_ENABLE    0x00000001u
@@ -179,6 +190,7 @@
 #define SK_ECC_REPAIR_QUEUED        6u
 #define SK_ECC_REPAIR_NO_SPARE      7u
 #define SK_ECC_REPAIR_FULL          8u
+#define SK_ECC_REPAIR_DEC_FAULT     9u
 
 /* SPARES_USED: 4 bits per bank, banks 8k to 8k + 7 in SPARES_USED[k] */
 #define SK_ECC_SPARES_USED_REG(b)   SK_ECC_SPARES_USED((unsigned)(b) >> 3)
@@ -202,6 +214,7 @@
 #define SK_ECC_INJ_KIND_STORED        0u
 #define SK_ECC_INJ_KIND_READ_RETURN   1u
 #define SK_ECC_INJ_KIND_ADDRESS       2u
+#define SK_ECC_INJ_KIND_SELF_TEST     3u
 #define SK_ECC_INJ_CTRL_EVERY         0x00000004u
 #define SK_ECC_INJ_CTRL_LFSR          0x00000008u
 #define SK_ECC_INJ_CTRL_BITS_SHIFT    4
@@ -215,6 +228,8 @@
 #define SK_ECC_INJ_REGION_FOLD        4u
 #define SK_ECC_INJ_CTRL_PORTS_SHIFT   16
 #define SK_ECC_INJ_CTRL_PORTS_MASK    0x000F0000u
+#define SK_ECC_INJ_CTRL_ENGINE        0x00100000u
+#define SK_ECC_INJ_CTRL_SCRUB         0x00200000u
 #define SK_ECC_INJ_CTRL_ARM           0x80000000u
 
 /* INJ_STATUS and INJ_LAST */
@@ -233,6 +248,7 @@
 #define SK_ECC_ALARM_HARD           0x00000004u
 #define SK_ECC_ALARM_CFG            0x00000008u
 #define SK_ECC_ALARM_IRQ            0x00000010u
+#define SK_ECC_ALARM_DEC            0x00000020u
 
 /* event counters */
 #define SK_ECC_COUNT_MASK           0x0000FFFFu
@@ -251,8 +267,25 @@
 #define SK_ECC_OUTCOME_ADDR_ERROR   3u
 #define SK_ECC_OUTCOME_POISON       4u
 
+/* DEC_FIRST_INFO and DEC_LAST_INFO; DEC_FIRST_ADDR and DEC_LAST_ADDR hold the fold address */
+#define SK_ECC_DEC_INFO_SOURCE_SHIFT  4
+#define SK_ECC_DEC_INFO_SOURCE_MASK   0x000000F0u
+#define SK_ECC_DEC_INFO_READING_SHIFT 8
+#define SK_ECC_DEC_INFO_READING_MASK  0x00000700u
+#define SK_ECC_DEC_INFO_SLOW_EXIT     0x00001000u
+#define SK_ECC_DEC_INFO_VALID         0x80000000u
+
+/* decoder-fault readings */
+#define SK_ECC_DEC_READ_PORT        0u
+#define SK_ECC_DEC_READ_ENGINE      1u
+#define SK_ECC_DEC_READ_REPAIR      2u
+#define SK_ECC_DEC_READ_PATROL      3u
+#define SK_ECC_DEC_READ_EXIT        4u
+
 /* CAPTURE_CLEAR */
-#define SK_ECC_CAPTURE_CLEAR_FIRST  0x00000001u
-#define SK_ECC_CAPTURE_CLEAR_LAST   0x00000002u
+#define SK_ECC_CAPTURE_CLEAR_FIRST      0x00000001u
+#define SK_ECC_CAPTURE_CLEAR_LAST       0x00000002u
+#define SK_ECC_CAPTURE_CLEAR_DEC_FIRST  0x00000004u
+#define SK_ECC_CAPTURE_CLEAR_DEC_LAST   0x00000008u
 
 #endif
