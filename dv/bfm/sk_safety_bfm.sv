@@ -6,12 +6,13 @@ module sk_safety_bfm (
     input logic        alarm_ue,
     input logic        alarm_hard,
     input logic        alarm_cfg,
+    input logic        alarm_dec,
     input logic        irq,
     input logic [63:0] cycle
 );
 
-  // alarm order: ce, ue, hard, cfg, irq
-  localparam int NALARM = 5;
+  // alarm order as in the ALARM register: ce, ue, hard, cfg, irq, dec
+  localparam int NALARM = 6;
 
   logic   [NALARM-1:0] level;
   longint              rise_cycle[NALARM];
@@ -20,7 +21,7 @@ module sk_safety_bfm (
   string               due_what  [NALARM];
   int                  checked;
 
-  assign level = {irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
+  assign level = {alarm_dec, irq, alarm_cfg, alarm_hard, alarm_ue, alarm_ce};
 
   function automatic string name(input int a);
     case (a)
@@ -28,7 +29,8 @@ module sk_safety_bfm (
       1: return "alarm_ue";
       2: return "alarm_hard";
       3: return "alarm_cfg";
-      default: return "irq";
+      4: return "irq";
+      default: return "alarm_dec";
     endcase
   endfunction
 

@@ -132,6 +132,7 @@ module tb #(
   wire                       alarm_ue;
   wire                       alarm_hard;
   wire                       alarm_cfg;
+  wire                       alarm_dec;
   wire                       irq;
 
   // a synthesized netlist is built for one parameter set and takes none
@@ -203,6 +204,7 @@ module tb #(
       .alarm_ue     (alarm_ue),
       .alarm_hard   (alarm_hard),
       .alarm_cfg    (alarm_cfg),
+      .alarm_dec    (alarm_dec),
       .irq          (irq)
   );
 
@@ -287,6 +289,7 @@ module tb #(
       .alarm_ue  (alarm_ue),
       .alarm_hard(alarm_hard),
       .alarm_cfg (alarm_cfg),
+      .alarm_dec (alarm_dec),
       .irq       (irq),
       .cycle     (cycle)
   );
