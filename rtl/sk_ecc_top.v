@@ -80,6 +80,7 @@ module sk_ecc_top #(
     output alarm_ue,
     output alarm_hard,
     output alarm_cfg,
+    output alarm_dec,
     output irq
 );
 
@@ -167,16 +168,16 @@ module sk_ecc_top #(
   wire [      STORED_W-1:0] ln_flip_code;
   wire [        FOLD_W-1:0] ln_flip_fold;
 
+  // decoder-fault flag to the rmw engine, decoder-fault events to the log
   /* verilator lint_off UNUSEDSIGNAL */
-  // decoder-fault flags to the scrubber and the rmw engine, decoder-fault events to the log
   wire                      rmw_ln_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [         LANES-1:0] dc_out_valid;
   wire [  LANES*FOLD_W-1:0] dc_out_fold;
   wire [   LANES*TAG_W-1:0] dc_out_tag;
   wire [         LANES-1:0] dc_fast_valid;
   wire [  LANES*FOLD_W-1:0] dc_fast_fold;
   wire [   LANES*TAG_W-1:0] dc_fast_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // hazard table broadcast
   wire [         HAZ_N-1:0] lock_valid;
@@ -977,6 +978,20 @@ module sk_ecc_top #(
   wire [       HARD_N-1:0] el_hard_repaired;
   wire [       HARD_N-1:0] el_hard_refused;
   wire [      LANES*3-1:0] ev_status;
+  wire                     el_dec_clr;
+  wire                     el_dec_first_clr;
+  wire                     el_dec_last_clr;
+  wire [             15:0] el_dec_count;
+  wire                     el_dec_first_valid;
+  wire [              3:0] el_dec_first_src;
+  wire [              2:0] el_dec_first_read;
+  wire                     el_dec_first_slow;
+  wire [       FOLD_W-1:0] el_dec_first_addr;
+  wire                     el_dec_last_valid;
+  wire [              3:0] el_dec_last_src;
+  wire [              2:0] el_dec_last_read;
+  wire                     el_dec_last_slow;
+  wire [       FOLD_W-1:0] el_dec_last_addr;
 
   assign ev_status = ln_out_status;
   assign map_perr  = |bk_map_perr;
@@ -1002,6 +1017,12 @@ module sk_ecc_top #(
       .ev_spare          (ev_spare),
       .ev_norep          (ev_norep),
       .ev_scrub_late     (sc_late),
+      .dc_out_valid      (dc_out_valid),
+      .dc_out_fold       (dc_out_fold),
+      .dc_out_tag        (dc_out_tag),
+      .dc_fast_valid     (dc_fast_valid),
+      .dc_fast_fold      (dc_fast_fold),
+      .dc_fast_tag       (dc_fast_tag),
       .el_wr_valid       (bank_wr_valid),
       .el_wr_row         (bank_wr_row),
       .cfg_ce_thresh     (cfg_ce_thresh),
@@ -1026,6 +1047,9 @@ module sk_ecc_top #(
       .el_last_clr       (el_last_clr),
       .el_hard_clr       (el_hard_clr),
       .el_hard_list_clr  (el_hard_list_clr),
+      .el_dec_clr        (el_dec_clr),
+      .el_dec_first_clr  (el_dec_first_clr),
+      .el_dec_last_clr   (el_dec_last_clr),
       .el_ce_count       (el_ce_count),
       .el_ue_count       (el_ue_count),
       .el_addr_count     (el_addr_count),
@@ -1047,11 +1071,23 @@ module sk_ecc_top #(
       .el_hard_addr      (el_hard_addr),
       .el_hard_repaired  (el_hard_repaired),
       .el_hard_refused   (el_hard_refused),
+      .el_dec_count      (el_dec_count),
+      .el_dec_first_valid(el_dec_first_valid),
+      .el_dec_first_src  (el_dec_first_src),
+      .el_dec_first_read (el_dec_first_read),
+      .el_dec_first_slow (el_dec_first_slow),
+      .el_dec_first_addr (el_dec_first_addr),
+      .el_dec_last_valid (el_dec_last_valid),
+      .el_dec_last_src   (el_dec_last_src),
+      .el_dec_last_read  (el_dec_last_read),
+      .el_dec_last_slow  (el_dec_last_slow),
+      .el_dec_last_addr  (el_dec_last_addr),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),
       .alarm_hard        (alarm_hard),
       .alarm_cfg         (alarm_cfg),
+      .alarm_dec         (alarm_dec),
       .irq               (irq)
   );
 
@@ -1115,6 +1151,9 @@ module sk_ecc_top #(
       .el_last_clr       (el_last_clr),
       .el_hard_clr       (el_hard_clr),
       .el_hard_list_clr  (el_hard_list_clr),
+      .el_dec_clr        (el_dec_clr),
+      .el_dec_first_clr  (el_dec_first_clr),
+      .el_dec_last_clr   (el_dec_last_clr),
       .el_ce_count       (el_ce_count),
       .el_ue_count       (el_ue_count),
       .el_addr_count     (el_addr_count),
@@ -1136,11 +1175,23 @@ module sk_ecc_top #(
       .el_hard_addr      (el_hard_addr),
       .el_hard_repaired  (el_hard_repaired),
       .el_hard_refused   (el_hard_refused),
+      .el_dec_count      (el_dec_count),
+      .el_dec_first_valid(el_dec_first_valid),
+      .el_dec_first_src  (el_dec_first_src),
+      .el_dec_first_read (el_dec_first_read),
+      .el_dec_first_slow (el_dec_first_slow),
+      .el_dec_first_addr (el_dec_first_addr),
+      .el_dec_last_valid (el_dec_last_valid),
+      .el_dec_last_src   (el_dec_last_src),
+      .el_dec_last_read  (el_dec_last_read),
+      .el_dec_last_slow  (el_dec_last_slow),
+      .el_dec_last_addr  (el_dec_last_addr),
       .el_status         (el_status),
       .alarm_ce          (alarm_ce),
       .alarm_ue          (alarm_ue),
       .alarm_hard        (alarm_hard),
       .alarm_cfg         (alarm_cfg),
+      .alarm_dec         (alarm_dec),
       .irq               (irq),
       .cmd_valid         (cmd_valid),
       .cmd_fold          (cmd_fold),
