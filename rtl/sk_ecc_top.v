@@ -776,6 +776,8 @@ module sk_ecc_top #(
       .rmw_ln_data     (dec_out_data[LANE_RMW*DATA_W+:DATA_W]),
       .rmw_ln_raw      (dec_out_raw[LANE_RMW*STORED_W+:STORED_W]),
       .rmw_ln_tag      (dec_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      // decoder comparator flag of the rmw lane, wired with the duplicated decoder
+      .rmw_ln_fault    (1'b0),
       .done_valid      (rmw_done_valid),
       .done_tag        (rmw_done_tag),
       .done_err        (rmw_done_err),

@@ -53,6 +53,7 @@ module sk_rmw #(
     rmw_ln_data,
     rmw_ln_raw,
     rmw_ln_tag,
+    rmw_ln_fault,
     done_valid,
     done_tag,
     done_err,
@@ -164,6 +165,7 @@ module sk_rmw #(
   // the tag carries the entry number in its low bits
   input [TAG_W-1:0] rmw_ln_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  input rmw_ln_fault;
 
   // completion of partial words
   output [PORTS-1:0] done_valid;
@@ -191,6 +193,8 @@ module sk_rmw #(
   reg     [HAZ_N*PORT_W-1:0] ent_port_q;
   reg     [ HAZ_N*TAG_W-1:0] ent_tag_q;
   reg     [       HAZ_N-1:0] ent_err_q;
+  // the entry's read was flagged by the decoder comparator once and is being read again
+  reg     [       HAZ_N-1:0] ent_retry_q;
   reg     [ ENT_SPARE_W-1:0] ent_spare_q;
   reg     [   ENT_OUT_W-1:0] ent_out_q;
   reg     [  HAZ_N*NREQ-1:0] ent_wait_q;
@@ -312,6 +316,10 @@ module sk_rmw #(
   // lane outcome
   wire    [       HAZ_W-1:0] ln_idx;
   wire    [      KIND_W-1:0] ln_kind;
+  wire                       ln_flag;
+  wire                       ln_again;
+  wire                       ln_give_up;
+  wire                       ln_rep_fault;
   wire                       ln_good;
   wire                       ln_retire;
   wire                       ln_merge;
@@ -688,10 +696,19 @@ module sk_rmw #(
   // lane outcome: clean and poison scrub words retire, every other word is merged
   assign ln_idx = rmw_ln_tag[HAZ_W-1:0];
   assign ln_kind = ent_kind_q[ln_idx*KIND_W+:KIND_W];
-  assign ln_good = rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_CORR;
-  assign ln_retire = rmw_ln_valid && ln_kind == KIND_SCRUB &&
-      (rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON);
-  assign ln_merge = rmw_ln_valid & ~ln_retire;
+
+  // A read flagged by the decoder comparator is read once more under the same lock. A second
+  // flag retires a scrub or repair entry with no write, and a partial word writes poison. A
+  // stored fault is applied to the raw word whatever the decoders say, so it ignores the flag.
+  assign ln_flag = rmw_ln_valid && rmw_ln_fault && ln_kind != KIND_INJ;
+  assign ln_again = ln_flag && !ent_retry_q[ln_idx];
+  assign ln_give_up = ln_flag && ent_retry_q[ln_idx] && ln_kind != KIND_PART;
+  assign ln_rep_fault = ln_give_up && ln_kind == KIND_REP;
+
+  assign ln_good = !ln_flag && (rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_CORR);
+  assign ln_retire = ln_give_up || (rmw_ln_valid && !ln_flag && ln_kind == KIND_SCRUB &&
+      (rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON));
+  assign ln_merge = rmw_ln_valid & ~ln_retire & ~ln_again;
   assign ln_out = (rmw_ln_status == DEC_CLEAN) ? RP_OUT_CLEAN :
       (rmw_ln_status == DEC_CORR) ? RP_OUT_CORR : RP_OUT_POISON;
 
@@ -745,6 +762,7 @@ module sk_rmw #(
         ST_RWAIT:
         if (rmw_ln_valid && ln_idx == h[HAZ_W-1:0]) begin
           if (ln_retire) release_now[h] = 1'b1;
+          else if (ln_again) st_d[h*ST_W+:ST_W] = ST_RREQ;
           else st_d[h*ST_W+:ST_W] = ST_MERGE;
         end
         ST_MERGE: if (s2_valid_q && s2_idx_q == h[HAZ_W-1:0]) st_d[h*ST_W+:ST_W] = ST_WREQ;
@@ -774,6 +792,7 @@ module sk_rmw #(
       ent_kind_q  <= {HAZ_N * KIND_W{1'b0}};
       ent_port_q  <= {HAZ_N * PORT_W{1'b0}};
       ent_err_q   <= {HAZ_N{1'b0}};
+      ent_retry_q <= {HAZ_N{1'b0}};
       ent_spare_q <= {ENT_SPARE_W{1'b0}};
       ent_out_q   <= {ENT_OUT_W{1'b0}};
       ent_wait_q  <= {HAZ_N * NREQ{1'b0}};
@@ -820,6 +839,11 @@ module sk_rmw #(
           else if (alloc_oh[h]) ent_older_q[h*HAZ_N+j] <= 1'b0;
         end
       end
+      // the entry keeps its age through the second read; a new entry starts unflagged
+      for (h = 0; h < HAZ_N; h = h + 1) begin
+        if (alloc_oh[h]) ent_retry_q[h] <= 1'b0;
+      end
+      if (ln_again) ent_retry_q[ln_idx] <= 1'b1;
       if (s2_valid_q) begin
         ent_err_q[s2_idx_q] <= s2_poison_q;
         ent_out_q[s2_idx_q*RP_OUT_W+:RP_OUT_W] <= s2_out_q;
@@ -954,14 +978,15 @@ module sk_rmw #(
     end
   end
 
-  // retirement of a repair, the cycle after its write is accepted
+  // Retirement of a repair, the cycle after its write is accepted or after its second flagged
+  // read. Repairs are handed off one at a time, so the two never meet.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rep_done_valid_q   <= 1'b0;
       rep_done_outcome_q <= RP_OUT_CLEAN;
     end else begin
-      rep_done_valid_q   <= gnt_hit && last_we_q && last_rep_q;
-      rep_done_outcome_q <= ent_out_q[last_idx_q*RP_OUT_W+:RP_OUT_W];
+      rep_done_valid_q   <= (gnt_hit && last_we_q && last_rep_q) || ln_rep_fault;
+      rep_done_outcome_q <= ln_rep_fault ? RP_OUT_FAULT : ent_out_q[last_idx_q*RP_OUT_W+:RP_OUT_W];
     end
   end
 

@@ -73,10 +73,12 @@ localparam [RP_CODE_W-1:0] RP_INSTALLED = 4'd5;
 localparam [RP_CODE_W-1:0] RP_QUEUED    = 4'd6;
 localparam [RP_CODE_W-1:0] RP_NO_SPARE  = 4'd7;
 localparam [RP_CODE_W-1:0] RP_FULL      = 4'd8;
+localparam [RP_CODE_W-1:0] RP_FAULT     = 4'd9;
 localparam RP_OUT_W      = 2;
 localparam [RP_OUT_W-1:0] RP_OUT_CLEAN  = 2'd0;
 localparam [RP_OUT_W-1:0] RP_OUT_CORR   = 2'd1;
 localparam [RP_OUT_W-1:0] RP_OUT_POISON = 2'd2;
+localparam [RP_OUT_W-1:0] RP_OUT_FAULT  = 2'd3;
 localparam RP_FOLD_W     = 24;
 
 // decoder outcome codes
