@@ -194,6 +194,7 @@ module sk_repair #(
   wire ck_inflight_s1;
   wire ck_prev_fold_s1;
   wire ck_prev_bank_s1;
+  wire ck_fault_bank_s1;
   reg [SPARE_ROWS-1:0] ck_used_s1;
 
   // stage two: the check, with the accept, hand-off and retirement of stage one's cycle applied
@@ -221,6 +222,8 @@ module sk_repair #(
 
   // next state
   wire done;
+  wire done_fault;
+  wire done_installs;
   wire take;
   wire inflight_d;
   reg [MAP_N-1:0] rec_used_d;
@@ -295,6 +298,10 @@ module sk_repair #(
 
   assign take = rp_valid & rp_ready;
   assign done = rp_done_valid & inflight_valid_q;
+
+  // a copy read flagged twice by the decoder comparator installs nothing and frees its spare
+  assign done_fault = done && rp_done_outcome == RP_OUT_FAULT;
+  assign done_installs = done && !done_fault;
 
   // hard faults meet their holders: merge, hold or drop, with AUTO and the lock of this cycle
   assign hf_valid = rq_valid & {LANES{cfg_repair_auto & ~ij_unlocked}};
@@ -407,14 +414,15 @@ module sk_repair #(
     end
   end
 
-  assign ck_inflight_s1  = inflight_valid_q && inflight_fold == rq_fold_s1;
-  assign ck_prev_fold_s1 = rq_fold_s2 == rq_fold_s1;
-  assign ck_prev_bank_s1 = rq_bank_s2 == rq_bank_s1;
+  assign ck_inflight_s1   = inflight_valid_q && inflight_fold == rq_fold_s1;
+  assign ck_prev_fold_s1  = rq_fold_s2 == rq_fold_s1;
+  assign ck_prev_bank_s1  = rq_bank_s2 == rq_bank_s1;
+  assign ck_fault_bank_s1 = inflight_bank_q == rq_bank_s1;
 
   // Stage two sees every accept, hand-off and retirement before its own cycle, so those of the
   // stage one cycle are applied on the way in. A hand-off moves a repair from pending to in
   // flight and changes no check. A retirement turns a hit on the repair in flight from queued
-  // into installed.
+  // into installed, or, after two flagged copy reads, into neither, with its spare unused.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_valid_s2 <= 1'b0;
@@ -428,10 +436,11 @@ module sk_repair #(
     rq_out_s2       <= rq_out_s1;
     rq_fold_s2      <= rq_fold_s1;
     rq_spare_s2     <= rq_spare_s1;
-    rq_installed_s2 <= ck_installed_s1 || (ck_inflight_s1 && done);
+    rq_installed_s2 <= ck_installed_s1 || (ck_inflight_s1 && done_installs);
     rq_queued_s2    <= ck_pend_s1 || (ck_inflight_s1 && !done) || (ck_accept && ck_prev_fold_s1);
     for (s = 0; s < SPARE_ROWS; s = s + 1) begin
-      rq_used_s2[s] <= ck_used_s1[s] ||
+      rq_used_s2[s] <= (ck_used_s1[s] && !(done_fault && ck_fault_bank_s1 &&
+          inflight_spare_q == s[SPARE_W-1:0])) ||
           (ck_accept && ck_prev_bank_s1 && ck_spare == s[SPARE_W-1:0]);
     end
   end
@@ -472,9 +481,10 @@ module sk_repair #(
     end
   end
 
-  // record: an accept reserves its spare, a retirement installs
+  // record: an accept reserves its spare, a retirement installs or gives its spare back
   always @* begin
     rec_used_d = rec_used_q;
+    if (done_fault) rec_used_d[rp_map_idx(inflight_bank_q, inflight_spare_q)] = 1'b0;
     if (ck_accept) rec_used_d[rp_map_idx(rq_bank_s2, ck_spare)] = 1'b1;
     for (b = 0; b < BANKS; b = b + 1) begin
       used_n_d[b*USED_W+:USED_W] = rp_count_spares(rec_used_d[b*SPARE_ROWS+:SPARE_ROWS]);
@@ -487,13 +497,13 @@ module sk_repair #(
       rec_installed_q <= {MAP_N{1'b0}};
     end else begin
       rec_used_q <= rec_used_d;
-      if (done) rec_installed_q[rp_map_idx(inflight_bank_q, inflight_spare_q)] <= 1'b1;
+      if (done_installs) rec_installed_q[rp_map_idx(inflight_bank_q, inflight_spare_q)] <= 1'b1;
     end
   end
 
   // the row is read only once the spare is installed
   always @(posedge clk) begin
-    if (done)
+    if (done_installs)
       rec_row_q[rp_map_idx(inflight_bank_q, inflight_spare_q)*ROW_W+:ROW_W] <= inflight_row_q;
   end
 
@@ -635,7 +645,7 @@ module sk_repair #(
   end
 
   // results of the cycle: the retirement, then the refusal, which the registers keep
-  assign done_code = (rp_done_outcome > RP_OUT_POISON) ? RP_POISONED :
+  assign done_code = done_fault ? RP_FAULT :
       RP_COPIED + {{(RP_CODE_W - RP_OUT_W) {1'b0}}, rp_done_outcome};
 
   always @* begin
@@ -693,7 +703,7 @@ module sk_repair #(
 
   // List marks in the cycle the result is recorded, so they reach the entries made before it. An
   // installed address is marked repaired also when an automatic request merges with it silently.
-  assign mk_valid[MARK_DONE]                = done;
+  assign mk_valid[MARK_DONE]                = done_installs;
   assign mk_repaired[MARK_DONE]             = 1'b1;
   assign mk_fold[MARK_DONE*FOLD_W+:FOLD_W]  = inflight_fold;
   assign mk_valid[MARK_CHECK]               = ck_installed || ck_no_spare;
