@@ -43,11 +43,14 @@ module sk_rmw_chk #(
     rmw_acc_we,
     rmw_acc_row,
     rmw_acc_tag,
+    rmw_acc_code,
     rmw_ln_valid,
     rmw_ln_status,
     rmw_ln_tag,
+    rmw_ln_fault,
     done_valid,
     done_tag,
+    done_err,
     rep_done_valid,
     rep_done_outcome,
     haz_bank_busy,
@@ -124,14 +127,17 @@ module sk_rmw_chk #(
   input logic rmw_acc_we;
   input logic [ROW_W-1:0] rmw_acc_row;
   input logic [TAG_W-1:0] rmw_acc_tag;
+  input logic [STORED_W-1:0] rmw_acc_code;
   input logic rmw_ln_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // entry number in the low tag bits
   input logic [TAG_W-1:0] rmw_ln_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [2:0] rmw_ln_status;
+  input logic rmw_ln_fault;
   input logic [PORTS-1:0] done_valid;
   input logic [PORTS*TAG_W-1:0] done_tag;
+  input logic [PORTS-1:0] done_err;
   input logic rep_done_valid;
   input logic [RP_OUT_W-1:0] rep_done_outcome;
   input logic [BANKS-1:0] haz_bank_busy;
@@ -204,6 +210,46 @@ module sk_rmw_chk #(
   wire [HAZ_W-1:0] chk_acc_idx = rmw_acc_tag[HAZ_W-1:0];
   wire [HAZ_W-1:0] chk_ln_idx = rmw_ln_tag[HAZ_W-1:0];
 
+  // Reads flagged by the decoder comparator, per entry from its lock: reads accepted, flagged
+  // outcomes (stored faults ignore the flag), and the retirement with no write after the second
+  localparam [1:0] FLAG_ONCE = 2'd1;
+  localparam [1:0] FLAG_TWICE = 2'd2;
+  logic chk_inj_fire_q;
+  logic [WORD_W-1:0] chk_inj_word_q;
+  logic [HAZ_N-1:0] chk_own_inj_q;
+  logic [HAZ_N*2-1:0] chk_rd_n_q;
+  logic [HAZ_N*2-1:0] chk_flag_n_q;
+  logic chk_flag;
+  logic chk_give_up;
+  logic chk_give_up_q;
+  logic chk_rep_fault;
+  logic chk_rep_fault_q;
+  logic [HAZ_W-1:0] chk_rep_idx_q;
+  logic [1:0] chk_acc_rd_n;
+  logic [1:0] chk_acc_flag_n;
+  logic [STORED_W-1:0] chk_poison_code;
+  wire [WORD_W-1:0] chk_acc_word = lock_word[chk_acc_idx*WORD_W+:WORD_W];
+
+  assign chk_flag = rmw_ln_valid && rmw_ln_fault && !chk_own_inj_q[chk_ln_idx];
+  assign chk_give_up = chk_flag && chk_flag_n_q[chk_ln_idx*2+:2] == FLAG_ONCE &&
+      !chk_own_part_q[chk_ln_idx];
+  assign chk_rep_fault = chk_give_up && chk_own_rep_q[chk_ln_idx];
+  assign chk_acc_rd_n = chk_rd_n_q[chk_acc_idx*2+:2];
+  assign chk_acc_flag_n = chk_flag_n_q[chk_acc_idx*2+:2];
+
+  // the poison codeword of the data written, at the entry's fold address
+  sk_bch_enc #(
+      .GF_M  (GF_M),
+      .ECC_T (ECC_T),
+      .DATA_W(DATA_W),
+      .FOLD_W(FOLD_W)
+  ) u_poison_enc (
+      .enc_data  (rmw_acc_code[DATA_W-1:0]),
+      .enc_fold  (sk_fold_of(chk_acc_word)),
+      .enc_poison(1'b1),
+      .enc_code  (chk_poison_code)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_live    <= 1'b0;
@@ -255,6 +301,12 @@ module sk_rmw_chk #(
       chk_port_locked_q <= '0;
       chk_port_valid_q  <= '0;
       chk_rep_fire_q    <= 1'b0;
+      chk_inj_fire_q    <= 1'b0;
+      chk_give_up_q     <= 1'b0;
+      chk_rep_fault_q   <= 1'b0;
+      chk_own_inj_q     <= '0;
+      chk_rd_n_q        <= '0;
+      chk_flag_n_q      <= '0;
       chk_own_rep_q     <= '0;
       chk_rep_open_q    <= '0;
       chk_passed_q      <= '0;
@@ -268,8 +320,17 @@ module sk_rmw_chk #(
       chk_rep_fire_q  <= in_rep_valid && in_rep_ready;
       chk_rep_word_q  <= in_rep_word;
       chk_rep_spare_q <= in_rep_spare;
+      chk_inj_fire_q  <= in_inj_valid && in_inj_ready;
+      chk_inj_word_q  <= in_inj_word;
+      chk_give_up_q   <= chk_give_up;
+      chk_rep_fault_q <= chk_rep_fault;
+      chk_rep_idx_q   <= chk_rep_fault ? chk_ln_idx : chk_acc_idx;
       if (rmw_ln_valid) chk_out_q[chk_ln_idx*RP_OUT_W+:RP_OUT_W] <= chk_ln_out;
-      if (rep_done_valid) chk_rep_open_q[chk_acc_idx_q] <= 1'b0;
+      if (rep_done_valid) chk_rep_open_q[chk_rep_idx_q] <= 1'b0;
+      if (rmw_acc_valid && !rmw_acc_we && chk_acc_rd_n != 2'd3)
+        chk_rd_n_q[chk_acc_idx*2+:2] <= chk_acc_rd_n + 2'd1;
+      if (chk_flag && chk_flag_n_q[chk_ln_idx*2+:2] != 2'd3)
+        chk_flag_n_q[chk_ln_idx*2+:2] <= chk_flag_n_q[chk_ln_idx*2+:2] + 2'd1;
       chk_port_valid_q  <= in_port_valid;
       chk_port_word_q   <= in_port_word;
       chk_port_tag_q    <= in_port_tag;
@@ -289,6 +350,9 @@ module sk_rmw_chk #(
           chk_rep_open_q[h] <= chk_rep_fire_q && chk_rep_word_q == lock_word[h*WORD_W+:WORD_W];
           chk_own_spare_q[h*TAG_SPARE_W+:TAG_SPARE_W] <= chk_rep_spare_q;
           chk_own_part_q[h]  <= 1'b0;
+          chk_own_inj_q[h] <= chk_inj_fire_q && chk_inj_word_q == lock_word[h*WORD_W+:WORD_W];
+          chk_rd_n_q[h*2+:2] <= 2'd0;
+          chk_flag_n_q[h*2+:2] <= 2'd0;
           for (int p = 0; p < PORTS; p++) begin
             if (chk_port_valid_q[p] && in_port_ready[p] &&
                 chk_port_word_q[p*WORD_W+:WORD_W] == lock_word[h*WORD_W+:WORD_W]) begin
@@ -423,14 +487,40 @@ module sk_rmw_chk #(
                    chk_live && rmw_acc_valid |-> rmw_acc_tag == chk_tag_exp);
   a_rep_done_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   chk_live |-> rep_done_valid == (chk_wr_acc_q && chk_own_rep_q[chk_acc_idx_q]));
+                   chk_live |-> rep_done_valid == ((chk_wr_acc_q && chk_own_rep_q[chk_acc_idx_q]) ||
+                                                   chk_rep_fault_q));
   a_rep_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rep_done_valid |-> chk_rep_open_q[chk_acc_idx_q]);
+                   rep_done_valid |-> chk_rep_open_q[chk_rep_idx_q]);
   a_rep_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rep_done_valid |->
-                       rep_done_outcome == chk_out_q[chk_acc_idx_q*RP_OUT_W+:RP_OUT_W]);
+                   rep_done_valid |-> rep_done_outcome == (chk_rep_fault_q ? RP_OUT_FAULT :
+                       chk_out_q[chk_acc_idx_q*RP_OUT_W+:RP_OUT_W]));
+  // repairs are handed off one at a time, so a retirement by write and one after two flagged
+  // reads never meet
+  a_rep_done_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(chk_wr_acc_q && chk_own_rep_q[chk_acc_idx_q] && chk_rep_fault_q));
+
+  // A flagged read is read once more under the same lock, and nothing else is accessed or
+  // released before that second read. A second flagged read ends a partial word with a poison
+  // write and SLVERR, and a scrub or repair entry with no write at all.
+  a_flag_reread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rmw_acc_valid && !rmw_acc_we |->
+                       chk_acc_rd_n == 2'd0 || (chk_acc_rd_n == 2'd1 && chk_acc_flag_n == FLAG_ONCE));
+  a_flag_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rmw_acc_valid && rmw_acc_we |->
+                       !(chk_acc_flag_n == FLAG_ONCE && chk_acc_rd_n == 2'd1));
+  a_flag_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rmw_acc_valid && rmw_acc_we && chk_acc_flag_n == FLAG_TWICE |->
+                       chk_own_part_q[chk_acc_idx] && rmw_acc_code == chk_poison_code);
+  a_flag_slverr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_live && |done_valid && chk_flag_n_q[chk_acc_idx_q*2+:2] == FLAG_TWICE |->
+                       (done_valid & done_err) != '0);
   // A source passed over is taken when it can next be allocated, unless another source passed
   // over can be allocated too. It then loses only to such a source, and at most PORTS + 2 times
   // in all, which bounds its wait.
@@ -472,7 +562,7 @@ module sk_rmw_chk #(
                            ST_RREQ, ST_RWAIT});
       assert property (@(posedge clk) disable iff (!rst_n)
                        ent_st_q[gi*ST_W+:ST_W] == ST_RWAIT |=> ent_st_q[gi*ST_W+:ST_W] inside {
-                           ST_RWAIT, ST_MERGE, ST_REL});
+                           ST_RWAIT, ST_MERGE, ST_REL, ST_RREQ});
       assert property (@(posedge clk) disable iff (!rst_n)
                        ent_st_q[gi*ST_W+:ST_W] == ST_MERGE |=> ent_st_q[gi*ST_W+:ST_W] inside {
                            ST_MERGE, ST_WREQ});
@@ -499,7 +589,11 @@ module sk_rmw_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
                        chk_live && chk_lock_q[gi] && !lock_valid[gi] |->
                            (chk_wr_acc_q && chk_acc_idx_q == gi) ||
-                           (chk_retire_q && chk_ln_idx_q == gi && chk_own_scrub_q[gi]));
+                           (chk_retire_q && chk_ln_idx_q == gi && chk_own_scrub_q[gi]) ||
+                           (chk_give_up_q && chk_ln_idx_q == gi));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       chk_live && chk_lock_q[gi] && !lock_valid[gi] |->
+                           !(chk_flag_n_q[gi*2+:2] == FLAG_ONCE && chk_rd_n_q[gi*2+:2] == 2'd1));
       assert property (@(posedge clk) disable iff (!rst_n)
                        chk_lock_q[gi] && lock_valid[gi] |->
                            lock_word[gi*WORD_W+:WORD_W] == chk_word_q[gi*WORD_W+:WORD_W]);
@@ -507,7 +601,7 @@ module sk_rmw_chk #(
       // a repair entry's lock ends with its retirement
       assert property (@(posedge clk) disable iff (!rst_n)
                        chk_live && chk_lock_q[gi] && !lock_valid[gi] && chk_rep_open_q[gi] |->
-                           rep_done_valid && chk_acc_idx_q == gi);
+                           rep_done_valid && chk_rep_idx_q == gi);
 
       // the bar: waiters are those of the release cycle, cleared only by accepts at the bank
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -580,6 +674,27 @@ module sk_rmw_chk #(
     }
   endgroup
 
+  // reads flagged by the decoder comparator, by entry kind: a first flag, a second flag, and a
+  // second read that passed; a stored fault ignores the flag and never reads twice
+  localparam int FLAG_FIRST = 1;
+  localparam int FLAG_SECOND = 2;
+  localparam int FLAG_PASSED = 3;
+  covergroup cg_flag with function sample (logic [KIND_W-1:0] kind, int nth);
+    cp_kind: coverpoint kind {
+      bins partial_write = {KIND_PART}; bins patrol_write_back = {KIND_SCRUB};
+      bins stored_fault = {KIND_INJ}; bins repair = {KIND_REP};
+    }
+    cp_nth: coverpoint nth {
+      bins first = {FLAG_FIRST}; bins second = {FLAG_SECOND}; bins passed = {FLAG_PASSED};
+    }
+    x_kind_nth: cross cp_kind, cp_nth{
+      ignore_bins stored_once = binsof (cp_kind.stored_fault) && binsof (cp_nth) intersect {
+        FLAG_SECOND, FLAG_PASSED
+      };
+    }
+  endgroup
+
+  cg_flag          cov_flag = new;
   cg_lock_hit      cov_lock_hit = new;
   cg_rep_outcome   cov_rep_outcome = new;
   cg_scrub_wb_race cov_scrub_wb_race = new;
@@ -666,6 +781,11 @@ module sk_rmw_chk #(
         cov_inj_on_error.sample(1'b1);
       if (rmw_ln_valid && ent_kind_q[entry*KIND_W+:KIND_W] == KIND_REP)
         cov_rep_outcome.sample(rmw_ln_status);
+      if (rmw_ln_valid && rmw_ln_fault)
+        cov_flag.sample(ent_kind_q[entry*KIND_W+:KIND_W],
+                        chk_flag_n_q[entry*2+:2] == 2'd0 ? FLAG_FIRST : FLAG_SECOND);
+      else if (rmw_ln_valid && chk_rd_n_q[entry*2+:2] == 2'd2)
+        cov_flag.sample(ent_kind_q[entry*KIND_W+:KIND_W], FLAG_PASSED);
     end
   end
 
@@ -713,11 +833,14 @@ bind sk_rmw sk_rmw_chk #(
     .rmw_acc_we      (rmw_acc_we),
     .rmw_acc_row     (rmw_acc_row),
     .rmw_acc_tag     (rmw_acc_tag),
+    .rmw_acc_code    (rmw_acc_code),
     .rmw_ln_valid    (rmw_ln_valid),
     .rmw_ln_status   (rmw_ln_status),
     .rmw_ln_tag      (rmw_ln_tag),
+    .rmw_ln_fault    (rmw_ln_fault),
     .done_valid      (done_valid),
     .done_tag        (done_tag),
+    .done_err        (done_err),
     .rep_done_valid  (rep_done_valid),
     .rep_done_outcome(rep_done_outcome),
     .haz_bank_busy   (haz_bank_busy),
