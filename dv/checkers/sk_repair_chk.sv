@@ -303,6 +303,20 @@ module sk_repair_chk #(
                      rs_spares_used[gb*USED_W+:USED_W] <= USED_W'(SPARE_ROWS));
   end
 
+  // Code 9: the bank's count drops by one in the next cycle, unless a check of the retirement
+  // cycle reserves a spare of the same bank, and the retirement marks no list entry.
+  wire fault_done = rp_done_valid && rs_inflight && rp_done_outcome == RP_OUT_FAULT;
+  wire [BANK_W-1:0] fault_bank = u_shadow.fly_fold_q[BANK_W-1:0];
+  wire fault_refill = sh_check_accept && u_shadow.ck_bank == fault_bank;
+
+  a_fault_frees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fault_done |=> rs_spares_used[$past(fault_bank)*USED_W+:USED_W] ==
+                   $past(rs_spares_used[fault_bank*USED_W+:USED_W]) - 1'b1 +
+                   USED_W'($past(fault_refill)));
+  a_fault_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_done |-> !mk_valid[0]);
+
   // remap entries read from a registered copy that starts empty, and control outputs known
   a_map_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -343,12 +357,15 @@ module sk_repair_chk #(
       bins cmd_queued = {RES_CMD + 6};
       bins cmd_no_spare = {RES_CMD + 7};
       bins cmd_full = {RES_CMD + 8};
+      bins auto_fault = {RES_AUTO + 9};
+      bins cmd_fault = {RES_CMD + 9};
     }
   endgroup
 
   covergroup cg_copy with function sample (int outcome, bit trigger);
     cp_outcome: coverpoint outcome {
       bins clean = {RP_OUT_CLEAN}; bins corrected = {RP_OUT_CORR}; bins poison = {RP_OUT_POISON};
+      bins fault = {RP_OUT_FAULT};
     }
     cp_trigger: coverpoint trigger {bins hard_fault = {1'b0}; bins command = {1'b1};}
     x_outcome_trigger: cross cp_outcome, cp_trigger;
@@ -382,7 +399,9 @@ module sk_repair_chk #(
   always @(posedge clk) begin
     if (rst_n && cov_on) begin
       if (rp_done_valid && ex_inflight) begin
-        cov_result.sample((u_shadow.fly_trig_q ? RES_CMD : RES_AUTO) + int'(rp_done_outcome) + 1);
+        cov_result.sample((u_shadow.fly_trig_q ? RES_CMD : RES_AUTO) +
+                          (rp_done_outcome == RP_OUT_FAULT ? int'(RP_FAULT) :
+                                                             int'(rp_done_outcome) + 1));
         cov_copy.sample(int'(rp_done_outcome), u_shadow.fly_trig_q);
       end
       if (sh_check_valid && sh_check_code != RP_NONE)

@@ -164,8 +164,9 @@ module sk_repair_shadow #(
   logic [SPARE_W-1:0] fly_spare_q;
   logic fly_trig_q;
 
-  // spare record: used count per bank, installed spares with their rows, spares handed off
-  logic [BANKS-1:0][USED_W-1:0] used_q;
+  // spare record: reserved or installed spares, installed spares with their rows, spares handed
+  // off and not given back
+  logic [MAP_N-1:0] used_q;
   logic [MAP_N-1:0] inst_q;
   logic [MAP_N-1:0][ROW_W-1:0] inst_row_q;
   logic [MAP_N-1:0] given_q;
@@ -204,6 +205,7 @@ module sk_repair_shadow #(
 
   logic take;
   logic done;
+  logic done_fault;
   logic [FOLD_W-1:0] offer_fold;
   logic offer_found;
   logic [CNT_W-1:0] offer_idx;
@@ -215,6 +217,7 @@ module sk_repair_shadow #(
   assign auto_on = cfg_repair_auto && !ij_unlocked;
   assign take = rp_valid && rp_ready;
   assign done = rp_done_valid && fly_valid_q;
+  assign done_fault = done && rp_done_outcome == RP_OUT_FAULT;
 
   // pick: the command first, then the lanes round robin after the last lane picked
   always_comb begin
@@ -270,9 +273,15 @@ module sk_repair_shadow #(
     for (int e = 0; e < PEND_N; e++) begin
       if (CNT_W'(e) < pend_n_q && pend_fold_q[e] == ck_fold) ck_queued = 1'b1;
     end
-    ck_no_spare     = used_q[ck_bank] >= USED_W'(SPARE_ROWS);
+    ck_no_spare = 1'b1;
+    ck_spare    = '0;
+    for (int s = SPARE_ROWS - 1; s >= 0; s--) begin
+      if (!used_q[int'(ck_bank)*SPARE_ROWS+s]) begin
+        ck_no_spare = 1'b0;
+        ck_spare    = SPARE_W'(s);
+      end
+    end
     ck_full         = pend_n_q >= CNT_W'(PEND_N);
-    ck_spare        = SPARE_W'(used_q[ck_bank]);
 
     sh_check_valid  = st_valid_q[1];
     sh_check_cmd    = st_cmd_q[1];
@@ -457,8 +466,13 @@ module sk_repair_shadow #(
       end else if (done) begin
         fly_valid_q <= 1'b0;
       end
-      if (sh_check_accept) used_q[ck_bank] <= used_q[ck_bank] + 1'b1;
-      if (done) begin
+      // a retirement after two flagged copy reads gives its spare back and installs nothing
+      if (sh_check_accept) used_q[int'(ck_bank)*SPARE_ROWS+int'(ck_spare)] <= 1'b1;
+      if (done_fault) begin
+        used_q[int'(fly_fold_q[BANK_W-1:0])*SPARE_ROWS+int'(fly_spare_q)]  <= 1'b0;
+        given_q[int'(fly_fold_q[BANK_W-1:0])*SPARE_ROWS+int'(fly_spare_q)] <= 1'b0;
+      end
+      if (done && !done_fault) begin
         inst_q[int'(fly_fold_q[BANK_W-1:0])*SPARE_ROWS+int'(fly_spare_q)] <= 1'b1;
         inst_row_q[int'(fly_fold_q[BANK_W-1:0])*SPARE_ROWS+int'(fly_spare_q)] <=
             fly_fold_q[FOLD_W-1:BANK_W];
@@ -478,7 +492,8 @@ module sk_repair_shadow #(
       end else if (done) begin
         res_valid_q <= 1'b1;
         res_code_q  <= (rp_done_outcome == RP_OUT_CLEAN) ? RP_COPIED :
-            (rp_done_outcome == RP_OUT_CORR) ? RP_CORRECTED : RP_POISONED;
+            (rp_done_outcome == RP_OUT_CORR) ? RP_CORRECTED :
+            (rp_done_outcome == RP_OUT_POISON) ? RP_POISONED : RP_FAULT;
         res_trig_q <= fly_trig_q;
         res_fold_q <= fly_fold_q;
       end
@@ -497,8 +512,8 @@ module sk_repair_shadow #(
     ex_rs_refused = refused_q;
 
     // List marks go out in the cycle of the retirement or the check. A silent merge with an
-    // installed address marks the list as code 5 does, with no result.
-    ex_mk_valid[0] = done;
+    // installed address marks the list as code 5 does, with no result, and code 9 marks nothing.
+    ex_mk_valid[0] = done && !done_fault;
     ex_mk_repaired[0] = 1'b1;
     ex_mk_valid[1] = (ck_refuse && (sh_check_code == RP_INSTALLED ||
                                     sh_check_code == RP_NO_SPARE)) ||
@@ -509,7 +524,11 @@ module sk_repair_shadow #(
     ex_inflight = fly_valid_q;
     ex_dropped = dropped_q;
     ex_busy = |hold_valid_q || cmd_held_q || |st_valid_q || pend_n_q != '0 || fly_valid_q;
-    for (int b = 0; b < BANKS; b++) ex_spares_used[b*USED_W+:USED_W] = used_q[b];
+    for (int b = 0; b < BANKS; b++) begin
+      ex_spares_used[b*USED_W+:USED_W] = '0;
+      for (int s = 0; s < SPARE_ROWS; s++)
+        ex_spares_used[b*USED_W+:USED_W] += USED_W'(used_q[b*SPARE_ROWS+s]);
+    end
 
     // a request is work for its bank from the cycle it is held to its check, and an accepted
     // one until its repair retires; a command for a row outside the build is for no bank
