@@ -20,7 +20,7 @@ RMW_RUNS := random.default.1 random.default.2 full.default.3 bar.default.4 parit
             slow.default.6 reset.default.16 random.b4.7 bar.b4.8 full.b4.9 reset.b4.17 \
             random.p1.10 bar.p1.11 random.w128.12 parity.w128.13 random.t3.14 full.t3.15 \
             repair.default.20 repload.default.21 repair.b4.22 repload.b4.23 repair.p1.24 \
-            repair.w128.25 repair.t3.26
+            repair.w128.25 repair.t3.26 fault.default.27 fault.b4.28 fault.p1.29 fault.t3.30
 
 # each Verilator build compiles the full decoder for a few minutes; a run may narrow the set
 RMW_VL_BUILDS ?= default b4 p1 w128 t3

@@ -19,7 +19,8 @@ module tb_rmw #(
   localparam int NSRC = PORTS + 3;
   localparam int NW = 24;
   localparam int NHOT = 4;
-  localparam int LANE_LAT = 3;
+  // bank latency of the bench, from the accept to the lane input
+  localparam int BANK_LAT = 3;
   localparam int PAY_W = (DATA_W + STRB_W > STORED_W) ? DATA_W + STRB_W : STORED_W;
   localparam int RF_W = PAY_W + 8;
 
@@ -33,6 +34,13 @@ module tb_rmw #(
   localparam int K_SCRUB = 1;
   localparam int K_INJ = 2;
   localparam int K_REP = 3;
+
+  // decoder comparator flags put on the lane by the bench: at the fast point (a clean word keeps
+  // status clean), or at the slow exit with the primary's data or with the raw data
+  localparam int FL_NONE = 0;
+  localparam int FL_FAST = 1;
+  localparam int FL_SLOW_DATA = 2;
+  localparam int FL_SLOW_RAW = 3;
 
   // clock, reset, control
   logic clk;
@@ -96,6 +104,7 @@ module tb_rmw #(
   wire [DATA_W-1:0] rmw_ln_data;
   wire [STORED_W-1:0] rmw_ln_raw;
   wire [TAG_W-1:0] rmw_ln_tag;
+  wire rmw_ln_fault;
   wire [PORTS-1:0] done_valid;
   wire [PORTS*TAG_W-1:0] done_tag;
   wire [PORTS-1:0] done_err;
@@ -166,6 +175,7 @@ module tb_rmw #(
       .rmw_ln_data     (rmw_ln_data),
       .rmw_ln_raw      (rmw_ln_raw),
       .rmw_ln_tag      (rmw_ln_tag),
+      .rmw_ln_fault    (rmw_ln_fault),
       .done_valid      (done_valid),
       .done_tag        (done_tag),
       .done_err        (done_err),
@@ -174,15 +184,21 @@ module tb_rmw #(
       .haz_bank_busy   (haz_bank_busy)
   );
 
-  // the rmw lane: the committed decoder behind a fixed bank latency
+  // The rmw lane: the committed decoder behind a fixed bank latency. The decoder's tag carries
+  // the bench's flag kind beside the access tag, and the flag rewrites the lane output as the
+  // comparator does.
   logic dec_in_valid;
   logic [STORED_W-1:0] dec_in_code;
   logic [WORD_W-1:0] dec_in_fold;
-  logic [TAG_W-1:0] dec_in_tag;
+  logic [TAG_W+1:0] dec_in_tag;
+  wire [TAG_W+1:0] dec_out_tag;
+  wire [2:0] dec_out_status;
+  wire [DATA_W-1:0] dec_out_data;
+  wire [1:0] dec_out_flag = dec_out_tag[TAG_W+:2];
   /* verilator lint_off UNUSEDSIGNAL */
   wire dec_fast_valid;
   wire [DATA_W-1:0] dec_fast_data;
-  wire [TAG_W-1:0] dec_fast_tag;
+  wire [TAG_W+1:0] dec_fast_tag;
   wire [1:0] dec_out_count;
   wire [SYN_W-1:0] dec_out_syndrome;
   wire [WORD_W-1:0] dec_out_fold;
@@ -193,7 +209,7 @@ module tb_rmw #(
       .ECC_T (ECC_T),
       .DATA_W(DATA_W),
       .FOLD_W(WORD_W),
-      .TAG_W (TAG_W)
+      .TAG_W (TAG_W + 2)
   ) u_lane (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -205,14 +221,21 @@ module tb_rmw #(
       .dec_fast_data   (dec_fast_data),
       .dec_fast_tag    (dec_fast_tag),
       .dec_out_valid   (rmw_ln_valid),
-      .dec_out_status  (rmw_ln_status),
+      .dec_out_status  (dec_out_status),
       .dec_out_count   (dec_out_count),
-      .dec_out_data    (rmw_ln_data),
+      .dec_out_data    (dec_out_data),
       .dec_out_raw     (rmw_ln_raw),
       .dec_out_syndrome(dec_out_syndrome),
       .dec_out_fold    (dec_out_fold),
-      .dec_out_tag     (rmw_ln_tag)
+      .dec_out_tag     (dec_out_tag)
   );
+
+  assign rmw_ln_tag = dec_out_tag[TAG_W-1:0];
+  assign rmw_ln_fault = rmw_ln_valid && dec_out_flag != 2'(FL_NONE);
+  assign rmw_ln_status = (dec_out_flag == 2'(FL_NONE)) ? dec_out_status :
+      (dec_out_flag == 2'(FL_FAST) && dec_out_status == DEC_CLEAN) ? DEC_CLEAN : DEC_UNCORR;
+  assign rmw_ln_data = (dec_out_flag == 2'(FL_NONE) || dec_out_flag == 2'(FL_SLOW_DATA)) ?
+      dec_out_data : rmw_ln_raw[DATA_W-1:0];
 
   // test settings
   int p_gnt;  // grant chance per request cycle, percent
@@ -227,6 +250,7 @@ module tb_rmw #(
   int p_heal;  // full-word writes by the ports, per mille
   int p_rep;  // new repair chance per cycle, per mille
   int p_victim;  // address-fault victims per cycle, per mille
+  int p_fault;  // reads flagged by the decoder comparator, percent
   int rep_depth;  // repairs queued at once
   bit rep_one;  // one repair at a time, as the repair unit offers them
   bit rep_load;  // partial writes pressing on the repair's word
@@ -259,6 +283,7 @@ module tb_rmw #(
     p_heal = 200;
     p_rep = 20;
     p_victim = 0;
+    p_fault = 0;
     rep_depth = 2;
     rep_one = 1'b0;
     rep_load = 1'b0;
@@ -316,6 +341,18 @@ module tb_rmw #(
         p_wait   = 0;
         p_heal   = 50;
         n_items  = 3000;
+      end
+      "fault": begin
+        // flagged reads of every entry kind; repairs one at a time, as the repair unit hands
+        // them off, because a repair may then retire at its lane outcome
+        p_fault = 30;
+        p_rep   = 60;
+        rep_one = 1'b1;
+        p_inj   = 4;
+        p_scrub = 6;
+        p_par   = 3;
+        p_stop  = 1;
+        n_items = 2500;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -72,6 +72,8 @@ bit inj_pend[NW];
 int rep_pend[NW];
 logic [TAG_SPARE_W-1:0] if_spare[NW];
 longint if_alloc_cycle[NW];
+// the entry's first read was flagged by the decoder comparator, and it reads again
+bit if_retry[NW];
 
 // anti-starvation record per word
 logic [NREQ-1:0] bar_r[NW];
@@ -97,6 +99,7 @@ typedef struct packed {
   longint due;
   logic [STORED_W-1:0] code;
   logic [WORD_W-1:0] fold;
+  logic [1:0] flag;
   logic [TAG_W-1:0] tag;
 } lane_t;
 lane_t lane_q[$];
@@ -155,6 +158,11 @@ longint st_rep_wait_sum;
 int st_rep_wait_max;
 int st_rep_pass_word;
 int st_rep_pass_max;
+// flagged reads by entry kind: first flags, second reads that passed, second flags
+int st_flag_first[4];
+int st_flag_pass[4];
+int st_flag_twice[4];
+int st_flag_err;
 longint rep_offer_start;
 bit rep_offer_open;
 int rep_pass_now;
@@ -361,6 +369,29 @@ task automatic expect_write(input int i, input logic [STORED_W-1:0] raw);
   endcase
 endtask
 
+// expected end of an entry whose second read was flagged too: a partial word merges its bytes
+// over the raw data and writes poison, a scrub or repair entry writes nothing, and a repair
+// retires in the next cycle with the fault outcome
+task automatic expect_flagged(input int i, input logic [STORED_W-1:0] raw);
+  logic [DATA_W-1:0] merged;
+  if_exp_wr[i] = 1'b0;
+  if_exp_poison[i] = 1'b0;
+  if (if_kind[i] == K_PART) begin
+    for (int k = 0; k < STRB_W; k++)
+    merged[k*8+:8] = if_strb[i][k] ? if_data[i][k*8+:8] : raw[k*8+:8];
+    if_exp_wr[i] = 1'b1;
+    if_exp_poison[i] = 1'b1;
+    if_exp_code[i] = gf_encode(merged, m_fold_of(wd_addr[i])) ^ poison_p;
+    st_flag_err++;
+  end else if (if_kind[i] == K_REP) begin
+    rep_done_exp_t d;
+    d.cyc = cycle + 1;
+    d.outcome = RP_OUT_FAULT;
+    rep_done_q.push_back(d);
+    rep_pend[i]--;
+  end
+endtask
+
 // intake: which source was allocated, and the lock rules at allocation. A port learns of its
 // allocation from its ready in the next cycle, so a port allocation is completed then.
 task automatic sample_alloc();
@@ -454,6 +485,7 @@ task automatic sample_alloc();
   if_ln[i] = 1'b0;
   if_wr[i] = 1'b0;
   if_exp_wr[i] = 1'b0;
+  if_retry[i] = 1'b0;
 endtask
 
 // the repair offer's wait, from its first offer to its allocation, and the allocations of its
@@ -544,10 +576,12 @@ task automatic sample_access();
     if_class[i] = class_of(i);
     st_class[if_class[i]]++;
     expect_write(i, mem[i]);
-    l.due  = cycle + LANE_LAT;
+    l.due  = cycle + BANK_LAT;
     l.code = mem[i];
     l.fold = m_fold_of(wd_addr[i]);
     l.tag  = rmw_acc_tag;
+    l.flag = 2'(FL_NONE);
+    if ($urandom_range(99, 0) < p_fault) l.flag = 2'($urandom_range(FL_SLOW_RAW, FL_FAST));
     lane_q.push_back(l);
     if (if_kind[i] == K_PART && !inj_pend[i] && $urandom_range(99, 0) < p_par) begin
       if_par[i] = 1'b1;
@@ -654,11 +688,29 @@ task automatic sample_lane();
     fail($sformatf("lane outcome with tag %0d for no entry", rmw_ln_tag));
     return;
   end
-  if_ln[i] = 1'b1;
-  if_ln_cycle[i] = cycle;
-  if (if_kind[i] == K_REP && rmw_ln_status <= DEC_POISON) st_rep_status[rmw_ln_status]++;
   if (rmw_ln_tag[TAG_REPAIR] != (if_kind[i] == K_REP))
     fail($sformatf("word %0d: lane tag %h, entry kind %0d", i, rmw_ln_tag, if_kind[i]));
+  // a flagged read: read again under the lock, or after the second flag written as poison
+  // (partial word) or not at all (scrub, repair); a stored fault ignores the flag
+  if (rmw_ln_fault && if_kind[i] != K_INJ) begin
+    if (!if_retry[i]) begin
+      st_flag_first[if_kind[i]]++;
+      if_retry[i] = 1'b1;
+      if_read[i]  = 1'b0;
+      return;
+    end
+    st_flag_twice[if_kind[i]]++;
+    if_ln[i] = 1'b1;
+    if_ln_cycle[i] = cycle;
+    expect_flagged(i, rmw_ln_raw);
+    return;
+  end
+  if (rmw_ln_fault) st_flag_first[K_INJ]++;
+  else if (if_retry[i]) st_flag_pass[if_kind[i]]++;
+  if_ln[i] = 1'b1;
+  if_ln_cycle[i] = cycle;
+  if (rmw_ln_fault) return;
+  if (if_kind[i] == K_REP && rmw_ln_status <= DEC_POISON) st_rep_status[rmw_ln_status]++;
   if (!(if_class[i] == CL_CLEAN && rmw_ln_status == DEC_CLEAN) &&
       !(if_class[i] == CL_CORR && rmw_ln_status == DEC_CORR) &&
       !(if_class[i] == CL_POISON && rmw_ln_status == DEC_POISON) &&
@@ -983,6 +1035,17 @@ task automatic final_checks();
       st_released + st_dropped)
     fail("an entry was lost");
   if (p_rep > 0 && st_rep_done == 0) fail("no repair retired");
+  // the fault test sees every kind flagged once and read clean again, flagged twice, and a
+  // stored fault that ignores its flag
+  if (test_name == "fault") begin
+    for (int k = K_PART; k <= K_REP; k++) begin
+      if (st_flag_first[k] == 0) fail($sformatf("no flagged read of entry kind %0d", k));
+      if (k != K_INJ && st_flag_pass[k] == 0)
+        fail($sformatf("no entry of kind %0d read clean after a flag", k));
+      if (k != K_INJ && st_flag_twice[k] == 0)
+        fail($sformatf("no entry of kind %0d flagged twice", k));
+    end
+  end
   // the repair test copies words of every decoder outcome
   if (test_name == "repair") begin
     for (int o = DEC_CLEAN; o <= DEC_POISON; o++)
@@ -1023,4 +1086,9 @@ task automatic report();
       "figures: waits served %0d, most relocks after a wait %0d, max occupancy %0d, full cycles %0d, bank stops %0d, full writes %0d, cycles %0d",
       st_waits_done, st_max_locks, st_max_occ, st_full_cycles, st_stops, st_heal, cycle);
   $display("figures: address-fault victims %0d", st_victim);
+  $display(
+      "figures: flagged reads first/passed/twice: partial %0d/%0d/%0d scrub %0d/%0d/%0d repair %0d/%0d/%0d, stored faults flagged %0d, poison writes after two flags %0d",
+      st_flag_first[K_PART], st_flag_pass[K_PART], st_flag_twice[K_PART], st_flag_first[K_SCRUB],
+      st_flag_pass[K_SCRUB], st_flag_twice[K_SCRUB], st_flag_first[K_REP], st_flag_pass[K_REP],
+      st_flag_twice[K_REP], st_flag_first[K_INJ], st_flag_err);
 endtask

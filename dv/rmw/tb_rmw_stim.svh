@@ -200,7 +200,7 @@ always @(negedge clk) begin
       dec_in_valid = 1'b1;
       dec_in_code = l.code;
       dec_in_fold = l.fold;
-      dec_in_tag = l.tag;
+      dec_in_tag = {l.flag, l.tag};
     end else if (lane_q.size() != 0 && lane_q[0].due < cycle) begin
       fail("lane queue fell behind");
     end
