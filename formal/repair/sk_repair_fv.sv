@@ -245,8 +245,8 @@ module sk_repair_fv #(
     end
   end
 
-  // APB writes are two cycles apart, and the intake retires only the repair it holds, with a
-  // copy outcome of its three kinds
+  // APB writes are two cycles apart, and the intake retires only the repair it holds, with any
+  // copy outcome (clean, corrected, poison, or flagged twice by the decoder comparator)
   logic cmd_last_q;
 
   always_ff @(posedge clk) begin
@@ -257,9 +257,6 @@ module sk_repair_fv #(
   always_comb begin
     if (cmd_last_q) assume (!cmd_valid);
     if (rp_done_valid) assume (ok_done_held && fv_live_q);
-    if (rp_done_valid)
-      assume (rp_done_outcome == RP_OUT_CLEAN || rp_done_outcome == RP_OUT_CORR ||
-              rp_done_outcome == RP_OUT_POISON);
   end
 
   // last cycle's values for the port rules
@@ -295,6 +292,31 @@ module sk_repair_fv #(
   end
 
   wire slot_ok = slot_new == '0 || slot_new == slot_free;
+
+  // A retirement with code 9 gives its spare back: the bank's count drops by one in the next
+  // cycle unless a check of that cycle reserves a spare of the same bank, and the spare can be
+  // handed off again.
+  logic fault_q;
+  logic [BANK_W-1:0] fault_bank_q;
+  logic fault_refill_q;
+  logic [USED_W-1:0] fault_used_q;
+  logic [MAP_N-1:0] freed_q;
+
+  wire fault_done = rp_done_valid && rs_inflight && rp_done_outcome == RP_OUT_FAULT;
+
+  always_ff @(posedge clk) begin
+    fault_q        <= fault_done;
+    fault_bank_q   <= u_shadow.fly_fold_q[BANK_W-1:0];
+    fault_refill_q <= sh_check_accept && u_shadow.ck_bank == u_shadow.fly_fold_q[BANK_W-1:0];
+    fault_used_q   <= rs_spares_used[u_shadow.fly_fold_q[BANK_W-1:0]*USED_W+:USED_W];
+    if (!rst_n) freed_q <= '0;
+    else if (fault_done)
+      freed_q[int'(u_shadow.fly_fold_q[BANK_W-1:0])*SPARE_ROWS+int'(u_shadow.fly_spare_q)] <= 1'b1;
+  end
+
+  wire fault_frees = !fault_q ||
+      rs_spares_used[fault_bank_q*USED_W+:USED_W] == fault_used_q - 1'b1 + USED_W'(fault_refill_q);
+  wire fault_quiet = !fault_done || !mk_valid[0];
   wire pend_step_ok = rs_pend_n + CNT_W'(take_q) <= pend_n_q + 1'b1;
   wire cmd_seen_ok = !cmd_seen_q[3] || (rs_refused && rs_trigger && rs_fold == cmd_fold_q[3]) ||
       rs_pend_n + CNT_W'(take_q) == pend_n_q + 1'b1;
@@ -340,6 +362,11 @@ module sk_repair_fv #(
       a_slot_lowest : assert (slot_ok);
 
       // remap entries read from a registered copy
+      // code 9: the spare is freed and the list is not marked; REPAIR_REFUSED follows the checks
+      // alone (a_rs_refused)
+      a_fault_frees : assert (fault_frees);
+      a_fault_quiet : assert (fault_quiet);
+
       a_map_copy :
       assert (rs_map_valid == map_valid_q && rs_map_row == map_row_q && rs_map_par == map_par_q);
     end
@@ -363,6 +390,10 @@ module sk_repair_fv #(
       c_no_spare_auto : cover (rs_valid && rs_code == RP_NO_SPARE && !rs_trigger);
       c_no_spare_cmd : cover (rs_valid && rs_code == RP_NO_SPARE && rs_trigger);
       c_full : cover (rs_valid && rs_code == RP_FULL && rs_trigger);
+      c_fault_auto : cover (rs_valid && rs_code == RP_FAULT && !rs_trigger);
+      c_fault_cmd : cover (rs_valid && rs_code == RP_FAULT && rs_trigger);
+      c_fault_reuse : cover (rp_valid && rp_ready &&
+                             freed_q[int'(rp_bank)*SPARE_ROWS+int'(rp_spare)]);
       c_hold_drop : cover (|sh_hold_drop && rs_dropped == '0);
       c_hold_merge : cover (|sh_hold_merge);
       c_merge_installed : cover (sh_check_merge && u_shadow.ck_installed);

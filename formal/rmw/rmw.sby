@@ -8,7 +8,7 @@ lock: mode prove
 resp: mode prove
 resp: depth 4
 cover: mode cover
-cover: depth 16
+cover: depth 20
 
 [engines]
 lock: abc pdr
@@ -24,6 +24,9 @@ proc
 flatten
 connect -set fv_src_ok u_dut.src_ok
 connect -set fv_src_pick u_dut.src_pick
+connect -set fv_s2_valid u_dut.s2_valid_q
+connect -set fv_s2_idx u_dut.s2_idx_q
+connect -set fv_s2_poison u_dut.s2_poison_q
 resp: connect -set fv_ent_kind u_dut.ent_kind_q
 resp: connect -set fv_ent_tag u_dut.ent_tag_q
 resp: connect -set fv_ent_port u_dut.ent_port_q

@@ -33,7 +33,8 @@ module sk_rmw_fv #(
     rmw_ln_data,
     rmw_ln_raw,
     rmw_ln_entry,
-    rmw_ln_marks
+    rmw_ln_marks,
+    rmw_ln_fault
 );
 
   `include "sk_params.vh"
@@ -66,6 +67,7 @@ module sk_rmw_fv #(
   input logic [HAZ_W-1:0] rmw_ln_entry;
   // the lane tag's other bits, which the engine must ignore
   input logic [TAG_W-HAZ_W-1:0] rmw_ln_marks;
+  input logic rmw_ln_fault;
 
   // every source sends the bank of its word with it
   logic [PORTS*BANK_W-1:0] in_port_bank;
@@ -150,6 +152,7 @@ module sk_rmw_fv #(
       .rmw_ln_data     (rmw_ln_data),
       .rmw_ln_raw      (rmw_ln_raw),
       .rmw_ln_tag      ({rmw_ln_marks, rmw_ln_entry}),
+      .rmw_ln_fault    (rmw_ln_fault),
       .done_valid      (done_valid),
       .done_tag        (done_tag),
       .done_err        (done_err),
@@ -183,6 +186,10 @@ module sk_rmw_fv #(
   logic [WORD_W-1:0] past_scrub_word_q;
   logic past_rep_fire_q;
   logic [WORD_W-1:0] past_rep_word_q;
+  logic past_inj_fire_q;
+  logic [WORD_W-1:0] past_inj_word_q;
+  logic past_give_up_q;
+  logic past_rep_fault_q;
   logic [TAG_SPARE_W-1:0] past_rep_spare_q;
   logic [BANKS-1:0] past_req_q;
   logic [HAZ_N-1:0] past_lock_q;
@@ -202,6 +209,14 @@ module sk_rmw_fv #(
 `endif
   wire ln_retire_status = rmw_ln_status == DEC_CLEAN || rmw_ln_status == DEC_POISON;
 
+  // The encode stage of the engine, joined to these wires by the proof script. A codeword compare
+  // at the port would need the prover to learn the encoding of every stored entry, so the poison
+  // of a twice-flagged word is checked where it is encoded; the bound checker compares the
+  // written codeword itself.
+  wire fv_s2_valid;
+  wire [HAZ_W-1:0] fv_s2_idx;
+  wire fv_s2_poison;
+
   // the intake sources that can be allocated and the one picked, joined to these wires by the
   // proof script; sources passed over while they could be allocated, and the times each has
   // been passed over since
@@ -219,6 +234,10 @@ module sk_rmw_fv #(
     past_scrub_word_q <= in_scrub_word;
     past_rep_fire_q   <= in_rep_valid && in_rep_ready;
     past_rep_word_q   <= in_rep_word;
+    past_inj_fire_q   <= in_inj_valid && in_inj_ready;
+    past_inj_word_q   <= in_inj_word;
+    past_give_up_q    <= give_up;
+    past_rep_fault_q  <= give_up && ent_rep_q[rmw_ln_entry];
     past_rep_spare_q  <= in_rep_spare;
     past_req_q        <= rmw_req;
     past_lock_q       <= lock_valid;
@@ -238,6 +257,16 @@ module sk_rmw_fv #(
   logic [HAZ_N*TAG_SPARE_W-1:0] ent_spare_q;
   logic [HAZ_N*RP_OUT_W-1:0] ent_out_q;
   logic [HAZ_N-1:0] ent_rep_open_q;
+  // reads accepted and reads flagged by the decoder comparator since the lock, and the entry
+  // whose repair retires now
+  logic [HAZ_N-1:0] ent_inj_q;
+  logic [HAZ_N*2-1:0] ent_rd_n_q;
+  logic [HAZ_N*2-1:0] ent_flag_n_q;
+  logic [HAZ_W-1:0] rep_entry_q;
+  wire ln_flag = rmw_ln_valid && rmw_ln_fault && !ent_inj_q[rmw_ln_entry];
+  wire give_up = ln_flag && ent_flag_n_q[rmw_ln_entry*2+:2] == 2'd1 && !ent_port_q[rmw_ln_entry];
+  wire [1:0] acc_rd_n = ent_rd_n_q[acc_entry*2+:2];
+  wire [1:0] acc_flag_n = ent_flag_n_q[acc_entry*2+:2];
   wire [RP_OUT_W-1:0] ln_out = (rmw_ln_status == DEC_CLEAN) ? RP_OUT_CLEAN :
       (rmw_ln_status == DEC_CORR) ? RP_OUT_CORR : RP_OUT_POISON;
   logic [HAZ_N-1:0] lock_rise;
@@ -255,6 +284,10 @@ module sk_rmw_fv #(
       ent_rd_pend_q  <= '0;
       ent_rep_q      <= '0;
       ent_rep_open_q <= '0;
+      ent_inj_q      <= '0;
+      ent_rd_n_q     <= '0;
+      ent_flag_n_q   <= '0;
+      rep_entry_q    <= '0;
       src_passed_q   <= '0;
       src_pass_n_q   <= '0;
     end else begin
@@ -263,7 +296,12 @@ module sk_rmw_fv #(
         src_pass_n_q[s*3+:3] <= fv_src_pick[s] ? 3'd0 :
             src_pass_n_q[s*3+:3] + 3'(fv_src_ok[s] && src_pass_n_q[s*3+:3] != 3'd7);
       end
-      if (rep_done_valid) ent_rep_open_q[past_acc_entry_q] <= 1'b0;
+      if (rep_done_valid) ent_rep_open_q[rep_entry_q] <= 1'b0;
+      rep_entry_q <= (give_up && ent_rep_q[rmw_ln_entry]) ? rmw_ln_entry : acc_entry;
+      if (rmw_acc_valid && !rmw_acc_we && acc_rd_n != 2'd3)
+        ent_rd_n_q[acc_entry*2+:2] <= acc_rd_n + 2'd1;
+      if (ln_flag && ent_flag_n_q[rmw_ln_entry*2+:2] != 2'd3)
+        ent_flag_n_q[rmw_ln_entry*2+:2] <= ent_flag_n_q[rmw_ln_entry*2+:2] + 2'd1;
       for (int h = 0; h < HAZ_N; h++) begin
         if (lock_rise[h]) begin
           ent_rep_q[h] <= past_rep_fire_q && past_rep_word_q == lock_word[h*WORD_W+:WORD_W];
@@ -273,6 +311,9 @@ module sk_rmw_fv #(
           ent_port_q[h] <= past_port_valid_q[0] && in_port_ready[0] &&
               past_port_word_q[0+:WORD_W] == lock_word[h*WORD_W+:WORD_W];
           ent_tag_q[h*TAG_W+:TAG_W] <= past_port_tag_q[0+:TAG_W];
+          ent_inj_q[h] <= past_inj_fire_q && past_inj_word_q == lock_word[h*WORD_W+:WORD_W];
+          ent_rd_n_q[h*2+:2] <= 2'd0;
+          ent_flag_n_q[h*2+:2] <= 2'd0;
         end
       end
       if (rmw_ln_valid) begin
@@ -293,6 +334,10 @@ module sk_rmw_fv #(
         assume (ent_rd_pend_q[rmw_ln_entry]);
         assume (rmw_ln_status <= DEC_POISON);
       end
+      // The repair unit hands off one repair at a time, so a repair that gives up after two
+      // flagged reads never retires in the cycle another repair's write is accepted.
+      if (give_up && ent_rep_q[rmw_ln_entry])
+        assume (!(rmw_acc_valid && rmw_acc_we && ent_rep_q[acc_entry]));
     end else begin
       assume (rmw_gnt == '0);
       assume (!rmw_ln_valid);
@@ -360,7 +405,12 @@ module sk_rmw_fv #(
         // needs no write
         if (lock_fall[h])
           `FV_LOCK_CHECK ((past_wr_acc_q && past_acc_entry_q == h) ||
-              (past_retire_q && past_ln_entry_q == h && ent_scrub_q[h]));
+              (past_retire_q && past_ln_entry_q == h && ent_scrub_q[h]) ||
+              (past_give_up_q && past_ln_entry_q == h));
+
+        // a flagged first read is followed by its second read before any release
+        if (lock_fall[h])
+          `FV_LOCK_CHECK (!(ent_flag_n_q[h*2+:2] == 2'd1 && ent_rd_n_q[h*2+:2] == 2'd1));
       end
 
       // bank accesses come from a locked entry, at its word
@@ -375,12 +425,27 @@ module sk_rmw_fv #(
       // in the cycle after its write, with its copy read's outcome
       if (rmw_acc_valid) a_acc_tag : `FV_LOCK_CHECK (rmw_acc_tag == acc_tag_exp);
       a_rep_done : `FV_LOCK_CHECK (rep_done_valid ==
-          (past_wr_acc_q && ent_rep_q[past_acc_entry_q]));
+          ((past_wr_acc_q && ent_rep_q[past_acc_entry_q]) ||
+           past_rep_fault_q));
       if (rep_done_valid) begin
-        a_rep_once : `FV_LOCK_CHECK (ent_rep_open_q[past_acc_entry_q]);
-        a_rep_outcome : `FV_LOCK_CHECK (rep_done_outcome ==
-            ent_out_q[past_acc_entry_q*RP_OUT_W+:RP_OUT_W]);
+        a_rep_once : `FV_LOCK_CHECK (ent_rep_open_q[rep_entry_q]);
+        a_rep_outcome : `FV_LOCK_CHECK (rep_done_outcome == (past_rep_fault_q ? RP_OUT_FAULT :
+            ent_out_q[past_acc_entry_q*RP_OUT_W+:RP_OUT_W]));
       end
+
+      // A flagged read is read exactly once more under the same lock, with no write between.
+      // After the second flag a partial word is encoded as poison and answered SLVERR, and a
+      // scrub or repair entry writes nothing.
+      if (rmw_acc_valid && !rmw_acc_we)
+        a_flag_reread : `FV_LOCK_CHECK (acc_rd_n == 2'd0 || (acc_rd_n == 2'd1 && acc_flag_n == 2'd1));
+      if (rmw_acc_valid && rmw_acc_we)
+        a_flag_no_write : `FV_LOCK_CHECK (!(acc_flag_n == 2'd1 && acc_rd_n == 2'd1));
+      if (rmw_acc_valid && rmw_acc_we && acc_flag_n == 2'd2)
+        a_flag_port : `FV_LOCK_CHECK (ent_port_q[acc_entry]);
+      if (fv_s2_valid && ent_flag_n_q[fv_s2_idx*2+:2] == 2'd2)
+        a_flag_poison : `FV_LOCK_CHECK (fv_s2_poison);
+      if (done_valid[0] && ent_flag_n_q[past_acc_entry_q*2+:2] == 2'd2)
+        a_flag_slverr : `FV_LOCK_CHECK (done_err[0]);
       // A source passed over is taken when it can next be allocated, unless another source
       // passed over can be allocated too. It then loses only to such a source, and no more than
       // PORTS + 2 times in all.
@@ -399,7 +464,7 @@ module sk_rmw_fv #(
       if (in_inj_ready) a_inj_pick : `FV_LOCK_CHECK (fv_src_pick[PORTS+1]);
       for (int h = 0; h < HAZ_N; h++) begin
         if (lock_fall[h] && ent_rep_open_q[h])
-          `FV_LOCK_CHECK (rep_done_valid && past_acc_entry_q == h);
+          `FV_LOCK_CHECK (rep_done_valid && rep_entry_q == h);
       end
 
 `ifdef FV_HELP
@@ -429,6 +494,11 @@ module sk_rmw_fv #(
       c_retire : cover (|(lock_fall & ent_scrub_q) && !past_wr_acc_q);
       c_port : cover (in_port_ready[0] && lock_valid != '0);
       c_rep_done : cover (rep_done_valid && rep_done_outcome == RP_OUT_POISON);
+      c_reread_pass : cover (rmw_ln_valid && !rmw_ln_fault && ent_rd_n_q[rmw_ln_entry*2+:2] == 2'd2);
+      c_flag_poison : cover (done_valid[0] && done_err[0] &&
+                             ent_flag_n_q[past_acc_entry_q*2+:2] == 2'd2);
+      c_flag_scrub : cover (|(lock_fall & ent_scrub_q) && past_give_up_q);
+      c_flag_rep : cover (rep_done_valid && rep_done_outcome == RP_OUT_FAULT);
       for (int h = 0; h < HAZ_N; h++) begin
         cover (in_rep_ready && lock_fall[h] && ent_port_q[h] &&
             past_word_q[h*WORD_W+:WORD_W] == in_rep_word);
