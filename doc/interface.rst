@@ -366,6 +366,13 @@ A partial write reads the stored word, corrects it, merges the new bytes and wri
 the stored word is uncorrectable, an address error or poison, the new bytes are merged over the
 raw data, the word is written as poison and the burst's B response is SLVERR.
 
+The read-modify-write engine does not act on a read that the decoder comparator flags. It reads
+the word once more, still under its lock, and acts on the outcome of that second read. If the
+second read is flagged too, a partial write merges its new bytes over the raw data, writes the word
+as poison and makes the burst's B response SLVERR, a patrol write-back ends with no write, and a
+repair ends with code 9 (see Spare-row repair). A stored fault is applied to the raw word whatever
+the decoders report, so its read is never repeated.
+
 B responses leave in AW acceptance order. A burst's B is sent once every word it writes is visible
 to every port, meaning that a full write has been accepted at its bank and a partial write's
 read-modify-write has been accepted at its bank.
@@ -378,6 +385,9 @@ read-modify-write has been accepted at its bank.
    * - every word written, clean or corrected where read
      - OKAY
    * - a partial word of the burst found uncorrectable, address error or poison
+     - SLVERR
+   * - a partial word of the burst whose read and repeated read were both flagged by the decoder
+       comparator
      - SLVERR
    * - a W framing error (WLAST early or missing)
      - SLVERR
@@ -781,7 +791,8 @@ The scrubber queues up to ``SC_WBQ_N = 4`` write-back requests and makes no patr
 queue is full. The read-modify-write engine reads the word again under its lock and acts on that
 second outcome: clean retires without a write, corrected writes the corrected word,
 uncorrectable or address error writes poison over the raw data, and poison retires without a
-write. A partial write that meets a patrol write-back on one word is therefore serialized by the
+write. A write-back whose read and repeated read are both flagged by the decoder comparator retires
+without a write (see Writes). A partial write that meets a patrol write-back on one word is therefore serialized by the
 lock. Its bytes are never lost and the patrol never writes stale data. Every patrol decode that is
 not clean, and every read-modify-write decode, is an error-log event.
 
@@ -1125,11 +1136,17 @@ read:
    * - uncorrectable, address error or poison
      - poison over the raw data
      - 3
+   * - flagged by the decoder comparator, and flagged again when read once more
+     - nothing, in the spare or the macro row
+     - 9
 
 The copy read is an error-log event like every read-modify-write read, counted and captured with
 the engine as source, but it takes no part in repeat-address detection. The install write sets
 the rewritten flag of its address like any write. A repair retires in the cycle after its write
-is accepted. Its spare is then installed and its result is recorded.
+is accepted. Its spare is then installed and its result is recorded. A repair with code 9 retires
+in the cycle after its second flagged copy read returns. Its reserved spare is then unused again,
+so ``SPARES_USED`` drops and a later request for the bank can take the spare, and the address is
+neither installed nor in flight for the checks of the next cycles.
 
 Results
 ~~~~~~~
@@ -1153,12 +1170,14 @@ Results
      - refused, no spare left in the bank
    * - 8
      - refused, pending set full
+   * - 9
+     - not repaired, the copy read was flagged twice by the decoder comparator
 
 ``REPAIR_RESULT`` and ``REPAIR_ADDR`` hold the last result with its trigger and fold address. For
 code 4 ``REPAIR_ADDR`` holds only the bits of the command's value below ``FOLD_W``, the others read
 zero. A refusal is recorded when its request is checked. A cycle records at most one retirement
 and one refusal, in that order, and the registers keep the last. Every refusal sets
-``STATUS.REPAIR_REFUSED``, which can raise ``irq``. A result also marks the hard-fault list entry
+``STATUS.REPAIR_REFUSED``, which can raise ``irq``. Code 9 is not a refusal. A result also marks the hard-fault list entry
 with the same fold address, if the list holds one: codes 1, 2, 3 and 5 set its ``REPAIRED`` bit
 and clear ``REFUSED``, code 7 sets ``REFUSED``, and the other codes leave the marks alone. An
 automatic request merged silently with an installed address marks the entry as code 5 does, in its

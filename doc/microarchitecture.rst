@@ -806,6 +806,16 @@ released in the cycle after the write is accepted, or when the entry retires wit
 Entry data and strobes sit in ``sk_rf_1r1w`` with interleaved parity. A parity error makes the
 entry write poison and answer SLVERR.
 
+A lane outcome with ``rmw_ln_fault`` set sends the entry back to its read request, with its retry
+bit (``ent_retry_q``) set, unless the entry is a stored fault, which takes the raw word in any case.
+The entry keeps its lock, its slot and its age, so the second read is picked by age like any other
+read and cannot starve. A second flagged outcome counts as uncorrectable for a partial write, which
+merges over the raw data and writes poison, and retires a scrub or repair entry at once with no
+write, in the same way as a clean scrub word. A repair then reports outcome 3 (fault) on
+``rep_done_valid`` in the next cycle. Repairs are handed off one at a time, so this retirement
+never meets the write retirement of another repair. The retry bit is cleared whenever the slot is
+the first free entry, which it is before every allocation.
+
 A table entry is cleared at the end of the cycle in which its write is accepted, and a freed slot
 can be reused from the next cycle. The engine is exempt from the window-order rule. It makes one
 request a cycle, the oldest write first, then the oldest read, by allocation age. The age order
@@ -896,6 +906,10 @@ over, each followed by the waiters of a bar on its word.
      - in
      - lane full output
      - the RMW lane's decoder output, tag = entry number
+   * - ``rmw_ln_fault``
+     - in
+     - 1
+     - the lane's comparator flag, with ``rmw_ln_valid``
    * - ``done_valid``, ``done_tag``, ``done_err``
      - out
      - ``PORTS``, ``PORTS x TAG_W``, ``PORTS``
@@ -1145,7 +1159,9 @@ Spare-row repair (``sk_bank``, ``sk_repair``, ``sk_rmw``)
 see a spare number only as the fixed 3-bit tag field below. ``sk_params.vh`` holds the repair
 constants that every unit shares: ``REPAIR_PEND_N = 8``, the result codes (``RP_NONE`` 0,
 ``RP_COPIED`` 1, ``RP_CORRECTED`` 2, ``RP_POISONED`` 3, ``RP_OUTSIDE`` 4, ``RP_INSTALLED`` 5,
-``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, in ``RP_CODE_W = 4`` bits) and the tag fields.
+``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, ``RP_FAULT`` 9, in ``RP_CODE_W = 4`` bits), the
+copy outcomes (``RP_OUT_CLEAN`` 0, ``RP_OUT_CORR`` 1, ``RP_OUT_POISON`` 2, ``RP_OUT_FAULT`` 3) and the
+tag fields.
 
 .. list-table:: Access tag fields (``TAG_W = 13``)
    :header-rows: 1
@@ -1241,14 +1257,15 @@ their way into stage two: a hit on the repair in flight becomes installed if the
 that cycle and stays queued otherwise, the address that the request in stage two accepts in that
 cycle is queued, and the spare it takes is added to the used bits when the bank is the same. A
 hand-off moves a repair from pending to in flight and changes no check, so the offer needs no
-compare. A retirement that frees its spare would be forwarded at the same point, by clearing that
-spare's used bit when the bank is the same. Stage two decides from its own registers and the full
+compare. A retirement with the fault outcome (code 9) frees its spare instead. It is forwarded at
+the same point by clearing that spare's used bit when the bank is the same, and a hit on the repair
+in flight then becomes neither installed nor queued. Stage two decides from its own registers and the full
 flag of the pending set, in the order of the specification's table. The lowest unused spare comes
 from a priority encoder over the bank's used bits, and the pending slot from one over the free
 slots.
 
 The record holds per bank and spare a used bit, an installed bit and the row, which is written
-when the spare is installed. The row of a reserved spare is held in its pending entry or in the
+when the spare is installed. A code 9 retirement clears the used bit and installs nothing. The row of a reserved spare is held in its pending entry or in the
 repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
 with an age matrix, and an accept writes its lowest free slot as the youngest entry. A registered
 pick offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW
@@ -1270,7 +1287,8 @@ repair in flight. The top ORs ``rp_bank_pend`` into the bank's ``pwr_waiting`` i
 both QACTIVE and the deny test.
 
 The hard-fault list marks leave in the cycle of their result, without a register, so that they
-reach exactly the list entries made before that cycle. Port 0 carries the retirement and port 1
+reach exactly the list entries made before that cycle. Port 0 carries the retirement, except one
+with code 9, and port 1
 the check: a refusal with code 5 or 7, or an automatic request merged silently with an installed
 address, which is marked repaired like code 5. The result registers take the retirement and then
 the refusal of the cycle. The drops of a cycle, at the holders and at the check, are summed and
@@ -1306,7 +1324,8 @@ flops.
    * - ``rp_done_valid``, ``rp_done_outcome``
      - in
      - 1, 2
-     - the repair retired, with its copy read's outcome (0 clean, 1 corrected, 2 poison)
+     - the repair retired, with its copy read's outcome (0 clean, 1 corrected, 2 poison, 3 flagged
+       twice by the decoder comparator)
    * - ``rp_bank_pend``
      - out
      - ``BANKS``
@@ -1352,7 +1371,7 @@ injection unit, in the same round-robin order. It is marked when passed over lik
 source, so its wait has the intake's bound. It takes no entry data, and the spare number is kept in
 the entry. Its read and write carry ``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word is
 re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the raw
-data. The engine reports the retirement in the cycle after the write is accepted with
+data. The one exception is a second flagged copy read, which retires the repair with no write. The engine reports the retirement in the cycle after the write is accepted with
 ``rep_done_valid`` and the outcome, in the same way as a partial word's completion.
 
 .. list-table:: ``sk_rmw`` ports added for repair
@@ -1369,7 +1388,7 @@ data. The engine reports the retirement in the cycle after the write is accepted
    * - ``rep_done_valid``, ``rep_done_outcome``
      - out
      - 1, 2
-     - the repair retired, with the copy read's outcome
+     - the repair retired, with the copy read's outcome (3 for two flagged reads, with no write)
 
 Error log and registers for repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1414,7 +1433,8 @@ reads can be accepted in any drain cycle. Its word returns on the RMW lane in A 
 A + 13 and encoded in A + 14, the entry requests its write in A + 16, and the write is accepted in
 A + 17 at the earliest. The entry is released in A + 18 and free from A + 19, so the table holds it
 in every cycle before its hard fault is held in A + 16, and the deny test of any drain cycle sees
-the entry or the held request. In the random test and ``qch_deny_rmw`` in the simulator, no RMW
+the entry or the held request. A read that the decoder comparator flags makes no hard fault, so an
+entry that retires after its second flagged read needs no such cover. In the random test and ``qch_deny_rmw`` in the simulator, no RMW
 read's bank left the busy set earlier than 19 cycles after the read was accepted.
 
 Wrappers

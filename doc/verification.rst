@@ -625,6 +625,18 @@ load on the word of a repair. The repair waited at most 110 cycles at the RMW in
 default build and 129 at four banks. The bench's bounds were 420 and 455 cycles, which is
 ``PORTS + 3`` times the longest entry life of the run plus two.
 
+The RMW bench's fault runs (``fault.default.27``, ``fault.b4.28``, ``fault.p1.29`` and
+``fault.t3.30``) flag 30 % of the engine's reads as the decoder comparator does, at the fast point
+or at the slow exit, with repairs handed off one at a time. The bench model expects a second read
+under the lock after a first flag, the normal outcome when that read passes, and after a second
+flag a poison write over the raw data with SLVERR, a write-back with no write, or a repair retired
+with the fault outcome and no write. In ``fault.default.27``, 506 partial writes, 119 write-backs
+and 85 repairs were flagged once, of which 165, 36 and 25 were flagged again, and the 65 stored
+faults whose read was flagged were applied as usual. Four planted faults in a copy of the engine
+(no second read, a write-back written after two flags, the retry bit never cleared, the flag
+ignored by the merge) each failed the bench and the bound checker, and the first, second and
+fourth also fail ``make formal-rmw``.
+
 ``repair_pick_bound`` makes a hard fault on every lane in one window, the scrubber's from the
 patrol's first read, while a command is written every two cycles. The request of the lane picked
 last is then held for 12 cycles, the bound of 2 x ``LANES``, and the repairs retire in pick order.
@@ -690,9 +702,13 @@ Unit proofs
      - 4 entries, repair entries included. There is one lock per word and no grant to a locked
        word. A lock is released only after its write is accepted, and B comes exactly after it.
        The accesses of a repair carry its tag and spare, and its completion comes once and
-       exactly after its write. An intake source that is passed over loses only to one passed
-       over earlier, at most ``PORTS + 2`` times.
-     - unbounded, PDR and k-induction at depth 4
+       exactly after its write, or after its second flagged read with the fault outcome. A read
+       that the decoder comparator flags is followed by exactly one more read of the entry, with
+       no write or release between. After a second flag a partial write is encoded as poison and
+       its B is SLVERR, and a scrub or repair entry writes nothing. An intake source that is
+       passed over loses only to one passed over earlier, at most ``PORTS + 2`` times.
+     - unbounded, PDR (38 s) and k-induction at depth 4; 12 cover points at depth 20, a twice-flagged
+       partial write's SLVERR the deepest at step 16
    * - ``formal-bank``
      - 16-bit words, 8 rows and 2 spares. No row is valid in two remap entries, a remapped row
        reads the last word written to it, and a row without an entry reads the macro. The spare
@@ -707,11 +723,14 @@ Unit proofs
        with its reserved spare, and never while one is in flight. No spare is given out twice, a
        command is never dropped and is checked in its fourth cycle, a lane request is picked within
        ``2 x LANES`` cycles, and the pending set gains at most one entry a cycle, at its lowest free
-       slot. The same shadow and properties run as assertions in every top-level simulation.
-     - unbounded, PDR (260 s of processor time), and bounded at depth 13 with 4 banks and a pending
-       set of 4, the longest path from a hard fault to its result, because PDR at 4 banks did not
-       finish in 30 minutes; 20 cover points reach every result code, a holder drop and merge, a
-       check drop, the full pending set and the ``2 x LANES`` wait
+       slot. A retirement with code 9 lowers its bank's ``SPARES_USED`` by one, marks no list
+       entry, and its spare can be handed off again. The same shadow and properties run as
+       assertions in every top-level simulation.
+     - unbounded, PDR (266 s), and bounded at depth 13 with 4 banks and a pending set of 4 (192 s),
+       the longest path from a hard fault to its result, because PDR at 4 banks did not finish in
+       30 minutes; 23 cover points reach every result code, code 9 by either trigger, a spare
+       given back by code 9 and handed off again, a holder drop and merge, a check drop, the full
+       pending set and the ``2 x LANES`` wait
    * - ``formal-xbar-win``
      - 4 entries. Per bank, entries leave in push order, each once, and a partial word is
        offered only with no older entry of its bank.
@@ -727,6 +746,11 @@ the bounded proof costs four to five times the one before. The same properties r
 in every top-level simulation. The shadow does not check ``REPAIR_DROPPED`` or the busy bit. At
 the ports a clean word read from its spare looks the same as one read from the macro row, so
 ``nl_repair`` sees the spare in use only through the registers.
+
+The hazard table proof checks the poison of a twice-flagged partial write where the engine encodes
+it, not as the codeword at the port, because with the codeword compare PDR had not finished after
+20 minutes (the proof takes 16 s without the flag properties). The bound checker compares the
+written codeword with the poison encoding of its data in every simulation.
 
 The 8-entry window is proved to depth 9 only, the unbounded window proof runs at 4 entries, and
 the reorder buffer and hazard table proofs run at reduced sizes. The proofs read a copy of the RTL
