@@ -934,6 +934,7 @@ module sk_ecc_top #(
       .rmw_ln_data     (ln_out_data[LANE_RMW*DATA_W+:DATA_W]),
       .rmw_ln_raw      (ln_out_raw[LANE_RMW*STORED_W+:STORED_W]),
       .rmw_ln_tag      (ln_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      .rmw_ln_fault    (rmw_ln_fault),
       .done_valid      (rmw_done_valid),
       .done_tag        (rmw_done_tag),
       .done_err        (rmw_done_err),
