@@ -368,11 +368,9 @@ beat's byte replacing an earlier one's. The merged word is then handled by its s
 
 A partial write reads the stored word, corrects it, merges the new bytes and writes the result. If
 the stored word is uncorrectable, an address error or poison, the new bytes are merged over the
-raw data, the word is written as poison and the burst's B response is SLVERR. A read flagged by
-the decoder comparison is repeated once, and when the second read is flagged too the word is
-written as poison in the same way (see Decoder comparison).
+raw data, the word is written as poison and the burst's B response is SLVERR.
 
-The read-modify-write engine does not act on a read that the decoder comparator flags. It reads
+The read-modify-write engine does not act on a read that the decoder comparison flags. It reads
 the word once more, still under its lock, and acts on the outcome of that second read. If the
 second read is flagged too, a partial write merges its new bytes over the raw data, writes the word
 as poison and makes the burst's B response SLVERR, a patrol write-back ends with no write, and a
@@ -392,9 +390,6 @@ read-modify-write has been accepted at its bank.
      - OKAY
    * - a partial word of the burst found uncorrectable, address error or poison, or read flagged
        twice by the decoder comparison
-     - SLVERR
-   * - a partial word of the burst whose read and repeated read were both flagged by the decoder
-       comparator
      - SLVERR
    * - a W framing error (WLAST early or missing)
      - SLVERR
@@ -803,7 +798,7 @@ The scrubber queues up to ``SC_WBQ_N = 4`` write-back requests and makes no patr
 queue is full. The read-modify-write engine reads the word again under its lock and acts on that
 second outcome: clean retires without a write, corrected writes the corrected word,
 uncorrectable or address error writes poison over the raw data, and poison retires without a
-write. A write-back whose read and repeated read are both flagged by the decoder comparator retires
+write. A write-back whose read and repeated read are both flagged by the decoder comparison retires
 without a write (see Writes). A partial write that meets a patrol write-back on one word is therefore serialized by the
 lock. Its bytes are never lost and the patrol never writes stale data. Every patrol decode that is
 not clean, and every read-modify-write decode, is an error-log event unless the decoder comparison
