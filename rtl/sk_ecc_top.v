@@ -169,9 +169,7 @@ module sk_ecc_top #(
   wire [        FOLD_W-1:0] ln_flip_fold;
 
   // decoder-fault flag to the rmw engine, decoder-fault events to the log
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                      rmw_ln_fault;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [         LANES-1:0] dc_out_valid;
   wire [  LANES*FOLD_W-1:0] dc_out_fold;
   wire [   LANES*TAG_W-1:0] dc_out_tag;
