@@ -64,3 +64,9 @@ mut-repair: formal-repair $(addprefix test-top-sim-,$(MUT_REPAIR_RUNS))
 mut-bank-spare: formal-bank $(addprefix test-top-sim-,$(MUT_BANK_SPARE_RUNS))
 mut-formal-bank: formal-bank
 mut-formal-repair: formal-repair
+
+# duplicated decoder: the comparator against its proof and the decoder tests, the decoder-fault
+# log against the decoder tests
+.PHONY: mut-deccmp mut-errlog-dec
+mut-deccmp: formal-deccmp
+mut-errlog-dec:
