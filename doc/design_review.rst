@@ -439,8 +439,8 @@ and their fixes follow. The top tests named below run the default build with 256
        accept, and a check sees no retirement of its own cycle.
      - top test ``repair_pick_retire`` (a second command for the repaired word checked in each
        cycle from 4 before the retirement to 4 after, and a command for another row of the bank
-       each time); a retirement that frees its spare comes with the duplicated decoder and is not
-       tested here
+       each time); a retirement that frees its spare comes with the duplicated decoder and is proved
+       by ``make formal-repair``
 
 The specification of the held request path was then given with the requirements to one further
 reviewer who had no part in it and had only the requirements and the specification. Its findings
@@ -470,7 +470,8 @@ text before the design was built.
      - minor
      - The drain is 18 cycles. Port and patrol reads are accepted at the latest in the second
        drain cycle, and an engine entry whose read is accepted in A stays in the table until
-       A + 18 at least, so the deny test sees the entry or the held request.
+       A + 18 at least, so the deny test sees the entry or the held request. With the decoder
+       comparison both figures grew by one cycle (see Duplicated decoder).
      - top test ``repair_pick_drain``; assertion ``a_rmw_hard_busy`` in every top-level run
    * - 3
      - ``BUSY`` read literally fell to 0 in the cycle between the pick and the check.
@@ -602,4 +603,117 @@ only, and the table numbers its findings from 1 again, as intake cases 1 to 5.
      - question
      - The mark stays and the next offer of that source keeps its place, which stays within the
        bound of one pass by each other source.
+     - specification text only
+
+Duplicated decoder
+------------------
+
+Cases 23 to 25 come from the review of the plan that also gave the repair cases 26 to 28 above.
+The specification of the duplicated decoder, with its consumers, events, self-test kind and
+registers, was then given with the requirements to one further reviewer who had no part in it and
+had only the requirements and the specification. Its findings are numbered from 1 again, as
+comparison cases 1 to 9. Most of them found units whose text had not yet been brought up to the
+comparison. Each was fixed in the specification and in the design before the tests ran. The top
+tests named below run the default build with 256 rows unless a build is named.
+
+.. list-table:: Findings on the duplicated decoder
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - A self-test flips a checker input bit of a clean word. The primary finishes at the fast
+       point and the checker ten cycles later at the slow exit. A comparator that pairs the copies
+       by cycle flags the access at the fast point and then flags an innocent beat, counts a stale
+       second event or hands on a phantom beat. Forwarding only the primary's results loses an
+       access whose primary valid is stuck, and R or the engine's lock hangs.
+     - serious
+     - A token per access, outside both copies, hands every access on once. Results are paired by
+       access. A path disagreement is handed on at the fast point, flagged, and the copies' later
+       slow results for it are dropped. An access that neither copy finishes at the fast point is
+       flagged at the slow exit when either copy has no result.
+     - ``make formal-deccmp`` (unbounded: each access handed on exactly once, flagged exactly when
+       its results differ, no phantom); top tests ``dec_self_port``, ``dec_self_exit``,
+       ``dec_selftest`` (self-tests of clean and corrected words on every lane with traffic on
+       both paths) and ``dec_valid_hold`` (each copy's fast and slow valid held low and high)
+   * - 24
+     - Port 0 writes byte 0 of word A. The engine's read of A is flagged and nothing is written,
+       B is SLVERR. Port 1 then reads A and gets the old word with OKAY.
+     - serious
+     - An engine entry whose read is flagged reads once more under its lock. If that read is
+       flagged too, a partial write is merged over the raw data and written as poison with
+       SLVERR, a patrol write-back writes nothing and a repair writes no spare, retires with
+       code 9 and frees its spare.
+     - top tests ``dec_self_partial`` and ``dec_transient`` (first read flagged only: written,
+       OKAY), ``dec_self_twice`` and ``dec_permanent`` (poison, SLVERR, a read after B returns
+       poison; patrol and repair under both); RMW bench ``fault``; ``make formal-rmw``
+   * - 25
+     - The latency with the comparator was stated from the plan's cycle table, not from the
+       measured figures.
+     - minor
+     - Stated from the measured 10 and 17 cycles: 11 and 18.
+     - top tests ``latency_clean`` (11 cycles) and ``latency_corrected`` (18 cycles)
+   * - 1
+     - The scrubber had no fault input. A flagged exit-pass read of an uncorrectable-looking word
+       wrote poison over a good word, and a flagged patrol read queued a write-back.
+     - serious
+     - The scrubber takes the lane's fault bits and writes nothing for a flagged word.
+     - top tests ``dec_self_patrol``, ``dec_self_exit`` and ``dec_permanent`` (no patrol write over
+       a full pass)
+   * - 2
+     - The error log's text counted every full output that was not clean as a bank event, so a
+       flagged read became an uncorrectable event, entered repeat-address detection and could
+       make a hard fault and a repair request.
+     - serious
+     - A bank event requires the access not to be flagged.
+     - top tests ``dec_permanent`` and ``dec_sources`` (counters and captures checked by the model)
+   * - 3
+     - The microarchitecture still drained for ``DEC_LAT + 10`` cycles, so the hard fault of a read
+       accepted in the second drain cycle would be held after the deny test.
+     - serious
+     - ``DRAIN_CYCLES = LANE_LAT + 10 = 19`` in the text and the design.
+     - top tests ``repair_pick_drain`` and the Q-channel tests; assertion ``a_rmw_hard_busy``
+   * - 4
+     - Code 9 was missing from the repair unit's text: a retirement was forwarded as installed, so
+       a command for the address after a code 9 was refused with code 5 and an automatic request
+       marked the list entry repaired.
+     - serious
+     - A fault outcome from the engine, no install, the spare freed and forwarded to the next
+       check, no list mark.
+     - ``make formal-repair`` (code 9 frees the spare, which is handed out again); top test
+       ``dec_self_repair``
+   * - 5
+     - The injection unit matched only port requesters, so a self-test with ``ENGINE`` set never
+       fired, and it had no enable for the checker's input alone.
+     - serious
+     - Engine and scrubber reads match the self-test kind with ``ENGINE`` and ``SCRUB``, and the
+       checker has its own enable replicas.
+     - top tests ``dec_self_partial``, ``dec_self_patrol``, ``dec_self_repair``
+   * - 6
+     - The reorder buffer's skid carried data and parity only, so a flagged fast beat that met a
+       full-path write lost its flag and returned OKAY.
+     - serious
+     - The skid and the buffer write carry the fault bit.
+     - ``make formal-rob``; top tests ``random_dec`` at every build
+   * - 7
+     - "Flagged whenever a mask bit is set" is false for a stored mask and fold mask that together
+       form a codeword.
+     - minor
+     - The exception is stated. It needs at least ``2 x ECC_T + 2`` bits, more than a draw makes.
+     - specification text only
+   * - 8
+     - The patrol and exit-pass paragraphs still counted every decode that was not clean as an
+       event, and the entry's stay in the table was worded two ways.
+     - minor
+     - Reworded.
+     - specification text only
+   * - 9
+     - The ordering table left out the poison write of a partial write flagged twice, and an
+       automatic request merged into a repair that then retires with code 9 had no outcome.
+     - minor
+     - Both added: the request is not made again and software repeats it with ``REPAIR_CMD``.
      - specification text only
