@@ -584,8 +584,10 @@ address error is pushed into the write-back queue, a FIFO of ``SC_WBQ_N`` word a
 to the RMW intake from its head. Each queue entry holds the bank of its word, one-hot for
 ``sc_wb_pend``, which is their OR, and binary for the intake (``sc_wb_bank``). Reads in flight and queued write-backs are counted together in one
 reservation counter, so the queue cannot overflow. A read leaves the count as soon as the scrub
-lane's fast path shows it clean, one cycle after the lane input, because a zero syndrome always
-ends as a clean outcome. A read that turns out poison leaves it at the full outcome, and a
+lane's fast output shows it clean and not flagged, two cycles after the lane input, because a zero
+syndrome in both copies always ends as a clean outcome. A flagged fast beat keeps its slot until
+the full output, which carries the flag, frees it, and a flagged word is neither queued nor
+written nor counted as found poison. A read that turns out poison leaves it at the full outcome, and a
 corrected, uncorrectable or address-error read stays counted as its queue entry until the RMW
 intake takes it. A clean read therefore holds a slot only until its syndrome is known, and the
 patrol can make one read every second cycle, the requester's own limit, while its words are clean
@@ -602,8 +604,9 @@ address-error word is encoded as poison over its raw data, in a one-stage encode
 after a lane register. The codeword goes into a four-entry exit write buffer, and the buffer's
 writes go ahead of the pass's reads. Reads in flight and buffered writes share a reservation
 counter of four, from which a clean row leaves on the fast path as a patrol read does. A pass over
-mostly clean rows therefore reads one row every second cycle (the bank runs again 551 cycles after
-its release for 256 rows in test ``exit_scrub``). ``exit_done`` pulses once the last row has been read, decoded and,
+mostly clean rows therefore reads one row every second cycle (the bank ran again 551 cycles after
+its release for 256 rows in test ``exit_scrub`` before the comparison stage, which adds about one
+cycle per row in flight). ``exit_done`` pulses once the last row has been read, decoded and,
 if needed, written.
 
 .. list-table:: ``sk_scrub`` ports (parameters: the top set)
@@ -802,7 +805,8 @@ the fast output fewer than ``DEC_LAT`` cycles before, so the skid never holds mo
 slice. When the output register empties with no beat to load, its response, last and poison bits
 are cleared, so they read zero while RVALID is low. A beat that meets a stalled R output register waits in the second entry, so the head
 selection and the buffer writes never depend on RREADY. The interleaved parity is computed on each
-source before the write mux, and the skid entries carry it with their data. The data
+source before the write mux, and the skid entries carry it with their data and the fast beat's
+fault bit, so a flagged fast beat returns SLVERR with poison on every path. The data
 array is ``sk_rf_1r1w``, five ``fakeregfile_64x64`` wide for 264 bits. A beat without bank access (DECERR, illegal burst) is written to the
 slot's flops at allocation, with zero data.
 
@@ -995,8 +999,12 @@ Matching accesses are taken at two places. Stored and address faults compare the
 crossbar's accept mux presents to each bank (``bk_in_*``). Read-return faults compare the bank
 output registers (``bk_out_*``), one cycle before the return network loads the lane input
 register, and register the decision, so ``ln_flip_en`` is high in the cycle the word sits in the
-lane input register. Only requesters 0 to ``2 x PORTS - 1`` match, read-return faults only
-requesters 0 to ``PORTS - 1``.
+lane input register. Only requesters 0 to ``2 x PORTS - 1`` match stored and address faults,
+read-return faults only requesters 0 to ``PORTS - 1``, and self-test faults the requesters 0 to
+``PORTS - 1`` and, with ``ENGINE`` and ``SCRUB``, the engine and the scrubber. A self-test raises
+``ln_flip_en`` (the tag's injection mark) and the checker's enable replicas ``ln_chk_rep`` only, so
+the primary decodes the word as read. A self-test that fires in the cycle in which the unit locks
+is dropped like a read-return fault.
 
 The bank input path starts late in the cycle, behind the crossbar's arbiters and accept mux, so
 everything that does not depend on the access is decided a cycle ahead and registered: the
@@ -1141,12 +1149,16 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
    * - ``ln_flip_rep``
      - out
      - ``LANES x FLIP_REP``
-     - copies of ``ln_flip_en``, one for each group of ``FLIP_GRP`` bits of {fold, codeword}, kept
-       apart through synthesis
+     - the primary copy's enable replicas, set by read-return faults, one for each group of
+       ``FLIP_GRP`` bits of {fold, codeword}, kept apart through synthesis
+   * - ``ln_chk_rep``
+     - out
+     - ``LANES x FLIP_REP``
+     - the checker copy's enable replicas, set by read-return and self-test faults
    * - ``ln_flip_code``, ``ln_flip_fold``
      - out
      - ``STORED_W``, ``FOLD_W``
-     - masks of the read-return fault
+     - masks of the read-return and self-test faults
    * - ``bk_addr_flip_en``, ``bk_addr_flip``
      - out
      - ``BANKS``, ``ROW_W``
