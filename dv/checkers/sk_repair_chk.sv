@@ -308,12 +308,22 @@ module sk_repair_chk #(
   wire fault_done = rp_done_valid && rs_inflight && rp_done_outcome == RP_OUT_FAULT;
   wire [BANK_W-1:0] fault_bank = u_shadow.fly_fold_q[BANK_W-1:0];
   wire fault_refill = sh_check_accept && u_shadow.ck_bank == fault_bank;
+  wire [USED_W-1:0] fault_used = rs_spares_used[fault_bank*USED_W+:USED_W];
+  logic [BANK_W-1:0] fault_bank_q;
+  logic [USED_W-1:0] fault_used_q;
+  logic fault_refill_q;
+
+  // the bank's count before the retirement, taken outside $past for Verilator
+  always_ff @(posedge clk) begin
+    fault_bank_q   <= fault_bank;
+    fault_used_q   <= fault_used;
+    fault_refill_q <= fault_refill;
+  end
 
   a_fault_frees :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fault_done |=> rs_spares_used[$past(fault_bank)*USED_W+:USED_W] ==
-                   $past(rs_spares_used[fault_bank*USED_W+:USED_W]) - 1'b1 +
-                   USED_W'($past(fault_refill)));
+                   fault_done |=> rs_spares_used[fault_bank_q*USED_W+:USED_W] ==
+                   fault_used_q - 1'b1 + USED_W'(fault_refill_q));
   a_fault_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) fault_done |-> !mk_valid[0]);
 
