@@ -7,6 +7,15 @@ from collections import OrderedDict
 SECTIONS = ["results", "area", "cells", "worst slack", "endpoints", "paths", "estimate"]
 WORST = 20
 
+# The checker copy feeds the comparator alone, so synthesis drops the registers of outputs that
+# only the primary's consumers read (the raw word at the slow exit) and may share others, and the
+# checker keeps fewer flops than its primary. A copy merged into the primary keeps almost none.
+CHECKER_FLOOR = 0.5
+LANE_REGS = ["valid", "code", "fold"]
+CELL_LINE = re.compile(r"^  ([A-Za-z_][\w$]*) (\\\S+|[A-Za-z_][\w$]*)\s+\($")
+COPY_NAME = re.compile(r"g_lane\[(\d+)\]\.u_(dec|chk|cmp)\.")
+LANE_REG_NAME = re.compile(r"u_xbar\.ln_(chk_)?(%s)_q\[" % "|".join(LANE_REGS))
+
 
 def skip_parens(text, pos):
     depth = 0
@@ -66,9 +75,96 @@ def unit_of(name, top, insts):
     return "/".join(chain[1:]) if len(chain) > 1 else top
 
 
+def netlist_cells(path, top):
+    """(cell type, hierarchical name) of every leaf cell, and the paths of the kept modules"""
+    modules = {}
+    cells = None
+    with open(path, encoding="utf-8", errors="replace") as netlist:
+        for line in netlist:
+            if line.startswith("module "):
+                cells = modules.setdefault(re.match(r"module ([^\s(]+)", line).group(1), [])
+            elif cells is not None and line.startswith("  ") and line.endswith("(\n"):
+                m = CELL_LINE.match(line.rstrip("\n"))
+                if m:
+                    cells.append((m.group(1), m.group(2).lstrip("\\")))
+
+    def walk(module, prefix):
+        for kind, name in modules[module]:
+            if kind in modules:
+                kept.add(prefix + name)
+                yield from walk(kind, prefix + name + ".")
+            else:
+                yield kind, prefix + name
+
+    kept = set()
+    if top not in modules:
+        return None, kept
+    return list(walk(top, "")), kept
+
+
+def decoder_copies(netlist, top, results):
+    """flops of the decoder copies and of their lane input registers; returns the failures"""
+    leaves, kept = netlist_cells(netlist, top)
+    if leaves is None:
+        return ["module %s not found in %s" % (top, netlist)]
+    copies = {}
+    lane_regs = {}
+    flops = 0
+    for kind, name in leaves:
+        flop = kind.startswith("DFF")
+        flops += flop
+        m = COPY_NAME.match(name)
+        if m:
+            entry = copies.setdefault((int(m.group(1)), m.group(2)), [0, 0])
+            entry[0] += 1
+            entry[1] += flop
+        m = LANE_REG_NAME.match(name)
+        if m and flop:
+            key = (m.group(2), bool(m.group(1)))
+            lane_regs[key] = lane_regs.get(key, 0) + 1
+
+    failures = []
+    if str(len(leaves)) != results.get("cells") or str(flops) != results.get("registers"):
+        failures.append("netlist holds %d cells and %d flops, the log %s and %s" % (
+            len(leaves), flops, results.get("cells", "?"), results.get("registers", "?")))
+    lanes = sorted({lane for lane, _ in copies})
+    if not lanes:
+        failures.append("no decoder lane found (g_lane[*].u_dec, u_chk, u_cmp)")
+    # logic cells carry names only inside kept modules, so a flat copy is given by its flops
+    print("decoder copies by lane: flops, and cells of a copy kept as a module")
+    for lane in lanes:
+        found = {copy: copies.get((lane, copy), [0, 0]) for copy in ("dec", "chk", "cmp")}
+        sizes = []
+        for copy, label in (("dec", "primary"), ("chk", "checker"), ("cmp", "comparator")):
+            if "g_lane[%d].u_%s" % (lane, copy) in kept:
+                sizes.append("%s %d flops in %d cells" % (label, found[copy][1], found[copy][0]))
+            else:
+                sizes.append("%s %d flops" % (label, found[copy][1]))
+        print("  lane %d: %s" % (lane, ", ".join(sizes)))
+        primary, checker = found["dec"][1], found["chk"][1]
+        if primary == 0 or checker == 0 or found["cmp"][1] == 0:
+            failures.append("lane %d lacks a copy or the comparator" % lane)
+        elif checker < CHECKER_FLOOR * primary:
+            failures.append("lane %d checker copy has %d flops, under %.0f %% of the primary's %d" % (
+                lane, checker, 100 * CHECKER_FLOOR, primary))
+    counts = ", ".join("%s %d and %d" % (reg, lane_regs.get((reg, False), 0),
+                                         lane_regs.get((reg, True), 0)) for reg in LANE_REGS)
+    print("  lane input registers of the primary and the checker: " + counts)
+    for reg in LANE_REGS:
+        primary, checker = lane_regs.get((reg, False), 0), lane_regs.get((reg, True), 0)
+        if primary == 0 or checker < primary:
+            failures.append("checker input register ln_chk_%s_q has %d flops, the primary's %d" % (
+                reg, checker, primary))
+    return failures
+
+
 def main():
-    log, top = sys.argv[1], sys.argv[2]
-    sources = sys.argv[3:]
+    args = sys.argv[1:]
+    netlist = None
+    if args[:1] == ["--netlist"]:
+        netlist, args = args[1], args[2:]
+    log, top = args[0], args[1]
+    sources = args[2:]
     lines = open(log, encoding="utf-8", errors="replace").read().splitlines()
 
     sections = OrderedDict()
@@ -146,7 +242,14 @@ def main():
         print("  %8.1f  %s -> %s: %s -> %s" % (
             slack, unit_of(start, top, insts), unit_of(end, top, insts),
             start.split("/")[0], end.split("/")[0]))
-    return 0
+
+    if netlist is None:
+        print("decoder copies not checked: no netlist given")
+        return 1
+    failures = decoder_copies(netlist, top, results)
+    for failure in failures:
+        print("decoder copies: " + failure)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

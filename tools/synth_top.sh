@@ -108,7 +108,7 @@ fi
   srcdir=$(cd "$(dirname "$flist")/.." && pwd)
   changed=$(git -C "$srcdir" status --porcelain -- . | grep -q . && echo ", with local changes" || true)
   echo "rtl $srcdir at commit $(git -C "$srcdir" rev-parse --short HEAD)$changed"
-  python3 "$root/tools/synth_report.py" "$out/synth.log" "$top" "${srcs[@]}"
+  python3 "$root/tools/synth_report.py" --netlist "$out/$top.v" "$out/synth.log" "$top" "${srcs[@]}"
 } >"$out/summary.txt" || {
   cat "$out/summary.txt"
   exit 1
