@@ -153,10 +153,11 @@ NL_MACROS  := dv/models/fakeram7_256x256.sv dv/models/fakeram7_256x32.sv \
 NL_FILES    = $(NL_NETLIST) $(addprefix -v ,$(NL_CELLS)) $(NL_MACROS) +incdir+$(TB_OUT)/netlist \
               -f dv/tb/tb.f $(TB_TABLES) +define+SK_NETLIST +define+SK_NO_BACKDOOR
 # test files of the netlist runs; the others name rtl signals
-NL_GROUP   := axi regs reset nl_repair
+NL_GROUP   := axi regs reset nl_repair nl_dec
 NL_ARGS    := -GBANKS=4 -GROWS=256
 NL_LEAF    := test-netlist-smoke test-netlist-random test-netlist-cfg_flip_netlist \
-              test-netlist-reset_state_x test-netlist-reset_state test-netlist-nl_repair
+              test-netlist-reset_state_x test-netlist-reset_state test-netlist-nl_repair \
+              test-netlist-nl_dec
 
 # name, seed and plusargs of each run, and the start state of its flops
 NL_RUN_smoke            := smoke 1
@@ -165,6 +166,7 @@ NL_RUN_cfg_flip_netlist := cfg_flip_netlist 42
 NL_RUN_reset_state_x    := reset_state 73
 NL_RUN_reset_state      := reset_state 73
 NL_RUN_nl_repair        := nl_repair 331
+NL_RUN_nl_dec           := nl_dec 333
 NL_START_reset_state    = $(SIM_RAND)
 
 .PHONY: test-netlist
