@@ -695,24 +695,26 @@ module sk_regs #(
         rg_class = CL_RO;
         rg_rdata = rg_in_pass_view;
       end
-      default: begin
-        if (rg_ce_hit) begin
-          rg_class = CL_CTL;
-          rg_ctl_sel[CS_CE] = 1'b1;
-          rg_rdata[RG_COUNT_W-1:0] = el_ce_count[rg_ce_bank*RG_COUNT_W+:RG_COUNT_W];
-        end else if (rg_hard_hit) begin
-          rg_class = CL_RO;
-          rg_rdata = rg_hard_view;
-        end else if (rg_inj_hit) begin
-          rg_class = ij_rd_ro ? CL_RO : CL_CTL;
-          rg_ctl_sel[CS_INJ] = !ij_rd_ro;
-          rg_rdata = ij_rd_data;
-        end else if (rg_map_hit) begin
-          rg_class = CL_RO;
-          rg_rdata = rg_map_view;
-        end
-      end
+      default: ;
     endcase
+
+    // The windows lie outside every offset of the case, so they are decoded beside it and not in
+    // its default arm, whose no-match term was the longest path from PADDR.
+    if (rg_ce_hit) begin
+      rg_class = CL_CTL;
+      rg_ctl_sel[CS_CE] = 1'b1;
+      rg_rdata[RG_COUNT_W-1:0] = el_ce_count[rg_ce_bank*RG_COUNT_W+:RG_COUNT_W];
+    end else if (rg_hard_hit) begin
+      rg_class = CL_RO;
+      rg_rdata = rg_hard_view;
+    end else if (rg_inj_hit) begin
+      rg_class = ij_rd_ro ? CL_RO : CL_CTL;
+      rg_ctl_sel[CS_INJ] = !ij_rd_ro;
+      rg_rdata = ij_rd_data;
+    end else if (rg_map_hit) begin
+      rg_class = CL_RO;
+      rg_rdata = rg_map_view;
+    end
   end
 
   // refusals: unmapped, locked configuration, locked injection unit, unprivileged write
