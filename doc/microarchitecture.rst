@@ -57,25 +57,28 @@ Read path
    * - 7
      - return network, lane input register
    * - 8
-     - syndrome and fast decision, fast output register
+     - syndrome and fast decision in both decoder copies, their fast output registers
    * - 9
-     - head bypass into the R output register
+     - fast-point comparison, the lane's fast output register
    * - 10
+     - head bypass into the R output register
+   * - 11
      - RVALID of a clean beat
    * - 15
-     - decision register, the full output of a word that was not clean (``DEC_LAT = 8`` cycles
-       after the lane input register)
+     - decision registers of both copies (``DEC_LAT = 8`` cycles after the lane input register)
    * - 16
-     - head bypass of the corrected beat into the R output register
+     - slow-exit comparison, the lane's full output of a word that was not clean
    * - 17
+     - head bypass of the corrected beat into the R output register
+   * - 18
      - RVALID of a corrected beat
 
 The plan of the architecture counted the macro as sampling the mux output directly. The bank
 input register is kept so that the 275-bit mux and the macro pins are in different cycles, which
 costs one cycle against the latency targets. The window computes a pushed entry's eligibility in
 the cycle after the push, so that the sequencer's address path does not reach the eligibility
-flops, which costs another cycle. This leaves 2 cycles of margin for a clean word and 5 for a
-corrected one.
+flops, which costs another cycle, and the decoder comparison costs a third. This leaves 1 cycle
+of margin for a clean word and 4 for a corrected one.
 
 Write path
 ----------
@@ -416,7 +419,7 @@ same edge as the state.
      - 1
      - 1
 
-The drain counts ``DRAIN_CYCLES = DEC_LAT + 10`` cycles, derived under Error log and registers
+The drain counts ``DRAIN_CYCLES = LANE_LAT + 10`` cycles, derived under Error log and registers
 for repair. The bank enters the drain in the cycle after it sees QREQn low, so QACCEPTn falls
 ``DRAIN_CYCLES + 3`` clock edges after the edge at which the first synchronizer flop samples QREQn
 low. In the last drain cycle the bank
@@ -581,8 +584,10 @@ address error is pushed into the write-back queue, a FIFO of ``SC_WBQ_N`` word a
 to the RMW intake from its head. Each queue entry holds the bank of its word, one-hot for
 ``sc_wb_pend``, which is their OR, and binary for the intake (``sc_wb_bank``). Reads in flight and queued write-backs are counted together in one
 reservation counter, so the queue cannot overflow. A read leaves the count as soon as the scrub
-lane's fast path shows it clean, one cycle after the lane input, because a zero syndrome always
-ends as a clean outcome. A read that turns out poison leaves it at the full outcome, and a
+lane's fast output shows it clean and not flagged, two cycles after the lane input, because a zero
+syndrome in both copies always ends as a clean outcome. A flagged fast beat keeps its slot until
+the full output, which carries the flag, frees it, and a flagged word is neither queued nor
+written nor counted as found poison. A read that turns out poison leaves it at the full outcome, and a
 corrected, uncorrectable or address-error read stays counted as its queue entry until the RMW
 intake takes it. A clean read therefore holds a slot only until its syndrome is known, and the
 patrol can make one read every second cycle, the requester's own limit, while its words are clean
@@ -599,8 +604,9 @@ address-error word is encoded as poison over its raw data, in a one-stage encode
 after a lane register. The codeword goes into a four-entry exit write buffer, and the buffer's
 writes go ahead of the pass's reads. Reads in flight and buffered writes share a reservation
 counter of four, from which a clean row leaves on the fast path as a patrol read does. A pass over
-mostly clean rows therefore reads one row every second cycle (the bank runs again 551 cycles after
-its release for 256 rows in test ``exit_scrub``). ``exit_done`` pulses once the last row has been read, decoded and,
+mostly clean rows therefore reads one row every second cycle (the bank ran again 551 cycles after
+its release for 256 rows in test ``exit_scrub`` before the comparison stage, which adds about one
+cycle per row in flight). ``exit_done`` pulses once the last row has been read, decoded and,
 if needed, written.
 
 .. list-table:: ``sk_scrub`` ports (parameters: the top set)
@@ -720,12 +726,69 @@ order. At the default build 88 of the 275 stored bits sit off their identity col
 Decoder lanes and reorder buffers
 ---------------------------------
 
-Each lane is an ``sk_bch_dec`` fed from the return network register. The read-return fault point
-XORs ``ln_flip`` into the codeword before the decoder. Each group of ``FLIP_GRP`` = 32 flipped bits
-takes its own copy of the lane enable (``ln_flip_rep``), so no flop drives a whole lane ahead of
-the syndromes. A port lane's fast output carries clean
-words one cycle after the lane input, and its full output carries every word ``DEC_LAT`` cycles
-after it. The reorder buffer takes fast outputs and the full outputs of words that were not clean.
+Each lane holds two ``sk_bch_dec`` copies, the primary ``u_dec`` and the checker ``u_chk``, and
+the comparator ``sk_dec_cmp``. The return network register in ``sk_xbar`` feeds the primary and
+the lane's token. A second register set of the same inputs (``ln_chk_valid``, ``ln_chk_code``,
+``ln_chk_fold``) feeds the checker. The checker's registers and instance carry the ``keep``
+attribute, so synthesis neither merges the two register sets nor the two decoders. The
+read-return fault point XORs ``ln_flip`` into each copy's codeword and fold address, with its own
+enable replicas per copy: ``ln_flip_rep`` for the primary (read-return faults) and ``ln_chk_rep``
+for the checker (read-return and self-test faults). Each group of ``FLIP_GRP`` = 32 flipped bits
+takes its own copy of the lane enable, so no flop drives a whole lane ahead of the syndromes. The
+copies take no tag, since the token carries it, and report their error positions outside the data
+(``dec_out_roots``, the Chien roots of the check-bit and fold positions) from the decision
+register.
+
+``sk_dec_cmp`` keeps a token for every access from stage 1 to stage ``DEC_LAT`` with its valid
+bit, tag, fold address and two marks: done (handed on at the fast point) and fault (flagged
+there). It pairs the copies' outputs by stage, so a result is always compared with the other
+copy's result for the same access, and a copy's valid without a token is ignored.
+
+.. list-table:: Lane stages, lane input register in stage 0
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - fast output registers of both copies; the fast-point comparison (either fast valid with a
+       token: hand on, fault when the valids or the data differ) and the token's done mark
+   * - 2
+     - the lane's fast output register: valid, the primary's fast data, tag, fold address and fault
+   * - ``DEC_LAT``
+     - decision registers of both copies; the slow-exit comparison (a token not done: fault when a
+       copy's valid is low or the outcome, data, count, roots or syndrome differ)
+   * - ``LANE_LAT``
+     - the lane's full output register: every token, with the primary's result, the raw word, the
+       fault bit and the new-fault bit
+
+A done token leaves with outcome clean and the raw data, whatever the copies' slow results, so the
+reorder buffer takes no second beat for it and the engine and scrubber see the fast-point fault.
+A token flagged at the slow exit leaves with outcome uncorrectable, the primary's data where its
+valid was high and the raw data otherwise, so the reorder buffer returns it as a poisoned beat. The
+error log takes a fast-point event from the fast output (fault set) and a slow-exit event from the
+full output (new-fault set), two a lane in a cycle at most. The compare trees (275 data and check
+bits of each path) and the output mux fit in one cycle ahead of the output register.
+
+.. list-table:: ``sk_dec_cmp`` outputs
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``ln_fast_valid``, ``ln_fast_data``, ``ln_fast_tag``, ``ln_fast_fold``, ``ln_fast_fault``
+     - 1, ``DATA_W``, ``TAG_W``, ``FOLD_W``, 1
+     - an access handed on at the fast point
+   * - ``ln_out_valid``, ``ln_out_status``, ``ln_out_count``, ``ln_out_data``, ``ln_out_raw``,
+       ``ln_out_syndrome``, ``ln_out_fold``, ``ln_out_tag``
+     - 1, 3, 2, ``DATA_W``, ``STORED_W``, ``SYN_W``, ``FOLD_W``, ``TAG_W``
+     - every access at the slow exit
+   * - ``ln_out_fault``, ``ln_out_fault_new``
+     - 1, 1
+     - the access is flagged, and flagged at the slow exit (a decoder-fault event)
+
+A port lane's fast output carries clean words two cycles after the lane input, and its full
+output carries every word ``LANE_LAT`` cycles after it. The reorder buffer takes fast outputs,
+with their fault bit, and the full outputs of words that were not clean.
 
 The reorder buffer ``sk_rob`` has 64 slots, allocated in AR order by the sequencer. Each slot keeps
 its ID, last flag, response and ready bit in flops, and its data in ``sk_rf_1r1w`` with 8 bits of
@@ -742,7 +805,8 @@ the fast output fewer than ``DEC_LAT`` cycles before, so the skid never holds mo
 slice. When the output register empties with no beat to load, its response, last and poison bits
 are cleared, so they read zero while RVALID is low. A beat that meets a stalled R output register waits in the second entry, so the head
 selection and the buffer writes never depend on RREADY. The interleaved parity is computed on each
-source before the write mux, and the skid entries carry it with their data. The data
+source before the write mux, and the skid entries carry it with their data and the fast beat's
+fault bit, so a flagged fast beat returns SLVERR with poison on every path. The data
 array is ``sk_rf_1r1w``, five ``fakeregfile_64x64`` wide for 264 bits. A beat without bank access (DECERR, illegal burst) is written to the
 slot's flops at allocation, with zero data.
 
@@ -769,10 +833,10 @@ slot's flops at allocation, with zero data.
      - in
      - 1, 2
      - a beat with no bank access and its response
-   * - ``rob_fast_valid``, ``rob_fast_slot``, ``rob_fast_data``
+   * - ``rob_fast_valid``, ``rob_fast_slot``, ``rob_fast_data``, ``rob_fast_fault``
      - in
-     - 1, ``ROB_W``, ``DATA_W``
-     - a clean word from the lane's fast output
+     - 1, ``ROB_W``, ``DATA_W``, 1
+     - a word from the lane's fast output, returned as SLVERR with poison when the fault bit is set
    * - ``rob_full_valid``, ``rob_full_slot``, ``rob_full_data``, ``rob_full_status``
      - in
      - 1, ``ROB_W``, ``DATA_W``, 3
@@ -805,6 +869,16 @@ requests its write. The RMW engine requests one bank a cycle and prefers writes.
 released in the cycle after the write is accepted, or when the entry retires without a write.
 Entry data and strobes sit in ``sk_rf_1r1w`` with interleaved parity. A parity error makes the
 entry write poison and answer SLVERR.
+
+A lane outcome with ``rmw_ln_fault`` set sends the entry back to its read request, with its retry
+bit (``ent_retry_q``) set, unless the entry is a stored fault, which takes the raw word in any case.
+The entry keeps its lock, its slot and its age, so the second read is picked by age like any other
+read and cannot starve. A second flagged outcome counts as uncorrectable for a partial write, which
+merges over the raw data and writes poison, and retires a scrub or repair entry at once with no
+write, in the same way as a clean scrub word. A repair then reports the fault outcome on
+``rep_done_valid`` in the next cycle. Repairs are handed off one at a time, so this retirement
+never meets the write retirement of another repair. The retry bit is cleared whenever the slot is
+the first free entry, which it is before every allocation.
 
 A table entry is cleared at the end of the cycle in which its write is accepted, and a freed slot
 can be reused from the next cycle. The engine is exempt from the window-order rule. It makes one
@@ -896,6 +970,10 @@ over, each followed by the waiters of a bar on its word.
      - in
      - lane full output
      - the RMW lane's decoder output, tag = entry number
+   * - ``rmw_ln_fault``
+     - in
+     - 1
+     - the lane's fault bit, with ``rmw_ln_valid``
    * - ``done_valid``, ``done_tag``, ``done_err``
      - out
      - ``PORTS``, ``PORTS x TAG_W``, ``PORTS``
@@ -921,8 +999,12 @@ Matching accesses are taken at two places. Stored and address faults compare the
 crossbar's accept mux presents to each bank (``bk_in_*``). Read-return faults compare the bank
 output registers (``bk_out_*``), one cycle before the return network loads the lane input
 register, and register the decision, so ``ln_flip_en`` is high in the cycle the word sits in the
-lane input register. Only requesters 0 to ``2 x PORTS - 1`` match, read-return faults only
-requesters 0 to ``PORTS - 1``.
+lane input register. Only requesters 0 to ``2 x PORTS - 1`` match stored and address faults,
+read-return faults only requesters 0 to ``PORTS - 1``, and self-test faults the requesters 0 to
+``PORTS - 1`` and, with ``ENGINE`` and ``SCRUB``, the engine and the scrubber. A self-test raises
+``ln_flip_en`` (the tag's injection mark) and the checker's enable replicas ``ln_chk_rep`` only, so
+the primary decodes the word as read. A self-test that fires in the cycle in which the unit locks
+is dropped like a read-return fault.
 
 The bank input path starts late in the cycle, behind the crossbar's arbiters and accept mux, so
 everything that does not depend on the access is decided a cycle ahead and registered: the
@@ -1067,12 +1149,16 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
    * - ``ln_flip_rep``
      - out
      - ``LANES x FLIP_REP``
-     - copies of ``ln_flip_en``, one for each group of ``FLIP_GRP`` bits of {fold, codeword}, kept
-       apart through synthesis
+     - the primary copy's enable replicas, set by read-return faults, one for each group of
+       ``FLIP_GRP`` bits of {fold, codeword}, kept apart through synthesis
+   * - ``ln_chk_rep``
+     - out
+     - ``LANES x FLIP_REP``
+     - the checker copy's enable replicas, set by read-return and self-test faults
    * - ``ln_flip_code``, ``ln_flip_fold``
      - out
      - ``STORED_W``, ``FOLD_W``
-     - masks of the read-return fault
+     - masks of the read-return and self-test faults
    * - ``bk_addr_flip_en``, ``bk_addr_flip``
      - out
      - ``BANKS``, ``ROW_W``
@@ -1082,7 +1168,8 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
 Error log (``sk_errlog``) and registers (``sk_regs``)
 -----------------------------------------------------
 
-Each lane's full output, when not clean, is an event with the lane number as source, and with
+Each lane's full output, when not clean and not flagged by the comparison, is an event with the
+lane number as source, and with
 source bit 3 when the lane's tag carries the read-return fault mark. The error log registers the
 events in the cycle after decode (D + 1), adds them to the counters in the next, and sets the
 status bits and alarms in the cycle after that, three cycles in all. A bank's correctable counter
@@ -1099,10 +1186,10 @@ them and load the macro enable net with the compares. A write accepted in cycle 
 in cycle D therefore meet in the same stage when W = D, and the specified order (a write first
 when both fall in one cycle) holds for every write accepted up to and including the decode cycle.
 A port or RMW read accepted at its bank in cycle A reaches its lane's input register in A + 3, and
-its outcome is registered at the end of A + 11 (``DEC_LAT`` = 8), so its event is in the error
-log's entry stage, cycle D above, in A + 12 at the earliest. A write to the same word accepted in
-A + 12 or before therefore counts first, and one accepted in A + 13 or later counts after the
-event. In D + 1 every event fold is compared with every entry, and each entry compares its row
+its outcome is registered in the lane's comparison register at the end of A + 12
+(``LANE_LAT`` = 9), so its event is in the error log's entry stage, cycle D above, in A + 13 at
+the earliest. A write to the same word accepted in A + 13 or before therefore counts first, and
+one accepted in A + 14 or later counts after the event. In D + 1 every event fold is compared with every entry, and each entry compares its row
 with the registered write of its own bank (an entry of bank b can only be hit by bank b's write),
 so the compares are ``LANES x REPEAT_N`` and ``REPEAT_N`` row compares, registered. In D + 2 the
 entries are updated: a write hit sets the flag, an event hit on a set flag (including a flag set by
@@ -1118,6 +1205,13 @@ source order from the first free entry, and the rest set the overflow. The entri
 of D + 3 are supplied by a compare with the folds then in D + 4. Both outcomes of the list update,
 with and without a ``HARD_CLEAR`` in that cycle, are built and the clear selects one at the
 registers, because the clear takes PWDATA bit 0, which arrives late in the access phase.
+
+Decoder-fault events take their own path beside the bank events: each lane offers its
+fast-point event (fast output with its fault bit) and its slow-exit event (full output with its
+new-fault bit), both registered in D + 1 with fold address, lane, reading and point, where D is the
+cycle of the lane's output register. ``DEC_COUNT`` adds the number of events in D + 2, the captures
+take the first and last of them in lane order (the slow-exit event of a lane ahead of its
+fast-point event), and ``STATUS.DEC_FAULT`` is set in D + 2, so ``alarm_dec`` is high in D + 3.
 
 ``irq`` is a flop loaded with the enabled bits of the next status, so it rises in the cycle the
 status bit is set. The spacing counter is loaded with ``IRQ_SPACING`` in the cycle after ``irq``
@@ -1145,7 +1239,9 @@ Spare-row repair (``sk_bank``, ``sk_repair``, ``sk_rmw``)
 see a spare number only as the fixed 3-bit tag field below. ``sk_params.vh`` holds the repair
 constants that every unit shares: ``REPAIR_PEND_N = 8``, the result codes (``RP_NONE`` 0,
 ``RP_COPIED`` 1, ``RP_CORRECTED`` 2, ``RP_POISONED`` 3, ``RP_OUTSIDE`` 4, ``RP_INSTALLED`` 5,
-``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, in ``RP_CODE_W = 4`` bits) and the tag fields.
+``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, ``RP_FAULT`` 9, in ``RP_CODE_W = 4`` bits), the
+copy outcomes (``RP_OUT_CLEAN`` 0, ``RP_OUT_CORR`` 1, ``RP_OUT_POISON`` 2, ``RP_OUT_FAULT`` 3) and the
+tag fields.
 
 .. list-table:: Access tag fields (``TAG_W = 13``)
    :header-rows: 1
@@ -1241,14 +1337,15 @@ their way into stage two: a hit on the repair in flight becomes installed if the
 that cycle and stays queued otherwise, the address that the request in stage two accepts in that
 cycle is queued, and the spare it takes is added to the used bits when the bank is the same. A
 hand-off moves a repair from pending to in flight and changes no check, so the offer needs no
-compare. A retirement that frees its spare would be forwarded at the same point, by clearing that
-spare's used bit when the bank is the same. Stage two decides from its own registers and the full
+compare. A retirement with the fault outcome (code 9) frees its spare instead. It is forwarded at
+the same point by clearing that spare's used bit when the bank is the same, and a hit on the repair
+in flight then becomes neither installed nor queued. Stage two decides from its own registers and the full
 flag of the pending set, in the order of the specification's table. The lowest unused spare comes
 from a priority encoder over the bank's used bits, and the pending slot from one over the free
 slots.
 
 The record holds per bank and spare a used bit, an installed bit and the row, which is written
-when the spare is installed. The row of a reserved spare is held in its pending entry or in the
+when the spare is installed. A code 9 retirement clears the used bit and installs nothing. The row of a reserved spare is held in its pending entry or in the
 repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
 with an age matrix, and an accept writes its lowest free slot as the youngest entry. A registered
 pick offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW
@@ -1270,7 +1367,8 @@ repair in flight. The top ORs ``rp_bank_pend`` into the bank's ``pwr_waiting`` i
 both QACTIVE and the deny test.
 
 The hard-fault list marks leave in the cycle of their result, without a register, so that they
-reach exactly the list entries made before that cycle. Port 0 carries the retirement and port 1
+reach exactly the list entries made before that cycle. Port 0 carries the retirement, except one
+with code 9, and port 1
 the check: a refusal with code 5 or 7, or an automatic request merged silently with an installed
 address, which is marked repaired like code 5. The result registers take the retirement and then
 the refusal of the cycle. The drops of a cycle, at the holders and at the check, are summed and
@@ -1306,7 +1404,8 @@ flops.
    * - ``rp_done_valid``, ``rp_done_outcome``
      - in
      - 1, 2
-     - the repair retired, with its copy read's outcome (0 clean, 1 corrected, 2 poison)
+     - the repair retired, with its copy read's outcome (0 clean, 1 corrected, 2 poison, 3 flagged
+       twice by the decoder comparator)
    * - ``rp_bank_pend``
      - out
      - ``BANKS``
@@ -1352,7 +1451,7 @@ injection unit, in the same round-robin order. It is marked when passed over lik
 source, so its wait has the intake's bound. It takes no entry data, and the spare number is kept in
 the entry. Its read and write carry ``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word is
 re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the raw
-data. The engine reports the retirement in the cycle after the write is accepted with
+data. The one exception is a second flagged copy read, which retires the repair with no write. The engine reports the retirement in the cycle after the write is accepted with
 ``rep_done_valid`` and the outcome, in the same way as a partial word's completion.
 
 .. list-table:: ``sk_rmw`` ports added for repair
@@ -1369,7 +1468,7 @@ data. The engine reports the retirement in the cycle after the write is accepted
    * - ``rep_done_valid``, ``rep_done_outcome``
      - out
      - 1, 2
-     - the repair retired, with the copy read's outcome
+     - the repair retired, with the copy read's outcome (3 for two flagged reads, with no write)
 
 Error log and registers for repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1405,17 +1504,17 @@ the write's access cycle, and reads the repair registers from ``sk_repair``'s ou
 
 A command written in access cycle P is held in P + 1, compared in P + 2 and checked in P + 3.
 
-A port or patrol read accepted at the bank in A has D = A + 12 = A + ``DEC_LAT`` + 4, so its hard
-fault is held in A + 16. The port streams and the patrol make their last accesses no later than the
+A port or patrol read accepted at the bank in A has D = A + 13 = A + ``LANE_LAT`` + 4, so its
+hard fault is held in A + 17. The port streams and the patrol make their last accesses no later than the
 second drain cycle, the last that a grant registered before the drain allows, so a drain of
-``DRAIN_CYCLES = DEC_LAT + 10 = 18`` cycles holds that request in its last cycle, where the deny
+``DRAIN_CYCLES = LANE_LAT + 10 = 19`` cycles holds that request in its last cycle, where the deny
 test sees it. The RMW engine goes on with the entries it holds through the drain, so one of its
-reads can be accepted in any drain cycle. Its word returns on the RMW lane in A + 12, is merged in
-A + 13 and encoded in A + 14, the entry requests its write in A + 16, and the write is accepted in
-A + 17 at the earliest. The entry is released in A + 18 and free from A + 19, so the table holds it
-in every cycle before its hard fault is held in A + 16, and the deny test of any drain cycle sees
-the entry or the held request. In the random test and ``qch_deny_rmw`` in the simulator, no RMW
-read's bank left the busy set earlier than 19 cycles after the read was accepted.
+reads can be accepted in any drain cycle. Its word returns on the RMW lane in A + 13, is merged in
+A + 14 and encoded in A + 15, the entry requests its write in A + 17, and the write is accepted in
+A + 18 at the earliest. The entry is released in A + 19 and free from A + 20, so the table holds it
+in every cycle before its hard fault is held in A + 17, and the deny test of any drain cycle sees
+the entry or the held request. An entry that reads its word once more after a flagged read stays
+in the table longer still.
 
 Wrappers
 --------

@@ -5,6 +5,7 @@ sk_bch_chien.v
 sk_bch_satsum.v
 sk_bch_enc.v
 sk_bch_dec.v
+sk_dec_cmp.v
 sk_fifo.v
 sk_sync3.v
 sk_reset_sync.v
@@ -28,6 +29,7 @@ sk_inject.v
 sk_oldest.v
 sk_rmw.v
 sk_repair.v
+sk_errlog_dec.v
 sk_errlog.v
 sk_regs_shadow.v
 sk_regs.v

@@ -73,10 +73,12 @@ localparam [RP_CODE_W-1:0] RP_INSTALLED = 4'd5;
 localparam [RP_CODE_W-1:0] RP_QUEUED    = 4'd6;
 localparam [RP_CODE_W-1:0] RP_NO_SPARE  = 4'd7;
 localparam [RP_CODE_W-1:0] RP_FULL      = 4'd8;
+localparam [RP_CODE_W-1:0] RP_FAULT     = 4'd9;
 localparam RP_OUT_W      = 2;
 localparam [RP_OUT_W-1:0] RP_OUT_CLEAN  = 2'd0;
 localparam [RP_OUT_W-1:0] RP_OUT_CORR   = 2'd1;
 localparam [RP_OUT_W-1:0] RP_OUT_POISON = 2'd2;
+localparam [RP_OUT_W-1:0] RP_OUT_FAULT  = 2'd3;
 localparam RP_FOLD_W     = 24;
 
 // decoder outcome codes
@@ -88,6 +90,11 @@ localparam DEC_POISON  = 3'd4;
 `include "sk_bch_stages.vh"
 localparam DEC_LAT     = BCH_DEC_LAT;
 localparam DEC_FAST_LAT = BCH_FAST_LAT;
+
+// decoder lane: two copies, compared, then the lane output register
+localparam ROOTS_W       = CHECK_W + FOLD_W;
+localparam LANE_LAT      = DEC_LAT + 1;
+localparam LANE_FAST_LAT = DEC_FAST_LAT + 1;
 
 // axi responses
 localparam RESP_OKAY   = 2'b00;
