@@ -403,6 +403,8 @@ class sk_model_dec_core;
     w = a.word;
     reading = df_reading_of(s.lane, s.tag);
     df_decide(a, flag, slow, fk, pk);
+    // an event of unknown point is booked at its fast point, and its window reaches the slow exit
+    if (!pk) slow = 0;
     if (!fk) begin
       make_uncertain("an access that the decoder comparison may or may not flag");
       df_give_up("an access that the comparison may or may not flag");
@@ -438,6 +440,10 @@ class sk_model_dec_core;
 
   function automatic void df_add(input df_ev_t e);
     longint due;
+    if ($test$plusargs("TRACE_DEC"))
+      $display("decoder trace %0d: event of lane %0d source %0d reading %0d at fold 0x%0h, %s in %0d%s",
+               cycle, e.lane, e.src, e.reading, e.fold, e.slow ? "slow exit" : "fast point", e.cyc,
+               e.pt_known ? "" : " (point not known)");
     df_events++;
     df_log.push_back(e);
     if (df_log.size() > 100000) df_give_up("more than 100000 decoder-fault events");
@@ -645,6 +651,20 @@ class sk_model_dec_core;
     return e.cyc * 64 + e.lane * 2 + (e.slow ? 0 : 1);
   endfunction
 
+  // an event whose point is not known is kept at its fast point
+  function automatic longint df_key_lo(input df_ev_t e);
+    return df_key(e);
+  endfunction
+
+  function automatic longint df_key_hi(input df_ev_t e);
+    df_ev_t x;
+    if (e.pt_known) return df_key(e);
+    x = e;
+    x.cyc = e.cyc + DF_SLOW_LAT - DF_FAST_LAT;
+    x.slow = 1;
+    return df_key(x);
+  endfunction
+
   // events that a register shows in setup cycle t after a clear in access cycle x; 0 when the
   // model cannot tell for some event
   function automatic bit df_window(input longint t, input longint x, ref df_ev_t evs[$]);
@@ -730,12 +750,21 @@ class sk_model_dec_core;
     if (a == 12'h240) exp = (evs.size() > 16'hffff) ? 32'hffff : 32'(evs.size());
     else if (evs.size() != 0) begin
       int k;
+      bit amb;
+      // the first capture takes the least key, the last the greatest; an event of unknown point
+      // lies anywhere from its fast-point key to its slow-exit key
       k = 0;
       foreach (evs[i]) begin
-        if (a <= 12'h248 && df_key(evs[i]) < df_key(evs[k])) k = i;
-        if (a > 12'h248 && df_key(evs[i]) > df_key(evs[k])) k = i;
+        if (a <= 12'h248 && df_key_hi(evs[i]) < df_key_hi(evs[k])) k = i;
+        if (a > 12'h248 && df_key_lo(evs[i]) > df_key_lo(evs[k])) k = i;
       end
-      if (!evs[k].pt_known && (a == 12'h248 || a == 12'h250)) begin
+      amb = !evs[k].pt_known;
+      foreach (evs[i]) begin
+        if (i == k) continue;
+        if (a <= 12'h248 && df_key_lo(evs[i]) < df_key_hi(evs[k])) amb = 1;
+        if (a > 12'h248 && df_key_hi(evs[i]) > df_key_lo(evs[k])) amb = 1;
+      end
+      if (amb) begin
         df_skipped++;
         return 1;
       end
