@@ -528,6 +528,7 @@ module tb #(
   string summary;
 
   `include "sk_tb_tasks.svh"
+  `include "sk_tb_dec_force.svh"
   // test classes of this build and their dispatch, written by make
   `include "sk_tb_group.svh"
 
