@@ -183,6 +183,53 @@ and a run whose accesses miss them fails. ``repair_work`` gives the repair work 
 once the model has stepped past it. ``write_run`` of the APB master writes registers back to back,
 two cycles apart.
 
+Decoder copy faults
+~~~~~~~~~~~~~~~~~~~
+
+The tests of the decoder comparison force nets of one decoder copy (``u_dec`` or ``u_chk`` of a
+lane) from the testbench (``dv/tb/sk_tb_dec_force.svh``), and tell the model which accesses the
+comparison will flag. A held net stays forced for a whole step: the input valid, the fast valid or
+the slow valid of a copy, at either level. A marked net is forced for the lane's next access only,
+from the falling edge in the cycle of the copy's output to the next falling edge, so that the
+comparison samples it at exactly one rising edge. The fast valid and fast data are marked on clean
+words, and the slow valid, outcome, data, error count, error positions and syndrome on corrected
+words, which then differ between the copies in that one field. The testbench also counts the OKAY
+and SLVERR B responses and the flagged R beats of every port, so that the tests check these
+against the specification beside the model.
+
+.. list-table:: Decoder comparison tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked beside the model
+   * - ``dec_transient``
+     - each marked net of each copy on the first read of a partial write
+     - B OKAY, the word written, a later read OKAY, ``DEC_COUNT`` and both captures
+   * - ``dec_permanent``
+     - the checker's input valid held low in each lane in turn: port reads, partial writes, a
+       stored fault, a repair, a full patrol pass and an exit scrub pass
+     - flagged beats, SLVERR B and poison read after it, repair code 9 with the spare free, and
+       every macro row unchanged but for the words that the step wrote
+   * - ``dec_valid_hold``
+     - the fast or slow valid of either copy held low or high in every lane under traffic of every
+       port with clean and corrected words and full and partial writes
+     - no hang, and every beat and B by the model
+   * - ``dec_sources``
+     - every marked net of either copy on a port read, a partial write, a patrol write-back, a
+       stored fault, a repair copy read, a patrol read and an exit-pass read
+     - ``DEC_COUNT``, the last capture's source, reading and point
+   * - ``dec_selftest``
+     - self-test faults (``INJ_CTRL.KIND`` 3) on every source, on clean and corrected words, with a
+       fold bit, with a mask that cancels the word's error and with empty masks
+     - flagged or not, the captures with source bit 3, ``INJ_LAST`` and the read-back of
+       ``ENGINE`` and ``SCRUB``
+   * - ``random_dec`` and ``random_dec_BUILD``
+     - random bursts of every port with partial writes and stored errors, the patrol on, and
+       campaigns of every injection kind one after another with random ports, engine and scrub
+       bits, matches, counts and masks
+     - every beat, B and register by the model, in every build
+
 Simulators
 ----------
 
@@ -401,7 +448,13 @@ Q-channel transitions and deny reasons (``sk_pwr_chk``), lock hits by requester 
 corner cases (``sk_rmw_chk``), a write and an event in one cycle and a saturated ``HARD_COUNT``
 (``sk_errlog_chk``), remap lookup hits by access kind (``sk_bank_chk``), and repair results by
 trigger, copy outcomes, merges by kind and served-by-spare mark, drops and the wait of a held
-request (``sk_repair_chk``). Array bins are numbered from the first value of their range, so
+request (``sk_repair_chk``). The decoder comparison's covergroups (``sk_dec_cov``) are sampled at the lane
+output register from the copies' results of the cycle before, which the comparison saw: flagged
+accesses by source (each port, engine read, repair copy read, patrol read, exit-pass read) and
+kind of disagreement (path, outcome, data, error count, error positions, syndrome), and by source,
+point (fast or slow) and cause (a copy fault or a self-test). ``dec_sources`` and
+``dec_selftest`` hit every bin. The same checker fails a run when an access is flagged with copies
+that agree, or handed on unflagged at the fast point with copies that differ. Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
 ``make coverage-ci`` is the subset for CI. It runs the 38 short top-level tests of ``COV_CI_TOP``
