@@ -29,6 +29,10 @@ event df_go;
 int   df_once      [DF_LANES] [2];
 int   df_once_done [DF_LANES] [2];
 int   df_once_miss;
+// values of a one-access force, taken from the other copy at the falling edge
+logic [2:0] df_v_status [DF_LANES] [2];
+logic [1:0] df_v_count  [DF_LANES] [2];
+logic       df_v_bit    [DF_LANES] [2];
 
 // B and R responses seen at each port, for the tests' own checks
 int   df_b_okay    [PORTS];
@@ -68,6 +72,8 @@ end
 // A held net stays forced until the next df_go. The one-access forces act from the falling edge
 // in the cycle of the copy's output to the next falling edge, so the comparison samples the forced
 // value at exactly one rising edge. The forced output nets return to their drivers on release.
+// The value is taken from the other copy into a variable first, since a force of each copy from
+// the other is a combinational loop to Verilator.
 `define SK_DF_COPY(COPY, OTHER, K) \
   always @(df_go) begin \
     release u_dut.g_lane[l].COPY.dec_in_valid; \
@@ -97,21 +103,23 @@ end
                  l, K, (net == DF_FAST_VALID || net == DF_FAST_DATA) ? "fast" : "slow", net)); \
       end else begin \
         case (net) \
+          DF_FAST_DATA: df_v_bit[l][K] = ~u_dut.g_lane[l].OTHER.dec_fast_data[0]; \
+          DF_STATUS: df_v_status[l][K] = u_dut.g_lane[l].OTHER.dec_out_status ^ 3'b001; \
+          DF_DATA: df_v_bit[l][K] = ~u_dut.g_lane[l].OTHER.dec_out_data[0]; \
+          DF_COUNT: df_v_count[l][K] = u_dut.g_lane[l].OTHER.dec_out_count ^ 2'b01; \
+          DF_ROOTS: df_v_bit[l][K] = ~u_dut.g_lane[l].OTHER.dec_out_roots[0]; \
+          DF_SYNDROME: df_v_bit[l][K] = ~u_dut.g_lane[l].OTHER.dec_out_syndrome[0]; \
+          default: ; \
+        endcase \
+        case (net) \
           DF_FAST_VALID: force u_dut.g_lane[l].COPY.dec_fast_valid = 1'b0; \
-          DF_FAST_DATA: \
-          force u_dut.g_lane[l].COPY.dec_fast_data[0] = ~u_dut.g_lane[l].OTHER.dec_fast_data[0]; \
+          DF_FAST_DATA: force u_dut.g_lane[l].COPY.dec_fast_data[0] = df_v_bit[l][K]; \
           DF_SLOW_VALID: force u_dut.g_lane[l].COPY.dec_out_valid = 1'b0; \
-          DF_STATUS: \
-          force u_dut.g_lane[l].COPY.dec_out_status = u_dut.g_lane[l].OTHER.dec_out_status ^ 3'b001; \
-          DF_DATA: \
-          force u_dut.g_lane[l].COPY.dec_out_data[0] = ~u_dut.g_lane[l].OTHER.dec_out_data[0]; \
-          DF_COUNT: \
-          force u_dut.g_lane[l].COPY.dec_out_count = u_dut.g_lane[l].OTHER.dec_out_count ^ 2'b01; \
-          DF_ROOTS: \
-          force u_dut.g_lane[l].COPY.dec_out_roots[0] = ~u_dut.g_lane[l].OTHER.dec_out_roots[0]; \
-          default: \
-          force u_dut.g_lane[l].COPY.dec_out_syndrome[0] = \
-              ~u_dut.g_lane[l].OTHER.dec_out_syndrome[0]; \
+          DF_STATUS: force u_dut.g_lane[l].COPY.dec_out_status = df_v_status[l][K]; \
+          DF_DATA: force u_dut.g_lane[l].COPY.dec_out_data[0] = df_v_bit[l][K]; \
+          DF_COUNT: force u_dut.g_lane[l].COPY.dec_out_count = df_v_count[l][K]; \
+          DF_ROOTS: force u_dut.g_lane[l].COPY.dec_out_roots[0] = df_v_bit[l][K]; \
+          default: force u_dut.g_lane[l].COPY.dec_out_syndrome[0] = df_v_bit[l][K]; \
         endcase \
         @(negedge clk); \
         case (net) \
