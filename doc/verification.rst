@@ -457,13 +457,15 @@ point (fast or slow) and cause (a copy fault or a self-test). ``dec_sources`` an
 that agree, or handed on unflagged at the fast point with copies that differ. Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
-``make coverage-ci`` is the subset for CI. It runs the 38 short top-level tests of ``COV_CI_TOP``
+``make coverage-ci`` is the subset for CI. It runs the 41 short top-level tests of ``COV_CI_TOP``
 and the long run ``repair_dropped_saturate``, all of the small build, so one testbench build serves
 them, and it needs neither the unit benches nor the galois vectors. They include every corner-case
 test but ``hard_count_saturate``, ``patrol_regs``, which is the one test of the small build that
 reads ``SCRUB_LAST``, and twelve directed repair tests, which hit every bin of the repair and
 spare-lookup covergroups that a top-level test hits, the full pending set and the saturation of
-``REPAIR_DROPPED`` among them. The subset is held to the same line, branch and file targets. It
+``REPAIR_DROPPED`` among them. The decoder comparison tests ``dec_sources``, ``dec_permanent`` and
+``dec_selftest`` are among them, because no other test flags an access, so without them the
+comparator's mismatch paths and the consumers' handling of flagged reads would count as unreached. The subset is held to the same line, branch and file targets. It
 lists the bins that it leaves unhit and the answers that match no bin without checking them, fails
 on an answer that matches a bin that it hits, and skips the corner cases of the tests that it
 leaves out. The spare rows use the flop branch of the SRAM wrapper, so every build counts the wrapper's

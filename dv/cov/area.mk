@@ -102,7 +102,7 @@ COV_CI_TOP ?= exclusive apb_regs_small cfg_mismatch illegal decerr narrow random
               repair_cmd_kinds repair_spares_exhaust repair_regs repair_retained repair_case14_two_faults \
               repair_pending_full repair_dropped_count cov_repair_auto cov_hard_two_lanes \
               repair_pick_lanes repair_pick_served patrol_regs repair_pick_spare_merge \
-              repair_pick_bound
+              repair_pick_bound dec_sources dec_permanent dec_selftest
 COV_CI_LONG ?= repair_dropped_saturate
 # every build elaborates the flop branch of the SRAM wrapper for the spare rows
 COV_CI_NOT_BUILT :=
