@@ -54,15 +54,12 @@ class sk_tests_dec_force extends sk_tb_steps;
 // clean is set, and every other access when other is set, at the fast point when other_fast is
 // set and else at the slow exit.
 task automatic df_rule(input int lane, input bit clean, input bit other, input bit other_fast);
-  if (!clean && !other) u_model.dec_force_off(lane);
-  else if (clean && other) u_model.dec_force(lane, -1, other_fast ? 0 : -1);
-  else if (clean) u_model.dec_force(lane, -1, 0, 1);
-  else u_model.dec_force(lane, -1, other_fast ? 0 : 1, 2);
+  u_model.dec_lane_rule(lane, clean, other, other_fast);
 endtask
 
 // the lane's next access is flagged, at the fast point when it decodes clean
 task automatic df_rule_once(input int lane);
-  u_model.dec_force(lane, 1, -1);
+  u_model.dec_lane_once(lane);
 endtask
 
 // the flags that a held net gives
