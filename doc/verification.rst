@@ -226,8 +226,10 @@ against the specification beside the model.
        ``ENGINE`` and ``SCRUB``
    * - ``random_dec`` and ``random_dec_BUILD``
      - random bursts of every port with partial writes and stored errors, the patrol on, and
-       campaigns of every injection kind one after another with random ports, engine and scrub
-       bits, matches, counts and masks
+       self-test, read-return and stored-fault campaigns one after another with random ports,
+       engine and scrub bits, matches, counts and masks (address faults are left out, since
+       their victim words take other ports' writes in flight, whose order the model does not
+       know)
      - every beat, B and register by the model, in every build
 
 Simulators
