@@ -237,8 +237,8 @@ Simulators
 
 The simulator of record runs every top-level test. Verilator runs the same testbench, because it
 measures line and branch coverage. ``make test-top-verilator`` runs in Verilator every test of the
-full and small builds (``TB_VL_WHOLE``) and the random and repair random tests of each sweep build,
-175 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
+full and small builds (``TB_VL_WHOLE``) and the random, repair random and decoder random tests of
+each sweep build, 187 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
 ``TB_VL_BUILDS`` empty, so it runs no Verilator top-level test. A Verilator build holds one
 configuration and one test group, as ``dv/tb/area.mk`` describes, and is compiled at ``-O1``
 (``TB_VL_OPT``), since the compiler takes several times longer at its usual ``-Os``.
