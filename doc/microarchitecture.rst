@@ -584,8 +584,10 @@ address error is pushed into the write-back queue, a FIFO of ``SC_WBQ_N`` word a
 to the RMW intake from its head. Each queue entry holds the bank of its word, one-hot for
 ``sc_wb_pend``, which is their OR, and binary for the intake (``sc_wb_bank``). Reads in flight and queued write-backs are counted together in one
 reservation counter, so the queue cannot overflow. A read leaves the count as soon as the scrub
-lane's fast path shows it clean, one cycle after the lane input, because a zero syndrome always
-ends as a clean outcome. A read that turns out poison leaves it at the full outcome, and a
+lane's fast output shows it clean and not flagged, two cycles after the lane input, because a zero
+syndrome in both copies always ends as a clean outcome. A flagged fast beat keeps its slot until
+the full output, which carries the flag, frees it, and a flagged word is neither queued nor
+written nor counted as found poison. A read that turns out poison leaves it at the full outcome, and a
 corrected, uncorrectable or address-error read stays counted as its queue entry until the RMW
 intake takes it. A clean read therefore holds a slot only until its syndrome is known, and the
 patrol can make one read every second cycle, the requester's own limit, while its words are clean
@@ -602,8 +604,9 @@ address-error word is encoded as poison over its raw data, in a one-stage encode
 after a lane register. The codeword goes into a four-entry exit write buffer, and the buffer's
 writes go ahead of the pass's reads. Reads in flight and buffered writes share a reservation
 counter of four, from which a clean row leaves on the fast path as a patrol read does. A pass over
-mostly clean rows therefore reads one row every second cycle (the bank runs again 551 cycles after
-its release for 256 rows in test ``exit_scrub``). ``exit_done`` pulses once the last row has been read, decoded and,
+mostly clean rows therefore reads one row every second cycle (the bank ran again 551 cycles after
+its release for 256 rows in test ``exit_scrub`` before the comparison stage, which adds about one
+cycle per row in flight). ``exit_done`` pulses once the last row has been read, decoded and,
 if needed, written.
 
 .. list-table:: ``sk_scrub`` ports (parameters: the top set)
@@ -802,7 +805,8 @@ the fast output fewer than ``DEC_LAT`` cycles before, so the skid never holds mo
 slice. When the output register empties with no beat to load, its response, last and poison bits
 are cleared, so they read zero while RVALID is low. A beat that meets a stalled R output register waits in the second entry, so the head
 selection and the buffer writes never depend on RREADY. The interleaved parity is computed on each
-source before the write mux, and the skid entries carry it with their data. The data
+source before the write mux, and the skid entries carry it with their data and the fast beat's
+fault bit, so a flagged fast beat returns SLVERR with poison on every path. The data
 array is ``sk_rf_1r1w``, five ``fakeregfile_64x64`` wide for 264 bits. A beat without bank access (DECERR, illegal burst) is written to the
 slot's flops at allocation, with zero data.
 
@@ -866,13 +870,15 @@ released in the cycle after the write is accepted, or when the entry retires wit
 Entry data and strobes sit in ``sk_rf_1r1w`` with interleaved parity. A parity error makes the
 entry write poison and answer SLVERR.
 
-An entry whose read returns with the lane's fault bit set and whose retry bit is clear sets the
-bit and goes back to requesting its read, keeping its lock, its age and its data, so it is the
-oldest read of its bank again and waits for no other source. Its second decode decides as any
-decode does, unless it is flagged too: a partial write then merges over the raw data and writes
-poison with SLVERR, as for an uncorrectable word, a patrol write-back retires without a write and
-a repair retires without a write with the outcome that ``sk_repair`` records as code 9. A stored
-fault's entry ignores the fault bit. Each flagged read is its own event in the error log.
+A lane outcome with ``rmw_ln_fault`` set sends the entry back to its read request, with its retry
+bit (``ent_retry_q``) set, unless the entry is a stored fault, which takes the raw word in any case.
+The entry keeps its lock, its slot and its age, so the second read is picked by age like any other
+read and cannot starve. A second flagged outcome counts as uncorrectable for a partial write, which
+merges over the raw data and writes poison, and retires a scrub or repair entry at once with no
+write, in the same way as a clean scrub word. A repair then reports the fault outcome on
+``rep_done_valid`` in the next cycle. Repairs are handed off one at a time, so this retirement
+never meets the write retirement of another repair. The retry bit is cleared whenever the slot is
+the first free entry, which it is before every allocation.
 
 A table entry is cleared at the end of the cycle in which its write is accepted, and a freed slot
 can be reused from the next cycle. The engine is exempt from the window-order rule. It makes one
@@ -963,7 +969,11 @@ over, each followed by the waiters of a bar on its word.
    * - ``rmw_ln_*``
      - in
      - lane full output
-     - the RMW lane's decoder output with its fault bit, tag = entry number
+     - the RMW lane's decoder output, tag = entry number
+   * - ``rmw_ln_fault``
+     - in
+     - 1
+     - the lane's fault bit, with ``rmw_ln_valid``
    * - ``done_valid``, ``done_tag``, ``done_err``
      - out
      - ``PORTS``, ``PORTS x TAG_W``, ``PORTS``
@@ -989,8 +999,12 @@ Matching accesses are taken at two places. Stored and address faults compare the
 crossbar's accept mux presents to each bank (``bk_in_*``). Read-return faults compare the bank
 output registers (``bk_out_*``), one cycle before the return network loads the lane input
 register, and register the decision, so ``ln_flip_en`` is high in the cycle the word sits in the
-lane input register. Only requesters 0 to ``2 x PORTS - 1`` match, read-return faults only
-requesters 0 to ``PORTS - 1``.
+lane input register. Only requesters 0 to ``2 x PORTS - 1`` match stored and address faults,
+read-return faults only requesters 0 to ``PORTS - 1``, and self-test faults the requesters 0 to
+``PORTS - 1`` and, with ``ENGINE`` and ``SCRUB``, the engine and the scrubber. A self-test raises
+``ln_flip_en`` (the tag's injection mark) and the checker's enable replicas ``ln_chk_rep`` only, so
+the primary decodes the word as read. A self-test that fires in the cycle in which the unit locks
+is dropped like a read-return fault.
 
 The bank input path starts late in the cycle, behind the crossbar's arbiters and accept mux, so
 everything that does not depend on the access is decided a cycle ahead and registered: the
@@ -1135,12 +1149,16 @@ positions. ``INJ_STATUS.DRAWING`` is high and the gates are closed while it runs
    * - ``ln_flip_rep``
      - out
      - ``LANES x FLIP_REP``
-     - copies of ``ln_flip_en``, one for each group of ``FLIP_GRP`` bits of {fold, codeword}, kept
-       apart through synthesis
+     - the primary copy's enable replicas, set by read-return faults, one for each group of
+       ``FLIP_GRP`` bits of {fold, codeword}, kept apart through synthesis
+   * - ``ln_chk_rep``
+     - out
+     - ``LANES x FLIP_REP``
+     - the checker copy's enable replicas, set by read-return and self-test faults
    * - ``ln_flip_code``, ``ln_flip_fold``
      - out
      - ``STORED_W``, ``FOLD_W``
-     - masks of the read-return fault
+     - masks of the read-return and self-test faults
    * - ``bk_addr_flip_en``, ``bk_addr_flip``
      - out
      - ``BANKS``, ``ROW_W``
@@ -1221,7 +1239,9 @@ Spare-row repair (``sk_bank``, ``sk_repair``, ``sk_rmw``)
 see a spare number only as the fixed 3-bit tag field below. ``sk_params.vh`` holds the repair
 constants that every unit shares: ``REPAIR_PEND_N = 8``, the result codes (``RP_NONE`` 0,
 ``RP_COPIED`` 1, ``RP_CORRECTED`` 2, ``RP_POISONED`` 3, ``RP_OUTSIDE`` 4, ``RP_INSTALLED`` 5,
-``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, in ``RP_CODE_W = 4`` bits) and the tag fields.
+``RP_QUEUED`` 6, ``RP_NO_SPARE`` 7, ``RP_FULL`` 8, ``RP_FAULT`` 9, in ``RP_CODE_W = 4`` bits), the
+copy outcomes (``RP_OUT_CLEAN`` 0, ``RP_OUT_CORR`` 1, ``RP_OUT_POISON`` 2, ``RP_OUT_FAULT`` 3) and the
+tag fields.
 
 .. list-table:: Access tag fields (``TAG_W = 13``)
    :header-rows: 1
@@ -1317,14 +1337,15 @@ their way into stage two: a hit on the repair in flight becomes installed if the
 that cycle and stays queued otherwise, the address that the request in stage two accepts in that
 cycle is queued, and the spare it takes is added to the used bits when the bank is the same. A
 hand-off moves a repair from pending to in flight and changes no check, so the offer needs no
-compare. A retirement that frees its spare would be forwarded at the same point, by clearing that
-spare's used bit when the bank is the same. Stage two decides from its own registers and the full
+compare. A retirement with the fault outcome (code 9) frees its spare instead. It is forwarded at
+the same point by clearing that spare's used bit when the bank is the same, and a hit on the repair
+in flight then becomes neither installed nor queued. Stage two decides from its own registers and the full
 flag of the pending set, in the order of the specification's table. The lowest unused spare comes
 from a priority encoder over the bank's used bits, and the pending slot from one over the free
 slots.
 
 The record holds per bank and spare a used bit, an installed bit and the row, which is written
-when the spare is installed. The row of a reserved spare is held in its pending entry or in the
+when the spare is installed. A code 9 retirement clears the used bit and installs nothing. The row of a reserved spare is held in its pending entry or in the
 repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
 with an age matrix, and an accept writes its lowest free slot as the youngest entry. A registered
 pick offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW
@@ -1346,7 +1367,8 @@ repair in flight. The top ORs ``rp_bank_pend`` into the bank's ``pwr_waiting`` i
 both QACTIVE and the deny test.
 
 The hard-fault list marks leave in the cycle of their result, without a register, so that they
-reach exactly the list entries made before that cycle. Port 0 carries the retirement and port 1
+reach exactly the list entries made before that cycle. Port 0 carries the retirement, except one
+with code 9, and port 1
 the check: a refusal with code 5 or 7, or an automatic request merged silently with an installed
 address, which is marked repaired like code 5. The result registers take the retirement and then
 the refusal of the cycle. The drops of a cycle, at the holders and at the check, are summed and
@@ -1382,7 +1404,8 @@ flops.
    * - ``rp_done_valid``, ``rp_done_outcome``
      - in
      - 1, 2
-     - the repair retired, with its copy read's outcome (0 clean, 1 corrected, 2 poison)
+     - the repair retired, with its copy read's outcome (0 clean, 1 corrected, 2 poison, 3 flagged
+       twice by the decoder comparator)
    * - ``rp_bank_pend``
      - out
      - ``BANKS``
@@ -1428,7 +1451,7 @@ injection unit, in the same round-robin order. It is marked when passed over lik
 source, so its wait has the intake's bound. It takes no entry data, and the spare number is kept in
 the entry. Its read and write carry ``TAG_REPAIR``, the write also ``TAG_SPARE``. Every outcome merges: a clean or corrected word is
 re-encoded from the lane's corrected data, and any other outcome is encoded as poison over the raw
-data. The engine reports the retirement in the cycle after the write is accepted with
+data. The one exception is a second flagged copy read, which retires the repair with no write. The engine reports the retirement in the cycle after the write is accepted with
 ``rep_done_valid`` and the outcome, in the same way as a partial word's completion.
 
 .. list-table:: ``sk_rmw`` ports added for repair
@@ -1445,7 +1468,7 @@ data. The engine reports the retirement in the cycle after the write is accepted
    * - ``rep_done_valid``, ``rep_done_outcome``
      - out
      - 1, 2
-     - the repair retired, with the copy read's outcome
+     - the repair retired, with the copy read's outcome (3 for two flagged reads, with no write)
 
 Error log and registers for repair
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

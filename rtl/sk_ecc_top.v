@@ -169,9 +169,7 @@ module sk_ecc_top #(
   wire [        FOLD_W-1:0] ln_flip_fold;
 
   // decoder-fault flag to the rmw engine, decoder-fault events to the log
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                      rmw_ln_fault;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [         LANES-1:0] dc_out_valid;
   wire [  LANES*FOLD_W-1:0] dc_out_fold;
   wire [   LANES*TAG_W-1:0] dc_out_tag;
@@ -934,6 +932,7 @@ module sk_ecc_top #(
       .rmw_ln_data     (ln_out_data[LANE_RMW*DATA_W+:DATA_W]),
       .rmw_ln_raw      (ln_out_raw[LANE_RMW*STORED_W+:STORED_W]),
       .rmw_ln_tag      (ln_out_tag[LANE_RMW*TAG_W+:TAG_W]),
+      .rmw_ln_fault    (rmw_ln_fault),
       .done_valid      (rmw_done_valid),
       .done_tag        (rmw_done_tag),
       .done_err        (rmw_done_err),
