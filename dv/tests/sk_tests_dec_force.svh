@@ -612,6 +612,7 @@ task automatic t_dec_valid_hold();
       shared.push_back(w);
     end
     for (int l = 0; l < DF_LANES; l++) df_hold(l, copy, net, level);
+    $display("%s: from cycle %0d", what, cycle);
     for (int p = 0; p < PORTS; p++) begin
       fork
         automatic int pp = p;
