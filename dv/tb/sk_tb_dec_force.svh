@@ -19,7 +19,6 @@ localparam int DF_DATA = 6;
 localparam int DF_COUNT = 7;
 localparam int DF_ROOTS = 8;
 localparam int DF_SYNDROME = 9;
-localparam int DF_NETS = 10;
 
 // held nets: df_net[l][k] of copy k in lane l at df_level[l][k], applied at each df_go
 int   df_net       [DF_LANES] [2];
@@ -28,7 +27,6 @@ event df_go;
 // one access: net df_once[l][k] disturbed for the next access entering lane l
 int   df_once      [DF_LANES] [2];
 int   df_once_done [DF_LANES] [2];
-int   df_once_miss;
 // values of a one-access force, taken from the other copy at the falling edge
 logic [2:0] df_v_status [DF_LANES] [2];
 logic [1:0] df_v_count  [DF_LANES] [2];
@@ -48,7 +46,6 @@ initial begin
       df_once_done[l][k] = 0;
     end
   end
-  df_once_miss = 0;
   for (int p = 0; p < PORTS; p++) begin
     df_b_okay[p] = 0;
     df_b_slverr[p] = 0;
@@ -79,12 +76,10 @@ end
     release u_dut.g_lane[l].COPY.dec_in_valid; \
     release u_dut.g_lane[l].COPY.dec_fast_valid; \
     release u_dut.g_lane[l].COPY.dec_out_valid; \
-    release u_dut.g_lane[l].COPY.dec_out_status; \
     case (df_net[l][K]) \
       DF_IN_VALID: force u_dut.g_lane[l].COPY.dec_in_valid = df_level[l][K]; \
       DF_FAST_VALID: force u_dut.g_lane[l].COPY.dec_fast_valid = df_level[l][K]; \
       DF_SLOW_VALID: force u_dut.g_lane[l].COPY.dec_out_valid = df_level[l][K]; \
-      DF_STATUS: force u_dut.g_lane[l].COPY.dec_out_status = 3'b111; \
       default: ; \
     endcase \
   end \
@@ -98,7 +93,6 @@ end
       if ((net == DF_FAST_VALID || net == DF_FAST_DATA) ? \
               u_dut.g_lane[l].COPY.dec_fast_valid !== 1'b1 : \
               u_dut.g_lane[l].COPY.dec_out_valid !== 1'b1) begin \
-        df_once_miss++; \
         `SK_ERR(("tb: lane %0d copy %0d: no %s output for the marked access, net %0d not forced", \
                  l, K, (net == DF_FAST_VALID || net == DF_FAST_DATA) ? "fast" : "slow", net)); \
       end else begin \

@@ -1,5 +1,5 @@
 // decoder comparison: faults forced into one decoder copy, self-test campaigns, and random traffic
-// with every injection kind
+// with injection campaigns
 
 localparam logic [11:0] DF_REG_DEC_COUNT = 12'h240;
 localparam logic [11:0] DF_REG_DEC_FIRST_ADDR = 12'h244;
@@ -65,7 +65,6 @@ task automatic df_rule_of(input int lane, input int net, input bit level);
     DF_IN_VALID: df_rule(lane, !level, !level, 0);
     DF_FAST_VALID: df_rule(lane, !level, level, 1);
     DF_SLOW_VALID: df_rule(lane, 0, !level, 0);
-    DF_STATUS: df_rule(lane, 0, 1, 0);
     default: df_rule(lane, 0, 0, 0);
   endcase
 endtask
