@@ -796,16 +796,88 @@ task automatic t_dec_selftest();
 endtask
 
 // ---------------------------------------------------------------------------------------------
-// 5. Random traffic of every port with partial writes, stored errors and the patrol, while
-// injection campaigns follow one another: self-tests on the ports, the engine and the scrubber,
-// read-return faults and stored faults.
+// 5. Random traffic of every port with partial writes and stored errors, while injection
+// campaigns follow one another: self-tests, read-return faults and stored faults. The first half
+// runs without the patrol and its self-tests may select the engine; the second half runs with the
+// patrol on and its self-tests may select the scrubber but not the engine, since the model
+// cannot place a flagged partial-write read while the patrol may visit the word.
+
+// campaigns one after another until stop, with the engine or the scrubber among the self-test
+// targets
+task automatic df_campaigns(input longint region, input bit engine, input bit scrub,
+                            ref bit stop, ref int ncamp, ref int kinds[4]);
+  int order[4];
+  int first;
+  // Half the campaigns are self-tests, in turn with read-return and stored faults. Address faults
+  // are left out, because their victim words take writes of other ports in flight, whose order
+  // against the moved write the model does not know.
+  order = '{DF_KIND_SELF, DF_KIND_RETURN, DF_KIND_SELF, DF_KIND_STORED};
+  first = $urandom_range(3);
+  while (!stop) begin
+    int        kind;
+    longint    w;
+    df_smask_t m;
+    df_fmask_t f;
+    bit        lfsr;
+    int        p;
+    int        span;
+    kind = order[(first + ncamp) % 4];
+    p = $urandom_range(PORTS - 1);
+    w = ((p * region) >> OFF_W) + $urandom_range(region / STRB_W - 1);
+    lfsr = $urandom_range(1);
+    m = df_rand_mask(1 + $urandom_range(ECC_T));
+    f = '0;
+    if ((kind == DF_KIND_SELF || kind == DF_KIND_RETURN) && $urandom_range(3) == 0)
+      f[$urandom_range(WORD_W - 1)] = 1'b1;
+    if (!lfsr) df_masks(m, f);
+    // the match leaves the low fold bits free, so that an eighth to a half of the port's region
+    // matches
+    span = $clog2(region / STRB_W) - $urandom_range(1, 3);
+    apb_wr(DF_INJ_MATCH, fold_of_word(w));
+    apb_wr(DF_INJ_MATCH_MASK, 32'(fmask_all()) & ~((32'h1 << span) - 1));
+    apb_wr(DF_INJ_NTH, $urandom_range(1, 3));
+    df_arm(df_ctrl(kind, 4'($urandom_range(1, 15)), engine && chance(50), scrub && chance(50),
+                   (kind == DF_KIND_SELF) ? chance(75) : $urandom_range(1), lfsr,
+                   1 + $urandom_range(ECC_T),
+                   (kind == DF_KIND_STORED) ? $urandom_range(3) : $urandom_range(4)));
+    kinds[kind]++;
+    ncamp++;
+    repeat ($urandom_range(50, 400)) @(posedge clk);
+    df_disarm();
+    df_inj_regs();
+    if (ncamp % 4 == 0) df_log();
+  end
+endtask
+
+// n random bursts of every port in its own region
+task automatic df_traffic(input int n, input longint region);
+  for (int p = 0; p < PORTS; p++) begin
+    fork
+      automatic int pp = p;
+      begin
+        for (int i = 0; i < n; i++) begin
+          int     id;
+          longint lo;
+          longint hi;
+          while (pending(pp) > 10) @(posedge clk);
+          id = $urandom_range((1 << ID_W) - 1);
+          lo = pp * region;
+          hi = (pp + 1) * region;
+          if ($urandom_range(1)) axi_rand_read(pp, id, lo, hi);
+          else axi_rand_write(pp, id, lo, hi);
+          if ($urandom_range(15) == 0) repeat ($urandom_range(40)) @(posedge clk);
+        end
+      end
+    join_none
+  end
+  wait fork;
+endtask
+
 task automatic t_random_dec();
   int     n;
   int     rpct;
   int     ncamp;
   int     kinds[4];
-  int     order[4];
-  int     first;
   int     events0;
   longint region;
   bit     stop;
@@ -813,11 +885,6 @@ task automatic t_random_dec();
   if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
   start_all();
   kinds = '{0, 0, 0, 0};
-  // Half the campaigns are self-tests, in turn with read-return and stored faults. Address faults
-  // are left out, because their victim words take writes of other ports in flight, whose order
-  // against the moved write the model does not know.
-  order = '{DF_KIND_SELF, DF_KIND_RETURN, DF_KIND_SELF, DF_KIND_STORED};
-  first = $urandom_range(3);
   ncamp = 0;
   events0 = u_model.df_events;
   // stored errors ahead of the traffic, mostly correctable
@@ -830,79 +897,28 @@ task automatic t_random_dec();
     foreach (bits[j]) flip_word_bit(w, bits[j]);
   end
   df_unlock();
-  scrub_start(4, 8);
   set_backpressure(85, rpct, rpct);
   set_rand_knobs(15, 25, 5);
   region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
-  stop = 0;
-  fork
-    begin
-      while (!stop) begin
-        int        kind;
-        longint    w;
-        df_smask_t m;
-        df_fmask_t f;
-        bit        lfsr;
-        int        p;
-        int        span;
-        kind = order[(first + ncamp) % 4];
-        p = $urandom_range(PORTS - 1);
-        w = ((p * region) >> OFF_W) + $urandom_range(region / STRB_W - 1);
-        lfsr = $urandom_range(1);
-        m = df_rand_mask(1 + $urandom_range(ECC_T));
-        f = '0;
-        if ((kind == DF_KIND_SELF || kind == DF_KIND_RETURN) && $urandom_range(3) == 0)
-          f[$urandom_range(WORD_W - 1)] = 1'b1;
-        if (!lfsr) df_masks(m, f);
-        // the match leaves the low fold bits free, so that an eighth to a half of the port's
-        // region matches
-        span = $clog2(region / STRB_W) - $urandom_range(1, 3);
-        apb_wr(DF_INJ_MATCH, fold_of_word(w));
-        apb_wr(DF_INJ_MATCH_MASK, 32'(fmask_all()) & ~((32'h1 << span) - 1));
-        apb_wr(DF_INJ_NTH, $urandom_range(1, 3));
-        df_arm(df_ctrl(kind, 4'($urandom_range(1, 15)), $urandom_range(1), $urandom_range(1),
-                       (kind == DF_KIND_SELF) ? chance(75) : $urandom_range(1), lfsr,
-                       1 + $urandom_range(ECC_T),
-                       (kind == DF_KIND_STORED) ? $urandom_range(3) : $urandom_range(4)));
-        kinds[kind]++;
-        ncamp++;
-        repeat ($urandom_range(50, 400)) @(posedge clk);
-        df_disarm();
-        df_inj_regs();
-        if (ncamp % 4 == 0) df_log();
+  for (int half = 0; half < 2; half++) begin
+    if (half == 1) scrub_start(4, 8);
+    stop = 0;
+    fork
+      df_campaigns(region, half == 0, half == 1, stop, ncamp, kinds);
+      begin
+        df_traffic(n / 2, region);
+        stop = 1;
       end
-    end
-    begin
-      for (int p = 0; p < PORTS; p++) begin
-        fork
-          automatic int pp = p;
-          begin
-            for (int i = 0; i < n; i++) begin
-              int     id;
-              longint lo;
-              longint hi;
-              while (pending(pp) > 10) @(posedge clk);
-              id = $urandom_range((1 << ID_W) - 1);
-              lo = pp * region;
-              hi = (pp + 1) * region;
-              if ($urandom_range(1)) axi_rand_read(pp, id, lo, hi);
-              else axi_rand_write(pp, id, lo, hi);
-              if ($urandom_range(15) == 0) repeat ($urandom_range(40)) @(posedge clk);
-            end
-          end
-        join_none
-      end
-      wait fork;
-      stop = 1;
-    end
-  join
-  quiesce();
+    join
+    quiesce();
+    df_log();
+  end
   scrub_stop();
   quiesce();
   df_lock();
   df_log();
   check_log();
-  summary = $sformatf("%0d random bursts a port among %0d campaigns (%0d self-test, %0d read-return, %0d stored) with the patrol on, %0d decoder-fault events",
+  summary = $sformatf("%0d random bursts a port among %0d campaigns (%0d self-test, %0d read-return, %0d stored), the patrol on in the second half, %0d decoder-fault events",
                       n, ncamp, kinds[DF_KIND_SELF], kinds[DF_KIND_RETURN], kinds[DF_KIND_STORED],
                       u_model.df_events - events0);
 endtask
