@@ -836,7 +836,8 @@ task automatic df_campaigns(input longint region, input bit engine, input bit sc
     apb_wr(DF_INJ_MATCH, fold_of_word(w));
     apb_wr(DF_INJ_MATCH_MASK, 32'(fmask_all()) & ~((32'h1 << span) - 1));
     apb_wr(DF_INJ_NTH, $urandom_range(1, 3));
-    df_arm(df_ctrl(kind, 4'($urandom_range(1, 15)), engine && chance(50), scrub && chance(50),
+    // the port whose region holds the match is always among the selected ones
+    df_arm(df_ctrl(kind, 4'($urandom_range(15)) | 4'(1 << p), engine && chance(50), scrub && chance(50),
                    (kind == DF_KIND_SELF) ? chance(75) : $urandom_range(1), lfsr,
                    1 + $urandom_range(ECC_T),
                    (kind == DF_KIND_STORED) ? $urandom_range(3) : $urandom_range(4)));
@@ -918,6 +919,8 @@ task automatic t_random_dec();
   df_lock();
   df_log();
   check_log();
+  n_checks++;
+  if (u_model.df_events == events0) `SK_ERR(("random_dec: no self-test flagged an access"));
   summary = $sformatf("%0d random bursts a port among %0d campaigns (%0d self-test, %0d read-return, %0d stored), the patrol on in the second half, %0d decoder-fault events",
                       n, ncamp, kinds[DF_KIND_SELF], kinds[DF_KIND_RETURN], kinds[DF_KIND_STORED],
                       u_model.df_events - events0);
