@@ -68,5 +68,7 @@ mut-formal-repair: formal-repair
 # duplicated decoder: the comparator against its proof and the decoder tests, the decoder-fault
 # log against the decoder tests
 .PHONY: mut-deccmp mut-errlog-dec
-mut-deccmp: formal-deccmp
-mut-errlog-dec:
+MUT_DECCMP_RUNS    := dec_self_port dec_valid_hold
+MUT_ERRLOG_DEC_RUNS := dec_self_port dec_self_twice nl_dec
+mut-deccmp: formal-deccmp $(addprefix test-top-sim-,$(MUT_DECCMP_RUNS))
+mut-errlog-dec: $(addprefix test-top-sim-,$(MUT_ERRLOG_DEC_RUNS))
