@@ -713,6 +713,16 @@ task automatic pk_flood_setup(input int banks[$], input int row);
   quiesce();
   foreach (pk_flood_w[i]) stick_data_bit(pk_flood_w[i], pk_flood_pos[i]);
   foreach (pk_flood_w[i]) read_one(pk_flood_writer[i], pk_flood_w[i]);
+
+  // the engine's words rewritten once, so the flood's first engine read of each is a hard fault
+  foreach (pk_flood_w[i])
+  if (pk_flood_reader[i] < 0) begin
+    logic [STRB_W-1:0] s;
+    s = '0;
+    s[2] = 1'b1;
+    write_partial(pk_flood_writer[i], 4, pk_flood_w[i], rand_data(), s);
+  end
+  quiesce();
 endtask
 
 function automatic logic [DATA_W-1:0] pk_flood_data(input int i);
@@ -753,15 +763,20 @@ endtask
 
 // Commands every two cycles while every holder of a port or the engine keeps refilling: the flood
 // words' banks have no spare left, so their requests are refused with code 7 and come back, and
-// the commands name rows of two retained banks, whose repairs wait pending. The ninth command finds
-// the pending set full. After the flood a tenth is refused with code 8 where the result can be
-// read, and the retained banks' repairs complete after their exits. Then after a reset commands
-// re-install repairs back to back until the set is full.
+// the commands name rows of two retained banks, whose repairs wait pending. The flood starts in
+// cycle f, and its first port reads, accepted in f + pk_ar_lat after the full writes pushed with
+// them, are hard faults in t = f + pk_ar_lat + PK_HARD_LAG. The commands are placed in t - 2, t and
+// on, so a command takes the pick in t + 1 and every lane's first request waits behind commands
+// while the flood's next hard faults come. The ninth command finds the pending set full. After the
+// flood a tenth is refused with code 8 where the result can be read, and the retained banks'
+// repairs complete after their exits. Then after a reset commands re-install repairs back to back
+// until the set is full.
 task automatic t_pick_full();
   int          fb  [$];
   int          rb  [2];
   logic [31:0] cmds[$];
   logic [31:0] v;
+  longint      f0;
   longint      c0;
   int          merged0;
   int          full0[8];
@@ -780,12 +795,15 @@ task automatic t_pick_full();
   cmds.push_back(fold_of_word(u_model.word_at(9 % BANKS, 50)));
   merged0 = u_model.sr_hold_merged;
   for (int l = 0; l <= PORTS; l++) full0[l] = u_model.sr_hold_full[l];
+  f0 = pk_now() + 10;
+  c0 = f0 + pk_ar_lat[0] + PK_HARD_LAG - 2;
   pk_flood_on = 1;
   fork
-    pk_flood();
+    begin
+      pk_at(f0);
+      pk_flood();
+    end
   join_none
-  repeat (200) @(posedge clk);
-  c0 = pk_now() + 10;
   pk_cmd_run(c0, cmds);
   pk_flood_on = 0;
   wait fork;
