@@ -37,15 +37,16 @@ into the word's states.
 Repeat-address detection and the first and last captures need the order in which events and writes
 reach the error log. The model takes them in the order of their cycles, a write first in a tie and
 the events of one cycle by decoder lane. A write's cycle is its bank accept. An event's cycle is
-the one in which the lane's full output holds the decode, 12 cycles after the read's bank accept
-(the lane input register is loaded 3 cycles after the accept and the decision register ``DEC_LAT``
-= 8 cycles later). The microarchitecture gives the decode as no earlier than the accept plus 11,
-counting the cycle in which the decision register is loaded, so 12 is the model's reading, and
+the one in which the lane's full output holds the decode, 13 cycles after the read's bank accept
+(the lane input register is loaded 3 cycles after the accept, the copies' decision registers
+``DEC_LAT`` = 8 cycles later and the comparison register one cycle after them). The
+microarchitecture gives the decode as no earlier than the accept plus 12, counting the cycle in
+which the comparison register is loaded, so 13 is the model's reading, and
 ``write_event_same_cycle`` sweeps a write over that cycle. Items wait until no read already
 accepted at a bank can still bring an earlier one. The reads and writes of a partial write, and of
 a stored fault, are timed by the RMW engine's accesses of the word while nothing else may use the
 engine on it. An exit scrub pass works on a bank that serves nothing else, so its decode of a row
-is taken 12 cycles after the scrubber's first access of the row and its write-back, if any, in the
+is taken 13 cycles after the scrubber's first access of the row and its write-back, if any, in the
 cycle of the second. Other items (patrol write-backs, partial writes of several ports in flight on
 one word, a stored fault meeting a partial write) are known only to lie between their port
 handshake and the cycle the model learns of them. An event at an address where such an item
