@@ -932,6 +932,21 @@ checker among them, and took 4.4 minutes with the testbench build. On commit ``6
 tests, it took 65 minutes beside the other CI steps at a load average of 18 to 50. The whole run
 has not been repeated on the rebuilt repair unit.
 
+Decoder comparison runs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The twelve decoder comparison tests (``dec_transient``, ``dec_permanent``, ``dec_valid_hold``,
+``dec_sources``, ``dec_selftest`` and ``random_dec`` at every build) ran on the design with the
+duplicated decoder, its engine, scrubber, read return and log changes, and the model's decoder
+comparison, in both simulators. All twelve passed in Verilator. In the simulator of record eleven
+passed, and ``random_dec_b4`` failed two register reads: a port read of a word that a partial
+write had just poisoned after two flagged reads was handed on at the slow exit, as the
+specification gives for a poison word, while the model, which had lost the word's state to the
+race, still expected the last capture at the fast point. It is in ``dv/known_issues.list``. In
+Verilator coverage runs of ``dec_sources`` and ``dec_selftest`` every bin of ``cg_dec_fault`` and
+``cg_dec_point`` was hit, each kind of disagreement exactly once for each source in
+``dec_sources``. The whole coverage run and the CI subset with these tests were not run.
+
 Verilator runs
 ~~~~~~~~~~~~~~
 
