@@ -23,9 +23,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
-# At 0.60 the hold buffers on the port inputs had no room beside their logic and cost setup
-# (-42.7 ps at WC on an AR input path); 0.50 leaves them room.
-export PLACE_DENSITY    ?= 0.50
+# Dense rows leave the hold buffers on the port inputs no room beside their logic, which costs
+# setup on the AXI input queues (-42.7 ps at WC at 0.60, and -25.8 ps at 0.50 once the decoders
+# were doubled); 0.45 leaves them room.
+export PLACE_DENSITY    ?= 0.45
 export MACRO_PLACE_HALO  = 2 2
 
 # repair margins
