@@ -992,7 +992,20 @@ margin is claimed below that spread.
 Alone, the decoder has a worst stage slack at the slow corner of +887 ps at t = 2 and +634 ps at
 t = 3 (``make synth-codec``), and the crossbar with its windows +381.4 ps (``make synth-xbar``).
 
-The default build (``make synth``) gives +54.2 ps on commit ``cdfaa5a`` with no failing endpoint,
+With the duplicated decoder the default build first gave -132.9 ps at 11 endpoints on commit
+``7a296df``, every one from ``apb_paddr`` through the register block's read decode into
+``rg_rdata_q``, 26 logic levels, where the five decoder-fault registers had lengthened the test for
+an offset that matches no register. The address windows of the correctable counters, the
+hard-fault list, the injection unit and the remap entries are now decoded beside the offset case
+and not in its default arm, which they never overlap, and the target gives +67.1 ps on commit
+``885fe0f`` with no failing endpoint, the worst path in the injection unit. The synthesis summary
+lists the flops of each decoder copy and of the checker's input registers and fails when a copy or
+an input register is missing or merged. In the default build each lane's primary keeps 3,661 to
+4,069 flops and its checker 3,525, because the checker's raw-word output is unused and its
+registers are removed, and the 6 valid, 1,650 code and 102 fold flops of the checker's input
+registers stand beside the primary's.
+
+Before the duplicated decoder the default build (``make synth``) gave +54.2 ps on commit ``cdfaa5a`` with no failing endpoint,
 and its layout estimate meets the clock by 53 ps. Its worst path runs from ``apb_paddr`` through
 the read multiplexer of the register block into ``rg_rdata_q``. The same target gave +136.3 ps on
 commit ``3f71400``, before the register block took its write enables from flops, with the worst
@@ -1015,8 +1028,9 @@ netlist is laid out and simulated. With the rebuilt repair unit it gave -45.0 ps
 ``453f051`` at 58 endpoints, every one from the port input ``apb_psel`` through the register
 block's write enable into the injection unit's mask. The register block now forms every write
 enable from flops set in the setup phase, so PWDATA is the only port input on the write paths,
-and the target gives +178.0 ps on commit ``cdfaa5a`` with a layout estimate that meets the clock
-by 9 ps (``make synth-pnr4``). Before repair, on commit ``ba9ce21``, it gave +119.3 ps.
+and the target gave +178.0 ps on commit ``cdfaa5a`` with a layout estimate that meets the clock
+by 9 ps (``make synth-pnr4``). With the duplicated decoder it gives +204.6 ps on commit
+``885fe0f``, and both copies of every lane keep 3,981 flops in 15,576 cells. Before repair, on commit ``ba9ce21``, it gave +119.3 ps.
 
 Layout
 ~~~~~~
@@ -1025,8 +1039,21 @@ The layout uses ``syn/pnr/config.mk`` and ``syn/pnr/sk_ecc.sdc`` with the stock 
 ``syn/pnr/pnr_report.py`` prints the corner figures, counts the nets of the final layout with two
 or more connections and no wiring, and fails on a missing report or a missed target.
 
+The layout of the duplicated decoder, on commit ``885fe0f`` with a placement density of 0.45,
+gives a setup slack of +20.4 ps at WC and +770.1 ps at BC and a hold slack of +45.6 ps at WC and
++12.6 ps at BC. It has no DRC or antenna violation, and none of its 638,487 nets is unwired.
+Cells and macros take 101,852 um2 at 45 % utilization, and the power is 184 mW at WC and 259 mW
+at BC. The routed netlist is proved equal to the synthesized one. The first layout of that RTL,
+at the density of 0.50, failed setup at WC by 25.8 ps at 10 endpoints, all on the AXI input
+queues of ports 0 and 3, as the first layout of the repair unit had, and met hold, DRC, antenna
+and routing. The second, made from the same synthesized netlist with
+``make pnr-layout PLACE_DENSITY=0.45`` and ``make pnr-report`` in 624 s on four cores at a load
+average of about 20, met every target, and the density of ``syn/pnr/config.mk`` is now 0.45. An
+earlier layout of commit ``7a296df``, before the register block's read decode changed, met every
+target at 0.50 with +105.9 ps of setup slack at WC.
+
 The layout of commit ``f253ac3`` (the RTL of ``cdfaa5a``, with the rebuilt repair unit and the
-register block's registered write enables) gives a setup slack of +15.4 ps at WC and +750.7 ps at
+register block's registered write enables) gave a setup slack of +15.4 ps at WC and +750.7 ps at
 BC and a hold slack of +38.6 ps at WC and +13.3 ps at BC. It has no DRC or antenna violation, and
 none of its 495,110 nets is unwired. Cells and macros take 82,603 um2 at 45 % utilization, and the
 power is 166 mW at WC and 230 mW at BC. The routed netlist is proved equal to the synthesized one.
@@ -1067,9 +1094,13 @@ earlier commits are not comparable.
 Netlist tests
 ~~~~~~~~~~~~~
 
-``make test-netlist`` runs six tests on the synthesized netlist of the reduced build: smoke,
-random, a flip of one flop of a configuration copy, reset from X and from a random start, and
-command repairs checked at the ports (``nl_repair``). All 6 passed on commit ``cdfaa5a`` in 286 s
+``make test-netlist`` runs seven tests on the synthesized netlist of the reduced build: smoke,
+random, a flip of one flop of a configuration copy, reset from X and from a random start, command
+repairs checked at the ports (``nl_repair``) and the comparator's self-test on a port read of a
+clean and of a corrected word, a partial write and a patrol read, checked at the ports and
+registers from the specification (``nl_dec``). The injection steps of ``nl_dec`` run with the
+model and the bus-functional models paused, because without the bank-access monitor no model can
+place a self-test. All 7 passed on commit ``885fe0f``. Before the duplicated decoder all 6 passed on commit ``cdfaa5a`` in 286 s
 with two at a time, 210 s of them in the reset from a random start. On commit ``63782a4`` they
 took 705 s.
 
@@ -1077,7 +1108,9 @@ Equivalence
 ~~~~~~~~~~~
 
 ``make equiv-synth`` proves the synthesized netlist of the reduced build equal to the RTL unit by
-unit. Each of the 29 modules of 12 units in the netlist is checked against its RTL module with
+unit. On commit ``885fe0f`` all 25 jobs were proved (exit 0), fewer than before because the
+twelve decoder copies are one module, and ``make equiv-route`` proved the routed netlist of the
+second layout above equal to the synthesized one in 20 s. Each of the 29 modules of 12 units in the netlist is checked against its RTL module with
 the parameters of its instance, and the top with its units as black boxes. On commit ``cdfaa5a``
 all 30 jobs were proved (exit 0), the rebuilt repair unit and the register block among them.
 ``make equiv-route`` proved the routed netlist of the layout above equal to the synthesized one
