@@ -977,6 +977,11 @@ the repair proof, rows 98, 99, 100 and 106 by its assertions, rows 101, 102 and 
 proof, rows 103 and 104 by ``repair_stuck_auto`` and row 107 by the hazard-table proof. Rows 41 and
 90, whose lines a comment moved or realigned, were killed again.
 
+For the duplicated decoder 6 rows were drawn, four in the lane comparator (112 to 115, against
+``make formal-deccmp``, ``dec_self_port`` and ``dec_valid_hold``) and two in the decoder-fault log
+(116 and 117, against ``dec_self_port``, ``dec_self_twice`` and ``nl_dec``). In a run of their own
+with three jobs all 6 were killed.
+
 The equivalence flow could not partition the RMW engine, because of a multiple-driver report on a
 function variable, so a survivor there would be argued and not proved equivalent.
 
