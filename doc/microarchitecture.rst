@@ -1209,9 +1209,10 @@ registers, because the clear takes PWDATA bit 0, which arrives late in the acces
 Decoder-fault events take their own path beside the bank events: each lane offers its
 fast-point event (fast output with its fault bit) and its slow-exit event (full output with its
 new-fault bit), both registered in D + 1 with fold address, lane, reading and point, where D is the
-cycle of the lane's output register. ``DEC_COUNT`` adds the number of events in D + 2, the captures
-take the first and last of them in lane order (the slow-exit event of a lane ahead of its
-fast-point event), and ``STATUS.DEC_FAULT`` is set in D + 2, so ``alarm_dec`` is high in D + 3.
+cycle of the lane's output register (``sk_errlog_dec``). At the end of D + 1 ``DEC_COUNT`` adds the
+number of events, the captures take the first and last of them in lane order (the slow-exit event
+of a lane ahead of its fast-point event) and ``STATUS.DEC_FAULT`` is set, so the registers show
+the events and ``alarm_dec``, which is the status bit, is high from D + 2.
 
 ``irq`` is a flop loaded with the enabled bits of the next status, so it rises in the cycle the
 status bit is set. The spacing counter is loaded with ``IRQ_SPACING`` in the cycle after ``irq``
