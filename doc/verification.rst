@@ -980,7 +980,11 @@ proof, rows 103 and 104 by ``repair_stuck_auto`` and row 107 by the hazard-table
 For the duplicated decoder 6 rows were drawn, four in the lane comparator (112 to 115, against
 ``make formal-deccmp``, ``dec_self_port`` and ``dec_valid_hold``) and two in the decoder-fault log
 (116 and 117, against ``dec_self_port``, ``dec_self_twice`` and ``nl_dec``). In a run of their own
-with three jobs all 6 were killed.
+with three jobs all 6 were killed. The same change moved the lines of four older rows: rows 40 and
+91 in the scrubber, whose lines now take the fast beat's fault bit, and rows 39 and 50, whose lines
+now repeat in their files, so that the script cannot follow them. They left the table, and rows
+118 to 120 in the scrubber and 121 in the reorder buffer were drawn in their place, against the
+same targets, and all four were killed.
 
 The equivalence flow could not partition the RMW engine, because of a multiple-driver report on a
 function variable, so a survivor there would be argued and not proved equivalent.
