@@ -629,6 +629,13 @@ last top-level test and ran alone for the last 4 minutes, and the coverage subse
 galois vectors a second time beside the vector step. Both runs passed every step with 439 runs and
 one known failure.
 
+With the duplicated decoder the script ran twice on clean clones. On commit ``9d36000`` it failed
+two steps: four mutant rows whose lines the change had moved, and a coverage exclusion at a moved
+line. On commit ``5b86b71``, with those rows replaced and the exclusion moved, it passed every step
+with 490 runs and no known failure in 19 minutes (1,132 s) at a load average of up to 44, with the
+whole coverage run beside it. The formal step set the end at 1,122 s, the test step took 691 s and
+the mutants 610 s.
+
 A run of the script on a clean clone of commit ``c5ffd2d``, with the rebuilt repair unit and its
 new tests, on an almost idle machine (load average 3 to 25), passed every step with 456 runs and
 no known failure in 20 minutes (1,198 s). Its steps took, in wall-clock and processor seconds:
@@ -932,6 +939,19 @@ of ``rtl/``, with every file at 100 %. It hit 562 of 1,057 bins, every bin of th
 checker among them, and took 4.4 minutes with the testbench build. On commit ``63782a4``, with 33
 tests, it took 65 minutes beside the other CI steps at a load average of 18 to 50. The whole run
 has not been repeated on the rebuilt repair unit.
+
+The whole run was repeated with the duplicated decoder on commit ``3669611`` (its testbench before
+``repair_pick_full`` was reworked for the new timing): 248 runs, of which 247 passed and
+``repair_pick_full`` failed in Verilator as it then did in the simulator of record. It reached
+2,986 of the 2,987 lines and 1,076 of the 1,077 branches of ``rtl/`` (99.9 %), with the
+answers of commit ``bf941f5``, whose first check on this data found four stale rows: the
+exclusions of ``INJ_FIRED``'s and the pass-length counter's saturation had moved with their
+lines, and two bins of a stored fault's second read were unanswered. The one line and branch
+left is the saturation of ``DEC_COUNT`` (answered, no test). Every file has at least 98.9 % of its
+lines and 96.1 % of its branches (``sk_errlog_dec``). It hit 1,720 of the 1,818 covergroup
+bins, and every corner case in its own test. Two bins are neither hit nor answered, so the check
+fails: a code 9 of an automatic repair, which no test makes. The run took 56 minutes beside the
+simulator suite and the layout, at a load average of up to 44.
 
 Decoder comparison runs
 ~~~~~~~~~~~~~~~~~~~~~~~
