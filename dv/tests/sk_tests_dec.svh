@@ -496,6 +496,87 @@ task automatic t_dec_self_twice();
   summary = "self-test on every engine read: a partial write poisoned with SLVERR, a repair with code 9";
 endtask
 
+// ---------------------------------------------------------------------------------------------
+// An automatic repair whose copy read is flagged twice retires with code 9. The hard fault must
+// see the unit locked, so it comes from an exit-pass read, and the unit is unlocked and armed
+// while the pass still keeps the request from the engine.
+task automatic t_dec_self_repair_auto();
+  logic [31:0] ctrl;
+  logic [31:0] v;
+  longint      w;
+  int          b;
+  int          i;
+  dt_start();
+  repair_auto(1);
+  b = 5 % BANKS;
+  w = u_model.word_at(b, 2);
+  i = 29;
+  dt_masks(8);
+  apb_wr(DT_INJ_MATCH, fold_of_word(w));
+  apb_wr(DT_INJ_MATCH_MASK, (32'h1 << WORD_W) - 1);
+  apb_wr(DT_INJ_NTH, 1);
+  ctrl = 32'(DT_KIND_SELF);
+  ctrl[2] = 1'b1;
+  ctrl[DT_ENGINE] = 1'b1;
+  apb_wr(DT_INJ_CTRL, ctrl);
+  apb_wr(DT_INJ_KEY, 32'h0);
+
+  // a corrected read, a rewrite and the same error again
+  write_word(0, 1, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+  read_one(0, w);
+  write_word(1 % PORTS, 2, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+  check_log();
+  reg_expect(REG_HARD_ENTRY0, 32'h8000_0000, 32'h0, "dec_self_repair_auto: no hard fault yet");
+
+  // the exit pass reads the word: hard fault while locked
+  retain_bank(b);
+  apb_rd(REG_EXIT_MODE, v);
+  v[b] = 1'b0;
+  apb_wr(REG_EXIT_MODE, v);
+  u_model.bank_pass(b, 0, 4 * ROWS + 2000);
+  q_request_run(b);
+  wait (alarm_hard === 1'b1);
+  apb_wr(DT_INJ_KEY, 32'h494E4A31);
+  apb_wr(DT_INJ_KEY, 32'h494E4A32);
+  apb_wr(DT_INJ_CTRL, ctrl | 32'h8000_0000);
+  apb_rd(REG_IN_PASS, v);
+  n_checks++;
+  if (v[b] !== 1'b1) `SK_ERR(("dec_self_repair_auto: the exit pass ended before the self-test was armed"));
+  apb_rd(DT_INJ_CTRL, v);
+  n_checks++;
+  if (v[31] !== 1'b1 || v[21:20] !== 2'b01 || v[2] !== 1'b1 || v[1:0] !== 2'(DT_KIND_SELF))
+    `SK_ERR(("dec_self_repair_auto: INJ_CTRL read 0x%08h after arming the self-test", v));
+  wait_running(all_banks(), 5 * ROWS + 200);
+  reg_expect(REG_RETAINED, 32'h1 << b, 32'h0, "dec_self_repair_auto: bank after exit");
+  reg_expect(REG_IN_PASS, 32'h1 << b, 32'h0, "dec_self_repair_auto: bank after exit");
+  repair_wait_idle();
+  quiesce();
+
+  // code 9, trigger 0: the spare freed, nothing installed, the entry not marked
+  repair_expect(DT_RC_FAULT, RP_AUTO, fold_of_word(w), "dec_self_repair_auto: code 9");
+  spares_expect(b, 0, "dec_self_repair_auto: the spare freed");
+  remap_expect(b, 0, 0, 0, "dec_self_repair_auto: no entry installed");
+  reg_expect(REG_HARD_ENTRY0, 32'hffff_ffff, 32'h8000_0000 | fold_of_word(w),
+             "dec_self_repair_auto: the hard-fault entry not marked repaired");
+  expect_events++;
+  dt_event(PORTS, DT_READ_REPAIR, 0, "dec_self_repair_auto: the repair's second copy read");
+  n_checks++;
+  if (u_model.df_log.size() < 2 || u_model.df_log[u_model.df_log.size()-2].reading != DT_READ_REPAIR)
+    `SK_ERR(("dec_self_repair_auto: the two copy reads did not both bring an event"));
+  dt_regs();
+  repair_regs();
+  dt_disarm();
+  check_stored(w, "dec_self_repair_auto: the row is not written by the repair");
+  read_one(2 % PORTS, w);
+  check_log();
+  dt_clear("dec_self_repair_auto");
+  summary = "self-test on both copy reads of an automatic repair: code 9 with trigger 0, the spare freed";
+endtask
+
 task automatic t_dispatch_dec(input string name, inout bit found);
   bit mine;
   mine = 1;
@@ -507,6 +588,7 @@ task automatic t_dispatch_dec(input string name, inout bit found);
     "dec_self_exit": t_dec_self_exit();
     "dec_self_repair": t_dec_self_repair();
     "dec_self_twice": t_dec_self_twice();
+    "dec_self_repair_auto": t_dec_self_repair_auto();
     default: mine = 0;
   endcase
   if (mine) found = 1;
