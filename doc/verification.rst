@@ -949,9 +949,12 @@ exclusions of ``INJ_FIRED``'s and the pass-length counter's saturation had moved
 lines, and two bins of a stored fault's second read were unanswered. The one line and branch
 left is the saturation of ``DEC_COUNT`` (answered, no test). Every file has at least 98.9 % of its
 lines and 96.1 % of its branches (``sk_errlog_dec``). It hit 1,720 of the 1,818 covergroup
-bins, and every corner case in its own test. Two bins are neither hit nor answered, so the check
-fails: a code 9 of an automatic repair, which no test makes. The run took 56 minutes beside the
-simulator suite and the layout, at a load average of up to 44.
+bins, and every corner case in its own test. Two bins were neither hit nor answered, so the check
+failed: a code 9 of an automatic repair, which no test made. The test ``dec_self_repair_auto``
+(commit ``a7cc5d2``) makes one from an exit pass's hard fault, and with its one Verilator
+coverage run added to the data of the whole run the check passes with 1,722 of the 1,818 bins
+hit. The run took 56 minutes beside the simulator suite and the layout, at a load average of up
+to 44.
 
 Decoder comparison runs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -959,8 +962,8 @@ Decoder comparison runs
 The twelve decoder comparison tests (``dec_transient``, ``dec_permanent``, ``dec_valid_hold``,
 ``dec_sources``, ``dec_selftest`` and ``random_dec`` at every build), the seven self-test tests
 (``dec_self_port``, ``dec_self_partial``, ``dec_self_patrol``, ``dec_self_exit``,
-``dec_self_repair``, ``dec_self_writeback`` and ``dec_self_twice``) and ``nl_dec`` pass in both
-simulators. ``random_dec_b4`` first failed two register reads where the model had lost a word's
+``dec_self_repair``, ``dec_self_writeback`` and ``dec_self_twice``), ``dec_self_repair_auto``
+(an automatic repair retired with code 9) and ``nl_dec`` pass in both simulators. ``random_dec_b4`` first failed two register reads where the model had lost a word's
 state to a race and still expected the last capture at the fast point. The model now lets an
 event of unknown point match either point in the captures, and the test passes. In Verilator
 coverage runs of ``dec_sources`` and ``dec_selftest`` every bin of ``cg_dec_fault`` and
