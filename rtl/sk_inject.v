@@ -159,16 +159,6 @@ module sk_inject #(
   integer l;
   integer k;
 
-  // requester whose reads enter a lane
-  function [REQ_W-1:0] ij_lane_src;
-    input integer lane;
-    begin
-      if (lane == LANE_RMW) ij_lane_src = REQ_RMW[REQ_W-1:0];
-      else if (lane == LANE_SCRUB) ij_lane_src = REQ_SCRUB[REQ_W-1:0];
-      else ij_lane_src = lane[REQ_W-1:0];
-    end
-  endfunction
-
   // count of a new draw, from the fields as they stand
   function [DRAW_W-1:0] ij_draw_count;
     input [BITS_W-1:0] bits;
@@ -471,7 +461,7 @@ module sk_inject #(
     for (l = 0; l < LANES; l = l + 1) begin
       ij_rr_hit[l] = 1'b0;
       for (b = 0; b < BANKS; b = b + 1) begin
-        if (ij_out_hit[b] && bk_out_src[b*REQ_W+:REQ_W] == ij_lane_src(l)) ij_rr_hit[l] = 1'b1;
+        if (ij_out_hit[b] && bk_out_src[b*REQ_W+:REQ_W] == sk_lane_req(l)) ij_rr_hit[l] = 1'b1;
       end
     end
     ij_rr_lower[0] = 1'b0;
@@ -482,7 +472,7 @@ module sk_inject #(
     ij_rr_fold = {FOLD_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
-        if (ij_out_hit[b] && ij_rr_pick[l] && bk_out_src[b*REQ_W+:REQ_W] == ij_lane_src(l))
+        if (ij_out_hit[b] && ij_rr_pick[l] && bk_out_src[b*REQ_W+:REQ_W] == sk_lane_req(l))
           ij_rr_fold = ij_rr_fold | {bk_out_row[b*ROW_W+:ROW_W], b[BANK_W-1:0]};
       end
     end

@@ -42,6 +42,7 @@ module sk_xbar #(
 );
 
   `include "sk_params.vh"
+  `include "sk_hash.vh"
 
   localparam WT_W = 4;
 
@@ -119,16 +120,6 @@ module sk_xbar #(
   (* keep = "true" *)reg  [         LANES-1:0] ln_chk_valid_q;
   (* keep = "true" *)reg  [LANES*STORED_W-1:0] ln_chk_code_q;
   (* keep = "true" *)reg  [  LANES*WORD_W-1:0] ln_chk_fold_q;
-
-  // requester of a lane
-  function [REQ_W-1:0] sk_lane_req;
-    input integer lane;
-    begin
-      if (lane == LANE_RMW) sk_lane_req = REQ_RMW[REQ_W-1:0];
-      else if (lane == LANE_SCRUB) sk_lane_req = REQ_SCRUB[REQ_W-1:0];
-      else sk_lane_req = lane[REQ_W-1:0];
-    end
-  endfunction
 
   // per-bank arbiters
   generate

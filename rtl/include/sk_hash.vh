@@ -38,3 +38,13 @@ function [WORD_W-1:0] sk_word_of_fold;
     sk_word_of_fold = {fold[WORD_W-1:BANK_W], low};
   end
 endfunction
+
+// crossbar requester whose reads return on a decoder lane
+function [REQ_W-1:0] sk_lane_req;
+  input integer lane;
+  begin
+    if (lane == LANE_RMW) sk_lane_req = REQ_RMW[REQ_W-1:0];
+    else if (lane == LANE_SCRUB) sk_lane_req = REQ_SCRUB[REQ_W-1:0];
+    else sk_lane_req = lane[REQ_W-1:0];
+  end
+endfunction
