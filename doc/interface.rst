@@ -177,6 +177,10 @@ W is the width of one instance's signal.
      - in
      - 1
      - injection allowed, asynchronous
+   * - ``chirp_ramp``
+     - in
+     - 1
+     - high while a chirp ramp runs, asynchronous (see Chirp-aligned patrol)
    * - ``alarm_ce``, ``alarm_ue``, ``alarm_hard``, ``alarm_cfg``, ``alarm_dec``
      - out
      - 1 each
@@ -808,7 +812,115 @@ flags it.
 completed pass, from its first cycle to the cycle of its last visit, both counted. A pass that has
 not ended ``SCRUB_PERIOD x BANKS x ROWS`` cycles after it started is late: ``STATUS.SCRUB_LATE`` is
 set once for that pass, which can raise ``irq``. ``SCRUB_POS`` shows the word address of the next
-visit and whether the patrol is on.
+visit and whether the patrol is on. The patrol can be aligned to the chirp timing (see
+Chirp-aligned patrol).
+
+Chirp-aligned patrol
+--------------------
+
+The patrol can be aligned to the radar's chirp timing, so that its reads fall into the gaps between
+ramps, when the ports carry less, while every pass still keeps close to its interval. The SoC drives
+``chirp_ramp`` high while a ramp runs. The input is asynchronous and passes through a three-flop
+synchronizer whose reset value is low. A change of ``chirp_ramp`` that is stable at the clock edge
+that first samples it, edge k, is seen in the synchronized level from cycle k + 2, where cycle k
+starts at edge k. A change inside the setup or hold window of edge k is seen from cycle k + 2 or
+k + 3, which is the one cycle of asynchronous sampling. A level held for at least 4 cycles is
+always seen. A shorter one may be missed, or seen for fewer or more cycles than it lasted.
+
+``CHIRP_COUNT`` counts rising edges of the synchronized level, wrapping, whether alignment is on or
+not. A rise in cycle n is counted in cycle n + 1. An input that is high when the block leaves reset
+is seen as a rise.
+
+Alignment is on while ``SCRUB_CTRL.ALIGN`` is 1. The window is defined on the synchronized level
+L and on the configuration outputs of the cycle, which follow a register write from the cycle after
+its access cycle. In each cycle n the block keeps three counts, all zero in cycle n + 1 when
+alignment is off or L is high in cycle n:
+
+- the guard count: cycles with alignment on and L low, consecutive up to and including cycle
+  n - 1, saturating at 65,535;
+- the open count: cycles of this gap in which the window was open, up to and including cycle
+  n - 1, saturating at 65,535;
+- spent: set once the open count, including cycle n, reaches ``WINDOW`` when ``WINDOW`` is not zero,
+  and held until alignment is off or L is high.
+
+The window is a register. It is open in cycle n + 1 exactly when, in cycle n, alignment is on, L is
+low, the guard count is at least ``GUARD``, and spent is neither set nor set by cycle n. So, with L
+low from cycle f (the first cycle of a gap, or the first cycle with alignment on), the window opens
+in cycle f + ``GUARD`` + 1, and it closes in the cycle after the first cycle with L high or, when
+``WINDOW`` is not zero, after ``WINDOW`` open cycles. A window closed on ``WINDOW`` opens again
+only after the next ramp. A ramp that starts during the guard leaves its gap without a window, and a
+gap shorter than ``GUARD`` + 1 cycles never opens one. The window does not depend on the patrol
+being on. ``SCRUB_POS`` shows it in bit 30.
+
+While alignment is on, credits are earned at the programmed rate and spent by visits as without it.
+The lag limit is ``SCRUB_BACKLOG``, or ``BANKS x ROWS / 32`` where ``SCRUB_BACKLOG`` is 0. The
+scrubber presents a new patrol read only in these cases:
+
+- the window is open;
+- its unspent credits are at least the lag limit;
+- the word is one whose lock in the hazard table the patrol has already waited on (see Patrol
+  scrubber), which is read as soon as the lock clears, as when the patrol is turned off.
+
+Precisely, a patrol read that is not already requested is chosen in cycle n, and requested from
+cycle n + 1, only if in cycle n the window is open, or the credit count after cycle n's earn and
+visit is at least the lag limit, or the word was waited on. A patrol read already requested stays
+requested while the window is closed, until its grant, until an exit-pass access takes the
+requester, or until its bank stops serving requests, which skips the visit as without alignment.
+Skipped visits, the write-backs of patrol reads, zero fills and exit passes are not aligned.
+
+With alignment on, the guaranteed slot (``scrub_urgent``) is raised when the credits reach the lag
+limit and held until they are zero. This is the rule without alignment with the lag limit in place
+of ``SCRUB_BACKLOG``, so it differs only where ``SCRUB_BACKLOG`` is 0, and it makes every read
+presented outside the window urgent. During a ramp the patrol falls behind by at most the lag limit
+and then reads one word per credit earned, urgently. In the next window it catches up, still urgent
+until its credits are spent.
+
+``SCRUB_FORCED`` counts patrol reads accepted at their bank in a cycle in which alignment is on and
+the window is closed, except a read that was first requested while the window was open (chosen in
+a cycle with the window open and requested since without a break). It saturates at 0xFFFFFFFF and a
+write clears it.
+
+At a ``SCRUB_PERIOD`` of 8 or more, while its banks serve requests and its write-back queue has
+room, a pass with alignment on ends within ``SCRUB_PERIOD x (BANKS x ROWS + lag limit)`` cycles of
+its start, whatever the input does. Two settings follow from it:
+
+- every pass within 110 % of its interval: a lag limit of at most ``BANKS x ROWS / 10``;
+- no patrol read in a ramp of R cycles (as the synchronized level sees it): a lag limit of at least
+  (R + ``GUARD`` + 2) / ``SCRUB_PERIOD``, rounded up, plus 2, provided the patrol has kept pace in
+  the window before the ramp (its credits at most 2 when the window closes).
+
+With ``SCRUB_BACKLOG`` at 0 the lag limit is ``BANKS x ROWS / 32``, so passes stay within about
+103 % of their interval. Turning the patrol off or on, changing ``SCRUB_PERIOD`` and
+``SCRUB_BACKLOG``, and the late rule work as without alignment.
+
+.. list-table:: Races of the chirp window
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - ``SCRUB_CTRL.ALIGN`` set
+     - the guard counts from the cycle after the access cycle, so the window opens ``GUARD`` + 2
+       cycles after it at the earliest
+   * - ``SCRUB_CTRL.ALIGN`` cleared
+     - the window is closed and the counts are zero from the second cycle after the access cycle;
+       the patrol runs as without alignment from the cycle after it, and a read already requested
+       stays requested
+   * - ``GUARD`` written during the guard
+     - the new value is compared with the running guard count from the cycle after the access
+       cycle, so a smaller value can open the window at once
+   * - ``GUARD`` raised above the guard count while the window is open
+     - the window closes and opens again when the guard count reaches the new value, within the
+       gap's remaining ``WINDOW`` cycles
+   * - ``WINDOW`` written while the window is open
+     - a value at or below the open count closes it and sets spent; a larger value or 0 lets it run
+   * - ``WINDOW`` written after the window closed on ``WINDOW``
+     - no effect until the next ramp
+   * - rise of L during the guard
+     - no window in that gap
+   * - rise of L in the cycle the window would open
+     - the window stays closed
+   * - ``CFG_LOCK`` set
+     - ``SCRUB_CTRL`` and ``SCRUB_ALIGN`` writes are refused with PSLVERR
 
 Decoder comparison
 ------------------
@@ -1441,7 +1553,7 @@ the first cycle after reset for a read still open when the block leaves reset. A
 counter is cleared by any write with a PSTRB bit set. A write to ``STATUS`` or ``CAPTURE_CLEAR``
 acts only when PSTRB[0] is set, and a capture clear zeroes every field of that capture. The
 unprivileged-write rule covers every writable register: the configuration registers, ``CTRL``,
-``STATUS``, the counters (``DEC_COUNT`` among them), ``CAPTURE_CLEAR`` and ``REPAIR_CMD``. Weight fields of requesters at or above
+``STATUS``, the counters (``DEC_COUNT`` and ``SCRUB_FORCED`` among them), ``CAPTURE_CLEAR`` and ``REPAIR_CMD``. Weight fields of requesters at or above
 ``NREQ`` and ``EXIT_MODE`` bits at or above ``BANKS`` are reserved and read zero, so at
 ``PORTS = 1`` the reset value of ``WRR_WEIGHT0`` is 0x00001111.
 
@@ -1539,7 +1651,7 @@ Every configuration register is held in two copies that are compared every cycle
      - SCRUB_CTRL
      - RW, config
      - 0
-     - [0] ``ENABLE`` of the patrol
+     - [0] ``ENABLE`` of the patrol, [1] ``ALIGN``, alignment to the chirp window
    * - 0x034
      - SCRUB_PASSES
      - RO
@@ -1554,7 +1666,7 @@ Every configuration register is held in two copies that are compared every cycle
      - SCRUB_POS
      - RO
      - 0
-     - [``WORD_W``-1:0] word address of the next visit, [31] patrol on
+     - [``WORD_W``-1:0] word address of the next visit, [30] chirp window open, [31] patrol on
    * - 0x040
      - STATUS
      - W1C
@@ -1770,6 +1882,22 @@ Every configuration register is held in two copies that are compared every cycle
      - RO
      - 0
      - as DEC_FIRST_INFO
+   * - 0x260
+     - SCRUB_ALIGN
+     - RW, config
+     - 0
+     - [15:0] ``GUARD``, [31:16] ``WINDOW`` (0: until the next ramp) of the chirp window
+   * - 0x264
+     - SCRUB_FORCED
+     - RW
+     - 0
+     - patrol reads accepted with the chirp window closed (see Chirp-aligned patrol), saturating, a
+       write clears
+   * - 0x268
+     - CHIRP_COUNT
+     - RO
+     - 0
+     - rising edges of the synchronized ``chirp_ramp``, wrapping
    * - 0x300
      - BANK_RUN
      - RO

@@ -688,6 +688,78 @@ patrol is on, no exit pass is active or pending, a read slot is free, and the ne
 runs and its word is not locked, a credit is spent within three cycles (the request in the next
 cycle and the urgent grant in the one after).
 
+Chirp window (``sk_chirp``)
+---------------------------
+
+The top synchronizes ``chirp_ramp`` in ``sk_sync3`` (reset value low), and ``sk_chirp`` takes the
+synchronized level. It holds the previous level for the rise count, the 16-bit guard and open
+counts, the spent flag and the window flop, all reset to zero. The counts saturate, and each
+compare with ``GUARD`` and ``WINDOW`` reads the configuration outputs of the register block
+directly, so there is no working copy to fall out of step with the duplicated registers. The open
+count's compare is made against the count including the present cycle (the count plus the window
+bit), which needs an increment ahead of a 16-bit compare; both fit one cycle. The window flop is the
+only output that reaches the scrubber, where it enters the next request's choice.
+
+.. list-table:: ``sk_chirp`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ch_level``
+     - in
+     - 1
+     - synchronized ``chirp_ramp``
+   * - ``cfg_chirp_align``, ``cfg_chirp_guard``, ``cfg_chirp_window``
+     - in
+     - 1, 16, 16
+     - ``SCRUB_CTRL.ALIGN``, ``SCRUB_ALIGN.GUARD``, ``SCRUB_ALIGN.WINDOW``
+   * - ``ch_window``
+     - out
+     - 1
+     - the window, a flop
+   * - ``ch_count``
+     - out
+     - 32
+     - ``CHIRP_COUNT``
+
+In the scrubber the window enters ``pt_want``, the patrol's wish for a read in the choice of the
+next request. While ``cfg_chirp_align`` is high, a patrol read that is not the request of the
+present cycle is wanted only if ``ch_window`` is high, the next credit count is at least the lag
+limit, or the word's lock wait is committed. The request of the present cycle, when it is a patrol
+read not granted in this cycle, is chosen again as without alignment, so the window never withdraws
+it. The lag limit is a mux of ``cfg_scrub_backlog`` and the constant ``SC_LAG_DEFAULT``
+(``BANKS x ROWS / 32``). Its compare with the next credit count is formed for each step of the
+count, like the backlog compare, and the late earn and visit select among them. The urgent flop
+is set by that compare in place of the backlog compare while alignment is on.
+
+Each patrol request carries a forced bit, set when the read is first chosen with the window
+closed and kept while the same read is chosen again in the following cycles. At the accept,
+``sc_forced`` adds one when the bit is set, alignment is on and ``ch_window`` is low. The count
+saturates, and ``sc_forced_clear`` from the register block clears it before the cycle's accept is
+added.
+
+.. list-table:: ``sk_scrub`` ports added for alignment
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cfg_chirp_align``, ``ch_window``
+     - in
+     - 1, 1
+     - alignment on, and the window
+   * - ``sc_forced``, ``sc_forced_clear``
+     - out, in
+     - 32, 1
+     - ``SCRUB_FORCED`` and its clear
+
+The checker ``sk_scrub_chk`` asserts that a patrol read newly requested while alignment is on was
+chosen with the window open, the credits at least the lag limit, or a committed lock wait, and its
+guaranteed-slot bound applies outside the window only while the credits are at least the lag limit.
+
 Decoder (``sk_bch_dec``)
 ------------------------
 
