@@ -127,6 +127,7 @@ module tb #(
   wire    [       BANKS-1:0] q_deny;
   wire    [       BANKS-1:0] q_active;
   logic                      inj_strap;
+  logic                      chirp_ramp;
   logic   [       BANKS-1:0] qreqn_set;
   wire                       alarm_ce;
   wire                       alarm_ue;
@@ -293,6 +294,8 @@ module tb #(
       .irq       (irq),
       .cycle     (cycle)
   );
+
+  sk_chirp_bfm u_chirp (.chirp_ramp(chirp_ramp));
 
   sk_ecc_model #(
       .DATA_W(DATA_W),
