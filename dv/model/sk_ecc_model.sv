@@ -370,6 +370,9 @@ module sk_ecc_model #(
   // duplicated decoder
   `include "sk_model_dec.svh"
 
+  // chirp window
+  `include "sk_model_chirp.svh"
+
   class sk_model_core;
 
     // ---------------------------------------------------------------------------------------------
@@ -1261,7 +1264,7 @@ module sk_ecc_model #(
     function automatic bit is_config(input logic [11:0] a);
       case (a)
         12'h008, 12'h010, 12'h014, 12'h018, 12'h01c, 12'h020, 12'h024, 12'h028, 12'h02c, 12'h030,
-            12'h200:
+            12'h200, 12'h260:
         return 1;
         default: return 0;
       endcase
@@ -1271,7 +1274,8 @@ module sk_ecc_model #(
     function automatic bit is_writable(input logic [11:0] a);
       if (is_config(a)) return 1;
       case (a)
-        12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c, 12'h204, 12'h214, 12'h240:
+        12'h040, 12'h048, 12'h04c, 12'h050, 12'h054, 12'h05c, 12'h06c, 12'h204, 12'h214, 12'h240,
+            12'h264:
         return 1;
         default: ;
       endcase
@@ -1284,7 +1288,7 @@ module sk_ecc_model #(
         12'h000, 12'h004, 12'h034, 12'h038, 12'h03c, 12'h040, 12'h044, 12'h048, 12'h04c, 12'h050,
         12'h054, 12'h058, 12'h05c, 12'h060, 12'h064, 12'h068, 12'h06c, 12'h070, 12'h074, 12'h078,
         12'h204, 12'h208, 12'h20c, 12'h210, 12'h214, 12'h220, 12'h224, 12'h228, 12'h22c, 12'h300,
-        12'h304, 12'h308, 12'h240, 12'h244, 12'h248, 12'h24c, 12'h250:
+        12'h304, 12'h308, 12'h240, 12'h244, 12'h248, 12'h24c, 12'h250, 12'h264, 12'h268:
         return 1;
         default: ;
       endcase
@@ -1359,6 +1363,7 @@ module sk_ecc_model #(
       if (pwrite) inj_apb_write_seen(a);  // injection hook
       if (el_apb_xfer(a)) return;  // injection hook
       if (df_apb_xfer(a)) return;  // decoder hook
+      if (!pwrite && !pslverr && ch_apb_read(a)) return;  // chirp hook
       if (a >= 12'h080 && a < 12'h100) begin
         inj_apb_xfer(a);
         return;
@@ -1385,7 +1390,12 @@ module sk_ecc_model #(
               ((BANKS == 32) ? 32'hffffffff : ((32'h1 << BANKS) - 1));
           12'h028: r_irq_spacing = 16'(strobed({16'h0, r_irq_spacing}, pwdata, pstrb));
           12'h02c: r_irq_enable = 9'(strobed({23'h0, r_irq_enable}, pwdata, pstrb));
-          12'h030: r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
+          12'h030: begin
+            r_scrub_enable = pstrb[0] ? pwdata[0] : r_scrub_enable;
+            ch_ctrl_write();  // chirp hook
+          end
+          12'h260: ch_align_write();  // chirp hook
+          12'h264: ch_forced_write();  // chirp hook
           12'h040: begin
             if (pstrb[0] && pwdata[2]) el_before_write("a STATUS write", 3);  // injection hook
             if (pstrb[0]) status[5:0] = status[5:0] & ~pwdata[5:0];
@@ -1439,7 +1449,8 @@ module sk_ecc_model #(
         12'h024: exp = r_exit_mode;
         12'h028: exp = {16'h0, r_irq_spacing};
         12'h02c: exp = {23'h0, r_irq_enable};
-        12'h030: exp = {31'h0, r_scrub_enable};
+        12'h030: exp = {30'h0, ch_r_align, r_scrub_enable};
+        12'h260: exp = ch_align_reg();  // chirp hook
         12'h034: begin
           chk = 0;
           check_passes(prdata);
@@ -1447,12 +1458,14 @@ module sk_ecc_model #(
         12'h038: begin
           exp = 0;
           chk = !scrub_ever;
+          if (scrub_ever) ch_last_read(prdata);  // chirp hook
         end
         12'h03c: begin
           chk = 0;
-          if (prdata[30:WORD_W] != 0 || prdata[31] != scrub_on())
+          if (prdata[29:WORD_W] != 0 || prdata[31] != scrub_on())
             `SK_ERR(("model: SCRUB_POS 0x%08h, expected reserved bits zero and patrol on %0d",
                      prdata, scrub_on()));
+          ch_read(1, {31'h0, prdata[30]});  // chirp hook: the window
         end
         12'h040: begin
           exp = {24'h0, status};

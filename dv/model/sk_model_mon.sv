@@ -40,7 +40,10 @@ module sk_model_mon #(
   input logic [WORD_W-1:0] inj_word;
   input logic [STORED_W-1:0] inj_mask;
 
-  initial tb.u_model.inj_mon = 1'b1;
+  initial begin
+    tb.u_model.inj_mon = 1'b1;
+    tb.u_model.ch_mon  = 1'b1;
+  end
 
   // sampled mid-cycle, so the model takes a cycle's accesses at its closing edge before the
   // port and register events of that edge
@@ -50,6 +53,8 @@ module sk_model_mon #(
       for (int b = 0; b < BANKS; b++) begin
         if (bk_in_valid[b] === 1'b1)
           tb.u_model.mon_access(b, int'(bk_in_src[b*REQ_W+:REQ_W]), int'(bk_in_row[b*ROW_W+:ROW_W]));
+        if (bk_in_valid[b] === 1'b1 && int'(bk_in_src[b*REQ_W+:REQ_W]) == 2 * PORTS + 1)
+          tb.u_model.ch_mon_scrub(tb.cycle);
         if (bk_out_valid[b] === 1'b1)
           tb.u_model.mon_output(b, int'(bk_out_src[b*REQ_W+:REQ_W]),
                                 int'(bk_out_row[b*ROW_W+:ROW_W]));
