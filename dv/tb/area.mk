@@ -14,13 +14,14 @@ TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_DEFS)
 TB_TESTS   := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$1}')
 TB_BUILDS  := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2}' | sort -u)
 
-# Verilator runs every test of the builds in TB_VL_WHOLE and the random, repair random and decoder
-# random tests of each other build
+# Verilator runs every test of the builds in TB_VL_WHOLE and the random, repair random, decoder
+# random and chirp random tests of each other build
 TB_VL_BUILDS ?= $(TB_BUILDS)
 TB_VL_WHOLE  ?= full small
 TB_VL_TESTS   = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF && index(" $(TB_VL_BUILDS) ", " " $$2 " ") && \
                   (index(" $(TB_VL_WHOLE) ", " " $$2 " ") || $$1 == "random_" $$2 || \
-                   $$1 == "repair_random_" $$2 || $$1 == "random_dec_" $$2) {print $$1}')
+                   $$1 == "repair_random_" $$2 || $$1 == "random_dec_" $$2 || \
+                   $$1 == "random_chirp_" $$2) {print $$1}')
 
 # Test groups. A test file dv/tests/sk_tests_NAME.svh holds its tests in the class sk_tests_NAME
 # (which extends sk_tb_steps) and maps test names to them in its task t_dispatch_NAME. A Verilator
@@ -143,6 +144,13 @@ test-cube-small:
 test-cube-long:
 	@TEST_TIME_LIMIT=36000 $(MAKE) --no-print-directory test-top-verilator-throughput_cube \
 	  TB_LIST=dv/tb/tests_long.list
+
+# the cube load with chirps at full size, an aligned pass at period 16 (about 2.1 M cycles), in
+# Verilator from the long list
+.PHONY: test-chirp-cube-long
+test-chirp-cube-long:
+	@TEST_TIME_LIMIT=36000 $(MAKE) --no-print-directory test-top-verilator-chirp_cube \
+	  TB_LIST=dv/tb/tests_long.list
 # top-level tests on the synthesized netlist of the reduced build (make synth-pnr4), outside CI.
 # The flops start unknown, but reset_state, which also runs from a random two-state start.
 NL_NETLIST ?= $(BUILD)/synth/pnr4/sk_ecc_top.v
@@ -153,11 +161,11 @@ NL_MACROS  := dv/models/fakeram7_256x256.sv dv/models/fakeram7_256x32.sv \
 NL_FILES    = $(NL_NETLIST) $(addprefix -v ,$(NL_CELLS)) $(NL_MACROS) +incdir+$(TB_OUT)/netlist \
               -f dv/tb/tb.f $(TB_TABLES) +define+SK_NETLIST +define+SK_NO_BACKDOOR
 # test files of the netlist runs; the others name rtl signals
-NL_GROUP   := axi regs reset nl_repair nl_dec
+NL_GROUP   := axi regs reset nl_repair nl_dec nl_chirp
 NL_ARGS    := -GBANKS=4 -GROWS=256
 NL_LEAF    := test-netlist-smoke test-netlist-random test-netlist-cfg_flip_netlist \
               test-netlist-reset_state_x test-netlist-reset_state test-netlist-nl_repair \
-              test-netlist-nl_dec
+              test-netlist-nl_dec test-netlist-nl_chirp
 
 # name, seed and plusargs of each run, and the start state of its flops
 NL_RUN_smoke            := smoke 1
@@ -167,6 +175,7 @@ NL_RUN_reset_state_x    := reset_state 73
 NL_RUN_reset_state      := reset_state 73
 NL_RUN_nl_repair        := nl_repair 331
 NL_RUN_nl_dec           := nl_dec 333
+NL_RUN_nl_chirp         := nl_chirp 335
 NL_START_reset_state    = $(SIM_RAND)
 
 .PHONY: test-netlist
