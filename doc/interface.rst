@@ -821,77 +821,96 @@ Chirp-aligned patrol
 The patrol can be aligned to the radar's chirp timing, so that its reads fall into the gaps between
 ramps, when the ports carry less, while every pass still keeps close to its interval. The SoC drives
 ``chirp_ramp`` high while a ramp runs. The input is asynchronous and passes through a three-flop
-synchronizer whose reset value is low. A change of ``chirp_ramp`` that is stable at the clock edge
-that first samples it, edge k, is seen in the synchronized level from cycle k + 2, where cycle k
-starts at edge k. A change inside the setup or hold window of edge k is seen from cycle k + 2 or
-k + 3, which is the one cycle of asynchronous sampling. A level held for at least 4 cycles is
-always seen. A shorter one may be missed, or seen for fewer or more cycles than it lasted.
+synchronizer, reset with the block to low. A change of ``chirp_ramp`` that is stable at the clock
+edge that first samples it, edge k, is seen in the synchronized level L from cycle k + 2, where
+cycle k starts at edge k. A change inside the setup or hold window of edge k is seen from cycle
+k + 2 or k + 3, which is the one cycle of asynchronous sampling. A level held for at least 4 cycles
+is always seen. A shorter one may be missed, or seen for fewer or more cycles than it lasted. Any
+high level that L shows, however short, is a ramp for every rule below.
 
-``CHIRP_COUNT`` counts rising edges of the synchronized level, wrapping, whether alignment is on or
-not. A rise in cycle n is counted in cycle n + 1. An input that is high when the block leaves reset
-is seen as a rise.
+``CHIRP_COUNT`` counts rising edges of L, wrapping, whether alignment is on or not. A rise in cycle
+n is counted in cycle n + 1. The first edge after reset that samples the input is edge 1 (the first
+cycle after reset being cycle 0), so an input that is high when the block leaves reset gives L high
+from cycle 3 and ``CHIRP_COUNT`` 1 from cycle 4.
 
-Alignment is on while ``SCRUB_CTRL.ALIGN`` is 1. The window is defined on the synchronized level
-L and on the configuration outputs of the cycle, which follow a register write from the cycle after
-its access cycle. In each cycle n the block keeps three counts, all zero in cycle n + 1 when
-alignment is off or L is high in cycle n:
+Alignment is on while ``SCRUB_CTRL.ALIGN`` is 1. The window is defined on L and on the
+configuration outputs of the cycle, which follow a register write from the cycle after its access
+cycle. In each cycle n the block keeps three counts, all zero in cycle n + 1 when alignment is off
+or L is high in cycle n:
 
 - the guard count: cycles with alignment on and L low, consecutive up to and including cycle
   n - 1, saturating at 65,535;
 - the open count: cycles of this gap in which the window was open, up to and including cycle
   n - 1, saturating at 65,535;
-- spent: set once the open count, including cycle n, reaches ``WINDOW`` when ``WINDOW`` is not zero,
+- spent: set once the open count including cycle n reaches ``WINDOW`` when ``WINDOW`` is not zero,
   and held until alignment is off or L is high.
 
-The window is a register. It is open in cycle n + 1 exactly when, in cycle n, alignment is on, L is
-low, the guard count is at least ``GUARD``, and spent is neither set nor set by cycle n. So, with L
-low from cycle f (the first cycle of a gap, or the first cycle with alignment on), the window opens
-in cycle f + ``GUARD`` + 1, and it closes in the cycle after the first cycle with L high or, when
-``WINDOW`` is not zero, after ``WINDOW`` open cycles. A window closed on ``WINDOW`` opens again
-only after the next ramp. A ramp that starts during the guard leaves its gap without a window, and a
-gap shorter than ``GUARD`` + 1 cycles never opens one. The window does not depend on the patrol
-being on. ``SCRUB_POS`` shows it in bit 30.
+The window register is set in cycle n + 1 exactly when, in cycle n, alignment is on, L is low, the
+guard count is at least ``GUARD``, and spent is neither set nor set by cycle n. The window is open
+in a cycle when its register is set and L is low in that cycle. So, with L low from cycle f (the
+first cycle of a gap, or the first cycle with alignment on), the window opens in cycle
+f + ``GUARD`` + 1. It closes in the first cycle with L high or, when ``WINDOW`` is not zero, after
+``WINDOW`` open cycles. A window closed on ``WINDOW`` opens again only after the next ramp. A ramp
+that starts during the guard leaves its gap without a window, and a gap shorter than ``GUARD`` + 2
+cycles never opens one. The window does not depend on the patrol being on. ``SCRUB_POS`` shows it
+in bit 30.
 
 While alignment is on, credits are earned at the programmed rate and spent by visits as without it.
-The lag limit is ``SCRUB_BACKLOG``, or ``BANKS x ROWS / 32`` where ``SCRUB_BACKLOG`` is 0. The
-scrubber presents a new patrol read only in these cases:
+The lag limit K is ``SCRUB_BACKLOG``, or ``BANKS x ROWS / 32`` (at least 1) where ``SCRUB_BACKLOG``
+is 0. ``SCRUB_BACKLOG`` resets to 4, so software writes it (0 for the default) before it sets
+``ALIGN``. A patrol read that is not already requested is chosen in cycle n, and requested from
+cycle n + 1, only if in cycle n one of these holds:
 
 - the window is open;
-- its unspent credits are at least the lag limit;
-- the word is one whose lock in the hazard table the patrol has already waited on (see Patrol
-  scrubber), which is read as soon as the lock clears, as when the patrol is turned off.
+- the credit count after cycle n's earn and visit is at least K;
+- the word is one whose lock the patrol has waited on (see Patrol scrubber), which is read as soon
+  as the lock clears, as when the patrol is turned off. The patrol waits on a lock only for a read
+  it may choose by the two rules above.
 
-Precisely, a patrol read that is not already requested is chosen in cycle n, and requested from
-cycle n + 1, only if in cycle n the window is open, or the credit count after cycle n's earn and
-visit is at least the lag limit, or the word was waited on. A patrol read already requested stays
-requested while the window is closed, until its grant, until an exit-pass access takes the
-requester, or until its bank stops serving requests, which skips the visit as without alignment.
-Skipped visits, the write-backs of patrol reads, zero fills and exit passes are not aligned.
+A patrol read already requested stays requested while the window is closed, until its grant, until
+an exit-pass access takes the requester, or until its bank stops serving requests, which skips the
+visit as without alignment. Skipped visits, the write-backs of patrol reads, zero fills and exit
+passes are not aligned.
 
-With alignment on, the guaranteed slot (``scrub_urgent``) is raised when the credits reach the lag
-limit and held until they are zero. This is the rule without alignment with the lag limit in place
-of ``SCRUB_BACKLOG``, so it differs only where ``SCRUB_BACKLOG`` is 0, and it makes every read
-presented outside the window urgent. During a ramp the patrol falls behind by at most the lag limit
-and then reads one word per credit earned, urgently. In the next window it catches up, still urgent
-until its credits are spent.
+With alignment on, the guaranteed slot (``scrub_urgent``) is raised when the credits reach K and
+held until they are zero, also when alignment is turned off meanwhile. This is the rule without
+alignment with K in place of ``SCRUB_BACKLOG``, so it differs only where ``SCRUB_BACKLOG`` is 0.
+During a ramp the patrol falls behind by at most K, then reads one word per credit earned,
+urgently, and in the next window it catches up, still urgent until its credits are spent.
 
 ``SCRUB_FORCED`` counts patrol reads accepted at their bank in a cycle in which alignment is on and
-the window is closed, except a read that was first requested while the window was open (chosen in
-a cycle with the window open and requested since without a break). It saturates at 0xFFFFFFFF and a
-write clears it.
+the window is closed, except a read chosen in a cycle with the window open and requested since
+without a break. Reads chosen while alignment was off and reads of a waited-on word are counted by
+the same rule. It saturates at 0xFFFFFFFF and a write clears it.
 
-At a ``SCRUB_PERIOD`` of 8 or more, while its banks serve requests and its write-back queue has
-room, a pass with alignment on ends within ``SCRUB_PERIOD x (BANKS x ROWS + lag limit)`` cycles of
-its start, whatever the input does. Two settings follow from it:
+A read chosen in the last open cycle before a ramp is requested in the ramp's first cycle of L, and
+one already requested keeps its request, so a few patrol reads can be accepted in the first cycles
+of a ramp: up to cycle h + 2 without port traffic, where h is the first cycle of L high, and until
+their grant under load. These are the exception of ``SCRUB_FORCED``. The SoC can raise
+``chirp_ramp`` a few cycles ahead of the ramp's traffic to keep them out of it.
 
-- every pass within 110 % of its interval: a lag limit of at most ``BANKS x ROWS / 10``;
-- no patrol read in a ramp of R cycles (as the synchronized level sees it): a lag limit of at least
-  (R + ``GUARD`` + 2) / ``SCRUB_PERIOD``, rounded up, plus 2, provided the patrol has kept pace in
-  the window before the ramp (its credits at most 2 when the window closes).
+With alignment on, a pass is late when it has not ended ``SCRUB_PERIOD x (BANKS x ROWS + K)``
+cycles after it started, with K as it stands in that cycle: the late rule counts
+``BANKS x ROWS + K`` credits earned in place of ``BANKS x ROWS``. ``SCRUB_LAST``, ``SCRUB_PASSES``
+and the rule of the late flag are otherwise unchanged. At a ``SCRUB_PERIOD`` of 8 or more, while
+its banks serve requests, its write-back queue has room, its next word is not locked and K is below
+65,535 (at 65,535 credits earned at the cap are lost), a pass ends within that bound whatever the
+input does, with K the largest lag limit in force during the pass. Two settings follow:
 
-With ``SCRUB_BACKLOG`` at 0 the lag limit is ``BANKS x ROWS / 32``, so passes stay within about
-103 % of their interval. Turning the patrol off or on, changing ``SCRUB_PERIOD`` and
-``SCRUB_BACKLOG``, and the late rule work as without alignment.
+- every pass within 110 % of its interval: K at most ``BANKS x ROWS / 10``;
+- no patrol read chosen in a ramp of R cycles of L: K at least (C + 2) / ``SCRUB_PERIOD``, rounded
+  up, plus 2, where C is the number of cycles the window is closed from its close before the ramp
+  to its opening after it (R + ``GUARD`` + 1 when ``WINDOW`` is 0 or the gap before the ramp is at
+  most ``GUARD`` + ``WINDOW`` + 1 cycles, else R + gap - ``WINDOW``), provided the patrol has kept
+  pace in the window before the ramp (its credits at most 2 when the window closes).
+
+The patrol keeps pace in the windows when the read slots of a window cover the credits earned over
+a chirp period: one read every second cycle, less the grants the ports take, against
+(ramp + gap) / ``SCRUB_PERIOD`` credits. Where they do not, the credits climb to K over some chirp
+periods, and from then on the patrol reads in every ramp at the earn rate, counted in
+``SCRUB_FORCED``. With ``SCRUB_BACKLOG`` at 0, K is ``BANKS x ROWS / 32``, so passes stay within
+about 103 % of their interval. Turning the patrol off or on and changing ``SCRUB_PERIOD`` work as
+without alignment.
 
 .. list-table:: Races of the chirp window
    :header-rows: 1
@@ -902,23 +921,26 @@ With ``SCRUB_BACKLOG`` at 0 the lag limit is ``BANKS x ROWS / 32``, so passes st
      - the guard counts from the cycle after the access cycle, so the window opens ``GUARD`` + 2
        cycles after it at the earliest
    * - ``SCRUB_CTRL.ALIGN`` cleared
-     - the window is closed and the counts are zero from the second cycle after the access cycle;
-       the patrol runs as without alignment from the cycle after it, and a read already requested
-       stays requested
+     - the window register and the counts are zero from the second cycle after the access cycle;
+       the patrol chooses reads as without alignment from the cycle after it, a read already
+       requested stays requested, and a guaranteed slot raised at K is held until the credits are
+       zero
    * - ``GUARD`` written during the guard
      - the new value is compared with the running guard count from the cycle after the access
-       cycle, so a smaller value can open the window at once
+       cycle, so a smaller value can open the window in the second cycle after it
    * - ``GUARD`` raised above the guard count while the window is open
-     - the window closes and opens again when the guard count reaches the new value, within the
-       gap's remaining ``WINDOW`` cycles
+     - the window closes in the second cycle after the access cycle and opens again when the guard
+       count reaches the new value, within the gap's remaining ``WINDOW`` cycles
    * - ``WINDOW`` written while the window is open
-     - a value at or below the open count closes it and sets spent; a larger value or 0 lets it run
+     - a value at most the open count of the first cycle after the access cycle, counting that
+       cycle, sets spent in that cycle and closes the window from the second cycle after the access
+       cycle; a larger value or 0 lets it run
    * - ``WINDOW`` written after the window closed on ``WINDOW``
      - no effect until the next ramp
    * - rise of L during the guard
      - no window in that gap
    * - rise of L in the cycle the window would open
-     - the window stays closed
+     - the window stays closed (its register is set for one cycle in which L is high)
    * - ``CFG_LOCK`` set
      - ``SCRUB_CTRL`` and ``SCRUB_ALIGN`` writes are refused with PSLVERR
 

@@ -551,7 +551,7 @@ The scrubber holds the fill counters, the patrol and the exit passes. Patrol rea
 reads and writes share one crossbar requester, which makes at most one access a cycle. Every
 cycle the scrubber chooses the access it will request in the next cycle from registered state, in
 this order: an exit-pass write, an exit-pass read, a patrol read. The request stays up until its
-grant arrives. The grant is accepted in the cycle it arrives and nothing is requested in that
+grant arrives, unless an exit-pass access takes the requester or the bank stops serving requests. The grant is accepted in the cycle it arrives and nothing is requested in that
 cycle, so the requester makes one access every second cycle at most. This does not limit the
 patrol or the exit pass, because both are bounded by the reads they may have in flight.
 
@@ -697,8 +697,10 @@ counts, the spent flag and the window flop, all reset to zero. The counts satura
 compare with ``GUARD`` and ``WINDOW`` reads the configuration outputs of the register block
 directly, so there is no working copy to fall out of step with the duplicated registers. The open
 count's compare is made against the count including the present cycle (the count plus the window
-bit), which needs an increment ahead of a 16-bit compare; both fit one cycle. The window flop is the
-only output that reaches the scrubber, where it enters the next request's choice.
+bit), which needs an increment ahead of a 16-bit compare; both fit one cycle. ``ch_window`` is the
+window flop gated by the synchronized level, one gate after two flops, so the window closes in the
+first cycle of a ramp. It is the only output that reaches the scrubber, where it enters the next
+request's choice.
 
 .. list-table:: ``sk_chirp`` ports
    :header-rows: 1
@@ -718,7 +720,7 @@ only output that reaches the scrubber, where it enters the next request's choice
    * - ``ch_window``
      - out
      - 1
-     - the window, a flop
+     - the window: its flop and a low level
    * - ``ch_count``
      - out
      - 32
@@ -730,9 +732,14 @@ present cycle is wanted only if ``ch_window`` is high, the next credit count is 
 limit, or the word's lock wait is committed. The request of the present cycle, when it is a patrol
 read not granted in this cycle, is chosen again as without alignment, so the window never withdraws
 it. The lag limit is a mux of ``cfg_scrub_backlog`` and the constant ``SC_LAG_DEFAULT``
-(``BANKS x ROWS / 32``). Its compare with the next credit count is formed for each step of the
+(``BANKS x ROWS / 32``, at least 1). Its compare with the next credit count is formed for each step of the
 count, like the backlog compare, and the late earn and visit select among them. The urgent flop
 is set by that compare in place of the backlog compare while alignment is on.
+
+The late rule compares the count of credits earned in the pass with ``BANKS x ROWS`` and, while
+alignment is on, with ``BANKS x ROWS`` plus the lag limit. That sum is kept in a register loaded from
+the configuration, so the compare stays one compare of ``WORD_W`` + 1 bits, and the earned count
+stops at the larger limit.
 
 Each patrol request carries a forced bit, set when the read is first chosen with the window
 closed and kept while the same read is chosen again in the following cycles. At the accept,
