@@ -738,7 +738,7 @@ is set by that compare in place of the backlog compare while alignment is on.
 
 The late rule compares the count of credits earned in the pass with ``BANKS x ROWS`` and, while
 alignment is on, with ``BANKS x ROWS`` plus the lag limit. That sum is kept in a register loaded from
-the configuration, so the compare stays one compare of ``WORD_W`` + 1 bits, and the earned count
+the configuration, so the late test stays one compare, and the earned count
 stops at the larger limit.
 
 Each patrol request carries a forced bit, set when the read is first chosen with the window
