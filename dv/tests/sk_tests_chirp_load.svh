@@ -58,9 +58,10 @@ class sk_tests_chirp_load extends sk_tb_steps;
 // ---------------------------------------------------------------------------------------------
 // common steps
 
-// lag limit that defers a whole ramp of up to ramp cycles as the synchronized level sees it
+// lag limit that defers a whole ramp of up to ramp cycles of the synchronized level, with WINDOW 0:
+// the window is closed for ramp + guard + 1 cycles
 function automatic int lag_for_ramp(input int ramp, input int guard, input int period);
-  return (ramp + guard + 2 + period - 1) / period + 2;
+  return (ramp + guard + 1 + 2 + period - 1) / period + 2;
 endfunction
 
 task automatic align_setup(input int guard, input int window);
@@ -275,7 +276,7 @@ task automatic t_chirp_cube();
   $display("chirp_cube: patrol reads accepted in ramps with alignment: %0d requested before the window closed, %0d waited on in the hazard table, %0d other; SCRUB_FORCED %0d",
            sk_chirp_cov_pkg::ramp_held, sk_chirp_cov_pkg::ramp_waited, sk_chirp_cov_pkg::ramp_new,
            forced);
-  $display("chirp_cube: ramp throughput %.3f without and %.3f with alignment (%+.3f), period %0d, ramp %0d and gap %0d cycles, guard %0d, lag limit %0d, worst pass %.3f of its interval",
+  $display("chirp_cube: ramp throughput %.3f without and %.3f with alignment (a change of %.3f), period %0d, ramp %0d and gap %0d cycles, guard %0d, lag limit %0d, worst pass %.3f of its interval",
            plain_share, align_share, align_share - plain_share, period, ramp, gap, guard, lag, worst);
   cl_feed = 0;
   quiesce();

@@ -44,7 +44,8 @@ task automatic t_nl_chirp();
   ramp = 300;
   gap = 200;
   guard = 12;
-  lag = (ramp + 1 + guard + 2 + period - 1) / period + 2;
+  // the window is closed for the ramp as the synchronized level may see it, the guard and a cycle
+  lag = (ramp + 1 + guard + 1 + 2 + period - 1) / period + 2;
   interval = longint'(period) * NWORDS;
   bound = longint'(period) * (NWORDS + lag);
   start_all();
