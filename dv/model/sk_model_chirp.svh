@@ -54,6 +54,7 @@ bit          ch_mon;
 longint      ch_acc_cycle    [$];
 longint      ch_clear_cycle  [$];
 bit          ch_loose;
+int          ch_bank_reads   [32];
 
 // counts of the checks made
 int          ch_checked;
@@ -203,9 +204,10 @@ endfunction
 // ---------------------------------------------------------------------------------------------
 // one cycle
 
-// the monitor's entry: a scrubber access accepted at a bank in cycle c
-function automatic void ch_mon_scrub(input longint c);
+// the monitor's entry: a scrubber access accepted at bank b in cycle c
+function automatic void ch_mon_scrub(input longint c, input int b);
   ch_acc_cycle.push_back(c);
+  ch_bank_reads[b]++;
 endfunction
 
 // level of chirp_ramp at the edge at time t, and whether an edge on it changed the level

@@ -54,7 +54,7 @@ module sk_model_mon #(
         if (bk_in_valid[b] === 1'b1)
           tb.u_model.mon_access(b, int'(bk_in_src[b*REQ_W+:REQ_W]), int'(bk_in_row[b*ROW_W+:ROW_W]));
         if (bk_in_valid[b] === 1'b1 && int'(bk_in_src[b*REQ_W+:REQ_W]) == 2 * PORTS + 1)
-          tb.u_model.ch_mon_scrub(tb.cycle);
+          tb.u_model.ch_mon_scrub(tb.cycle, b);
         if (bk_out_valid[b] === 1'b1)
           tb.u_model.mon_output(b, int'(bk_out_src[b*REQ_W+:REQ_W]),
                                 int'(bk_out_row[b*ROW_W+:ROW_W]));
