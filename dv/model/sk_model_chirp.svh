@@ -14,6 +14,7 @@ typedef struct packed {
   int unsigned guard;
   int unsigned open;
   bit          spent;
+  // the window register; the window is open while it is set and the level is low
   bit          win;
   logic [31:0] count;
   // values in the cycle before, which a register read returns
@@ -100,7 +101,8 @@ end
 
 // the lag limit of the aligned patrol
 function automatic int ch_lag_limit();
-  return (r_scrub_backlog != 0) ? int'(r_scrub_backlog) : NWORDS / 32;
+  if (r_scrub_backlog != 0) return int'(r_scrub_backlog);
+  return (NWORDS / 32 > 1) ? NWORDS / 32 : 1;
 endfunction
 
 // the longest pass with alignment on while its banks serve and its write-back queue has room
@@ -227,7 +229,9 @@ function automatic ch_st_t ch_next(input ch_st_t s, input bit sample, input int 
                                    input bit clear);
   ch_st_t n;
   bit     spent_now;
+  bit     open_now;
   n = s;
+  open_now = s.win && !s.level;
 
   // SCRUB_FORCED
   n.forced_lo_prev = s.forced_lo;
@@ -240,23 +244,23 @@ function automatic ch_st_t ch_next(input ch_st_t s, input bit sample, input int 
   if (accesses > 0) begin
     if (!ch_mon || ch_loose) begin
       n.forced_hi += accesses;
-    end else if (ch_align && !s.win) begin
+    end else if (ch_align && !open_now) begin
       if (!s.seen_open) n.forced_lo += accesses;
       if (!s.seen_open || s.seen_closed) n.forced_hi += accesses;
     end
     n.seen_open   = 0;
     n.seen_closed = 0;
   end
-  if (!ch_mon && ch_align && !s.win) n.forced_hi++;
+  if (!ch_mon && ch_align && !open_now) n.forced_hi++;
   if (n.forced_lo > 32'hffffffff) n.forced_lo = 32'hffffffff;
   if (n.forced_hi > 32'hffffffff) n.forced_hi = 32'hffffffff;
-  if (s.win) n.seen_open = 1;
+  if (open_now) n.seen_open = 1;
   else n.seen_closed = 1;
 
   // window and counts
-  n.win_prev   = s.win;
+  n.win_prev   = open_now;
   n.count_prev = s.count;
-  spent_now = s.spent || (ch_window != 0 && s.open + s.win >= ch_window);
+  spent_now = s.spent || (ch_window != 0 && s.open + open_now >= ch_window);
   if (!ch_align || s.level) begin
     n.guard = 0;
     n.open  = 0;
@@ -264,7 +268,7 @@ function automatic ch_st_t ch_next(input ch_st_t s, input bit sample, input int 
     n.win   = 0;
   end else begin
     n.guard = (s.guard < CH_SAT) ? s.guard + 1 : CH_SAT;
-    n.open  = (s.open + s.win < CH_SAT) ? s.open + s.win : CH_SAT;
+    n.open  = (s.open + open_now < CH_SAT) ? s.open + open_now : CH_SAT;
     n.spent = spent_now;
     n.win   = (s.guard >= ch_guard) && !spent_now;
   end

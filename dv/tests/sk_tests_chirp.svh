@@ -166,18 +166,18 @@ function automatic void pass_bound(input string what, input logic [31:0] last, i
              interval));
 endfunction
 
-// SCRUB_LATE against a pass length: clear below the interval, set well above it
-task automatic late_expect(input string what, input logic [31:0] last, input int period);
+// with alignment on a pass is late only past the bound of its lag limit
+task automatic late_expect(input string what, input logic [31:0] last, input int period,
+                           input int lag);
   logic [31:0] v;
-  longint      interval;
-  interval = longint'(period) * NWORDS;
+  longint      late_at;
+  late_at = longint'(period) * (NWORDS + lag);
   apb_rd(REG_STATUS, v);
   n_checks++;
-  if (last < interval && v[5])
-    `SK_ERR(("%s: SCRUB_LATE set after a pass of %0d cycles, interval %0d", what, last, interval));
-  if (last > interval + 1 && !v[5])
-    `SK_ERR(("%s: SCRUB_LATE clear after a pass of %0d cycles, interval %0d", what, last, interval));
-  apb_wr(REG_STATUS, 32'h20);
+  if (last < late_at && v[5])
+    `SK_ERR(("%s: SCRUB_LATE set after a pass of %0d cycles, late point %0d", what, last, late_at));
+  if (last > late_at + 1 && !v[5])
+    `SK_ERR(("%s: SCRUB_LATE clear after a pass of %0d cycles, late point %0d", what, last, late_at));
 endtask
 
 task automatic forced_read(output logic [31:0] v);
@@ -261,8 +261,8 @@ task automatic t_chirp_guard_rise();
     end
     opened.push_back(seen);
     n_checks++;
-    // L is low for exactly the gap's cycles; a gap of GUARD cycles or less never opens
-    if (gaps[i] <= GUARD && seen != 0)
+    // L is low for exactly the gap's cycles; a gap of GUARD + 1 cycles or less never opens
+    if (gaps[i] <= GUARD + 1 && seen != 0)
       `SK_ERR(("chirp_guard_rise: gap of %0d cycles with GUARD %0d, %0d reads saw a window", gaps[i],
                GUARD, seen));
     if (gaps[i] >= GUARD + 5 && seen == 0)
@@ -397,6 +397,8 @@ task automatic t_chirp_window_phases();
   end
   u_chirp.stop(1'b0);
   patrol_end(0);
+  apb_wr(REG_STATUS, 32'h20);
+  u_model.late_known = 1;
   forced_read(v);
   apb_wr(CH_REG_FORCED, 32'h0);
   forced_read(v);
@@ -541,7 +543,6 @@ task automatic t_chirp_patrol_toggle();
   apb_wr(REG_SCRUB_BACKLOG, 0);
   apb_wr(REG_SCRUB_PERIOD, p1);
   apb_wr(REG_PATROL_CTRL, CH_ALIGN);
-  u_model.late_known  = 0;
   u_model.ch_bound_on = 1;
   u_chirp.start(60 * CH_T, 30 * CH_T, 10 * CH_T, 21);
 
@@ -577,8 +578,6 @@ task automatic t_chirp_patrol_toggle();
   u_chirp.stop(1'b0);
   patrol_end(2);
   check_log();
-  apb_wr(REG_STATUS, 32'h20);
-  u_model.late_known = 1;
   report($sformatf("patrol off and on, period %0d to %0d mid-pass, second pass %0d cycles", p1, p2,
                    last));
 endtask
@@ -620,7 +619,6 @@ task automatic t_chirp_bound(input int kind);
     default: ;
   endcase
   repeat (40) @(posedge clk);
-  u_model.late_known  = 0;
   u_model.ch_bound_on = 1;
   load_start();
   apb_wr(REG_PATROL_CTRL, CH_ENABLE | CH_ALIGN);
@@ -642,14 +640,15 @@ task automatic t_chirp_bound(input int kind);
     begin
       next_pass(0, 2 * period * (NWORDS + lag), first);
       pass_bound(names[kind], first, period, lag);
-      // with the window shut every read waits for the lag limit, so the first pass is late
+      // with the window shut every read waits for the lag limit, so the first pass takes nearly
+      // all of its bound
       if (never_open) begin
         n_checks++;
         if (first < longint'(NWORDS + lag - 2) * period + 2)
           `SK_ERR(("%s: first pass of %0d cycles with the window shut, at least %0d expected",
                    names[kind], first, longint'(NWORDS + lag - 2) * period + 2));
       end
-      late_expect(names[kind], first, period);
+      late_expect(names[kind], first, period, lag);
       forced_read(v);
       n_checks++;
       if (kind == 0 && v != 0)
@@ -661,7 +660,7 @@ task automatic t_chirp_bound(input int kind);
       if (never_open) begin
         next_pass(1, 2 * period * (NWORDS + lag), last);
         pass_bound(names[kind], last, period, lag);
-        late_expect(names[kind], last, period);
+        late_expect(names[kind], last, period, lag);
       end
       load_on = 0;
     end
@@ -670,8 +669,6 @@ task automatic t_chirp_bound(input int kind);
   load_stop();
   patrol_end(never_open ? 2 : 1);
   check_log();
-  apb_wr(REG_STATUS, 32'h20);
-  u_model.late_known = 1;
   report($sformatf("passes of %0d and %0d cycles under load at period %0d, lag limit %0d, interval %0d (%0d port bursts)",
                    first, last, period, lag, period * NWORDS, load_ops));
 endtask
