@@ -717,3 +717,86 @@ tests named below run the default build with 256 rows unless a build is named.
      - minor
      - Both added: the request is not made again and software repeats it with ``REPAIR_CMD``.
      - specification text only
+
+Chirp-aligned patrol
+--------------------
+
+The plan for aligning the patrol to the chirp timing input was reviewed by one reviewer who had no
+part in it and had the requirements and the whole plan. The reviewer worked normal operation,
+limits and mode changes, and recomputed the budgets across the block, and found no timing fault in
+the 16-bit counts and compares, the 32-bit rise count or the single synchronizer. The findings
+continue the numbering of the plan's review as cases 29 to 34. The top tests named below run the
+default build with 256 rows unless a build is named.
+
+.. list-table:: Findings on the chirp-aligned patrol
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 29
+     - ``SCRUB_PERIOD`` 16, ``SCRUB_BACKLOG`` 0, alignment on and locked, and no chirps after reset.
+       A window that opens only after a falling edge of the input never opens, and the patrol reads
+       nothing until the pass is late. With all 131,072 words of the default build still to read at
+       one read every second cycle, the pass ends near 150 % of its interval. The input stuck high, a guard longer than every gap and a short ``WINDOW``
+       across a long gap between frames do the same.
+     - serious
+     - The window opens on the level, once the input has been low for ``GUARD`` cycles counted
+       also from reset and from enabling. Outside the window the patrol reads urgently while its
+       credits are at least the lag limit K (``SCRUB_BACKLOG``, or ``BANKS x ROWS / 32`` where it
+       is 0), so a pass ends within ``SCRUB_PERIOD x (BANKS x ROWS + K)`` cycles. The specification
+       gives the settings that defer a whole ramp and that keep every pass within 110 %.
+     - top tests ``chirp_stuck_low``, ``chirp_stuck_high``, ``chirp_guard_long``,
+       ``chirp_window_short``, ``chirp_lag_default`` and ``chirp_lag_tenth`` (each under port load,
+       every pass within 110 % of its interval), ``chirp_cube_small`` (and ``chirp_cube`` at full
+       size from the long list)
+   * - 30
+     - The enable, a 16-bit guard and a 16-bit window length take 33 bits, more than one register.
+       Split over two registers, a ramp that ends between the two writes starts a gap with the new
+       guard and the old window length.
+     - serious
+     - The enable is bit ``ALIGN`` of ``SCRUB_CTRL``, and ``GUARD`` and ``WINDOW`` share
+       ``SCRUB_ALIGN``, so both are written in one access.
+     - top tests ``chirp_window_phases`` (every setting written in a ramp, in the guard, in an open
+       window and after a ``WINDOW`` close) and ``chirp_lock``
+   * - 31
+     - A patrol read presented in a gap keeps its request after the window closes. The SoC then
+       retains the bank of that read, and the drain's deny test does not count a presented patrol
+       read, so the bank is retained and the scrubber waits on it for as long as it stays retained,
+       which makes every pass late.
+     - serious
+     - The window never withdraws a presented read, but a bank that stops serving requests does,
+       and the visit is skipped as without alignment.
+     - top tests ``chirp_retain_gap`` and ``chirp_retain_ramp`` (no hang, the visit skipped,
+       QACTIVE and the deny as specified), ``random_chirp`` at every build (retention among
+       traffic)
+   * - 32
+     - A checker that asserts no patrol read is presented outside the window fires on the read
+       that the window leaves presented when it closes.
+     - minor
+     - The bound checker of the scrubber checks new reads only, and its guaranteed-slot bound
+       applies outside the window only while the credits are at least K.
+     - ``sk_scrub_chk`` in every top-level run, ``chirp_cube_small`` and ``random_chirp`` among
+       them
+   * - 33
+     - With ``SCRUB_BACKLOG`` at its reset value the patrol defers only a few reads of each ramp,
+       so a throughput figure with and without alignment shows no difference.
+     - minor
+     - The cube-load test sets K to defer a whole ramp, counts the patrol reads accepted during
+       ramps by the rule that allowed each, and reports the ports' throughput during ramps with
+       and without alignment.
+     - top test ``chirp_cube_small`` in CI, ``chirp_cube`` at full size in Verilator
+       (``make test-chirp-cube-long``)
+   * - 34
+     - Working copies of ``GUARD`` and ``WINDOW`` loaded at the end of a ramp sit outside the
+       duplicated configuration. With the input stuck, a write never takes effect, and an upset in
+       a copy is never seen.
+     - minor
+     - ``sk_chirp`` keeps no copy and compares its counts with the configuration outputs, so a
+       write takes effect in the cycle after its access and both copies of the registers are
+       compared as all configuration is.
+     - top test ``chirp_window_phases`` (writes in every phase take effect in the next cycle); a
+       forced mismatch of the two copies of ``SCRUB_ALIGN`` has no top test yet
