@@ -457,7 +457,15 @@ accesses by source (each port, engine read, repair copy read, patrol read, exit-
 kind of disagreement (path, outcome, data, error count, error positions, syndrome), and by source,
 point (fast or slow) and cause (a copy fault or a self-test). ``dec_sources`` and
 ``dec_selftest`` hit every bin. The same checker fails a run when an access is flagged with copies
-that agree, or handed on unflagged at the fast point with copies that differ. Array bins are numbered from the first value of their range, so
+that agree, or handed on unflagged at the fast point with copies that differ. The chirp covergroup
+(``sk_chirp_cov``, bound into the scrubber) crosses the window phase (ramp, guard, open, and closed
+after it opened in the gap, which is a ``WINDOW`` close) with the patrol action (a patrol read
+presented, granted, granted and counted by the rule of ``SCRUB_FORCED``, or a visit skipped) and the
+credits against the lag limit K (below K, at or above it), with alignment on. The scrubber's ports
+give the requests, accepts and visits, the synchronized level comes from ``sk_chirp``, and the
+credits are rebuilt from the start of each pass, ``SCRUB_PERIOD`` and the visits, so they can lag
+the design's count by a cycle. A request counts as presented only while no exit pass is pending or
+active, since exit passes share the requester. Array bins are numbered from the first value of their range, so
 ``weight[0]`` of ``cg_err_weight`` is an error of weight 1.
 
 ``make coverage-ci`` is the subset for CI. It runs the 41 short top-level tests of ``COV_CI_TOP``
@@ -673,6 +681,36 @@ reads and is otherwise the cube load on the small build. It has no target, and g
 patrol pass of 1.000 of its interval. ``throughput`` writes 16-beat range lines and reads 16-beat
 bursts 4 KiB apart with the patrol off, and gave 0.883 over the whole run. ``stuck_bit_stream``
 streams reads with a stuck bit in one bank and gave 0.993 over the whole run.
+
+Chirp-aligned patrol under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chirp_cube_small`` (CI) and ``chirp_cube`` (the default build, from ``dv/tb/tests_long.list`` in
+Verilator with ``make test-chirp-cube-long``) run the cube load with chirps of 1,536 cycles of ramp
+and 512 of gap (75 % ramp duty, jitter of 2 cycles), ``GUARD`` 16 and ``WINDOW`` 0. The lag limit
+is the specification's setting that defers a whole ramp, from the longest ramp the synchronized
+level can show (100 at ``SCRUB_PERIOD`` 16). The period is 16 rather than the 8 of the cube target,
+because at 75 % duty a period of 8 asks for a patrol read every second cycle of every window, the
+requester's own limit, so the patrol could not keep pace in the windows as the setting assumes.
+The patrol first runs without alignment for 8 chirps, then with alignment from word 0 for whole
+passes. The testbench counts port beats in the cycles with ``chirp_ramp`` high, and the chirp
+covergroup's checker counts the patrol reads accepted while the synchronized level is high: those
+requested before the window closed (the exception of ``SCRUB_FORCED``), those of a word whose lock
+the patrol had waited on, and the others, which must be none. ``SCRUB_FORCED`` must equal the
+count by its own rule, and every aligned pass must end within 110 % of its interval and within
+``SCRUB_PERIOD x (BANKS x ROWS + K)``.
+
+``random_chirp`` and ``random_chirp_BUILD`` run random bursts of every port with partial writes and
+stored errors, with the patrol aligned throughout and chirps of random lengths and jitter. One
+control process runs stored and read-return fault campaigns of 1 to t + 1 bits, retention of a
+random bank (every other request made with new bursts held back until the ports are idle, since a
+busy bank is denied, and an accepted bank left through its exit pass), and changes of the chirp
+timing, ``GUARD``, ``WINDOW``, the lag limit and ``ALIGN``, and stuck input levels. Stored faults
+take their masks from the registers, because a stored fault with an LFSR draw does not always get
+the mask that the model draws. ``random_dec`` shows the same with ``+N=1600`` at seeds 13, 14 and
+16 on commit ``e8f2c51``, though no listed run meets it, and which side is wrong is not yet known. ``nl_chirp`` checks ``CHIRP_COUNT``, the
+window bit of ``SCRUB_POS`` in the middle of ramps and gaps, an aligned pass and ``SCRUB_FORCED`` at
+the ports and registers alone, for ``make test-netlist``.
 
 Arbitration and waits
 ~~~~~~~~~~~~~~~~~~~~~
