@@ -452,17 +452,18 @@ task automatic control(input longint region, ref bit stop, ref int counts[4]);
 endtask
 
 task automatic t_random_chirp();
-  int     n;
-  int     rpct;
-  int     period;
-  int     backlog;
-  int     ramp;
-  int     gap;
-  int     guard;
-  int     window;
-  int     counts[4];
-  longint region;
-  bit     stop;
+  int          n;
+  int          rpct;
+  int          period;
+  int          backlog;
+  int          ramp;
+  int          gap;
+  int          guard;
+  int          window;
+  int          counts[4];
+  longint      region;
+  logic [31:0] forced;
+  bit          stop;
   if (!$value$plusargs("N=%d", n)) n = 1500;
   if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
   start_all();
@@ -495,6 +496,7 @@ task automatic t_random_chirp();
   endcase
   u_chirp.start(CL_CLOCK * ramp, CL_CLOCK * gap, CL_CLOCK * $urandom_range(ramp / 10), seed);
   align_setup(guard, window);
+  sk_chirp_cov_pkg::clear();
   patrol_on(period, backlog, 1);
   $display("random_chirp: ramp %0d and gap %0d cycles, guard %0d, window %0d, period %0d, backlog %0d",
            ramp, gap, guard, window, period, backlog);
@@ -511,6 +513,12 @@ task automatic t_random_chirp();
   chirp_regs();
   apb_wr(REG_PATROL_CTRL, 32'h0);
   repeat (200) @(posedge clk);
+  // every read of the run by the rule of SCRUB_FORCED, which is never cleared here
+  apb_rd(CL_REG_SCRUB_FORCED, forced);
+  n_checks++;
+  if (longint'(forced) != sk_chirp_cov_pkg::forced)
+    `SK_ERR(("random_chirp: SCRUB_FORCED %0d, %0d patrol reads accepted with alignment on and the window closed that were not chosen with it open",
+             forced, sk_chirp_cov_pkg::forced));
   u_chirp.stop(0);
   quiesce();
   apb_wr(CL_INJ_KEY, 32'h0);
