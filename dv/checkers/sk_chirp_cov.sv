@@ -97,8 +97,10 @@ module sk_chirp_cov #(
   bit cov_on = 1'b0;
   always @(posedge clk) if (!rst_n) cov_on <= 1'b1;
 
-  // the synchronized level is not a scrubber port, so it comes from the chirp unit beside it
-  wire level = u_chirp.ch_level;
+  // The synchronized level is not a scrubber port, so it comes from the chirp unit beside it. The
+  // path is given from the testbench, because an upward name would also meet the testbench's own
+  // chirp source of the same instance name.
+  wire level = tb.u_dut.u_chirp.ch_level;
 
   // window phase: closed after it has opened in this gap means closed on WINDOW (or on a larger
   // GUARD written while it was open)
