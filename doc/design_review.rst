@@ -798,5 +798,5 @@ default build with 256 rows unless a build is named.
      - ``sk_chirp`` keeps no copy and compares its counts with the configuration outputs, so a
        write takes effect in the cycle after its access and both copies of the registers are
        compared as all configuration is.
-     - top test ``chirp_window_phases`` (writes in every phase take effect in the next cycle); a
-       forced mismatch of the two copies of ``SCRUB_ALIGN`` has no top test yet
+     - top tests ``chirp_window_phases`` (writes in every phase take effect in the next cycle) and
+       ``chirp_cfg_mismatch`` (a forced mismatch of the two copies raises ``alarm_cfg``)
