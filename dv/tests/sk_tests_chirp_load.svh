@@ -399,7 +399,7 @@ task automatic retain_some(output bit accepted);
   q_request_stop(b, accepted, den);
   cl_hold = 0;
   if (accepted) begin
-    repeat ($urandom_range(50, 500)) @(posedge clk);
+    repeat ($urandom_range(100, 800)) @(posedge clk);
     exit_bank(b, 0);
   end else begin
     q_request_run(b);
@@ -417,7 +417,7 @@ task automatic chirp_change();
       u_chirp.start(CL_CLOCK * ramp, CL_CLOCK * gap, CL_CLOCK * $urandom_range(ramp / 10),
                     $urandom());
     end
-    1: align_setup($urandom_range(64), $urandom_range(1) ? 0 : $urandom_range(4, 200));
+    1: align_setup($urandom_range(64), ($urandom_range(2) == 0) ? 0 : $urandom_range(4, 200));
     2: begin
       apb_wr(REG_PATROL_CTRL, CL_CTRL_ENABLE);
       repeat ($urandom_range(20, 400)) @(posedge clk);
@@ -432,12 +432,12 @@ endtask
 task automatic control(input longint region, ref bit stop, ref int counts[4]);
   while (!stop) begin
     repeat ($urandom_range(50, 400)) @(posedge clk);
-    case ($urandom_range(5))
+    case ($urandom_range(6))
       0, 1: begin
         campaign(region, (counts[0] % 2 == 0) ? CL_KIND_STORED : CL_KIND_RETURN);
         counts[0]++;
       end
-      2: begin
+      2, 3: begin
         bit acc;
         retain_some(acc);
         if (acc) counts[1]++;
@@ -478,6 +478,10 @@ task automatic t_random_chirp();
     pick_bits((i % 8 == 7) ? ECC_T + 1 : 1 + i % ECC_T, bits);
     foreach (bits[j]) flip_word_bit(w, bits[j]);
   end
+  // The patrol runs from the start here, so a port read of a planted word may come before or after
+  // its write-back, and the model cannot know when a bank's correctable count reaches the
+  // threshold. The threshold is set out of reach to keep the alarm deadline out of the test.
+  apb_wr(REG_CE_THRESH, 32'hffff);
   inj_unlock();
   set_backpressure(85, rpct, rpct);
   set_rand_knobs(15, 25, 5);
@@ -488,7 +492,8 @@ task automatic t_random_chirp();
   ramp = $urandom_range(50, 600);
   gap = $urandom_range(20, 300);
   guard = $urandom_range(40);
-  window = $urandom_range(1) ? 0 : $urandom_range(8, 200);
+  // WINDOW mostly shorter than the gap, so that windows close on it
+  window = ($urandom_range(2) == 0) ? 0 : $urandom_range(4, gap);
   case ($urandom_range(2))
     0: backlog = 0;
     1: backlog = lag_for_ramp(ramp + 2, guard, period);
