@@ -453,6 +453,7 @@ endtask
 
 task automatic t_random_chirp();
   int          n;
+  int          rounds;
   int          rpct;
   int          period;
   int          backlog;
@@ -464,7 +465,8 @@ task automatic t_random_chirp();
   longint      region;
   logic [31:0] forced;
   bit          stop;
-  if (!$value$plusargs("N=%d", n)) n = 1500;
+  if (!$value$plusargs("N=%d", n)) n = 3000;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
   if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
   start_all();
   counts = '{0, 0, 0, 0};
@@ -487,33 +489,36 @@ task automatic t_random_chirp();
   set_rand_knobs(15, 25, 5);
   region = ((CUBE_BYTES - 4096) / PORTS / 4096) * 4096;
 
-  // chirps, window and patrol
-  period = $urandom_range(4, 16);
-  ramp = $urandom_range(50, 600);
-  gap = $urandom_range(20, 300);
-  guard = $urandom_range(40);
-  // WINDOW mostly shorter than the gap, so that windows close on it
-  window = ($urandom_range(2) == 0) ? 0 : $urandom_range(4, gap);
-  case ($urandom_range(2))
-    0: backlog = 0;
-    1: backlog = lag_for_ramp(ramp + 2, guard, period);
-    default: backlog = $urandom_range(1, NWORDS / 10);
-  endcase
-  u_chirp.start(CL_CLOCK * ramp, CL_CLOCK * gap, CL_CLOCK * $urandom_range(ramp / 10), seed);
-  align_setup(guard, window);
   sk_chirp_cov_pkg::clear();
-  patrol_on(period, backlog, 1);
-  $display("random_chirp: ramp %0d and gap %0d cycles, guard %0d, window %0d, period %0d, backlog %0d",
-           ramp, gap, guard, window, period, backlog);
 
-  stop = 0;
-  fork
-    control(region, stop, counts);
-    begin
-      traffic(n, region);
-      stop = 1;
-    end
-  join
+  // rounds with fresh chirps, window and patrol settings; the patrol stays on across them
+  for (int round = 0; round < rounds; round++) begin
+    period = $urandom_range(4, 16);
+    ramp = $urandom_range(50, 600);
+    gap = $urandom_range(20, 300);
+    guard = $urandom_range(40);
+    // WINDOW mostly shorter than the gap, so that windows close on it
+    window = ($urandom_range(2) == 0) ? 0 : $urandom_range(4, gap);
+    case ($urandom_range(2))
+      0: backlog = 0;
+      1: backlog = lag_for_ramp(ramp + 2, guard, period);
+      default: backlog = $urandom_range(1, NWORDS / 10);
+    endcase
+    u_chirp.start(CL_CLOCK * ramp, CL_CLOCK * gap, CL_CLOCK * $urandom_range(ramp / 10),
+                  seed + round);
+    align_setup(guard, window);
+    patrol_on(period, backlog, 1);
+    $display("random_chirp: round %0d, ramp %0d and gap %0d cycles, guard %0d, window %0d, period %0d, backlog %0d",
+             round, ramp, gap, guard, window, period, backlog);
+    stop = 0;
+    fork
+      control(region, stop, counts);
+      begin
+        traffic(n / rounds, region);
+        stop = 1;
+      end
+    join
+  end
   quiesce();
   chirp_regs();
   apb_wr(REG_PATROL_CTRL, 32'h0);
@@ -531,8 +536,8 @@ task automatic t_random_chirp();
   chirp_regs();
   check_log();
   summary = $sformatf(
-      "%0d random bursts a port with the aligned patrol among %0d injection campaigns, %0d retentions accepted and %0d denied, %0d changes of the chirps and settings",
-      n, counts[0], counts[1], counts[2], counts[3]);
+      "%0d random bursts a port in %0d rounds of chirp and patrol settings with the aligned patrol, among %0d injection campaigns, %0d retentions accepted and %0d denied, %0d changes of the chirps and settings",
+      n, rounds, counts[0], counts[1], counts[2], counts[3]);
 endtask
 
 task automatic t_dispatch_chirp_load(input string name, inout bit found);
