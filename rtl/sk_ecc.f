@@ -22,6 +22,7 @@ sk_xbar_wrr.v
 sk_xbar.v
 sk_bank.v
 sk_pwr.v
+sk_chirp.v
 sk_scrub.v
 sk_rob_skid.v
 sk_rob.v
