@@ -33,6 +33,9 @@ module sk_regs #(
     cfg_irq_enable,
     cfg_scrub_enable,
     cfg_repair_auto,
+    cfg_chirp_align,
+    cfg_chirp_guard,
+    cfg_chirp_window,
     cfg_mismatch,
     bank_run,
     bank_retained,
@@ -41,6 +44,10 @@ module sk_regs #(
     sc_last_cycles,
     sc_pos,
     sc_on,
+    sc_forced,
+    sc_forced_clear,
+    ch_window,
+    ch_count,
     ij_apb_wr,
     ij_wr_en,
     ij_wr_addr,
@@ -167,6 +174,9 @@ module sk_regs #(
   output [ST_W-1:0] cfg_irq_enable;
   output cfg_scrub_enable;
   output cfg_repair_auto;
+  output cfg_chirp_align;
+  output [CH_CFG_W-1:0] cfg_chirp_guard;
+  output [CH_CFG_W-1:0] cfg_chirp_window;
   output cfg_mismatch;
 
   // bank and patrol state
@@ -177,6 +187,12 @@ module sk_regs #(
   input [31:0] sc_last_cycles;
   input [WORD_W-1:0] sc_pos;
   input sc_on;
+
+  // chirp window and forced patrol reads
+  input [31:0] sc_forced;
+  output sc_forced_clear;
+  input ch_window;
+  input [CH_COUNT_W-1:0] ch_count;
 
   // injection register window
   output ij_apb_wr;
@@ -270,7 +286,7 @@ module sk_regs #(
   localparam CL_CFG = 2'd3;
 
   // control write selects
-  localparam CS_N = 12;
+  localparam CS_N = 13;
   localparam CS_STATUS = 0;
   localparam CS_UE = 1;
   localparam CS_ADDR = 2;
@@ -283,6 +299,7 @@ module sk_regs #(
   localparam CS_REPAIR_CMD = 9;
   localparam CS_DROPPED = 10;
   localparam CS_DEC = 11;
+  localparam CS_FORCED = 12;
 
   wire [RG_IDX_W-1:0] rg_idx;
   wire rg_capture;
@@ -325,6 +342,9 @@ module sk_regs #(
   reg [ST_W-1:0] rg_irq_en_q;
   reg rg_scrub_en_q;
   reg rg_repair_auto_q;
+  reg rg_align_q;
+  reg [CH_CFG_W-1:0] rg_guard_q;
+  reg [CH_CFG_W-1:0] rg_window_q;
 
   // register views and byte merges
   reg [RG_WEIGHT_VIEW_W-1:0] rg_weight_view;
@@ -363,6 +383,8 @@ module sk_regs #(
   wire [RG_DATA_W-1:0] rg_irq_en_next;
   wire [RG_DATA_W-1:0] rg_cmd_value;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [RG_DATA_W-1:0] rg_chirp_view;
+  wire [RG_DATA_W-1:0] rg_chirp_next;
   wire [CFG_N-1:0] rg_cfg_we;
 
   // copy B and the comparison
@@ -376,6 +398,9 @@ module sk_regs #(
   wire [ST_W-1:0] sh_irq_enable;
   wire sh_scrub_enable;
   wire sh_repair_auto;
+  wire sh_chirp_align;
+  wire [CH_CFG_W-1:0] sh_chirp_guard;
+  wire [CH_CFG_W-1:0] sh_chirp_window;
   wire rg_differ;
   reg rg_mismatch_q;
 
@@ -454,6 +479,7 @@ module sk_regs #(
     rg_retained_view[BANKS-1:0] = bank_retained;
     rg_in_pass_view[BANKS-1:0] = bank_in_pass;
     rg_pos_view[WORD_W-1:0] = sc_pos;
+    rg_pos_view[30] = ch_window;
     rg_pos_view[31] = sc_on;
     rg_hard_view[FOLD_W-1:0] = el_hard_addr[rg_hard_idx*FOLD_W+:FOLD_W];
     rg_hard_view[29] = el_hard_refused[rg_hard_idx];
@@ -539,6 +565,7 @@ module sk_regs #(
         rg_class = CL_CFG;
         rg_cfg_sel[CFG_SCRUB] = 1'b1;
         rg_rdata[0] = rg_scrub_en_q;
+        rg_rdata[1] = rg_align_q;
       end
       RG_SCRUB_PASSES: begin
         rg_class = CL_RO;
@@ -683,6 +710,20 @@ module sk_regs #(
         rg_class = CL_RO;
         rg_rdata = rg_dec_last_info_view;
       end
+      RG_SCRUB_ALIGN: begin
+        rg_class = CL_CFG;
+        rg_cfg_sel[CFG_ALIGN] = 1'b1;
+        rg_rdata = rg_chirp_view;
+      end
+      RG_SCRUB_FORCED: begin
+        rg_class = CL_CTL;
+        rg_ctl_sel[CS_FORCED] = 1'b1;
+        rg_rdata = sc_forced;
+      end
+      RG_CHIRP_COUNT: begin
+        rg_class = CL_RO;
+        rg_rdata = ch_count;
+      end
       RG_BANK_RUN: begin
         rg_class = CL_RO;
         rg_rdata = rg_bank_run_view;
@@ -771,6 +812,8 @@ module sk_regs #(
   assign rg_exit_next = rg_merge(rg_exit_view, apb_pwdata, rg_strb_q);
   assign rg_spacing_next = rg_merge(rg_spacing_view, apb_pwdata, rg_strb_q);
   assign rg_irq_en_next = rg_merge(rg_irq_en_view, apb_pwdata, rg_strb_q);
+  assign rg_chirp_view = {rg_window_q, rg_guard_q};
+  assign rg_chirp_next = rg_merge(rg_chirp_view, apb_pwdata, rg_strb_q);
 
   always @* begin
     rg_weight_next = rg_weight_view;
@@ -789,6 +832,9 @@ module sk_regs #(
       rg_irq_en_q  <= {ST_W{1'b0}};
       rg_scrub_en_q <= 1'b0;
       rg_repair_auto_q <= 1'b0;
+      rg_align_q   <= 1'b0;
+      rg_guard_q   <= {CH_CFG_W{1'b0}};
+      rg_window_q  <= {CH_CFG_W{1'b0}};
     end else begin
       if (rg_cfg_we[CFG_CTRL] && rg_strb_q[0] && apb_pwdata[0]) rg_lock_q <= 1'b1;
       if (rg_cfg_we[CFG_THRESH]) rg_thresh_q <= rg_thresh_next[RG_THRESH_W-1:0];
@@ -799,6 +845,11 @@ module sk_regs #(
       if (rg_cfg_we[CFG_IRQ_EN]) rg_irq_en_q <= rg_irq_en_next[ST_W-1:0];
       if (rg_cfg_we[CFG_SCRUB] && rg_strb_q[0]) rg_scrub_en_q <= apb_pwdata[0];
       if (rg_cfg_we[CFG_REPAIR] && rg_strb_q[0]) rg_repair_auto_q <= apb_pwdata[0];
+      if (rg_cfg_we[CFG_SCRUB] && rg_strb_q[0]) rg_align_q <= apb_pwdata[1];
+      if (rg_cfg_we[CFG_ALIGN]) begin
+        rg_guard_q  <= rg_chirp_next[CH_CFG_W-1:0];
+        rg_window_q <= rg_chirp_next[2*CH_CFG_W-1:CH_CFG_W];
+      end
     end
   end
 
@@ -838,7 +889,10 @@ module sk_regs #(
       .sh_irq_spacing  (sh_irq_spacing),
       .sh_irq_enable   (sh_irq_enable),
       .sh_scrub_enable (sh_scrub_enable),
-      .sh_repair_auto  (sh_repair_auto)
+      .sh_repair_auto  (sh_repair_auto),
+      .sh_chirp_align  (sh_chirp_align),
+      .sh_chirp_guard  (sh_chirp_guard),
+      .sh_chirp_window (sh_chirp_window)
   );
 
   // copies compared every cycle
@@ -846,7 +900,9 @@ module sk_regs #(
       (rg_thresh_q != sh_ce_thresh) || (rg_period_q != sh_scrub_period) ||
       (rg_backlog_q != sh_scrub_backlog) || (rg_exit_q != sh_exit_mode) ||
       (rg_spacing_q != sh_irq_spacing) || (rg_irq_en_q != sh_irq_enable) ||
-      (rg_scrub_en_q != sh_scrub_enable) || (rg_repair_auto_q != sh_repair_auto);
+      (rg_scrub_en_q != sh_scrub_enable) || (rg_repair_auto_q != sh_repair_auto) ||
+      (rg_align_q != sh_chirp_align) || (rg_guard_q != sh_chirp_guard) ||
+      (rg_window_q != sh_chirp_window);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -866,6 +922,9 @@ module sk_regs #(
   assign cfg_irq_enable = rg_irq_en_q;
   assign cfg_scrub_enable = rg_scrub_en_q;
   assign cfg_repair_auto = rg_repair_auto_q;
+  assign cfg_chirp_align = rg_align_q;
+  assign cfg_chirp_guard = rg_guard_q;
+  assign cfg_chirp_window = rg_window_q;
 
   // error log controls, in the access phase of an accepted write
   assign el_status_w1c = rg_write && rg_ctl_sel_q[CS_STATUS] && rg_strb_q[0];
@@ -886,6 +945,9 @@ module sk_regs #(
   assign cmd_valid = rg_write && rg_ctl_sel_q[CS_REPAIR_CMD] && (|rg_strb_q);
   assign cmd_fold = rg_cmd_value[RP_FOLD_W-1:0];
   assign rs_dropped_clr = rg_write && rg_ctl_sel_q[CS_DROPPED] && (|rg_strb_q);
+
+  // forced patrol count, cleared like the other counters
+  assign sc_forced_clear = rg_write && rg_ctl_sel_q[CS_FORCED] && (|rg_strb_q);
 
   // injection window: every completed write drives its unlock sequence
   assign ij_apb_wr = rg_write_due_q;

@@ -30,7 +30,10 @@ module sk_regs_shadow #(
     sh_irq_spacing,
     sh_irq_enable,
     sh_scrub_enable,
-    sh_repair_auto
+    sh_repair_auto,
+    sh_chirp_align,
+    sh_chirp_guard,
+    sh_chirp_window
 );
 
   `include "sk_params.vh"
@@ -55,6 +58,9 @@ module sk_regs_shadow #(
   output [ST_W-1:0] sh_irq_enable;
   output sh_scrub_enable;
   output sh_repair_auto;
+  output sh_chirp_align;
+  output [CH_CFG_W-1:0] sh_chirp_guard;
+  output [CH_CFG_W-1:0] sh_chirp_window;
 
   localparam WEIGHT_BITS = NREQ * RG_WEIGHT_W;
 
@@ -68,6 +74,9 @@ module sk_regs_shadow #(
   (* keep = "true" *)reg     [            ST_W-1:0] sh_irq_en_q;
   (* keep = "true" *)reg                            sh_scrub_en_q;
   (* keep = "true" *)reg                            sh_repair_auto_q;
+  (* keep = "true" *)reg                            sh_align_q;
+  (* keep = "true" *)reg     [        CH_CFG_W-1:0] sh_guard_q;
+  (* keep = "true" *)reg     [        CH_CFG_W-1:0] sh_window_q;
 
   reg     [RG_WEIGHT_VIEW_W-1:0] sh_weight_view;
   // reserved bits above each field are dropped
@@ -88,6 +97,7 @@ module sk_regs_shadow #(
   wire    [       RG_DATA_W-1:0] sh_spacing_next;
   wire    [       RG_DATA_W-1:0] sh_irq_en_next;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire    [       RG_DATA_W-1:0] sh_chirp_next;
   integer                        r;
 
   // weights as two 32-bit registers
@@ -127,6 +137,7 @@ module sk_regs_shadow #(
   assign sh_exit_next    = rg_merge(sh_exit_view, sh_wdata, sh_wstrb);
   assign sh_spacing_next = rg_merge(sh_spacing_view, sh_wdata, sh_wstrb);
   assign sh_irq_en_next  = rg_merge(sh_irq_en_view, sh_wdata, sh_wstrb);
+  assign sh_chirp_next   = rg_merge({sh_window_q, sh_guard_q}, sh_wdata, sh_wstrb);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,6 +150,9 @@ module sk_regs_shadow #(
       sh_irq_en_q  <= {ST_W{1'b0}};
       sh_scrub_en_q <= 1'b0;
       sh_repair_auto_q <= 1'b0;
+      sh_align_q   <= 1'b0;
+      sh_guard_q   <= {CH_CFG_W{1'b0}};
+      sh_window_q  <= {CH_CFG_W{1'b0}};
     end else begin
       if (sh_cfg_we[CFG_CTRL] && sh_wstrb[0] && sh_wdata[0]) sh_lock_q <= 1'b1;
       if (sh_cfg_we[CFG_THRESH]) sh_thresh_q <= sh_thresh_next[RG_THRESH_W-1:0];
@@ -149,6 +163,11 @@ module sk_regs_shadow #(
       if (sh_cfg_we[CFG_IRQ_EN]) sh_irq_en_q <= sh_irq_en_next[ST_W-1:0];
       if (sh_cfg_we[CFG_SCRUB] && sh_wstrb[0]) sh_scrub_en_q <= sh_wdata[0];
       if (sh_cfg_we[CFG_REPAIR] && sh_wstrb[0]) sh_repair_auto_q <= sh_wdata[0];
+      if (sh_cfg_we[CFG_SCRUB] && sh_wstrb[0]) sh_align_q <= sh_wdata[1];
+      if (sh_cfg_we[CFG_ALIGN]) begin
+        sh_guard_q  <= sh_chirp_next[CH_CFG_W-1:0];
+        sh_window_q <= sh_chirp_next[2*CH_CFG_W-1:CH_CFG_W];
+      end
     end
   end
 
@@ -172,5 +191,8 @@ module sk_regs_shadow #(
   assign sh_irq_enable    = sh_irq_en_q;
   assign sh_scrub_enable  = sh_scrub_en_q;
   assign sh_repair_auto   = sh_repair_auto_q;
+  assign sh_chirp_align   = sh_align_q;
+  assign sh_chirp_guard   = sh_guard_q;
+  assign sh_chirp_window  = sh_window_q;
 
 endmodule

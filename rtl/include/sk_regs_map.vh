@@ -48,6 +48,9 @@ localparam RG_DEC_FIRST_ADDR = 10'h091;
 localparam RG_DEC_FIRST_INFO = 10'h092;
 localparam RG_DEC_LAST_ADDR = 10'h093;
 localparam RG_DEC_LAST_INFO = 10'h094;
+localparam RG_SCRUB_ALIGN = 10'h098;
+localparam RG_SCRUB_FORCED = 10'h099;
+localparam RG_CHIRP_COUNT = 10'h09A;
 localparam RG_BANK_RUN = 10'h0C0;
 localparam RG_BANK_RETAINED = 10'h0C1;
 localparam RG_BANK_PASS = 10'h0C2;
@@ -71,7 +74,7 @@ localparam [31:0] IJ_KEY1 = 32'h494E4A31;
 localparam [31:0] IJ_KEY2 = 32'h494E4A32;
 
 // configuration write enables, one per register
-localparam CFG_N = 11;
+localparam CFG_N = 12;
 localparam CFG_CTRL = 0;
 localparam CFG_WEIGHT0 = 1;
 localparam CFG_WEIGHT1 = 2;
@@ -83,6 +86,7 @@ localparam CFG_SPACING = 7;
 localparam CFG_IRQ_EN = 8;
 localparam CFG_SCRUB = 9;
 localparam CFG_REPAIR = 10;
+localparam CFG_ALIGN = 11;
 
 // field widths
 localparam RG_DATA_W = 32;
