@@ -75,6 +75,9 @@ module sk_ecc_top #(
     // injection strap
     input inj_strap,
 
+    // chirp timing
+    input chirp_ramp,
+
     // safety manager
     output alarm_ce,
     output alarm_ue,
@@ -238,6 +241,9 @@ module sk_ecc_top #(
   wire [          ST_W-1:0] cfg_irq_enable;
   wire                      cfg_scrub_enable;
   wire                      cfg_repair_auto;
+  wire                      cfg_chirp_align;
+  wire [      CH_CFG_W-1:0] cfg_chirp_guard;
+  wire [      CH_CFG_W-1:0] cfg_chirp_window;
   wire                      cfg_mismatch;
 
   // patrol status
@@ -246,6 +252,13 @@ module sk_ecc_top #(
   wire [        WORD_W-1:0] sc_pos;
   wire                      sc_on;
   wire                      sc_late;
+  wire [              31:0] sc_forced;
+  wire                      sc_forced_clear;
+
+  // chirp window
+  wire                      ch_level;
+  wire                      ch_window;
+  wire [    CH_COUNT_W-1:0] ch_count;
 
   // injection register window
   wire                      inj_strap_sync;
@@ -306,6 +319,35 @@ module sk_ecc_top #(
       .rst_n(top_rst_n),
       .sync_in(inj_strap),
       .sync_out(inj_strap_sync)
+  );
+
+  sk_sync3 #(
+      .RESET_VALUE(1'b0)
+  ) u_chirp_sync (
+      .clk(clk),
+      .rst_n(top_rst_n),
+      .sync_in(chirp_ramp),
+      .sync_out(ch_level)
+  );
+
+  sk_chirp #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_chirp (
+      .clk             (clk),
+      .rst_n           (top_rst_n),
+      .ch_level        (ch_level),
+      .cfg_chirp_align (cfg_chirp_align),
+      .cfg_chirp_guard (cfg_chirp_guard),
+      .cfg_chirp_window(cfg_chirp_window),
+      .ch_window       (ch_window),
+      .ch_count        (ch_count)
   );
 
   // axi ports and their reorder buffers
@@ -627,6 +669,10 @@ module sk_ecc_top #(
       .cfg_scrub_enable (cfg_scrub_enable),
       .cfg_scrub_period (cfg_scrub_period),
       .cfg_scrub_backlog(cfg_scrub_backlog),
+      .cfg_chirp_align  (cfg_chirp_align),
+      .ch_window        (ch_window),
+      .sc_forced        (sc_forced),
+      .sc_forced_clear  (sc_forced_clear),
       .sc_passes        (sc_passes),
       .sc_last_cycles   (sc_last_cycles),
       .sc_pos           (sc_pos),
@@ -1122,6 +1168,9 @@ module sk_ecc_top #(
       .cfg_irq_enable    (cfg_irq_enable),
       .cfg_scrub_enable  (cfg_scrub_enable),
       .cfg_repair_auto   (cfg_repair_auto),
+      .cfg_chirp_align   (cfg_chirp_align),
+      .cfg_chirp_guard   (cfg_chirp_guard),
+      .cfg_chirp_window  (cfg_chirp_window),
       .cfg_mismatch      (cfg_mismatch),
       .bank_run          (bank_run),
       .bank_retained     (bank_retained),
@@ -1130,6 +1179,10 @@ module sk_ecc_top #(
       .sc_last_cycles    (sc_last_cycles),
       .sc_pos            (sc_pos),
       .sc_on             (sc_on),
+      .sc_forced         (sc_forced),
+      .sc_forced_clear   (sc_forced_clear),
+      .ch_window         (ch_window),
+      .ch_count          (ch_count),
       .ij_apb_wr         (ij_apb_wr),
       .ij_wr_en          (ij_wr_en),
       .ij_wr_addr        (ij_wr_addr),

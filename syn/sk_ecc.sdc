@@ -2,8 +2,8 @@
 set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk]
 
-set async_in [get_ports {rst_n q_reqn* inj_strap}]
-set sync_in [delete_from_list [all_inputs] [get_ports {clk rst_n q_reqn* inj_strap}]]
+set async_in [get_ports {rst_n q_reqn* inj_strap chirp_ramp}]
+set sync_in [delete_from_list [all_inputs] [get_ports {clk rst_n q_reqn* inj_strap chirp_ramp}]]
 set all_out [all_outputs]
 
 # axi and apb masters launch from a register and reach the block through the interconnect, which
@@ -16,8 +16,8 @@ set_input_delay -min 40 -clock clk $sync_in
 set_output_delay -max 625 -clock clk $all_out
 set_output_delay -min 20 -clock clk $all_out
 
-# reset, q-channel and strap inputs are asynchronous and enter through three-flop synchronizers,
-# so the delays only bound the wire to the first flop and the paths are cut
+# reset, q-channel, strap and chirp inputs are asynchronous and enter through three-flop
+# synchronizers, so the delays only bound the wire to the first flop and the paths are cut
 set_input_delay -max 200 -clock clk $async_in
 set_input_delay -min 0 -clock clk $async_in
 set_false_path -from $async_in

@@ -127,6 +127,7 @@ module tb #(
   wire    [       BANKS-1:0] q_deny;
   wire    [       BANKS-1:0] q_active;
   logic                      inj_strap;
+  logic                      chirp_ramp;
   logic   [       BANKS-1:0] qreqn_set;
   wire                       alarm_ce;
   wire                       alarm_ue;
@@ -200,6 +201,7 @@ module tb #(
       .q_deny       (q_deny),
       .q_active     (q_active),
       .inj_strap    (inj_strap),
+      .chirp_ramp   (chirp_ramp),
       .alarm_ce     (alarm_ce),
       .alarm_ue     (alarm_ue),
       .alarm_hard   (alarm_hard),
@@ -540,6 +542,7 @@ module tb #(
     n_err = 0;
     n_checks = 0;
     inj_strap = 1'b0;
+    chirp_ramp = 1'b0;
     qreqn_set = '1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;

@@ -119,6 +119,7 @@ module sk_ecc_fv #(
       .q_deny       (q_deny),
       .q_active     (q_active),
       .inj_strap    (1'b0),
+      .chirp_ramp   (1'b0),
       .alarm_ce     (alarm_ce),
       .alarm_ue     (alarm_ue),
       .alarm_hard   (alarm_hard),

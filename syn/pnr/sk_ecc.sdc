@@ -2,7 +2,7 @@
 set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports clk]
 
-set async_in [get_ports {rst_n q_reqn* inj_strap}]
+set async_in [get_ports {rst_n q_reqn* inj_strap chirp_ramp}]
 set sync_in [get_ports {s_axi_* apb_*} -filter "direction == input"]
 # a filter that keeps nothing would leave every axi and apb input untimed without an error
 if {[llength $sync_in] == 0} {
@@ -20,8 +20,9 @@ set_input_delay -min 40 -clock clk $sync_in
 set_output_delay -max 625 -clock clk $all_out
 set_output_delay -min 20 -clock clk $all_out
 
-# rst_n, q_reqn and inj_strap are asynchronous and each enters a three-flop synchronizer, so the
-# delays only bound the wire to the first flop and the paths from these ports are cut
+# rst_n, q_reqn, inj_strap and chirp_ramp are asynchronous and each enters a three-flop
+# synchronizer, so the delays only bound the wire to the first flop and the paths from these ports
+# are cut
 set_input_delay -max 200 -clock clk $async_in
 set_input_delay -min 0 -clock clk $async_in
 set_false_path -from $async_in
