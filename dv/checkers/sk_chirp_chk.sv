@@ -1,0 +1,124 @@
+module sk_chirp_chk #(
+    /* verilator lint_off UNUSEDPARAM */
+    // top parameter set, kept on every module
+    parameter DATA_W = 256,
+    parameter ECC_T  = 2,
+    parameter GF_M   = 9,
+    parameter BANKS  = 16,
+    parameter ROWS   = 33554432 / (BANKS * DATA_W),
+    parameter PORTS  = 4,
+    parameter ID_W   = 6,
+    parameter ADDR_W = 32
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    clk,
+    rst_n,
+    ch_level,
+    cfg_chirp_align,
+    cfg_chirp_guard,
+    cfg_chirp_window,
+    ch_window,
+    ch_count
+);
+
+  `include "sk_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic ch_level;
+  input logic cfg_chirp_align;
+  input logic [CH_CFG_W-1:0] cfg_chirp_guard;
+  input logic [CH_CFG_W-1:0] cfg_chirp_window;
+  input logic ch_window;
+  input logic [CH_COUNT_W-1:0] ch_count;
+
+  localparam logic [CH_CFG_W-1:0] SAT = '1;
+
+  // the counts of the window rules, kept from the ports
+  logic chk_prev_q;
+  logic [CH_COUNT_W-1:0] chk_rises_q;
+  logic [CH_CFG_W-1:0] chk_low_q;
+  logic [CH_CFG_W-1:0] chk_open_q;
+  logic chk_spent_q;
+  logic chk_gap;
+  logic chk_spend;
+
+  always_comb begin
+    chk_gap = cfg_chirp_align && !ch_level;
+    chk_spend = cfg_chirp_window != '0 &&
+        {1'b0, chk_open_q} + {{CH_CFG_W{1'b0}}, ch_window} >= {1'b0, cfg_chirp_window};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_prev_q  <= 1'b0;
+      chk_rises_q <= '0;
+      chk_low_q   <= '0;
+      chk_open_q  <= '0;
+      chk_spent_q <= 1'b0;
+    end else begin
+      chk_prev_q <= ch_level;
+      if (ch_level && !chk_prev_q) chk_rises_q <= chk_rises_q + 1'b1;
+      if (!chk_gap) begin
+        chk_low_q   <= '0;
+        chk_open_q  <= '0;
+        chk_spent_q <= 1'b0;
+      end else begin
+        if (chk_low_q != SAT) chk_low_q <= chk_low_q + 1'b1;
+        if (ch_window && chk_open_q != SAT) chk_open_q <= chk_open_q + 1'b1;
+        if (chk_spend) chk_spent_q <= 1'b1;
+      end
+    end
+  end
+
+  // closed after a ramp cycle or a cycle with alignment off
+  a_close :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_gap |=> !ch_window);
+
+  // a gap opens the window only after GUARD low cycles, so a rise in the guard cancels it
+  a_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_gap && chk_low_q < cfg_chirp_guard |=> !ch_window);
+
+  // open in the cycle after the guard is met, unless WINDOW has been spent
+  a_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_gap && chk_low_q >= cfg_chirp_guard && !chk_spent_q && !chk_spend |=> ch_window);
+
+  // at most WINDOW open cycles, and no reopening before the next ramp
+  a_spent :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_spend || chk_spent_q |=> !ch_window);
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_count == chk_rises_q);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ch_window, ch_count}));
+
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ch_window) && cfg_chirp_guard != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(ch_window) && chk_gap);
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(ch_window) && ch_level);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ch_level && !chk_prev_q && chk_low_q != '0 && chk_low_q < cfg_chirp_guard);
+
+endmodule
+
+bind sk_chirp sk_chirp_chk #(
+    .DATA_W(DATA_W),
+    .ECC_T (ECC_T),
+    .GF_M  (GF_M),
+    .BANKS (BANKS),
+    .ROWS  (ROWS),
+    .PORTS (PORTS),
+    .ID_W  (ID_W),
+    .ADDR_W(ADDR_W)
+) u_chirp_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ch_level        (ch_level),
+    .cfg_chirp_align (cfg_chirp_align),
+    .cfg_chirp_guard (cfg_chirp_guard),
+    .cfg_chirp_window(cfg_chirp_window),
+    .ch_window       (ch_window),
+    .ch_count        (ch_count)
+);
