@@ -86,7 +86,9 @@ module sk_chirp #(
     end
   end
 
-  assign ch_window = ch_window_q;
+  // The register holds for one cycle after a rise of the level, so the output is gated by the
+  // level to close the window in the first cycle of a ramp.
+  assign ch_window = ch_window_q && !ch_level;
   assign ch_count  = ch_count_q;
 
 endmodule

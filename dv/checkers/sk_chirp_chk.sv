@@ -71,7 +71,9 @@ module sk_chirp_chk #(
     end
   end
 
-  // closed after a ramp cycle or a cycle with alignment off
+  // closed in a ramp cycle and after it, and after a cycle with alignment off
+  a_ramp :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_level |-> !ch_window);
   a_close :
   assert property (@(posedge clk) disable iff (!rst_n) !chk_gap |=> !ch_window);
 
@@ -83,7 +85,8 @@ module sk_chirp_chk #(
   // open in the cycle after the guard is met, unless WINDOW has been spent
   a_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_gap && chk_low_q >= cfg_chirp_guard && !chk_spent_q && !chk_spend |=> ch_window);
+      chk_gap && chk_low_q >= cfg_chirp_guard && !chk_spent_q && !chk_spend |=>
+      ch_window || ch_level);
 
   // at most WINDOW open cycles, and no reopening before the next ramp
   a_spent :

@@ -120,15 +120,17 @@ module sk_chirp_fv #(
     if (rst_n) begin
       // close, guard and cancel, spent
       if (fv_must_close_q) assert (!ch_window);
-      // open on time
-      if (fv_must_open_q) assert (ch_window);
+      // open on time, closed in a ramp's first cycle
+      if (fv_must_open_q) assert (ch_window || ch_level);
+      if (ch_level) assert (!ch_window);
       assert (ch_count == fv_rises_q);
     end
   end
 
 `ifdef FV_COVER
-  // a window after a guard, closed by WINDOW, by a ramp, a rise in the guard, a second window
-  // after a spent one, all with the configuration held and no second reset
+  // a window after a guard, closed by WINDOW and by a ramp, a rise in the guard, a second window
+  // after a spent one, a rise as the window would open, all with the configuration held and no
+  // second reset
   logic [2*CH_CFG_W:0] fv_cfg_q;
 
   always_ff @(posedge clk) fv_cfg_q <= {cfg_chirp_align, cfg_chirp_guard, cfg_chirp_window};
@@ -155,9 +157,10 @@ module sk_chirp_fv #(
     if (rst_n && fv_up_q) begin
       cover (ch_window && !fv_window_q && cfg_chirp_guard >= 16'd2);
       cover (!ch_window && fv_window_q && fv_spent_q && cfg_chirp_window >= 16'd2);
-      cover (!ch_window && fv_window_q && fv_prev_q);
+      cover (!ch_window && fv_window_q && ch_level && !fv_prev_q);
       cover (ch_level && !fv_prev_q && fv_low_q >= 16'd2 && fv_low_q < cfg_chirp_guard);
       cover (ch_window && fv_spent_seen_q);
+      cover (fv_must_open_q && ch_level);
       cover (ch_count >= 32'd3);
     end
   end

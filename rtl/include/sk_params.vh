@@ -63,7 +63,7 @@ localparam INJ_MASK_N = 9;
 // chirp window and the patrol's default lag limit
 localparam CH_CFG_W   = 16;
 localparam CH_COUNT_W = 32;
-localparam SC_LAG_DEFAULT = NWORDS / 32;
+localparam SC_LAG_DEFAULT = (NWORDS >= 64) ? NWORDS / 32 : 1;
 
 // spare-row repair: pending set, result codes, copy outcomes
 localparam REPAIR_PEND_N = 8;
