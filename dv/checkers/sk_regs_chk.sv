@@ -39,7 +39,8 @@ module sk_regs_chk #(
     ij_unlocked,
     cmd_valid,
     cmd_fold,
-    rs_dropped_clr
+    rs_dropped_clr,
+    sc_forced_clear
 );
 
   `include "sk_params.vh"
@@ -47,7 +48,7 @@ module sk_regs_chk #(
   `include "sk_spare.vh"
 
   localparam CFG_ALL_W = 1 + NREQ * RG_WEIGHT_W + RG_THRESH_W + RG_PERIOD_W + RG_BACKLOG_W +
-      BANKS + RG_SPACING_W + ST_W + 1 + 1;
+      BANKS + RG_SPACING_W + ST_W + 1 + 1 + 1 + 2 * CH_CFG_W;
 
   input clk;
   input rst_n;
@@ -77,16 +78,18 @@ module sk_regs_chk #(
   input cmd_valid;
   input [RP_FOLD_W-1:0] cmd_fold;
   input rs_dropped_clr;
+  input sc_forced_clear;
 
   // the register map as the interface specification gives it
   wire [RG_IDX_W-1:0] idx = apb_paddr[11:2];
   wire is_cfg = idx == RG_CTRL || (idx >= RG_WRR_WEIGHT0 && idx <= RG_IRQ_ENABLE) ||
-      idx == RG_REPAIR_CTRL;
+      idx == RG_REPAIR_CTRL || idx == RG_SCRUB_ALIGN;
   wire is_inj_ro = idx >= RG_INJ_BASE + IJ_STATUS && idx <= RG_INJ_BASE + IJ_LAST;
   wire is_inj_rw = idx >= RG_INJ_BASE && idx < RG_INJ_BASE + IJ_STATUS;
   wire is_ctl = idx == RG_STATUS || (idx >= RG_UE_COUNT && idx <= RG_POISON_COUNT) ||
       idx == RG_CAPTURE_CLEAR || (idx >= RG_CE_COUNT && idx < RG_CE_COUNT + BANKS) || is_inj_rw ||
-      idx == RG_REPAIR_CMD || idx == RG_REPAIR_DROPPED || idx == RG_DEC_COUNT;
+      idx == RG_REPAIR_CMD || idx == RG_REPAIR_DROPPED || idx == RG_DEC_COUNT ||
+      idx == RG_SCRUB_FORCED;
   wire is_ro = idx == RG_ID || idx == RG_GEOMETRY || idx == RG_ALARM ||
       (idx >= RG_FIRST_ADDR && idx <= RG_FIRST_INFO) ||
       (idx >= RG_LAST_ADDR && idx <= RG_LAST_INFO) || idx == RG_BANK_RUN || is_inj_ro ||
@@ -97,7 +100,7 @@ module sk_regs_chk #(
       (idx >= RG_HARD_ADDR && idx < RG_HARD_ADDR + HARD_N) || idx == RG_BANK_RETAINED ||
       idx == RG_BANK_PASS || (idx >= RG_REPAIR_STATUS && idx <= RG_REPAIR_ADDR) ||
       (idx >= RG_SPARES_USED && idx < RG_SPARES_USED + 4) ||
-      (idx >= RG_REMAP && idx < RG_REMAP + MAP_N);
+      (idx >= RG_REMAP && idx < RG_REMAP + MAP_N) || idx == RG_CHIRP_COUNT;
   wire mapped = is_cfg || is_ctl || is_ro || is_cfg_patrol || is_ctl_hard || is_ro_state;
   logic unlocked_setup_q;
   wire refused = !mapped || (apb_pwrite && is_cfg && cfg_lock) ||
@@ -205,6 +208,9 @@ module sk_regs_chk #(
   a_dec_clr :
   assert property (@(posedge clk) disable iff (!rst_n)
     el_dec_clr == (write_done && idx == RG_DEC_COUNT && apb_pstrb != 0));
+  a_forced_clr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sc_forced_clear == (write_done && idx == RG_SCRUB_FORCED && apb_pstrb != 0));
 
 endmodule
 
@@ -242,7 +248,10 @@ bind sk_regs sk_regs_chk #(
       rg_spacing_q,
       rg_irq_en_q,
       rg_scrub_en_q,
-      rg_repair_auto_q
+      rg_repair_auto_q,
+      rg_align_q,
+      rg_guard_q,
+      rg_window_q
     }),
     .cfg_differ(rg_differ),
     .cfg_mismatch(cfg_mismatch),
@@ -257,5 +266,6 @@ bind sk_regs sk_regs_chk #(
     .ij_unlocked(ij_unlocked),
     .cmd_valid(cmd_valid),
     .cmd_fold(cmd_fold),
-    .rs_dropped_clr(rs_dropped_clr)
+    .rs_dropped_clr(rs_dropped_clr),
+    .sc_forced_clear(sc_forced_clear)
 );
