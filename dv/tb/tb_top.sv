@@ -296,6 +296,8 @@ module tb #(
       .cycle     (cycle)
   );
 
+  sk_chirp_bfm u_chirp (.chirp_ramp(chirp_ramp));
+
   sk_ecc_model #(
       .DATA_W(DATA_W),
       .ECC_T (ECC_T),
