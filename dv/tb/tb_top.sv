@@ -544,7 +544,6 @@ module tb #(
     n_err = 0;
     n_checks = 0;
     inj_strap = 1'b0;
-    chirp_ramp = 1'b0;
     qreqn_set = '1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
