@@ -8,6 +8,12 @@
 // predictions stand aside and this task checks STATUS and ALARM.
 localparam int CFG_ALARM_MAX = 4;
 
+// chirp registers, and the window bit of SCRUB_POS
+localparam logic [11:0] RC_SCRUB_ALIGN = 12'h260;
+localparam logic [11:0] RC_SCRUB_FORCED = 12'h264;
+localparam logic [11:0] RC_CHIRP_COUNT = 12'h268;
+localparam logic [31:0] RC_POS_WINDOW = 32'h4000_0000;
+
 class sk_tests_regs extends sk_tb_steps;
 
 task automatic t_apb_regs();
@@ -574,6 +580,103 @@ task automatic t_cfg_flip_netlist();
 `endif
 endtask
 
+// SCRUB_CTRL.ALIGN, SCRUB_ALIGN, SCRUB_FORCED and CHIRP_COUNT: reset values, strobes, privilege,
+// the lock, the window in SCRUB_POS and the forced count's clear. The forced reads come from a
+// patrol at a lag limit of 1 with chirp_ramp held high, so the window stays closed.
+
+task automatic t_chirp_regs();
+  logic [31:0] v;
+  logic [31:0] w;
+  logic [31:0] align;
+  logic [31:0] forced;
+  start_all();
+
+  // reset values, and unprivileged reads
+  reg_expect(RC_SCRUB_ALIGN, '1, 32'h0, "chirp_regs: SCRUB_ALIGN after reset");
+  reg_expect(RC_SCRUB_FORCED, '1, 32'h0, "chirp_regs: SCRUB_FORCED after reset");
+  reg_expect(RC_CHIRP_COUNT, '1, 32'h0, "chirp_regs: CHIRP_COUNT after reset");
+  reg_expect(REG_PATROL_CTRL, '1, 32'h0, "chirp_regs: SCRUB_CTRL after reset");
+  reg_expect(REG_PATROL_POS, RC_POS_WINDOW, 32'h0, "chirp_regs: window after reset");
+  apb_rd(RC_SCRUB_ALIGN, v, 3'b000);
+  apb_rd(RC_SCRUB_FORCED, v, 3'b000);
+  apb_rd(RC_CHIRP_COUNT, v, 3'b010);
+
+  // strobes
+  align = '0;
+  for (int s = 0; s < 16; s++) begin
+    w = $urandom();
+    apb_wr(RC_SCRUB_ALIGN, w, 4'(s));
+    for (int b = 0; b < 4; b++) if (s[b]) align[b*8+:8] = w[b*8+:8];
+    reg_expect(RC_SCRUB_ALIGN, '1, align, "chirp_regs: SCRUB_ALIGN after a strobed write");
+  end
+  apb_wr(REG_PATROL_CTRL, 32'hffff_fffe, 4'he);
+  reg_expect(REG_PATROL_CTRL, '1, 32'h0, "chirp_regs: SCRUB_CTRL written without PSTRB[0]");
+  apb_wr(REG_PATROL_CTRL, 32'hffff_fffe, 4'h1);
+  reg_expect(REG_PATROL_CTRL, '1, 32'h2, "chirp_regs: ALIGN alone");
+  apb_wr(REG_PATROL_CTRL, 32'h0);
+
+  // unprivileged writes refused, read-only writes ignored
+  apb_wr(RC_SCRUB_ALIGN, ~align, 4'hf, 3'b000);
+  apb_wr(REG_PATROL_CTRL, 32'h2, 4'hf, 3'b010);
+  apb_wr(RC_CHIRP_COUNT, 32'h1234_5678);
+  reg_expect(RC_SCRUB_ALIGN, '1, align, "chirp_regs: SCRUB_ALIGN after an unprivileged write");
+  reg_expect(REG_PATROL_CTRL, '1, 32'h0, "chirp_regs: SCRUB_CTRL after an unprivileged write");
+  reg_expect(RC_CHIRP_COUNT, '1, 32'h0, "chirp_regs: CHIRP_COUNT after a write");
+
+  // window in SCRUB_POS: GUARD 4 with the input low, closed by a ramp, then WINDOW 3
+  apb_wr(RC_SCRUB_ALIGN, 32'h0000_0004);
+  apb_wr(REG_PATROL_CTRL, 32'h2);
+  repeat (20) @(posedge clk);
+  reg_expect(REG_PATROL_POS, RC_POS_WINDOW, RC_POS_WINDOW, "chirp_regs: window after the guard");
+  u_chirp.set_level(1'b1);
+  repeat (10) @(posedge clk);
+  reg_expect(REG_PATROL_POS, RC_POS_WINDOW, 32'h0, "chirp_regs: window in a ramp");
+  reg_expect(RC_CHIRP_COUNT, '1, 32'h1, "chirp_regs: CHIRP_COUNT after one ramp");
+  apb_wr(RC_SCRUB_ALIGN, 32'h0003_0004);
+  u_chirp.set_level(1'b0);
+  repeat (30) @(posedge clk);
+  reg_expect(REG_PATROL_POS, RC_POS_WINDOW, 32'h0, "chirp_regs: window after WINDOW cycles");
+
+  // forced reads: lag limit 1, the window closed by a ramp, then the patrol stopped
+  u_chirp.set_level(1'b1);
+  scrub_start(PATROL_PERIOD_TGT, 1);
+  apb_wr(REG_PATROL_CTRL, 32'h3);
+  repeat (2000) @(posedge clk);
+  apb_wr(REG_PATROL_CTRL, 32'h2);
+  repeat (200) @(posedge clk);
+  apb_rd(RC_SCRUB_FORCED, forced);
+  n_checks++;
+  if (forced == 0) `SK_ERR(("chirp_regs: SCRUB_FORCED 0 after a patrol in a ramp"));
+  reg_expect(RC_CHIRP_COUNT, '1, 32'h2, "chirp_regs: CHIRP_COUNT after two ramps");
+
+  // no clear without a strobe or without privilege
+  apb_wr(RC_SCRUB_FORCED, 32'h0, 4'h0);
+  apb_wr(RC_SCRUB_FORCED, 32'h0, 4'hf, 3'b000);
+  reg_expect(RC_SCRUB_FORCED, '1, forced, "chirp_regs: SCRUB_FORCED after writes that do not clear");
+
+  // the lock freezes SCRUB_CTRL and SCRUB_ALIGN, the count still clears
+  apb_wr(REG_CTRL, 32'h1);
+  apb_wr(RC_SCRUB_ALIGN, 32'hffff_ffff);
+  apb_wr(REG_PATROL_CTRL, 32'h1);
+  apb_wr(REG_PATROL_CTRL, 32'h0, 4'h1);
+  reg_expect(RC_SCRUB_ALIGN, '1, 32'h0003_0004, "chirp_regs: SCRUB_ALIGN under the lock");
+  reg_expect(REG_PATROL_CTRL, '1, 32'h2, "chirp_regs: SCRUB_CTRL under the lock");
+  apb_wr(RC_SCRUB_FORCED, 32'h0, 4'h4);
+  reg_expect(RC_SCRUB_FORCED, '1, 32'h0, "chirp_regs: SCRUB_FORCED after a clear under the lock");
+  u_chirp.set_level(1'b0);
+  check_log();
+
+  // reset clears every field and the lock
+  reset_dut();
+  wait_running(all_banks());
+  reg_expect(REG_CTRL, '1, 32'h0, "chirp_regs: CTRL after a second reset");
+  reg_expect(RC_SCRUB_ALIGN, '1, 32'h0, "chirp_regs: SCRUB_ALIGN after a second reset");
+  reg_expect(REG_PATROL_CTRL, '1, 32'h0, "chirp_regs: SCRUB_CTRL after a second reset");
+  reg_expect(RC_CHIRP_COUNT, '1, 32'h0, "chirp_regs: CHIRP_COUNT after a second reset");
+  check_log();
+  summary = "chirp registers: reset values, strobes, privilege, lock, window bit, forced count and its clear";
+endtask
+
 task automatic t_dispatch_regs(input string name, inout bit found);
   case (name)
     "apb_regs", "apb_regs_small": t_apb_regs();
@@ -585,6 +688,7 @@ task automatic t_dispatch_regs(input string name, inout bit found);
     "qch_queued": t_qch_queued();
     "qch_word_behind_full_encoder": t_qch_word_behind_full_encoder();
     "qch_address_hold": t_qch_address_hold();
+    "chirp_regs": t_chirp_regs();
     default: return;
   endcase
   found = 1;
