@@ -65,6 +65,10 @@ mut-bank-spare: formal-bank $(addprefix test-top-sim-,$(MUT_BANK_SPARE_RUNS))
 mut-formal-bank: formal-bank
 mut-formal-repair: formal-repair
 
+# chirp window: its proof decides every output, so it kills every mutant that changes one
+.PHONY: mut-formal-chirp
+mut-formal-chirp: formal-chirp
+
 # duplicated decoder: the comparator against its proof and the decoder tests, the decoder-fault
 # log against the decoder tests
 .PHONY: mut-deccmp mut-errlog-dec
