@@ -1310,6 +1310,11 @@ captured in that cycle and completes in the next.
 The register block holds two copies of every configuration register. The second copy is the module
 ``sk_regs_shadow``, kept apart from the first through synthesis by a keep attribute and its own
 hierarchy, so that the two copies cannot be merged and the comparison stays in the netlist.
+``SCRUB_CTRL.ALIGN``, ``GUARD`` and ``WINDOW`` are configuration like the rest, held in both copies
+and compared, and the chirp window reads the first copy. ``SCRUB_ALIGN``, ``SCRUB_FORCED`` and
+``CHIRP_COUNT`` are single offsets of the decode's case statement. The windows of several registers
+(``CE_COUNT``, ``HARD_ADDR``, the injection registers and ``REMAP``) are decoded beside that case and
+not in its default arm, whose no-match term was the longest path from PADDR.
 
 Spare-row repair (``sk_bank``, ``sk_repair``, ``sk_rmw``)
 ---------------------------------------------------------

@@ -184,6 +184,13 @@ and a run whose accesses miss them fails. ``repair_work`` gives the repair work 
 once the model has stepped past it. ``write_run`` of the APB master writes registers back to back,
 two cycles apart.
 
+``chirp_regs`` checks the chirp registers against the register map: their reset values, every
+PSTRB pattern of ``SCRUB_ALIGN``, ``ALIGN`` written only with PSTRB[0], refused unprivileged writes,
+the lock on ``SCRUB_CTRL`` and ``SCRUB_ALIGN``, the window bit of ``SCRUB_POS`` after a guard of 4
+cycles, in a ramp and after ``WINDOW`` cycles, and ``CHIRP_COUNT`` over two ramps. A patrol at a
+lag limit of 1 with ``chirp_ramp`` held high makes forced reads, and ``SCRUB_FORCED`` then keeps
+its count through a write without strobes and an unprivileged one and clears under the lock.
+
 Decoder copy faults
 ~~~~~~~~~~~~~~~~~~~
 
@@ -510,7 +517,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of the codec, the reorder buffer, the hazard table, the
-crossbar and its windows, the bank's remap lookup, and the whole design. A proof passes only on a pass from the tool, and a
+crossbar and its windows, the bank's remap lookup, the chirp window, and the whole design. A proof passes only on a pass from the tool, and a
 counterexample, a time-out or an undecided run fails it. Bounded proofs state their depth in cycles
 from reset.
 
@@ -796,6 +803,15 @@ Unit proofs
        30 minutes; 23 cover points reach every result code, code 9 by either trigger, a spare
        given back by code 9 and handed off again, a holder drop and merge, a check drop, the full
        pending set and the ``2 x LANES`` wait
+   * - ``formal-chirp``
+     - Full 16-bit ``GUARD`` and ``WINDOW`` with the level, ``ALIGN`` and both fields free in every
+       cycle. Counts kept from the ports (guard, open cycles, spent, rises) decide every output. The
+       window is closed in a cycle of L high and after a cycle with alignment off or L high, stays
+       closed while the guard count is below ``GUARD`` and once ``WINDOW`` is spent, and opens in
+       the cycle after the guard is met otherwise. ``CHIRP_COUNT`` equals the rises of L. The bound
+       checker ``sk_chirp_chk`` asserts the same rules in every top-level simulation.
+     - unbounded, PDR (4 s); 7 cover points with the configuration held, the deepest (a third
+       rise) at step 6, a window after a spent one at step 5
    * - ``formal-xbar-win``
      - 4 entries. Per bank, entries leave in push order, each once, and a partial word is
        offered only with no older entry of its bank.
@@ -1008,6 +1024,10 @@ with three jobs all 6 were killed. The same change moved the lines of four older
 now repeat in their files, so that the script cannot follow them. They left the table, and rows
 118 to 120 in the scrubber and 121 in the reorder buffer were drawn in their place, against the
 same targets, and all four were killed.
+
+For the chirp window 3 rows were drawn in ``sk_chirp`` (122 to 124, two in control logic), against
+``make formal-chirp``, whose properties decide every output of the unit. In a run of their own all
+3 were killed.
 
 The equivalence flow could not partition the RMW engine, because of a multiple-driver report on a
 function variable, so a survivor there would be argued and not proved equivalent.
