@@ -2,23 +2,31 @@
 prove
 wide
 cover
+prove4 ports4
+cover4 ports4
 
 [options]
 prove: mode prove
+prove4: mode prove
 wide: mode bmc
 wide: depth 13
 cover: mode cover
 cover: depth 24
+cover4: mode cover
+cover4: depth 24
 
 [engines]
 prove: abc pdr
+prove4: abc pdr
 wide: abc bmc3
 cover: smtbmc yices
+cover4: smtbmc yices
 
 [script]
 prove: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
 wide: read_slang -G BANKS=4 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
 cover: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
+ports4: read_slang -G BANKS=2 -G ROWS=4 -G PORTS=4 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
 prep -top sk_repair_fv
 async2sync
 flatten
@@ -26,6 +34,8 @@ flatten
 # adds behaviours
 prove: techmap t:$shiftx
 prove: setundef -anyseq
+prove4: techmap t:$shiftx
+prove4: setundef -anyseq
 wide: techmap t:$shiftx
 wide: setundef -anyseq
 
