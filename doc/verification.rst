@@ -510,7 +510,8 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of the codec, the reorder buffer, the hazard table, the
-crossbar and its windows, the bank's remap lookup, and the whole design. A proof passes only on a pass from the tool, and a
+crossbar and its windows, the bank's remap lookup, the decoder comparator, the repair unit and the
+whole design. A proof passes only on a pass from the tool, and a
 counterexample, a time-out or an undecided run fails it. Bounded proofs state their depth in cycles
 from reset.
 
@@ -577,6 +578,10 @@ These are the top-level tests in the simulator of record, the unit benches, and 
 Verilator at the default build only. The mutants start with them, three rows at a time. The proof
 rows go first, then the rows of the repair, bank-spare and top-level targets (``MUT_LONG`` in
 ``dv/mutants/area.mk``), and the short unit rows fill the end. The proofs run two at a time. The
+repair proof's unbounded task and its bounded task at four banks are targets of their own
+(``formal-repair-prove`` and ``formal-repair-wide``) at the head of the list, so that they start
+first and run side by side, because each takes several minutes and together they set the end of
+the formal step. The
 test step starts its twenty slowest top-level tests first and the runs behind a Verilator build
 or a full codec sweep file next, so that the crossbar, RMW and codec builds no longer start at the
 end of the list. The coverage subset writes no galois vectors, since none of its runs reads them.
@@ -642,6 +647,11 @@ no known failure in 20 minutes (1,198 s). Its steps took, in wall-clock and proc
 vectors 31 and 114, lint 401 and 186, elab 2 and 1, formal 1,185 and 887, coverage subset 596 and
 509, test 775 and 3,632, mutants 575 and 1,386. The formal step set the end: the repair proof's
 unbounded task took 646 s and its bounded task at four banks about 500 s, one after the other.
+
+With those two tasks side by side (commit ``a676bf4``), the formal step alone,
+``make -k -j2 formal-codec $(make -s print-formal-targets)``, passed every proof in 504 s and 749 s
+of processor time at a load average of 24 to 43. ``formal-repair-prove`` took 450 s and
+``formal-repair-wide`` 323 s, and the other proofs about 180 s together.
 
 Results and runs
 ----------------
@@ -796,6 +806,11 @@ Unit proofs
        30 minutes; 23 cover points reach every result code, code 9 by either trigger, a spare
        given back by code 9 and handed off again, a holder drop and merge, a check drop, the full
        pending set and the ``2 x LANES`` wait
+   * - ``formal-repair-ports4``
+     - The harness, properties and cover points of ``formal-repair`` at 2 banks, 4 rows, 2 spares,
+       four ports (six lanes, as in the default build) and a pending set cut to 3.
+     - unbounded, PDR (342 s); the 23 cover points within 14 steps, the ``2 x LANES`` wait of
+       12 cycles the deepest
    * - ``formal-xbar-win``
      - 4 entries. Per bank, entries leave in push order, each once, and a partial word is
        offered only with no older entry of its bank.
@@ -806,11 +821,13 @@ Unit proofs
        the guaranteed slot of the scrubber, and returns to the right lane.
      - unbounded, k-induction at depth 4
 
-Unbounded PDR did not settle the shadow properties in about 9 minutes, and each further step of
-the bounded proof costs four to five times the one before. The same properties run as assertions
-in every top-level simulation. The shadow does not check ``REPAIR_DROPPED`` or the busy bit. At
-the ports a clean word read from its spare looks the same as one read from the macro row, so
-``nl_repair`` sees the spare in use only through the registers.
+PDR did not settle the repair proof at 4 banks within 30 minutes, and each further step of the
+bounded proof costs four to five times the one before, so the four-bank task stops at depth 13.
+The four-port task is unbounded at 4 rows. It proves at the default build's six lanes the bound
+that the interface specification gives for the check of a lane's request, 2 x ``LANES`` + 2
+cycles after its hard fault. It takes about six minutes, so it runs outside ``make formal`` and
+CI. At the ports a clean word read from its spare looks the same as one read from the macro row,
+so ``nl_repair`` sees the spare in use only through the registers.
 
 The hazard table proof checks the poison of a twice-flagged partial write where the engine encodes
 it, not as the codeword at the port, because with the codeword compare PDR had not finished after
