@@ -15,7 +15,7 @@ REPAIR_FV_OUT := $(BUILD)/formal/repair
 REPAIR_FV_INC := $(BUILD)/formal/repair-include
 REPAIR_FV_PARAMS := $(REPAIR_FV_INC)/pend3/sk_params.vh $(REPAIR_FV_INC)/pend4/sk_params.vh
 
-# The prove and wide tasks take about ten minutes each, so they lead the list and a parallel
+# The prove and wide tasks take several minutes each, so they lead the list and a parallel
 # make starts them side by side. The four-port proof runs outside make formal.
 FORMAL_TARGETS := formal-repair-prove formal-repair-wide $(FORMAL_TARGETS) formal-repair-cover
 .PHONY: formal-repair formal-repair-prove formal-repair-wide formal-repair-cover
