@@ -47,11 +47,15 @@ module sk_scrub #(
     cfg_scrub_enable,
     cfg_scrub_period,
     cfg_scrub_backlog,
+    cfg_chirp_align,
+    ch_window,
     sc_passes,
     sc_last_cycles,
     sc_pos,
     sc_on,
     sc_late,
+    sc_forced,
+    sc_forced_clear,
     lock_valid,
     lock_word,
     sc_lock_wait
@@ -119,12 +123,18 @@ module sk_scrub #(
   input [23:0] cfg_scrub_period;
   input [15:0] cfg_scrub_backlog;
 
+  // chirp alignment
+  input cfg_chirp_align;
+  input ch_window;
+
   // patrol status
   output [31:0] sc_passes;
   output [31:0] sc_last_cycles;
   output [WORD_W-1:0] sc_pos;
   output sc_on;
   output sc_late;
+  output [31:0] sc_forced;
+  input sc_forced_clear;
 
   // hazard table broadcast and the patrol's wait on it
   input [HAZ_N-1:0] lock_valid;
@@ -142,6 +152,7 @@ module sk_scrub #(
   localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
   localparam [WORD_W-1:0] LAST_WORD = {WORD_W{1'b1}};
   localparam [SC_CREDIT_W-1:0] CREDIT_MAX = {SC_CREDIT_W{1'b1}};
+  localparam [SC_CREDIT_W-1:0] LAG_DEFAULT = SC_LAG_DEFAULT[SC_CREDIT_W-1:0];
   localparam [CNT_W-1:0] WBQ_SLOTS = SC_WBQ_N;
   localparam [XCNT_W-1:0] EXQ_SLOTS = EXQ_N;
 
@@ -162,6 +173,7 @@ module sk_scrub #(
   reg     [          ROW_W-1:0] rq_row_q;
   reg     [           XP_W-1:0] rq_xidx_q;
   reg                           rq_on_q;
+  reg                           rq_forced_q;
 
   // request made last cycle, whose grant arrives this cycle
   reg     [          BANKS-1:0] ls_boh_q;
@@ -170,6 +182,7 @@ module sk_scrub #(
   reg     [          ROW_W-1:0] ls_row_q;
   reg     [           XP_W-1:0] ls_xidx_q;
   reg                           ls_on_q;
+  reg                           ls_forced_q;
 
   wire                          gnt_hit;
   wire                          acc_patrol;
@@ -198,6 +211,7 @@ module sk_scrub #(
   reg                           pt_tick_zero_q;
   reg     [          CNT_W-1:0] pt_res_q;
   reg     [          HAZ_N-1:0] pt_wait_q;
+  reg     [               31:0] pt_forced_q;
 
   wire                          pt_on_d;
   wire                          pt_turn_on;
@@ -212,7 +226,12 @@ module sk_scrub #(
   wire    [    SC_CREDIT_W-1:0] pt_credit_down;
   reg                           pt_credit_nz;
   reg                           pt_credit_ge;
+  wire    [    SC_CREDIT_W-1:0] pt_lag;
+  wire                          pt_urgent_on;
   wire                          pt_urgent_d;
+  wire                          pt_held;
+  wire                          pt_free;
+  wire                          pt_forced_add;
   wire    [         WORD_W-1:0] pt_next_inc;
   wire    [         WORD_W-1:0] hd_word;
   wire    [         BANK_W-1:0] hd_bank;
@@ -287,6 +306,7 @@ module sk_scrub #(
   reg     [         BANK_W-1:0] sel_bank;
   reg     [          ROW_W-1:0] sel_row;
   reg     [          BANKS-1:0] sel_boh;
+  wire                          sel_forced;
 
   // fill counters
   genvar bank;
@@ -343,14 +363,20 @@ module sk_scrub #(
 
   // a read counts as a visit when it was requested and accepted with the patrol on
   assign pt_visit_acc = acc_patrol & ls_on_q & pt_on_q;
+  assign pt_held = rq_valid_q && rq_kind_q == KIND_PATROL && !gnt_hit;
   assign pt_skip = pt_on_q && pt_credit_q != {SC_CREDIT_W{1'b0}} && !bank_run[pt_bank_q] &&
-      !(rq_valid_q && rq_kind_q == KIND_PATROL && !gnt_hit) && !pt_visit_acc;
+      !pt_held && !pt_visit_acc;
   assign pt_visit = pt_visit_acc | pt_skip;
+  assign pt_forced_add = acc_patrol && ls_forced_q && cfg_chirp_align && !ch_window;
   assign pt_pass_end = pt_visit && pt_pos_q == LAST_WORD;
   assign pt_start = pt_turn_on | (pt_on_q & pt_on_d & pt_pass_end);
 
-  // The earn and the visit arrive late, so the count, its zero test and its backlog compare are
-  // made for each step and the two only select.
+  // Lag limit: SCRUB_BACKLOG, or the default where it is zero. Without alignment the compare is
+  // used only when SCRUB_BACKLOG is set, where the two limits are the same.
+  assign pt_lag = (cfg_scrub_backlog != 16'd0) ? cfg_scrub_backlog : LAG_DEFAULT;
+
+  // The earn and the visit arrive late, so the count, its zero test and its lag compare are made
+  // for each step and the two only select.
   assign pt_credit_up = pt_credit_q + 1'b1;
   assign pt_credit_down = pt_credit_q - 1'b1;
 
@@ -358,25 +384,25 @@ module sk_scrub #(
     if (!pt_on_q || !pt_on_d) begin
       pt_credit_d  = {SC_CREDIT_W{1'b0}};
       pt_credit_nz = 1'b0;
-      pt_credit_ge = cfg_scrub_backlog == 16'd0;
+      pt_credit_ge = 1'b0;
     end else if (pt_earn && !pt_visit && pt_credit_q != CREDIT_MAX) begin
       pt_credit_d  = pt_credit_up;
       pt_credit_nz = 1'b1;
-      pt_credit_ge = pt_credit_up >= cfg_scrub_backlog;
+      pt_credit_ge = pt_credit_up >= pt_lag;
     end else if (!pt_earn && pt_visit) begin
       pt_credit_d  = pt_credit_down;
       pt_credit_nz = pt_credit_q != {{(SC_CREDIT_W - 1) {1'b0}}, 1'b1};
-      pt_credit_ge = pt_credit_down >= cfg_scrub_backlog;
+      pt_credit_ge = pt_credit_down >= pt_lag;
     end else begin
       pt_credit_d  = pt_credit_q;
       pt_credit_nz = pt_credit_q != {SC_CREDIT_W{1'b0}};
-      pt_credit_ge = pt_credit_q >= cfg_scrub_backlog;
+      pt_credit_ge = pt_credit_q >= pt_lag;
     end
   end
 
-  // urgent from the backlog until the credits are spent
-  assign pt_urgent_d = (cfg_scrub_backlog != 16'd0 && pt_credit_ge) ||
-      (pt_urgent_q && pt_credit_nz);
+  // urgent from the lag limit until the credits are spent; the zero test covers a limit of 0
+  assign pt_urgent_on = cfg_chirp_align || cfg_scrub_backlog != 16'd0;
+  assign pt_urgent_d = pt_credit_nz && (pt_urgent_q || (pt_urgent_on && pt_credit_ge));
 
   // next visit's word and bank, the following one kept ahead
   assign pt_next_inc = pt_next_q + 1'b1;
@@ -403,9 +429,13 @@ module sk_scrub #(
   assign pt_res_d = wbq_pop ? pt_res_pop : pt_res_base;
   assign pt_room = wbq_pop ? pt_res_pop < WBQ_SLOTS : pt_res_base < WBQ_SLOTS;
 
+  // With alignment on, a new read outside the chirp window waits for the lag limit. The read
+  // requested in this cycle is chosen again whatever the window, so the window never withdraws it.
+  assign pt_free = !cfg_chirp_align || ch_window || pt_commit_q;
+
   // a word whose lock the patrol waited on is read even if the patrol stops, to end the bar
-  assign pt_want = (pt_on_q && pt_on_d && !pt_turn_on) ? pt_credit_nz :
-      pt_commit_q & ~pt_on_d;
+  assign pt_want = (pt_on_q && pt_on_d && !pt_turn_on) ?
+      pt_credit_nz && (pt_free || pt_held || pt_credit_ge) : pt_commit_q & ~pt_on_d;
   assign pt_gate = pt_want && bank_run[hd_bank];
   assign pt_ok = pt_room && pt_gate && !hd_locked;
   assign pt_wait_d = hd_lmatch & {HAZ_N{pt_room & pt_gate}};
@@ -458,36 +488,43 @@ module sk_scrub #(
     sel_boh[sel_bank] = sel_valid;
   end
 
+  // forced bit, kept while the same read is chosen again
+  assign sel_forced = pt_held ? rq_forced_q : !ch_window;
+
   // request registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_valid_q <= 1'b0;
-      rq_kind_q  <= KIND_PATROL;
-      rq_bank_q  <= {BANK_W{1'b0}};
-      rq_boh_q   <= {BANKS{1'b0}};
-      rq_row_q   <= {ROW_W{1'b0}};
-      rq_xidx_q  <= {XP_W{1'b0}};
-      rq_on_q    <= 1'b0;
-      ls_boh_q   <= {BANKS{1'b0}};
-      ls_kind_q  <= KIND_PATROL;
-      ls_bank_q  <= {BANK_W{1'b0}};
-      ls_row_q   <= {ROW_W{1'b0}};
-      ls_xidx_q  <= {XP_W{1'b0}};
-      ls_on_q    <= 1'b0;
+      rq_valid_q  <= 1'b0;
+      rq_kind_q   <= KIND_PATROL;
+      rq_bank_q   <= {BANK_W{1'b0}};
+      rq_boh_q    <= {BANKS{1'b0}};
+      rq_row_q    <= {ROW_W{1'b0}};
+      rq_xidx_q   <= {XP_W{1'b0}};
+      rq_on_q     <= 1'b0;
+      rq_forced_q <= 1'b0;
+      ls_boh_q    <= {BANKS{1'b0}};
+      ls_kind_q   <= KIND_PATROL;
+      ls_bank_q   <= {BANK_W{1'b0}};
+      ls_row_q    <= {ROW_W{1'b0}};
+      ls_xidx_q   <= {XP_W{1'b0}};
+      ls_on_q     <= 1'b0;
+      ls_forced_q <= 1'b0;
     end else begin
-      rq_valid_q <= sel_valid;
-      rq_kind_q  <= sel_kind;
-      rq_bank_q  <= sel_bank;
-      rq_boh_q   <= sel_boh;
-      rq_row_q   <= sel_row;
-      rq_xidx_q  <= exq_rd_d;
-      rq_on_q    <= pt_on_q & pt_on_d & ~pt_turn_on;
-      ls_boh_q   <= req_now;
-      ls_kind_q  <= rq_kind_q;
-      ls_bank_q  <= rq_bank_q;
-      ls_row_q   <= rq_row_q;
-      ls_xidx_q  <= rq_xidx_q;
-      ls_on_q    <= rq_on_q & pt_on_q;
+      rq_valid_q  <= sel_valid;
+      rq_kind_q   <= sel_kind;
+      rq_bank_q   <= sel_bank;
+      rq_boh_q    <= sel_boh;
+      rq_row_q    <= sel_row;
+      rq_xidx_q   <= exq_rd_d;
+      rq_on_q     <= pt_on_q & pt_on_d & ~pt_turn_on;
+      rq_forced_q <= sel_forced;
+      ls_boh_q    <= req_now;
+      ls_kind_q   <= rq_kind_q;
+      ls_bank_q   <= rq_bank_q;
+      ls_row_q    <= rq_row_q;
+      ls_xidx_q   <= rq_xidx_q;
+      ls_on_q     <= rq_on_q & pt_on_q;
+      ls_forced_q <= rq_forced_q;
     end
   end
 
@@ -514,6 +551,7 @@ module sk_scrub #(
       pt_commit_q    <= 1'b0;
       pt_res_q       <= {CNT_W{1'b0}};
       pt_wait_q      <= {HAZ_N{1'b0}};
+      pt_forced_q    <= 32'd0;
     end else begin
       pt_on_q     <= pt_on_d;
       pt_first_q  <= pt_start;
@@ -562,6 +600,10 @@ module sk_scrub #(
         pt_passes_q <= pt_passes_q + 1'b1;
         pt_last_q   <= pt_cycles_q;
       end
+
+      // forced reads, the clear ahead of this cycle's accept
+      if (sc_forced_clear) pt_forced_q <= {31'd0, pt_forced_add};
+      else if (pt_forced_add && pt_forced_q != 32'hffffffff) pt_forced_q <= pt_forced_q + 1'b1;
     end
   end
 
@@ -571,6 +613,7 @@ module sk_scrub #(
   assign sc_pos = pt_pos_q & {WORD_W{pt_on_q}};
   assign sc_on = pt_on_q;
   assign sc_late = pt_late_q;
+  assign sc_forced = pt_forced_q;
   assign sc_lock_wait = pt_wait_q;
 
   // Lane outcome: corrected, uncorrectable and address-error words are written back. A word that

@@ -54,6 +54,7 @@ localparam TAG_INJ    = TAG_W - 1;
 localparam NWORDS     = BANKS * ROWS;
 localparam SC_WBQ_N   = 4;
 localparam SC_CREDIT_W = 16;
+localparam SC_LAG_DEFAULT = BANKS * ROWS / 32;
 localparam HARD_N     = 8;
 localparam HARD_W     = 3;
 localparam REPEAT_N   = 8;
