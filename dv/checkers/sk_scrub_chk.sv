@@ -32,8 +32,13 @@ module sk_scrub_chk #(
     sc_wb_ready,
     sc_wb_pend,
     scrub_urgent,
+    cfg_scrub_backlog,
+    cfg_chirp_align,
+    ch_window,
     sc_on,
     sc_late,
+    sc_forced,
+    sc_forced_clear,
     lock_valid,
     lock_word,
     rq_kind_q,
@@ -42,6 +47,7 @@ module sk_scrub_chk #(
     pt_res_q,
     pt_visit,
     pt_credit_q,
+    pt_commit_q,
     wbq_vld_q,
     wbq_push,
     ex_pend_q,
@@ -81,8 +87,13 @@ module sk_scrub_chk #(
   input logic sc_wb_ready;
   input logic [BANKS-1:0] sc_wb_pend;
   input logic scrub_urgent;
+  input logic [15:0] cfg_scrub_backlog;
+  input logic cfg_chirp_align;
+  input logic ch_window;
   input logic sc_on;
   input logic sc_late;
+  input logic [31:0] sc_forced;
+  input logic sc_forced_clear;
   input logic [HAZ_N-1:0] lock_valid;
   input logic [HAZ_N*WORD_W-1:0] lock_word;
   input logic [1:0] rq_kind_q;
@@ -91,6 +102,7 @@ module sk_scrub_chk #(
   input logic [$clog2(SC_WBQ_N):0] pt_res_q;
   input logic pt_visit;
   input logic [SC_CREDIT_W-1:0] pt_credit_q;
+  input logic pt_commit_q;
   input logic [SC_WBQ_N-1:0] wbq_vld_q;
   input logic wbq_push;
   input logic [BANKS-1:0] ex_pend_q;
@@ -103,6 +115,17 @@ module sk_scrub_chk #(
   logic chk_head_locked;
   logic chk_can_visit;
   int chk_idle_run;
+  logic [SC_CREDIT_W-1:0] chk_lag;
+  logic chk_at_lag;
+  logic chk_patrol_req;
+  logic chk_patrol_req_q;
+  logic chk_align_q;
+  logic chk_free_q;
+  logic [SC_CREDIT_W-1:0] chk_lag_q;
+  logic chk_forced_may;
+  logic chk_forced_may_q;
+  logic chk_forced_clear_q;
+  logic [31:0] chk_forced_q;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     // $past of this wire reads wrong in Verilator 5, so $past takes the slice
@@ -206,14 +229,20 @@ module sk_scrub_chk #(
   a_late_on :
   assert property (@(posedge clk) disable iff (!rst_n) sc_late |=> !sc_late);
 
+  // lag limit of the chirp alignment
+  assign chk_lag = cfg_scrub_backlog != '0 ? cfg_scrub_backlog : SC_CREDIT_W'(SC_LAG_DEFAULT);
+  assign chk_at_lag = pt_credit_q >= chk_lag;
+
   // progress: urgent, on, no exit pass, room for a read, the next word's bank running and
-  // its word not locked; the next visit spends a credit within PROGRESS_MAX + 1 cycles
+  // its word not locked, and with alignment on the window open or the credits at the lag limit;
+  // the next visit spends a credit within PROGRESS_MAX + 1 cycles
   always_comb begin
     chk_head_locked = 1'b0;
     for (int h = 0; h < HAZ_N; h++)
     if (lock_valid[h] && lock_word[h*WORD_W+:WORD_W] == pt_pos_q) chk_head_locked = 1'b1;
     chk_can_visit = scrub_urgent && sc_on && !ex_act_q && ex_pend_q == '0 && exq_vld_q == '0 &&
-        pt_res_q < SC_WBQ_N && bank_run[pt_bank_q] && !chk_head_locked;
+        pt_res_q < SC_WBQ_N && bank_run[pt_bank_q] && !chk_head_locked &&
+        (!cfg_chirp_align || ch_window || chk_at_lag);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -225,6 +254,53 @@ module sk_scrub_chk #(
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n) chk_idle_run <= PROGRESS_MAX);
 
+  // A patrol read requested now and not in the last cycle is a new read, chosen in the last
+  // cycle. The credit count of this cycle is the one after that cycle's earn and visit.
+  assign chk_patrol_req = sc_req != '0 && rq_kind_q == KIND_PATROL;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_patrol_req_q <= 1'b0;
+      chk_align_q      <= 1'b0;
+      chk_free_q       <= 1'b0;
+      chk_lag_q        <= '0;
+    end else begin
+      chk_patrol_req_q <= chk_patrol_req;
+      chk_align_q      <= cfg_chirp_align;
+      chk_free_q       <= ch_window || pt_commit_q;
+      chk_lag_q        <= chk_lag;
+    end
+  end
+
+  // with alignment on, a new read is chosen in the window, at the lag limit or after a lock wait
+  a_align_new_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_patrol_req && !chk_patrol_req_q && chk_align_q |-> chk_free_q || pt_credit_q >= chk_lag_q);
+
+  // forced reads: one more only at a patrol accept with alignment on and the window closed
+  assign chk_forced_may = sc_acc_valid && !sc_acc_we && !sc_acc_tag[0] && cfg_chirp_align &&
+      !ch_window;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_forced_may_q   <= 1'b0;
+      chk_forced_clear_q <= 1'b0;
+      chk_forced_q       <= '0;
+    end else begin
+      chk_forced_may_q   <= chk_forced_may;
+      chk_forced_clear_q <= sc_forced_clear;
+      chk_forced_q       <= sc_forced;
+    end
+  end
+
+  a_forced_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_forced_clear_q && !chk_forced_may_q |-> sc_forced == chk_forced_q);
+  a_forced_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chk_forced_clear_q && chk_forced_may_q |->
+      sc_forced == chk_forced_q || sc_forced == chk_forced_q + 32'd1);
+  a_forced_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_forced_clear_q |-> sc_forced <= 32'd1);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {fill_valid, fill_done, sc_req, sc_acc_valid, sc_wb_valid, scrub_urgent, exit_done, sc_late}
@@ -235,6 +311,10 @@ module sk_scrub_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) &wbq_vld_q);
   cover property (@(posedge clk) disable iff (!rst_n) |exit_done);
   cover property (@(posedge clk) disable iff (!rst_n) sc_late);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_patrol_req && !chk_patrol_req_q && chk_align_q && !chk_free_q);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk_patrol_req && chk_patrol_req_q && chk_align_q && !ch_window && !chk_at_lag);
 
 endmodule
 
@@ -248,42 +328,48 @@ bind sk_scrub sk_scrub_chk #(
     .ID_W  (ID_W),
     .ADDR_W(ADDR_W)
 ) u_scrub_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fill_start  (fill_start),
-    .fill_valid  (fill_valid),
-    .fill_row    (fill_row),
-    .fill_done   (fill_done),
-    .exit_start  (exit_start),
-    .exit_done   (exit_done),
-    .bank_run    (bank_run),
-    .sc_req      (sc_req),
-    .sc_gnt      (sc_gnt),
-    .sc_acc_valid(sc_acc_valid),
-    .sc_acc_bank (sc_acc_bank),
-    .sc_acc_we   (sc_acc_we),
-    .sc_acc_tag  (sc_acc_tag),
-    .sc_ln_valid (sc_ln_valid),
-    .sc_ln_fault (sc_ln_fault),
-    .sc_wb_valid (sc_wb_valid),
-    .sc_wb_ready (sc_wb_ready),
-    .sc_wb_pend  (sc_wb_pend),
-    .scrub_urgent(scrub_urgent),
-    .sc_on       (sc_on),
-    .sc_late     (sc_late),
-    .lock_valid  (lock_valid),
-    .lock_word   (lock_word),
-    .rq_kind_q   (rq_kind_q),
-    .pt_pos_q    (pt_pos_q),
-    .pt_bank_q   (pt_bank_q),
-    .pt_res_q    (pt_res_q),
-    .pt_visit    (pt_visit),
-    .pt_credit_q (pt_credit_q),
-    .wbq_vld_q   (wbq_vld_q),
-    .wbq_push    (wbq_push),
-    .ex_pend_q   (ex_pend_q),
-    .ex_act_q    (ex_act_q),
-    .ex_res_q    (ex_res_q),
-    .exq_vld_q   (exq_vld_q),
-    .en_valid_q  (en_valid_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fill_start       (fill_start),
+    .fill_valid       (fill_valid),
+    .fill_row         (fill_row),
+    .fill_done        (fill_done),
+    .exit_start       (exit_start),
+    .exit_done        (exit_done),
+    .bank_run         (bank_run),
+    .sc_req           (sc_req),
+    .sc_gnt           (sc_gnt),
+    .sc_acc_valid     (sc_acc_valid),
+    .sc_acc_bank      (sc_acc_bank),
+    .sc_acc_we        (sc_acc_we),
+    .sc_acc_tag       (sc_acc_tag),
+    .sc_ln_valid      (sc_ln_valid),
+    .sc_ln_fault      (sc_ln_fault),
+    .sc_wb_valid      (sc_wb_valid),
+    .sc_wb_ready      (sc_wb_ready),
+    .sc_wb_pend       (sc_wb_pend),
+    .scrub_urgent     (scrub_urgent),
+    .cfg_scrub_backlog(cfg_scrub_backlog),
+    .cfg_chirp_align  (cfg_chirp_align),
+    .ch_window        (ch_window),
+    .sc_on            (sc_on),
+    .sc_late          (sc_late),
+    .sc_forced        (sc_forced),
+    .sc_forced_clear  (sc_forced_clear),
+    .lock_valid       (lock_valid),
+    .lock_word        (lock_word),
+    .rq_kind_q        (rq_kind_q),
+    .pt_pos_q         (pt_pos_q),
+    .pt_bank_q        (pt_bank_q),
+    .pt_res_q         (pt_res_q),
+    .pt_visit         (pt_visit),
+    .pt_credit_q      (pt_credit_q),
+    .pt_commit_q      (pt_commit_q),
+    .wbq_vld_q        (wbq_vld_q),
+    .wbq_push         (wbq_push),
+    .ex_pend_q        (ex_pend_q),
+    .ex_act_q         (ex_act_q),
+    .ex_res_q         (ex_res_q),
+    .exq_vld_q        (exq_vld_q),
+    .en_valid_q       (en_valid_q)
 );
