@@ -54,12 +54,16 @@ localparam TAG_INJ    = TAG_W - 1;
 localparam NWORDS     = BANKS * ROWS;
 localparam SC_WBQ_N   = 4;
 localparam SC_CREDIT_W = 16;
-localparam SC_LAG_DEFAULT = BANKS * ROWS / 32;
 localparam HARD_N     = 8;
 localparam HARD_W     = 3;
 localparam REPEAT_N   = 8;
 localparam INJ_REGS   = 20;
 localparam INJ_MASK_N = 9;
+
+// chirp window and the patrol's default lag limit
+localparam CH_CFG_W   = 16;
+localparam CH_COUNT_W = 32;
+localparam SC_LAG_DEFAULT = (NWORDS >= 64) ? NWORDS / 32 : 1;
 
 // spare-row repair: pending set, result codes, copy outcomes
 localparam REPAIR_PEND_N = 8;
