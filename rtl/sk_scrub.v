@@ -203,6 +203,7 @@ module sk_scrub #(
   reg     [               23:0] pt_pm1_q;
   reg     [               31:0] pt_cycles_q;
   reg     [           WORD_W:0] pt_earned_q;
+  reg     [    SC_CREDIT_W-1:0] pt_over_q;
   reg                           pt_late_sent_q;
   reg                           pt_late_q;
   reg     [               31:0] pt_passes_q;
@@ -231,6 +232,8 @@ module sk_scrub #(
   wire                          pt_urgent_d;
   wire                          pt_held;
   wire                          pt_free;
+  wire                          pt_keep;
+  wire                          pt_late_hit;
   wire                          pt_forced_add;
   wire    [         WORD_W-1:0] pt_next_inc;
   wire    [         WORD_W-1:0] hd_word;
@@ -371,8 +374,8 @@ module sk_scrub #(
   assign pt_pass_end = pt_visit && pt_pos_q == LAST_WORD;
   assign pt_start = pt_turn_on | (pt_on_q & pt_on_d & pt_pass_end);
 
-  // Lag limit: SCRUB_BACKLOG, or the default where it is zero. Without alignment the compare is
-  // used only when SCRUB_BACKLOG is set, where the two limits are the same.
+  // The lag limit is SCRUB_BACKLOG, or the default where that is zero. Without alignment its
+  // compare is used only when SCRUB_BACKLOG is set, where the two are the same.
   assign pt_lag = (cfg_scrub_backlog != 16'd0) ? cfg_scrub_backlog : LAG_DEFAULT;
 
   // The earn and the visit arrive late, so the count, its zero test and its lag compare are made
@@ -400,9 +403,12 @@ module sk_scrub #(
     end
   end
 
-  // urgent from the lag limit until the credits are spent; the zero test covers a limit of 0
+  // urgent from the lag limit until the credits are spent
   assign pt_urgent_on = cfg_chirp_align || cfg_scrub_backlog != 16'd0;
-  assign pt_urgent_d = pt_credit_nz && (pt_urgent_q || (pt_urgent_on && pt_credit_ge));
+  assign pt_urgent_d = (pt_urgent_on && pt_credit_ge) || (pt_urgent_q && pt_credit_nz);
+
+  // late at an earn past BANKS x ROWS credits, and with alignment past the lag limit beyond them
+  assign pt_late_hit = pt_earn && pt_earned_q[WORD_W] && (!cfg_chirp_align || pt_over_q >= pt_lag);
 
   // next visit's word and bank, the following one kept ahead
   assign pt_next_inc = pt_next_q + 1'b1;
@@ -429,15 +435,17 @@ module sk_scrub #(
   assign pt_res_d = wbq_pop ? pt_res_pop : pt_res_base;
   assign pt_room = wbq_pop ? pt_res_pop < WBQ_SLOTS : pt_res_base < WBQ_SLOTS;
 
-  // With alignment on, a new read outside the chirp window waits for the lag limit. The read
-  // requested in this cycle is chosen again whatever the window, so the window never withdraws it.
+  // With alignment on, a new read outside the chirp window waits for the lag limit, and so does
+  // a wait on a lock. The read requested in this cycle is chosen again whatever the window, so the
+  // window never withdraws it.
   assign pt_free = !cfg_chirp_align || ch_window || pt_commit_q;
+  assign pt_keep = pt_on_q && pt_on_d && pt_held && pt_credit_nz;
 
   // a word whose lock the patrol waited on is read even if the patrol stops, to end the bar
   assign pt_want = (pt_on_q && pt_on_d && !pt_turn_on) ?
-      pt_credit_nz && (pt_free || pt_held || pt_credit_ge) : pt_commit_q & ~pt_on_d;
+      pt_credit_nz && (pt_free || pt_credit_ge) : pt_commit_q & ~pt_on_d;
   assign pt_gate = pt_want && bank_run[hd_bank];
-  assign pt_ok = pt_room && pt_gate && !hd_locked;
+  assign pt_ok = pt_room && (pt_want || pt_keep) && bank_run[hd_bank] && !hd_locked;
   assign pt_wait_d = hd_lmatch & {HAZ_N{pt_room & pt_gate}};
 
   // exit passes run one at a time, lowest bank first
@@ -544,6 +552,7 @@ module sk_scrub #(
       pt_pm1_q       <= 24'd0;
       pt_cycles_q    <= 32'd0;
       pt_earned_q    <= {(WORD_W + 1) {1'b0}};
+      pt_over_q      <= {SC_CREDIT_W{1'b0}};
       pt_late_sent_q <= 1'b0;
       pt_late_q      <= 1'b0;
       pt_passes_q    <= 32'd0;
@@ -559,7 +568,7 @@ module sk_scrub #(
       pt_urgent_q <= pt_urgent_d;
       pt_res_q    <= pt_res_d;
       pt_wait_q   <= pt_wait_d;
-      pt_late_q   <= pt_earn && pt_earned_q[WORD_W] && !pt_late_sent_q;
+      pt_late_q   <= pt_late_hit && !pt_late_sent_q;
       pt_commit_q <= ~pt_turn_on & ((pt_commit_q & ~acc_patrol) | (pt_room & pt_gate & hd_locked));
 
       // word order, the bank of the following word computed a visit ahead
@@ -588,11 +597,14 @@ module sk_scrub #(
       if (pt_start) begin
         pt_cycles_q    <= 32'd1;
         pt_earned_q    <= {(WORD_W + 1) {1'b0}};
+        pt_over_q      <= {SC_CREDIT_W{1'b0}};
         pt_late_sent_q <= 1'b0;
       end else begin
         if (pt_cycles_q != 32'hffffffff) pt_cycles_q <= pt_cycles_q + 1'b1;
         if (pt_earn && !pt_earned_q[WORD_W]) pt_earned_q <= pt_earned_q + 1'b1;
-        if (pt_earn && pt_earned_q[WORD_W]) pt_late_sent_q <= 1'b1;
+        if (pt_earn && pt_earned_q[WORD_W] && pt_over_q != CREDIT_MAX)
+          pt_over_q <= pt_over_q + 1'b1;
+        if (pt_late_hit) pt_late_sent_q <= 1'b1;
       end
 
       // completed passes
