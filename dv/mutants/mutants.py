@@ -80,7 +80,8 @@ def draw(args):
     taken = {(r["file"], r["line"]) for r in rows}
     pool = []
     for path in args.files:
-        pool += [(path, n, t, ops) for n, t, ops in candidates(path) if (path, str(n)) not in taken]
+        pool += [(path, n, t, ops) for n, t, ops in candidates(path) if (path, str(n)) not in taken
+                 and re.search(args.match, t.split("//")[0])]
     lines = "\n".join(f"{i}" for i in range(len(pool)))
     seed = subprocess.run(["bash", "-c", f"yes {args.seed} | head -c 65536"], capture_output=True).stdout
     with open(os.path.join(ROOT, "build", "shuf.seed"), "wb") as f:
@@ -200,6 +201,7 @@ def main():
     d.add_argument("count", type=int)
     d.add_argument("--control", type=int, required=True)
     d.add_argument("--seed", default="sakaraha")
+    d.add_argument("--match", default="", help="draw only lines whose code matches this pattern")
     d.add_argument("files", nargs="+")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
