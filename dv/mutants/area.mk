@@ -72,3 +72,9 @@ MUT_DECCMP_RUNS    := dec_self_port dec_valid_hold
 MUT_ERRLOG_DEC_RUNS := dec_self_port dec_self_twice nl_dec
 mut-deccmp: formal-deccmp $(addprefix test-top-sim-,$(MUT_DECCMP_RUNS))
 mut-errlog-dec: $(addprefix test-top-sim-,$(MUT_ERRLOG_DEC_RUNS))
+
+# the scrubber's chirp alignment: the patrol tests first, then the chirp tests with alignment on
+.PHONY: mut-scrub-align
+MUT_SCRUB_ALIGN_RUNS := patrol_late_urgent patrol_late patrol_starve patrol_stop chirp_window_phases \
+  chirp_retain_ramp chirp_lag_default chirp_patrol_toggle chirp_stuck_high
+mut-scrub-align: $(addprefix test-top-sim-,$(MUT_SCRUB_ALIGN_RUNS))
