@@ -570,14 +570,18 @@ may need a write-back are in flight or queued. A word whose bank did not run is 
 access, at most one visit a cycle. While the next word waits only on a hazard-table
 entry, the scrubber raises that entry's bit in ``sc_lock_wait`` for the engine's anti-starvation
 record. Having raised it, the scrubber reads that word even if the patrol is turned off meanwhile,
-so that the record is always cleared.
+so that the record is always cleared. While alignment is on, the bit is raised only for a read that
+the chirp window or the lag limit lets through, so the patrol never holds the engine's record
+during a ramp for a read it would not yet choose.
 
 ``scrub_urgent`` is a flop, set from the next credit count when it reaches ``SCRUB_BACKLOG`` (not
-zero) and held until the count is zero. The pass's cycle counter (32 bits, saturating) gives
-``SCRUB_LAST``. A count of the credits earned in the pass, which stops at ``BANKS x ROWS``, gives
-the late rule without a multiplier: the pass is late in the cycle that earns a credit after
-``BANKS x ROWS`` credits were earned, which is ``SCRUB_PERIOD x BANKS x ROWS`` cycles after its
-first cycle. ``sc_late`` pulses once for that pass. While the patrol is off, ``sc_pos`` reads zero.
+zero), or the lag limit while alignment is on, and held until the count is zero. The pass's cycle
+counter (32 bits, saturating) gives ``SCRUB_LAST``. A count of the credits earned in the pass,
+which stops at ``BANKS x ROWS``, gives the late rule without a multiplier: the pass is late in the
+cycle that earns a credit after ``BANKS x ROWS`` credits were earned, which is
+``SCRUB_PERIOD x BANKS x ROWS`` cycles after its first cycle. While alignment is on, the late point
+moves out by the lag limit (see Chirp window). ``sc_late`` pulses once for that pass. While the
+patrol is off, ``sc_pos`` reads zero.
 
 The lane outcome decides what follows. A patrol word that is corrected, uncorrectable or an
 address error is pushed into the write-back queue, a FIFO of ``SC_WBQ_N`` word addresses offered
@@ -736,10 +740,10 @@ it. The lag limit is a mux of ``cfg_scrub_backlog`` and the constant ``SC_LAG_DE
 count, like the backlog compare, and the late earn and visit select among them. The urgent flop
 is set by that compare in place of the backlog compare while alignment is on.
 
-The late rule compares the count of credits earned in the pass with ``BANKS x ROWS`` and, while
-alignment is on, with ``BANKS x ROWS`` plus the lag limit. That sum is kept in a register loaded from
-the configuration, so the late test stays one compare, and the earned count
-stops at the larger limit.
+The late rule keeps the count of credits earned in the pass, which stops at ``BANKS x ROWS``, and a
+16-bit count of the credits earned after it. While alignment is on, an earn is late only once the
+second count has reached the lag limit. That compare takes the lag limit of the cycle, as the
+interface requires, and needs no adder, because both operands come from registers.
 
 Each patrol request carries a forced bit, set when the read is first chosen with the window
 closed and kept while the same read is chosen again in the following cycles. At the accept,

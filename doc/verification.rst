@@ -486,7 +486,8 @@ the tests can fail. A row gives the unit, the file and line, the operator, the o
 and the make target that must fail on it. ``dv/mutants/mutants.py draw`` picks the lines of the
 given files with ``shuf`` from a fixed seed and takes each fault from a fixed list of operators. A
 line whose text repeats in its file is not drawn, because a row follows its line by text when the
-line moves, and neither is a generate condition, which is decided from parameters.
+line moves, and neither is a generate condition, which is decided from parameters. ``--match``
+limits a draw to the lines whose code matches a pattern, to draw in one part of a unit.
 
 ``make mutants`` applies each row to its own copy of ``rtl/`` under ``build/mutants`` and runs the
 row's target there. A row is killed when a test ran and failed. A row that does not build, or whose
@@ -1012,6 +1013,14 @@ same targets, and all four were killed.
 The equivalence flow could not partition the RMW engine, because of a multiple-driver report on a
 function variable, so a survivor there would be argued and not proved equivalent.
 
+For the scrubber's chirp alignment 4 rows were drawn (125 to 128, two in control logic) from the
+lines that name the alignment's signals, against ``mut-scrub-align``, which runs four patrol tests
+and then five chirp tests. In a run of their own with two jobs all 4 were killed: rows 125 and 126
+by ``patrol_late_urgent`` (the bench, and the checker's single-cycle late pulse), row 127 by the
+checker's rule for new reads under alignment in ``chirp_retain_ramp``, and row 128 by the late
+point of ``chirp_lag_default``. The same change moved the lines of rows 25, 38 and 118 to 120,
+and all five were killed again.
+
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1157,6 +1166,13 @@ agree whatever value the x takes, so the x reaches no output of those units. In 
 the rule against pulses on clocks and resets found no partner for the last flop of the reset
 synchronizer, so that job checks instead that every clock and clear of the netlist comes through
 buffers, clock gates or a synchronizer.
+
+The scrubber with ``cfg_chirp_align`` tied low was proved equal by eqy to the scrubber before the
+alignment was added, at 16 data bits, t = 2 over GF(2^5), and with 4 banks of 8 rows and 16 banks
+of 64 rows. Both designs were flattened and their partitions cut only at flops and ports, and every
+partition (202 and 363) was proved with the SAT strategy at depth 2, in 46 s and 60 s. The
+same run with the input tied high fails on the request, urgent, lock-wait and late flops, as it
+should. The run compares against a former revision, so it is not a make target.
 
 Elaboration warning
 ~~~~~~~~~~~~~~~~~~~
