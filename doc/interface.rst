@@ -867,9 +867,10 @@ cycle n + 1, only if in cycle n one of these holds:
   as the lock clears, as when the patrol is turned off. The patrol waits on a lock only for a read
   it may choose by the two rules above.
 
-A patrol read already requested stays requested while the window is closed, until its grant, until
-an exit-pass access takes the requester, or until its bank stops serving requests, which skips the
-visit as without alignment. Skipped visits, the write-backs of patrol reads, zero fills and exit
+A patrol read already requested stays requested while the window is closed. As without
+alignment, it is withdrawn when an exit-pass access takes the requester, when its word becomes
+locked, when the patrol is turned off (unless the patrol waited on the word's lock), and when its
+bank stops serving requests, which skips the visit. Skipped visits, the write-backs of patrol reads, zero fills and exit
 passes are not aligned.
 
 With alignment on, the guaranteed slot (``scrub_urgent``) is raised when the credits reach K and
