@@ -201,6 +201,7 @@ module tb #(
       .q_deny       (q_deny),
       .q_active     (q_active),
       .inj_strap    (inj_strap),
+      .chirp_ramp   (chirp_ramp),
       .alarm_ce     (alarm_ce),
       .alarm_ue     (alarm_ue),
       .alarm_hard   (alarm_hard),
