@@ -233,6 +233,72 @@ against the specification beside the model.
        know)
      - every beat, B and register by the model, in every build
 
+Chirp timing
+~~~~~~~~~~~~
+
+The chirp bus-functional model (``dv/bfm/sk_chirp_bfm.sv``) drives ``chirp_ramp`` from its own time
+base in simulation time, never from the clock. It holds a level (``set_level``), runs ramps and gaps
+of given lengths with a uniform jitter from its own seeded generator (``start`` and ``stop``), and
+makes single pulses of any width (``pulse``). An edge that would fall on a rising clock edge is moved
+one time unit later unless the test sets ``on_clock_edge``. The model keeps every edge it drove
+with its time and level, and counts the rises.
+
+The reference model takes the input from that edge list, not from the net, and passes it through
+three flops of its own from the first rising edge after the block leaves reset. An edge on a rising
+clock edge may be sampled either way, so the model then follows both histories, merges them when
+they meet again and drops the one that a register read contradicts. From the synchronized level and
+the configuration outputs of each cycle (a write acts from the cycle after its access cycle) it
+keeps the guard and open counts, the spent flag, the window register and ``CHIRP_COUNT``, and checks
+every read of ``CHIRP_COUNT`` and of ``SCRUB_POS`` bit 30 exactly, against the value of the read's
+setup cycle. ``SCRUB_FORCED`` needs the cycles of the patrol's reads, which the specification leaves
+free, so the model takes the scrubber's accesses from the bank monitor and keeps the count as a
+range. A read accepted with alignment on and the window closed is counted when the window stayed
+closed from the scrubber's previous access, where its choice was made, and not counted when it
+stayed open. Otherwise it may be either. A read of the register narrows the range to its value.
+While the testbench states that the banks serve and the write-back queue has room, every
+``SCRUB_LAST`` read is checked against ``SCRUB_PERIOD x (BANKS x ROWS + K)``, and ``SCRUB_LATE`` must
+stay clear.
+
+.. list-table:: Chirp tests (small build)
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked beside the model
+   * - ``chirp_count``
+     - jittered ramps and gaps of 4 cycles and more at five settings of ``GUARD`` and ``WINDOW``,
+       window and count read back to back
+     - ``CHIRP_COUNT`` equals the rises driven
+   * - ``chirp_guard_rise``
+     - gaps of 1 cycle to 3 x ``GUARD``, each read over with six start offsets
+     - no open read in a gap of ``GUARD`` + 1 cycles or less, an open read in longer gaps
+   * - ``chirp_short_pulse``
+     - pulses of 0.2 to 6 cycles at ten phases of the clock, the first phase on the clock edge
+     - a pulse counts at most once, and always from 4 cycles on
+   * - ``chirp_window_phases``
+     - ``ALIGN``, ``GUARD`` and ``WINDOW`` written in a ramp, the guard, an open window and after a
+       close on ``WINDOW``, then random writes under jittered ramps with the patrol on
+     - ``SCRUB_FORCED`` cleared by a write
+   * - ``chirp_lock``
+     - privilege, byte strobes, ``CFG_LOCK`` and a block reset
+     - the refused writes leave the window running
+   * - ``chirp_retain_gap``, ``chirp_retain_ramp``
+     - retention of the bank of the patrol's next word at 16 offsets from the visit, window open
+       or shut (``SCRUB_BACKLOG`` 1), fill on exit
+     - accepted, QACTIVE low, no scrubber access at the retained bank, the pass completes,
+       ``SCRUB_FORCED`` zero in the gap and not in the ramp
+   * - ``chirp_patrol_toggle``
+     - patrol off and on, and ``SCRUB_PERIOD`` changed mid-pass, under jittered ramps
+     - restart at word 0, the new period from the next pass, both passes within their bound
+   * - ``chirp_stuck_low``, ``chirp_stuck_high``, ``chirp_guard_long``, ``chirp_window_short``,
+       ``chirp_lag_default``, ``chirp_lag_tenth``
+     - port load over the cube at ``SCRUB_PERIOD`` 8, with the input stuck low or high from reset,
+       a guard longer than the gaps, frames with a long gap and a short ``WINDOW``, and K of
+       ``BANKS x ROWS / 32`` and ``BANKS x ROWS / 10`` under 75 % ramps
+     - every pass within 110 % of its interval and within its bound, ``SCRUB_LATE`` clear, with
+       the window shut a first pass of at least ``SCRUB_PERIOD x (BANKS x ROWS + K - 2) + 2`` cycles
+       and every read counted in ``SCRUB_FORCED``, with the window open none
+
 Simulators
 ----------
 
