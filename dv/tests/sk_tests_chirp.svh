@@ -178,6 +178,7 @@ task automatic late_expect(input string what, input logic [31:0] last, input int
     `SK_ERR(("%s: SCRUB_LATE set after a pass of %0d cycles, late point %0d", what, last, late_at));
   if (last > late_at + 1 && !v[5])
     `SK_ERR(("%s: SCRUB_LATE clear after a pass of %0d cycles, late point %0d", what, last, late_at));
+  apb_wr(REG_STATUS, 32'h20);
 endtask
 
 task automatic forced_read(output logic [31:0] v);
@@ -460,6 +461,7 @@ task automatic t_chirp_retain(input bit ramp);
   int          b;
   int          period;
   int          reads;
+  int          retained;
   bit          acc;
   bit          den;
   bit          active;
@@ -479,6 +481,7 @@ task automatic t_chirp_retain(input bit ramp);
   apb_wr(REG_PATROL_CTRL, CH_ENABLE | CH_ALIGN);
 
   wt = 64;
+  retained = 0;
   for (int k = 0; k < 2 * period; k++) begin
     // the next bank-b word, which the patrol is about to visit
     wt++;
@@ -499,6 +502,7 @@ task automatic t_chirp_retain(input bit ramp);
                b, wt, acc, den));
     if (active) `SK_ERR(("chirp_retain: QACTIVE of bank %0d rose with only the patrol at it", b));
     reads = u_model.ch_bank_reads[b];
+    retained++;
     // the patrol goes past the retained bank's words
     wt += 3 * BANKS;
     do apb_rd(REG_PATROL_POS, v); while (v[WORD_W-1:0] < wt && v[WORD_W-1:0] > 16);
@@ -523,8 +527,8 @@ task automatic t_chirp_retain(input bit ramp);
   check_log();
   apb_wr(REG_STATUS, 32'h20);
   u_model.late_known = 1;
-  report($sformatf("bank %0d retained %s at every offset from a patrol visit: accepted, no access",
-                   b, ramp ? "in a ramp" : "in a gap"));
+  report($sformatf("bank %0d retained %0d times %s at offsets from a patrol visit: accepted, no access",
+                   b, retained, ramp ? "in a ramp" : "in a gap"));
 endtask
 
 // ---------------------------------------------------------------------------------------------
