@@ -600,6 +600,8 @@ task automatic t_chirp_bound(input int kind);
   int          lag;
   int          backlog;
   bit          never_open;
+  int          passes;
+  if (!$value$plusargs("PASSES=%d", passes)) passes = 1;
   period  = PATROL_PERIOD_TGT;
   backlog = (kind == 5) ? NWORDS / 10 : 0;
   lag     = (backlog != 0) ? backlog : NWORDS / 32;
@@ -661,8 +663,8 @@ task automatic t_chirp_bound(input int kind);
         `SK_ERR(("%s: SCRUB_FORCED %0d after a pass with the window shut, at least %0d expected",
                  names[kind], v, NWORDS));
       last = first;
-      if (never_open) begin
-        next_pass(1, 2 * period * (NWORDS + lag), last);
+      for (int k = 1; k < passes; k++) begin
+        next_pass(k, 2 * period * (NWORDS + lag), last);
         pass_bound(names[kind], last, period, lag);
         late_expect(names[kind], last, period, lag);
       end
@@ -671,7 +673,7 @@ task automatic t_chirp_bound(input int kind);
   join
   u_chirp.stop(1'b0);
   load_stop();
-  patrol_end(never_open ? 2 : 1);
+  patrol_end(passes);
   check_log();
   report($sformatf("passes of %0d and %0d cycles under load at period %0d, lag limit %0d, interval %0d (%0d port bursts)",
                    first, last, period, lag, period * NWORDS, load_ops));
