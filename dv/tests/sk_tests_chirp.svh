@@ -591,24 +591,25 @@ endtask
 // longer than the gap, a WINDOW shorter than a long gap, and lag limits of BANKS x ROWS / 32
 // (SCRUB_BACKLOG 0) and BANKS x ROWS / 10, each within 110 % of its interval
 task automatic t_chirp_bound(input int kind);
-  string       names[6] = '{"chirp_stuck_low", "chirp_stuck_high", "chirp_guard_long",
-                            "chirp_window_short", "chirp_lag_default", "chirp_lag_tenth"};
+  string       name;
   logic [31:0] v;
   logic [31:0] last;
   logic [31:0] first;
+  logic [31:0] forced;
   int          period;
   int          lag;
   int          backlog;
   bit          never_open;
   int          passes;
   if (!$value$plusargs("PASSES=%d", passes)) passes = 1;
+  name = test_name;
   period  = PATROL_PERIOD_TGT;
   backlog = (kind == 5) ? NWORDS / 10 : 0;
   lag     = (backlog != 0) ? backlog : NWORDS / 32;
   never_open = (kind == 1 || kind == 2);
   if (kind == 1) u_chirp.set_level(1'b1);
   start_all();
-  if (kind == 1) count_expect(1, {names[kind], ": input high at reset"});
+  if (kind == 1) count_expect(1, "chirp_stuck_high: input high at reset");
   apb_wr(REG_SCRUB_BACKLOG, backlog);
   apb_wr(REG_SCRUB_PERIOD, period);
   case (kind)
@@ -645,28 +646,29 @@ task automatic t_chirp_bound(input int kind);
     end
     begin
       next_pass(0, 2 * period * (NWORDS + lag), first);
-      pass_bound(names[kind], first, period, lag);
+      pass_bound(name, first, period, lag);
       // with the window shut every read waits for the lag limit, so the first pass takes nearly
       // all of its bound
       if (never_open) begin
         n_checks++;
         if (first < longint'(NWORDS + lag - 2) * period + 2)
           `SK_ERR(("%s: first pass of %0d cycles with the window shut, at least %0d expected",
-                   names[kind], first, longint'(NWORDS + lag - 2) * period + 2));
+                   name, first, longint'(NWORDS + lag - 2) * period + 2));
       end
-      late_expect(names[kind], first, period, lag);
+      late_expect(name, first, period, lag);
       forced_read(v);
+      forced = v;
       n_checks++;
       if (kind == 0 && v != 0)
-        `SK_ERR(("%s: SCRUB_FORCED %0d with the window open throughout", names[kind], v));
+        `SK_ERR(("%s: SCRUB_FORCED %0d with the window open throughout", name, v));
       if (never_open && v < NWORDS)
         `SK_ERR(("%s: SCRUB_FORCED %0d after a pass with the window shut, at least %0d expected",
-                 names[kind], v, NWORDS));
+                 name, v, NWORDS));
       last = first;
       for (int k = 1; k < passes; k++) begin
         next_pass(k, 2 * period * (NWORDS + lag), last);
-        pass_bound(names[kind], last, period, lag);
-        late_expect(names[kind], last, period, lag);
+        pass_bound(name, last, period, lag);
+        late_expect(name, last, period, lag);
       end
       load_on = 0;
     end
@@ -675,8 +677,8 @@ task automatic t_chirp_bound(input int kind);
   load_stop();
   patrol_end(passes);
   check_log();
-  report($sformatf("passes of %0d and %0d cycles under load at period %0d, lag limit %0d, interval %0d (%0d port bursts)",
-                   first, last, period, lag, period * NWORDS, load_ops));
+  report($sformatf("%0d passes under load at period %0d, lag limit %0d, interval %0d: first %0d cycles, last %0d, SCRUB_FORCED %0d after the first (%0d port bursts)",
+                   passes, period, lag, period * NWORDS, first, last, forced, load_ops));
 endtask
 
 endclass
