@@ -299,6 +299,9 @@ stay clear.
        the window shut a first pass of at least ``SCRUB_PERIOD x (BANKS x ROWS + K - 2) + 2`` cycles
        and every read counted in ``SCRUB_FORCED``, with the window open none
 
+The bound tests check one pass in the test list, and more with ``+PASSES=n``. They take about 10
+to 30 seconds each in either simulator at the small build.
+
 Simulators
 ----------
 
