@@ -799,6 +799,42 @@ the mask that the model draws. ``random_dec`` shows the same with ``+N=1600`` at
 window bit of ``SCRUB_POS`` in the middle of ramps and gaps, an aligned pass and ``SCRUB_FORCED`` at
 the ports and registers alone, for ``make test-netlist``.
 
+The runs below were made in the simulator of record on commit ``b75bee7``.
+
+.. list-table:: Cube load with chirps
+   :header-rows: 1
+
+   * - Figure
+     - ``chirp_cube_small``
+     - ``chirp_cube`` (default build)
+   * - port throughput in ramps, without and with alignment (share of 8 x 32 bytes a cycle)
+     - 0.891 and 0.890
+     - 0.890 and 0.890
+   * - port throughput in gaps, without and with alignment
+     - 0.892 and 0.885
+     - 0.892 and 0.886
+   * - patrol reads accepted in ramps with alignment: requested before the window closed, waited
+       on, other
+     - 2, 0, 0
+     - 106, 0, 0
+   * - ``SCRUB_FORCED``
+     - 0
+     - 0
+   * - aligned pass, cycles and share of its interval
+     - 65,523, 1.000
+     - 2,097,139, 1.000
+   * - wall-clock time
+     - 28 s
+     - 369 s
+
+At ``SCRUB_PERIOD`` 16 the patrol takes one bank access in 16 cycles against the ports' eight
+channels, so moving its reads into the gaps leaves the ramps' throughput as it was and lowers the
+gaps' by less than one hundredth. The figure in Verilator (``make test-chirp-cube-long``) was not
+run. ``random_chirp`` fails at every build on the model's count of ``SCRUB_FORCED``, which takes in
+the exit passes' reads (see ``dv/known_issues.list``). In all seven runs no other check failed, and
+the design's ``SCRUB_FORCED`` equalled the count of the chirp covergroup's checker by the
+specification's rule.
+
 Arbitration and waits
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1287,7 +1323,8 @@ registers from the specification (``nl_dec``). The injection steps of ``nl_dec``
 model and the bus-functional models paused, because without the bank-access monitor no model can
 place a self-test. All 7 passed on commit ``885fe0f``. Before the duplicated decoder all 6 passed on commit ``cdfaa5a`` in 286 s
 with two at a time, 210 s of them in the reset from a random start. On commit ``63782a4`` they
-took 705 s.
+took 705 s. ``nl_chirp`` was added with the chirp-aligned patrol. It passed on the RTL of the
+reduced build (``make test-netlist-rtl-nl_chirp``) and has not yet run on a netlist.
 
 Equivalence
 ~~~~~~~~~~~
