@@ -184,6 +184,13 @@ and a run whose accesses miss them fails. ``repair_work`` gives the repair work 
 once the model has stepped past it. ``write_run`` of the APB master writes registers back to back,
 two cycles apart.
 
+``chirp_regs`` checks the chirp registers against the register map: their reset values, every
+PSTRB pattern of ``SCRUB_ALIGN``, ``ALIGN`` written only with PSTRB[0], refused unprivileged writes,
+the lock on ``SCRUB_CTRL`` and ``SCRUB_ALIGN``, the window bit of ``SCRUB_POS`` after a guard of 4
+cycles, in a ramp and after ``WINDOW`` cycles, and ``CHIRP_COUNT`` over two ramps. A patrol at a
+lag limit of 1 with ``chirp_ramp`` held high makes forced reads, and ``SCRUB_FORCED`` then keeps
+its count through a write without strobes and an unprivileged one and clears under the lock.
+
 Decoder copy faults
 ~~~~~~~~~~~~~~~~~~~
 
@@ -555,7 +562,8 @@ the tests can fail. A row gives the unit, the file and line, the operator, the o
 and the make target that must fail on it. ``dv/mutants/mutants.py draw`` picks the lines of the
 given files with ``shuf`` from a fixed seed and takes each fault from a fixed list of operators. A
 line whose text repeats in its file is not drawn, because a row follows its line by text when the
-line moves, and neither is a generate condition, which is decided from parameters.
+line moves, and neither is a generate condition, which is decided from parameters. ``--match``
+limits a draw to the lines whose code matches a pattern, to draw in one part of a unit.
 
 ``make mutants`` applies each row to its own copy of ``rtl/`` under ``build/mutants`` and runs the
 row's target there. A row is killed when a test ran and failed. A row that does not build, or whose
@@ -579,7 +587,8 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of the codec, the reorder buffer, the hazard table, the
-crossbar and its windows, the bank's remap lookup, and the whole design. A proof passes only on a pass from the tool, and a
+crossbar and its windows, the bank's remap lookup, the decoder comparator, the repair unit, the
+chirp window and the whole design. A proof passes only on a pass from the tool, and a
 counterexample, a time-out or an undecided run fails it. Bounded proofs state their depth in cycles
 from reset.
 
@@ -646,6 +655,10 @@ These are the top-level tests in the simulator of record, the unit benches, and 
 Verilator at the default build only. The mutants start with them, three rows at a time. The proof
 rows go first, then the rows of the repair, bank-spare and top-level targets (``MUT_LONG`` in
 ``dv/mutants/area.mk``), and the short unit rows fill the end. The proofs run two at a time. The
+repair proof's unbounded task and its bounded task at four banks are targets of their own
+(``formal-repair-prove`` and ``formal-repair-wide``) at the head of the list, so that they start
+first and run side by side, because each takes several minutes and together they set the end of
+the formal step. The
 test step starts its twenty slowest top-level tests first and the runs behind a Verilator build
 or a full codec sweep file next, so that the crossbar, RMW and codec builds no longer start at the
 end of the list. The coverage subset writes no galois vectors, since none of its runs reads them.
@@ -711,6 +724,11 @@ no known failure in 20 minutes (1,198 s). Its steps took, in wall-clock and proc
 vectors 31 and 114, lint 401 and 186, elab 2 and 1, formal 1,185 and 887, coverage subset 596 and
 509, test 775 and 3,632, mutants 575 and 1,386. The formal step set the end: the repair proof's
 unbounded task took 646 s and its bounded task at four banks about 500 s, one after the other.
+
+With those two tasks side by side (commit ``a676bf4``), the formal step alone,
+``make -k -j2 formal-codec $(make -s print-formal-targets)``, passed every proof in 504 s and 749 s
+of processor time at a load average of 24 to 43. ``formal-repair-prove`` took 450 s and
+``formal-repair-wide`` 323 s, and the other proofs about 180 s together.
 
 Results and runs
 ----------------
@@ -865,6 +883,20 @@ Unit proofs
        30 minutes; 23 cover points reach every result code, code 9 by either trigger, a spare
        given back by code 9 and handed off again, a holder drop and merge, a check drop, the full
        pending set and the ``2 x LANES`` wait
+   * - ``formal-repair-ports4``
+     - The harness, properties and cover points of ``formal-repair`` at 2 banks, 4 rows, 2 spares,
+       four ports (six lanes, as in the default build) and a pending set cut to 3.
+     - unbounded, PDR (342 s); the 23 cover points within 14 steps, the ``2 x LANES`` wait of
+       12 cycles the deepest
+   * - ``formal-chirp``
+     - Full 16-bit ``GUARD`` and ``WINDOW`` with the level, ``ALIGN`` and both fields free in every
+       cycle. Counts kept from the ports (guard, open cycles, spent, rises) decide every output. The
+       window is closed in a cycle of L high and after a cycle with alignment off or L high, stays
+       closed while the guard count is below ``GUARD`` and once ``WINDOW`` is spent, and opens in
+       the cycle after the guard is met otherwise. ``CHIRP_COUNT`` equals the rises of L. The bound
+       checker ``sk_chirp_chk`` asserts the same rules in every top-level simulation.
+     - unbounded, PDR (4 s); 7 cover points with the configuration held, the deepest (a third
+       rise) at step 6, a window after a spent one at step 5
    * - ``formal-xbar-win``
      - 4 entries. Per bank, entries leave in push order, each once, and a partial word is
        offered only with no older entry of its bank.
@@ -875,11 +907,13 @@ Unit proofs
        the guaranteed slot of the scrubber, and returns to the right lane.
      - unbounded, k-induction at depth 4
 
-Unbounded PDR did not settle the shadow properties in about 9 minutes, and each further step of
-the bounded proof costs four to five times the one before. The same properties run as assertions
-in every top-level simulation. The shadow does not check ``REPAIR_DROPPED`` or the busy bit. At
-the ports a clean word read from its spare looks the same as one read from the macro row, so
-``nl_repair`` sees the spare in use only through the registers.
+PDR did not settle the repair proof at 4 banks within 30 minutes, and each further step of the
+bounded proof costs four to five times the one before, so the four-bank task stops at depth 13.
+The four-port task is unbounded at 4 rows. It proves at the default build's six lanes the bound
+that the interface specification gives for the check of a lane's request, 2 x ``LANES`` + 2
+cycles after its hard fault. It takes about six minutes, so it runs outside ``make formal`` and
+CI. At the ports a clean word read from its spare looks the same as one read from the macro row,
+so ``nl_repair`` sees the spare in use only through the registers.
 
 The hazard table proof checks the poison of a twice-flagged partial write where the engine encodes
 it, not as the codeword at the port, because with the codeword compare PDR had not finished after
@@ -1078,8 +1112,20 @@ now repeat in their files, so that the script cannot follow them. They left the 
 118 to 120 in the scrubber and 121 in the reorder buffer were drawn in their place, against the
 same targets, and all four were killed.
 
+For the chirp window 3 rows were drawn in ``sk_chirp`` (122 to 124, two in control logic), against
+``make formal-chirp``, whose properties decide every output of the unit. In a run of their own all
+3 were killed.
+
 The equivalence flow could not partition the RMW engine, because of a multiple-driver report on a
 function variable, so a survivor there would be argued and not proved equivalent.
+
+For the scrubber's chirp alignment 4 rows were drawn (125 to 128, two in control logic) from the
+lines that name the alignment's signals, against ``mut-scrub-align``, which runs four patrol tests
+and then five chirp tests. In a run of their own with two jobs all 4 were killed: rows 125 and 126
+by ``patrol_late_urgent`` (the bench, and the checker's single-cycle late pulse), row 127 by the
+checker's rule for new reads under alignment in ``chirp_retain_ramp``, and row 128 by the late
+point of ``chirp_lag_default``. The same change moved the lines of rows 25, 38 and 118 to 120,
+and all five were killed again.
 
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
@@ -1226,6 +1272,13 @@ agree whatever value the x takes, so the x reaches no output of those units. In 
 the rule against pulses on clocks and resets found no partner for the last flop of the reset
 synchronizer, so that job checks instead that every clock and clear of the netlist comes through
 buffers, clock gates or a synchronizer.
+
+The scrubber with ``cfg_chirp_align`` tied low was proved equal by eqy to the scrubber before the
+alignment was added, at 16 data bits, t = 2 over GF(2^5), and with 4 banks of 8 rows and 16 banks
+of 64 rows. Both designs were flattened and their partitions cut only at flops and ports, and every
+partition (202 and 363) was proved with the SAT strategy at depth 2, in 46 s and 60 s. The
+same run with the input tied high fails on the request, urgent, lock-wait and late flops, as it
+should. The run compares against a former revision, so it is not a make target.
 
 Elaboration warning
 ~~~~~~~~~~~~~~~~~~~
