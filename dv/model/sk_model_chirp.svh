@@ -50,11 +50,10 @@ int          ch_edges;
 bit          ch_edge_live;
 realtime     ch_edge_time;
 
-// scrubber accesses at the banks, a forced-count clear, and whether they can be placed
+// patrol reads at the banks, a forced-count clear, and whether they can be placed
 bit          ch_mon;
 longint      ch_acc_cycle    [$];
 longint      ch_clear_cycle  [$];
-bit          ch_loose;
 int          ch_bank_reads   [32];
 
 // counts of the checks made
@@ -95,7 +94,6 @@ initial begin
   ch_checked  = 0;
   ch_forks    = 0;
   ch_pruned   = 0;
-  ch_loose    = 0;
   ch_bound_on = 0;
 end
 
@@ -206,7 +204,7 @@ endfunction
 // ---------------------------------------------------------------------------------------------
 // one cycle
 
-// the monitor's entry: a scrubber access accepted at bank b in cycle c
+// the monitor's entry: a patrol read accepted at bank b in cycle c
 function automatic void ch_mon_scrub(input longint c, input int b);
   ch_acc_cycle.push_back(c);
   ch_bank_reads[b]++;
@@ -242,7 +240,7 @@ function automatic ch_st_t ch_next(input ch_st_t s, input bit sample, input int 
     n.forced_hi = 0;
   end
   if (accesses > 0) begin
-    if (!ch_mon || ch_loose) begin
+    if (!ch_mon) begin
       n.forced_hi += accesses;
     end else if (ch_align && !open_now) begin
       if (!s.seen_open) n.forced_lo += accesses;

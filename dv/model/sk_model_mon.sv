@@ -40,10 +40,7 @@ module sk_model_mon #(
   input logic [WORD_W-1:0] inj_word;
   input logic [STORED_W-1:0] inj_mask;
 
-  initial begin
-    tb.u_model.inj_mon = 1'b1;
-    tb.u_model.ch_mon  = 1'b1;
-  end
+  initial tb.u_model.inj_mon = 1'b1;
 
   // sampled mid-cycle, so the model takes a cycle's accesses at its closing edge before the
   // port and register events of that edge
@@ -53,8 +50,6 @@ module sk_model_mon #(
       for (int b = 0; b < BANKS; b++) begin
         if (bk_in_valid[b] === 1'b1)
           tb.u_model.mon_access(b, int'(bk_in_src[b*REQ_W+:REQ_W]), int'(bk_in_row[b*ROW_W+:ROW_W]));
-        if (bk_in_valid[b] === 1'b1 && int'(bk_in_src[b*REQ_W+:REQ_W]) == 2 * PORTS + 1)
-          tb.u_model.ch_mon_scrub(tb.cycle, b);
         if (bk_out_valid[b] === 1'b1)
           tb.u_model.mon_output(b, int'(bk_out_src[b*REQ_W+:REQ_W]),
                                 int'(bk_out_row[b*ROW_W+:ROW_W]));
@@ -133,6 +128,17 @@ module sk_model_mon_xbar #(
       if (ln_valid[l] === 1'b1)
         tb.u_model.mon_lane(tb.cycle, l, longint'(ln_fold[l*WORD_W+:WORD_W]),
                             {ln_tag[l*TAG_W+TAG_REPAIR] === 1'b1, ln_tag[l*TAG_W] === 1'b1});
+  end
+
+  // patrol reads: the scrubber's reads with tag 0, exit-pass reads carrying tag 1
+  initial tb.u_model.ch_mon = 1'b1;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1)
+      for (int b = 0; b < BANKS; b++)
+      if (bk_in_valid[b] === 1'b1 && int'(bk_in_src[b*REQ_W+:REQ_W]) == 2 * PORTS + 1 &&
+          bk_in_we[b] === 1'b0 && bk_in_tag[b*TAG_W] === 1'b0)
+        tb.u_model.ch_mon_scrub(tb.cycle, b);
   end
 
   always @(negedge clk) begin
