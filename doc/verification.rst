@@ -258,8 +258,8 @@ the configuration outputs of each cycle (a write acts from the cycle after its a
 keeps the guard and open counts, the spent flag, the window register and ``CHIRP_COUNT``, and checks
 every read of ``CHIRP_COUNT`` and of ``SCRUB_POS`` bit 30 exactly, against the value of the read's
 setup cycle. ``SCRUB_FORCED`` needs the cycles of the patrol's reads, which the specification leaves
-free, so the model takes the scrubber's accesses from the bank monitor and keeps the count as a
-range. A read accepted with alignment on and the window closed is counted when the window stayed
+free, so the model takes the patrol reads (the scrubber's reads with tag 0) from the crossbar
+monitor and keeps the count as a range. A read accepted with alignment on and the window closed is counted when the window stayed
 closed from the scrubber's previous access, where its choice was made, and not counted when it
 stayed open. Otherwise it may be either. A read of the register narrows the range to its value.
 While the testbench states that the banks serve and the write-back queue has room, every
@@ -289,10 +289,15 @@ stay clear.
    * - ``chirp_lock``
      - privilege, byte strobes, ``CFG_LOCK`` and a block reset
      - the refused writes leave the window running
+   * - ``chirp_cfg_mismatch``
+     - a bit of the second copy of ``ALIGN``, ``GUARD`` and ``WINDOW`` in turn flipped under ramps,
+       then put back
+     - ``alarm_cfg`` within 4 cycles and ``CFG_MISMATCH`` until cleared with equal copies, the
+       registers and the window from the first copy
    * - ``chirp_retain_gap``, ``chirp_retain_ramp``
      - retention of the bank of the patrol's next word at 16 offsets from the visit, window open
        or shut (``SCRUB_BACKLOG`` 1), fill on exit
-     - accepted, QACTIVE low, no scrubber access at the retained bank, the pass completes,
+     - accepted, QACTIVE low, no patrol read at the retained bank, the pass completes,
        ``SCRUB_FORCED`` zero in the gap and not in the ramp
    * - ``chirp_patrol_toggle``
      - patrol off and on, and ``SCRUB_PERIOD`` changed mid-pass, under jittered ramps

@@ -24,6 +24,7 @@ task automatic t_dispatch_chirp(input string name, inout bit found);
     "chirp_short_pulse": t_chirp_short_pulse();
     "chirp_window_phases": t_chirp_window_phases();
     "chirp_lock": t_chirp_lock();
+    "chirp_cfg_mismatch": t_chirp_cfg_mismatch();
     "chirp_retain_gap": t_chirp_retain(0);
     "chirp_retain_ramp": t_chirp_retain(1);
     "chirp_patrol_toggle": t_chirp_patrol_toggle();
@@ -447,12 +448,73 @@ task automatic t_chirp_lock();
   report("lock, privilege and strobes of SCRUB_CTRL, SCRUB_ALIGN, SCRUB_FORCED and CHIRP_COUNT");
 endtask
 
+// a flipped bit in the second copy of ALIGN, GUARD and WINDOW in turn, under ramps: alarm_cfg and
+// CFG_MISMATCH until cleared with equal copies, while the registers and the window follow the
+// first copy
+task automatic t_chirp_cfg_mismatch();
+`ifdef SK_NETLIST
+  `SK_ERR(("chirp_cfg_mismatch: the deposit names the rtl copy"));
+`else
+  localparam int ALARM_MAX = 4;
+  logic [31:0] v;
+  start_all();
+  apb_wr(CH_REG_ALIGN, align_word(6, 14));
+  apb_wr(REG_PATROL_CTRL, CH_ALIGN);
+  u_chirp.start(25 * CH_T, 40 * CH_T, 6 * CH_T, 17);
+  watch(300);
+  for (int f = 0; f < 3; f++) begin
+    longint t0;
+    @(negedge clk);
+    case (f)
+      0: u_dut.u_regs.u_shadow.sh_align_q <= ~u_dut.u_regs.u_shadow.sh_align_q;
+      1: u_dut.u_regs.u_shadow.sh_guard_q <= u_dut.u_regs.u_shadow.sh_guard_q ^ 16'h0100;
+      default: u_dut.u_regs.u_shadow.sh_window_q <= u_dut.u_regs.u_shadow.sh_window_q ^ 16'h0001;
+    endcase
+    u_model.make_uncertain("a configuration mismatch deposited by the test");
+    u_safety.expect_by(3, cycle + ALARM_MAX, "configuration copies differ");
+    t0 = cycle;
+    while (alarm_cfg !== 1'b1 && cycle - t0 < ALARM_MAX) @(posedge clk);
+    n_checks++;
+    if (alarm_cfg !== 1'b1)
+      `SK_ERR(("chirp_cfg_mismatch: alarm_cfg low %0d cycles after copy %0d differed", ALARM_MAX, f));
+    // the window and the registers follow the first copy, which the model holds
+    watch(300);
+    reg_expect(CH_REG_ALIGN, '1, align_word(6, 14), "chirp_cfg_mismatch: SCRUB_ALIGN");
+    reg_expect(REG_PATROL_CTRL, '1, CH_ALIGN, "chirp_cfg_mismatch: SCRUB_CTRL");
+    reg_expect(REG_STATUS, 32'h8, 32'h8, "chirp_cfg_mismatch: CFG_MISMATCH with the copies differing");
+    n_checks++;
+    if (alarm_cfg !== 1'b1) `SK_ERR(("chirp_cfg_mismatch: alarm_cfg fell with copy %0d differing", f));
+    @(negedge clk);
+    case (f)
+      0: u_dut.u_regs.u_shadow.sh_align_q <= ~u_dut.u_regs.u_shadow.sh_align_q;
+      1: u_dut.u_regs.u_shadow.sh_guard_q <= u_dut.u_regs.u_shadow.sh_guard_q ^ 16'h0100;
+      default: u_dut.u_regs.u_shadow.sh_window_q <= u_dut.u_regs.u_shadow.sh_window_q ^ 16'h0001;
+    endcase
+    repeat (20) @(posedge clk);
+    n_checks++;
+    if (alarm_cfg !== 1'b1)
+      `SK_ERR(("chirp_cfg_mismatch: alarm_cfg fell with equal copies before the clear"));
+    apb_wr(REG_STATUS, 32'h8);
+    t0 = cycle;
+    while (alarm_cfg !== 1'b0 && cycle - t0 < ALARM_MAX) @(posedge clk);
+    n_checks++;
+    if (alarm_cfg !== 1'b0)
+      `SK_ERR(("chirp_cfg_mismatch: alarm_cfg high %0d cycles after the clear with equal copies",
+               ALARM_MAX));
+    reg_expect(REG_STATUS, 32'h8, 32'h0, "chirp_cfg_mismatch: CFG_MISMATCH after the clear");
+  end
+  u_chirp.stop(1'b0);
+  watch(100);
+  summary = "a flip in the second copy of ALIGN, GUARD or WINDOW raises alarm_cfg until cleared";
+`endif
+endtask
+
 // ---------------------------------------------------------------------------------------------
 // Retention of the bank that the next patrol read is for, in a gap (window open) or in a ramp
 // (window shut, a lag limit of 1 so that the read is urgent). The request is made at a range of
 // offsets from the visit, so the read is made before the drain, presented in it and left waiting,
 // or not yet chosen. Every word is clean, so every request is accepted, QACTIVE stays low, no
-// scrubber access reaches the bank while it is retained, and the patrol goes on past it.
+// patrol read reaches the bank while it is retained, and the patrol goes on past it.
 task automatic t_chirp_retain(input bit ramp);
   logic [31:0] v;
   logic [31:0] passes;
@@ -508,14 +570,17 @@ task automatic t_chirp_retain(input bit ramp);
     do apb_rd(REG_PATROL_POS, v); while (v[WORD_W-1:0] < wt && v[WORD_W-1:0] > 16);
     n_checks++;
     if (u_model.ch_bank_reads[b] != reads)
-      `SK_ERR(("chirp_retain: %0d scrubber accesses at retained bank %0d",
+      `SK_ERR(("chirp_retain: %0d patrol reads at retained bank %0d",
                u_model.ch_bank_reads[b] - reads, b));
-    // a zero fill goes through the fill port, which the model does not tell from scrubber reads
-    u_model.ch_loose = 1;
     exit_bank(b, 1);
-    u_model.ch_loose = 0;
     if (v[WORD_W-1:0] <= 16) break;
   end
+
+  // an exit scrub pass shares the requester, and its reads are never counted as forced
+  retain_bank(b);
+  forced_read(v);
+  exit_bank(b, 0);
+  forced_read(v);
 
   scrub_wait_passes(1, 2 * period * NWORDS, passes);
   forced_read(v);
