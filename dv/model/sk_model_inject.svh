@@ -284,6 +284,9 @@ longint irq_cond_chg;
 bit irq_cond_q;
 longint irq_rises;
 int irq_spacing_checked;
+// cycles in which the pin was checked, and those with the pin high
+longint irq_checked;
+longint irq_checked_high;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -307,6 +310,7 @@ end
 
 always @(posedge clk) begin
   if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2]) ||
+      ((r_irq_enable & 9'h017) != 0 && el_irq_late()) ||
       (r_irq_enable[7:6] != 0 && sr_irq_unsure()) || rmw_irq_unsure() ||
       (r_irq_enable[8] && df_irq_unsure())) begin
     irq_q <= irq;
@@ -315,6 +319,8 @@ always @(posedge clk) begin
   end else begin
     bit cond;
     cond = el_irq_cond();
+    irq_checked++;
+    if (irq === 1'b1) irq_checked_high++;
     if (cond != irq_cond_q) irq_cond_chg = cycle;
     irq_cond_q = cond;
     // the counter loads the spacing of the cycle after the fall
@@ -1398,6 +1404,12 @@ class sk_model_inject_core;
     end
   endfunction
 
+  // An event decoded three or more cycles ago that the model has not taken yet, such as a port
+  // read's whose beat is held back, may already have set CE_THRESH, UE, HARD_FAULT or OVERFLOW.
+  function automatic bit el_irq_late();
+    return el_horizon() <= 2 * (longint'(cycle) - 3) + 1;
+  endfunction
+
   // a register write that acts on the captures or the list: earlier items held back
   function automatic bit el_held();
     inj_settle();
@@ -2040,6 +2052,10 @@ endfunction
 
 function automatic bit el_held();
   return inj_core.el_held();
+endfunction
+
+function automatic bit el_irq_late();
+  return inj_core.el_irq_late();
 endfunction
 
 function automatic logic [4:0] el_alarms_known();
