@@ -367,6 +367,9 @@ module sk_ecc_model #(
   // spare-row repair
   `include "sk_model_repair.svh"
 
+  // the patrol placed at its accesses
+  `include "sk_model_patrol.svh"
+
   // duplicated decoder
   `include "sk_model_dec.svh"
 
@@ -624,7 +627,7 @@ module sk_ecc_model #(
       end
       while (work.size() != 0) begin
         s = work.pop_front();
-        if (scrub_live) begin
+        if (scrub_live && !pp_placed()) begin
           ns = scrub_of(s, w);
           k  = $sformatf("%h", ns);
           if (!seen.exists(k)) begin
@@ -663,7 +666,7 @@ module sk_ecc_model #(
       longint key;
       int     id;
       touch(w);
-      if (scrub_live)
+      if (scrub_live && !pp_placed())
         for (int i = 0; i < sts[w].size(); i++)
         if (scrub_of(sts[w][i], w) != sts[w][i])
           make_uncertain("a write to a word with an error that the patrol may visit");
@@ -1638,6 +1641,7 @@ module sk_ecc_model #(
       scrub_live      = 1;
       scrub_unsettled = 1;
       late_known      = 0;
+      pp_start();  // patrol hook: placed at its accesses, or its events taken when it is settled
       foreach (sts[w]) ws.push_back(w);
       foreach (ws[i]) expand(ws[i]);
       sr_gate_note();  // repair hook: patrol events are not placed, so neither are their requests
@@ -1673,6 +1677,12 @@ module sk_ecc_model #(
       bit     kept[longint];
       gc_sweep = 1;
       if (scrub_on()) `SK_ERR(("model: patrol settled while it is still on"));
+      if (pp_placed()) begin
+        df_patrol_skip.delete();
+        df_wb_skip.delete();
+        pp_settle();
+        return;
+      end
       foreach (sts[w]) ws.push_back(w);
       foreach (ws[i]) begin
         longint w;

@@ -288,11 +288,14 @@ class sk_model_dec_core;
     touch(w);
     have = 0;
     // a scrubber's read sees the word before its own write-back: an exit pass's states from
-    // before the pass, a patrol read the states that are no write-back image
+    // before the pass, a patrol read the states that are no write-back image, and a placed
+    // patrol read or write-back read the states of its bank accept
     if (a.lane == PORTS + 1 && ep_pend.exists(w)) seen.push_back(ep_pend[w].base);
-    else if (a.lane == PORTS + 1 && scrub_live) core.base_states(w, seen);
-    else if (a.lane == PORTS) df_entry_states(w, seen);
-    else seen = sts[w];
+    else if (!pp_seen(w, a.lane, seen)) begin
+      if (a.lane == PORTS + 1 && scrub_live) core.base_states(w, seen);
+      else if (a.lane == PORTS) df_entry_states(w, seen);
+      else seen = sts[w];
+    end
     flag = 0;
     slow = 0;
     flag_known = 1;
@@ -461,6 +464,7 @@ class sk_model_dec_core;
   function automatic void df_engine_read(input longint w, input longint c, input bit flag);
     int last;
     bit sf;
+    if (pp_lane(w, PORTS, c, flag)) return;  // patrol hook: a placed write-back's read
     last = df_eng_last.exists(w) ? df_eng_last[w] : 0;
     sf = 0;
     foreach (inj_sf_el[k]) if (inj_sf_el[k].word == w) begin
@@ -502,7 +506,7 @@ class sk_model_dec_core;
     int     nw;
     int     id;
     longint rc;
-    if (rmw_bad.exists(w) || scrub_live || !rmw_obs.exists(w) || !rmw_ids.exists(w)) begin
+    if (rmw_bad.exists(w) || (scrub_live && !pp_placed()) || !rmw_obs.exists(w) || !rmw_ids.exists(w)) begin
       make_uncertain("a flagged partial-write read that the model cannot place");
       df_give_up("a flagged partial-write read that the model cannot place");
       return;
@@ -600,6 +604,7 @@ class sk_model_dec_core;
       return;
     end
     if (exitpass) return;
+    if (pp_lane(w, PORTS + 1, c, flag)) return;  // patrol hook: a placed patrol read
     if (!flag) return;
     if (!df_patrol_skip.exists(w)) df_patrol_skip[w] = 0;
     df_patrol_skip[w]++;

@@ -810,6 +810,7 @@ class sk_model_inject_core;
     int     out_l    [32];
     int     out_kind [32];
     rmw_early_step();
+    pp_step();  // patrol hook: placed events of this cycle, and reads whose lane input was missed
     el_release();
     sr_step();  // repair hook: the repair unit's steps that no event can still precede
     if (!inj_mon || mon_cyc != cycle) return;
@@ -985,11 +986,14 @@ class sk_model_inject_core;
       el_exact = -1;
     end
 
-    // repair hook: a repair's copy read and install write are the repair unit's own
+    // repair hook: a repair's copy read and install write are the repair unit's own; patrol
+    // hook: so are a placed patrol's write-back accesses
     if (mon_rmw_cyc == c)
       for (int i = 0; i < mon_rmw_n; i++)
       if (mon_rmw_rep[i]) sr_access(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i], mon_rmw_spare[i]);
-      else inj_rmw_seen(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]);
+      else if (!pp_engine(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]))
+        inj_rmw_seen(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]);
+    pp_bank_cycle(c);
 
     if (mon_take_v) inj_take(c);
   endfunction
@@ -1007,7 +1011,7 @@ class sk_model_inject_core;
     if (we) df_engine_write(w);  // decoder hook
     for (int k = 0; k < inj_sf_el.size(); k++) begin
       if (inj_sf_el[k].word != w) continue;
-      if (rmw_inflight.exists(w) || scrub_live) inj_sf_el_lose(k);
+      if (rmw_inflight.exists(w) || (scrub_live && !pp_placed())) inj_sf_el_lose(k);
       else if (!we && inj_sf_el[k].rd < 0) inj_sf_el[k].rd = c;
       else if (we && inj_sf_el[k].rd >= 0 && inj_sf_el[k].wr < 0) begin
         inj_sf_el[k].wr = c;
@@ -1017,13 +1021,13 @@ class sk_model_inject_core;
     end
     for (int k = 0; k < inj_sfs.size(); k++) begin
       if (inj_sfs[k].word != w || !inj_sfs[k].taken) continue;
-      if (rmw_inflight.exists(w) || scrub_live) inj_sfs[k].rmw_bad = 1;
+      if (rmw_inflight.exists(w) || (scrub_live && !pp_placed())) inj_sfs[k].rmw_bad = 1;
       else if (!we && inj_sfs[k].rd < 0) inj_sfs[k].rd = c;
       else if (we && inj_sfs[k].rd >= 0 && inj_sfs[k].wr < 0) inj_sfs[k].wr = c;
       else inj_sfs[k].rmw_bad = 1;
     end
     if (!rmw_inflight.exists(w)) return;
-    if (scrub_live || inj_sf_at(w) || rmw_bad.exists(w)) begin
+    if ((scrub_live && !pp_placed()) || inj_sf_at(w) || rmw_bad.exists(w)) begin
       rmw_bad[w] = 1;
       rmw_obs.delete(w);
       return;
@@ -1389,7 +1393,8 @@ class sk_model_inject_core;
     foreach (ep_pend[w])
     if (!ep_pend[w].read && ep_pend[w].rd >= 0 && 2 * (ep_pend[w].rd + EL_EVENT_LAG) + 1 < h)
       h = 2 * (ep_pend[w].rd + EL_EVENT_LAG) + 1;
-    return h;
+    // patrol hook: placed reads waiting for their lane input, and their events for their decode
+    return pp_horizon(h);
   endfunction
 
   function automatic void el_release();

@@ -84,9 +84,10 @@ bind sk_inject sk_model_mon #(
     .inj_mask    (inj_mask)
 );
 
-// the read-modify-write engine's accesses, with their direction and the repair marks of their
-// tags, which the injection unit's inputs do not carry, and the lane input registers, whose cycle
-// places a decoder-fault event and whose tag tells a repair's copy read and an exit-pass read
+// the read-modify-write engine's and the scrubber's accesses, with their direction and the
+// repair and exit-pass marks of their tags, which the injection unit's inputs do not carry, and
+// the lane input registers, whose cycle places a decoder-fault event and whose tag tells a
+// repair's copy read and an exit-pass read
 module sk_model_mon_xbar #(
     parameter DATA_W = 256,
     parameter ECC_T  = 2,
@@ -139,6 +140,14 @@ module sk_model_mon_xbar #(
                            int'(bk_in_tag[b*TAG_W+TAG_SPARE+:TAG_SPARE_W]));
   end
 
+  always @(negedge clk) begin
+    if (rst_n === 1'b1)
+      for (int b = 0; b < BANKS; b++)
+      if (bk_in_valid[b] === 1'b1 && int'(bk_in_src[b*REQ_W+:REQ_W]) == 2 * PORTS + 1)
+        tb.u_model.mon_scrub(tb.cycle, b, int'(bk_in_row[b*ROW_W+:ROW_W]), bk_in_we[b] === 1'b1,
+                             bk_in_tag[b*TAG_W] === 1'b1);
+  end
+
 endmodule
 
 bind sk_xbar sk_model_mon_xbar #(
@@ -163,7 +172,8 @@ bind sk_xbar sk_model_mon_xbar #(
     .ln_tag     (ln_tag)
 );
 
-// repairs handed from the repair unit to the read-modify-write engine
+// words taken by the read-modify-write intake, by source, so that the engine's accesses of a word
+// belong to the entry that took it last; repairs handed from the repair unit
 module sk_model_mon_rmw #(
     parameter DATA_W = 256,
     parameter ECC_T  = 2,
@@ -176,6 +186,15 @@ module sk_model_mon_rmw #(
 ) (
     clk,
     rst_n,
+    in_port_valid,
+    in_port_ready,
+    in_port_word,
+    in_scrub_valid,
+    in_scrub_ready,
+    in_scrub_word,
+    in_inj_valid,
+    in_inj_ready,
+    in_inj_word,
     in_rep_valid,
     in_rep_ready,
     in_rep_word,
@@ -187,6 +206,15 @@ module sk_model_mon_rmw #(
 
   input logic clk;
   input logic rst_n;
+  input logic [PORTS-1:0] in_port_valid;
+  input logic [PORTS-1:0] in_port_ready;
+  input logic [PORTS*WORD_W-1:0] in_port_word;
+  input logic in_scrub_valid;
+  input logic in_scrub_ready;
+  input logic [WORD_W-1:0] in_scrub_word;
+  input logic in_inj_valid;
+  input logic in_inj_ready;
+  input logic [WORD_W-1:0] in_inj_word;
   input logic in_rep_valid;
   input logic in_rep_ready;
   input logic [WORD_W-1:0] in_rep_word;
@@ -196,6 +224,22 @@ module sk_model_mon_rmw #(
   always @(negedge clk) begin
     if (rst_n === 1'b1 && in_rep_valid === 1'b1 && in_rep_ready === 1'b1)
       tb.u_model.mon_handoff(tb.cycle, longint'(in_rep_word), int'(in_rep_bank), int'(in_rep_spare));
+  end
+
+  // a port's ready is registered, so its handshake comes in the cycle after the allocation, still
+  // before the entry's first access
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int p = 0; p < PORTS; p++)
+      if (in_port_valid[p] === 1'b1 && in_port_ready[p] === 1'b1)
+        tb.u_model.mon_alloc(tb.cycle, 0, p, longint'(in_port_word[p*WORD_W+:WORD_W]));
+      if (in_scrub_valid === 1'b1 && in_scrub_ready === 1'b1)
+        tb.u_model.mon_alloc(tb.cycle, 1, -1, longint'(in_scrub_word));
+      if (in_inj_valid === 1'b1 && in_inj_ready === 1'b1)
+        tb.u_model.mon_alloc(tb.cycle, 2, -1, longint'(in_inj_word));
+      if (in_rep_valid === 1'b1 && in_rep_ready === 1'b1)
+        tb.u_model.mon_alloc(tb.cycle, 3, -1, longint'(in_rep_word));
+    end
   end
 
 endmodule
@@ -210,13 +254,22 @@ bind sk_rmw sk_model_mon_rmw #(
     .ID_W  (ID_W),
     .ADDR_W(ADDR_W)
 ) u_model_mon_rmw (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_rep_valid(in_rep_valid),
-    .in_rep_ready(in_rep_ready),
-    .in_rep_word (in_rep_word),
-    .in_rep_bank (in_rep_bank),
-    .in_rep_spare(in_rep_spare)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_port_valid (in_port_valid),
+    .in_port_ready (in_port_ready),
+    .in_port_word  (in_port_word),
+    .in_scrub_valid(in_scrub_valid),
+    .in_scrub_ready(in_scrub_ready),
+    .in_scrub_word (in_scrub_word),
+    .in_inj_valid  (in_inj_valid),
+    .in_inj_ready  (in_inj_ready),
+    .in_inj_word   (in_inj_word),
+    .in_rep_valid  (in_rep_valid),
+    .in_rep_ready  (in_rep_ready),
+    .in_rep_word   (in_rep_word),
+    .in_rep_bank   (in_rep_bank),
+    .in_rep_spare  (in_rep_spare)
 );
 
 // repairs the engine retires, for a retirement without a write

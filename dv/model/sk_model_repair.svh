@@ -67,11 +67,14 @@ sr_stuck_t stk[longint][$];
 // words whose macro copy the model no longer knows, after an address fault on a remapped row
 bit mstale[longint];
 
-// word states before an install or an upset of its remap entry, for reads accepted at the bank
-// before it, and whether a spare served them
+// Word states before each change that the B counts do not order (an install, an upset of the
+// remap entry, a patrol write-back), for reads accepted at the bank before it, with whether a
+// spare served them. Each word keeps its changes oldest first, by snapshot number.
+longint sb_ids[longint][$];
 longint sb_cyc[longint];
 st_t sb_sts[longint][$];
 bit sb_spare[longint];
+longint sb_seq;
 
 // cycle in which each port write reached its bank (a partial write's by its B at the latest)
 longint wr_bank[int];
@@ -238,6 +241,8 @@ bit sr_watched[longint];
 sr_seen_t sr_seen[longint][$];
 longint sr_cmd_log[$];
 sr_hf_t sr_hf_log[$];
+// every pick: its cycle, its lane (LANES for the command) and its fold address
+sr_hf_t sr_pick_log[$];
 
 class sk_model_repair_core;
 
@@ -264,6 +269,7 @@ class sk_model_repair_core;
     rv_bad = 0;
     mstale.delete();
     wr_bank.delete();
+    sb_ids.delete();
     sb_cyc.delete();
     sb_sts.delete();
     sb_spare.delete();
@@ -302,6 +308,7 @@ class sk_model_repair_core;
     sr_open.delete();
     sr_flip_cyc = -1000;
     sr_lost = sr_blind;
+    pp_reset();  // patrol hook
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -413,11 +420,20 @@ class sk_model_repair_core;
     return v;
   endfunction
 
+  // the first change of w after a read accepted at the bank in cycle acc, -1 for none
+  function automatic longint sr_snap_of(input longint w, input longint acc);
+    if (!sb_ids.exists(w) || acc < 0) return -1;
+    foreach (sb_ids[w][i]) if (acc < sb_cyc[sb_ids[w][i]]) return sb_ids[w][i];
+    return -1;
+  endfunction
+
   // states a port read accepted at the bank in cycle acc saw
   function automatic void sr_read_states(input longint w, input longint acc, output st_t seen[$]);
+    longint id;
     seen.delete();
-    if (sb_cyc.exists(w) && acc >= 0 && acc < sb_cyc[w]) begin
-      for (int i = 0; i < sb_sts[w].size(); i++) seen.push_back(sb_sts[w][i]);
+    id = sr_snap_of(w, acc);
+    if (id >= 0) begin
+      for (int i = 0; i < sb_sts[id].size(); i++) seen.push_back(sb_sts[id][i]);
     end else begin
       for (int i = 0; i < sts[w].size(); i++) seen.push_back(sts[w][i]);
     end
@@ -425,26 +441,49 @@ class sk_model_repair_core;
 
   // the read of w accepted in cycle acc went to its spare
   function automatic bit sr_read_spare(input longint w, input longint acc);
-    if (sb_cyc.exists(w) && acc >= 0 && acc < sb_cyc[w]) return sb_spare[w];
+    longint id;
+    id = sr_snap_of(w, acc);
+    if (id >= 0) return sb_spare[id];
     return sr_spare_of(w) >= 0;
   endfunction
 
-  // the states before an install or upset are kept while a read accepted before it is out
+  // the states before a change are kept while a read accepted before it is out
   function automatic void sr_read_done(input longint w);
-    if (!sb_cyc.exists(w)) return;
-    for (int p = 0; p < PORTS; p++)
-    for (int j = 0; j < inj_ra[p].size(); j++)
-    if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc < sb_cyc[w]) return;
-    sb_cyc.delete(w);
-    sb_sts.delete(w);
-    sb_spare.delete(w);
+    if (!sb_ids.exists(w)) return;
+    while (sb_ids[w].size() != 0) begin
+      longint id;
+      bit     out;
+      id  = sb_ids[w][0];
+      out = 0;
+      for (int p = 0; p < PORTS; p++)
+      for (int j = 0; j < inj_ra[p].size(); j++)
+      if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0 && inj_ra[p][j].acc < sb_cyc[id]) out = 1;
+      if (out) return;
+      void'(sb_ids[w].pop_front());
+      sb_cyc.delete(id);
+      sb_sts.delete(id);
+      sb_spare.delete(id);
+    end
+    sb_ids.delete(w);
     // pruning passed the word over while it was held
     gc_sweep = 1;
   endfunction
 
   function automatic bit sr_gc_held(input longint w);
     sr_read_done(w);
-    return sb_cyc.exists(w);
+    return sb_ids.exists(w);
+  endfunction
+
+  // w changes in cycle c; reads accepted before it keep the states it had
+  function automatic void sr_snap(input longint w, input longint c, input bit spare);
+    longint id;
+    touch(w);
+    id = sb_seq++;
+    sb_cyc[id] = c;
+    sb_sts[id] = sts[w];
+    sb_spare[id] = spare;
+    sb_ids[w].push_back(id);
+    sr_read_done(w);
   endfunction
 
   // an address fault on a write of a remapped row: its macro copy went to the victim
@@ -496,19 +535,7 @@ class sk_model_repair_core;
 
   // reads of w accepted before cycle c and still out are checked against the states before it
   function automatic void sr_hold_before(input longint w, input longint c, input bit spare);
-    bit out;
-    out = 0;
-    for (int p = 0; p < PORTS; p++)
-    for (int j = 0; j < inj_ra[p].size(); j++) if (inj_ra[p][j].word == w && inj_ra[p][j].acc >= 0) out = 1;
-    if (!out) return;
-    if (sb_cyc.exists(w)) begin
-      make_uncertain("an upset of a remap entry while reads before an earlier change are out");
-      return;
-    end
-    touch(w);
-    sb_cyc[w] = c;
-    sb_sts[w] = sts[w];
-    sb_spare[w] = spare;
+    sr_snap(w, c, spare);
   endfunction
 
   // word w stops reading spare s: the spare keeps what it holds, reads go to the macro row
@@ -645,11 +672,7 @@ class sk_model_repair_core;
       return;
     end
     sr_partials_after(w);
-    if (sb_cyc.exists(w)) make_uncertain("a repair install while reads before an upset of the entry are out");
-    sb_cyc[w] = c;
-    sb_sts[w] = sts[w];
-    sb_spare[w] = 0;
-    sr_read_done(w);
+    sr_snap(w, c, sr_spare_of(w) >= 0);
     pre = sts[w];
     if (rd >= 0) sr_copy_filter(w, rd, pre);
     ousted = -1;
@@ -724,8 +747,8 @@ class sk_model_repair_core;
     gc_sweep = 1;
     expand(w);
     // the patrol's events are applied when it is settled, to the word as it then stands, which
-    // misses a visit of the macro row before the repair
-    if (scrub_live)
+    // misses a visit of the macro row before the repair; a placed patrol took them at its reads
+    if (scrub_live && !pp_placed())
       foreach (pre[i])
       if (classify(pre[i], w) != 5'b00001)
         make_uncertain("a repair of a word with an error while the patrol runs");
@@ -811,8 +834,9 @@ class sk_model_repair_core;
     st_t    keep[$];
     int     wrote;
     int     seen;
-    // the engine's accesses of partial writes are placed only without the patrol's
-    placed = !scrub_live && !rmw_bad.exists(w);
+    // the engine's accesses of partial writes are placed without the patrol's, or with a patrol
+    // whose write-backs the model tells apart
+    placed = (!scrub_live || pp_placed()) && !rmw_bad.exists(w);
     wrote = 0;
     if (placed && rmw_obs.exists(w))
       for (int j = 0; j < rmw_obs[w].size(); j++) if (rmw_obs[w][j].we && rmw_obs[w][j].c < rd) wrote++;
@@ -1025,7 +1049,7 @@ class sk_model_repair_core;
   endfunction
 
   function automatic void sr_gate_note();
-    if (scrub_live && sr_gate_now()) sr_give_up("the patrol runs with automatic repair on");
+    if (scrub_live && !pp_placed() && sr_gate_now()) sr_give_up("the patrol runs with automatic repair on");
   endfunction
 
   function automatic void sr_auto_written();
@@ -1212,7 +1236,16 @@ class sk_model_repair_core;
       end
     end
     for (int l = 0; l < SR_LANES; l++) hl_v[l] = nv[l];
-    if (pick >= 0) sr_push(o);
+    if (pick >= 0) begin
+      sr_hf_t k;
+      k.t = c;
+      k.lane = pick;
+      k.fold = o.value;
+      k.mark = o.mark;
+      sr_pick_log.push_back(k);
+      if (sr_pick_log.size() > 256) void'(sr_pick_log.pop_front());
+      sr_push(o);
+    end
     if (ac_v) begin
       if (ch_v) `SK_ERR(("model: a repair command met a full command holder in cycle %0d", c));
       ch_v = 1;
@@ -1652,6 +1685,7 @@ class sk_model_repair_core;
   endfunction
 
   function automatic void sr_report();
+    pp_report();  // patrol hook
     sr_flush();
     $display(
         "model: repair prediction: %0d requests picked and %0d checked (%0d accepted, %0d refused, %0d merged, %0d dropped), %0d hard faults merged (%0d in the pick cycle) and %0d dropped at their holders, %0d repairs installed, %0d repair register reads checked, %0d not checked, %0d list marks not checked, %0d times given up%s",
