@@ -490,13 +490,18 @@ task automatic t_regs();
   summary = "repair registers: reset values, read-only and unmapped offsets, strobes, privilege and lock";
 endtask
 
-// random traffic of every port in its own region: bursts with partial writes, the port's stuck
-// word read, rewritten whole or in part by its own port, and every stuck word read; commands
-// for words of the regions, for the stuck words and outside the build come at random times
+// random traffic of every port in its own region from byte base on: bursts with partial writes,
+// the port's stuck word read, rewritten whole or in part by its own port, and every stuck word
+// read; commands for words of the regions, for the stuck words and outside the build come at
+// random times; where set, the patrol is restarted at word 0 every restart cycles, and a share of
+// sw_partial percent of each port's bursts are further partial writes of its stuck word
 task automatic rr_traffic(input int n, input longint region, input longint sw[4], input int ncmd,
-                          inout int cmds);
-  bit stop;
+                          inout int cmds, input longint base = 0, input int restart = 0,
+                          input int sw_partial = 0);
+  bit     stop;
+  longint last;
   stop = 0;
+  last = cycle;
   fork
     begin
       while (!stop) begin
@@ -504,12 +509,17 @@ task automatic rr_traffic(input int n, input longint region, input longint sw[4]
         int          kind;
         repeat ($urandom_range(10, 100)) @(posedge clk);
         if (stop) break;
+        if (restart > 0 && cycle - last >= restart) begin
+          apb_wr(REG_PATROL_CTRL, 32'h0);
+          apb_wr(REG_PATROL_CTRL, 32'h1);
+          last = cycle;
+        end
         kind = $urandom_range(9);
         if (cmds >= ncmd) kind = 9;
         if (kind < 6) begin
           int p;
           p = $urandom_range(PORTS - 1);
-          repair_cmd_word((p * region) / STRB_W + $urandom_range(region / STRB_W - 129));
+          repair_cmd_word((base + p * region) / STRB_W + $urandom_range(region / STRB_W - 129));
           cmds++;
         end else if (kind < 7) begin
           repair_cmd_word(sw[$urandom_range(PORTS - 1)]);
@@ -538,9 +548,10 @@ task automatic rr_traffic(input int n, input longint region, input longint sw[4]
               longint hi;
               while (pending(pp) > 10) @(posedge clk);
               id = $urandom_range((1 << ID_W) - 1);
-              lo = pp * region;
-              hi = (pp + 1) * region - 4096;
+              lo = base + pp * region;
+              hi = base + (pp + 1) * region - 4096;
               kind = $urandom_range(19);
+              if (sw_partial > 0 && $urandom_range(99) < sw_partial) kind = 1;
               if (kind == 0) write_word(pp, id, sw[pp], rand_data());
               else if (kind == 1) begin
                 logic [STRB_W-1:0] s;
@@ -630,6 +641,126 @@ task automatic t_random();
                       n, cmds, PORTS, 100 - rpct, ppct);
 endtask
 
+// Word w is entered in the repeat list, rewritten by port p and its error put back, so that its
+// next read is a hard fault.
+task automatic rr_prime(input longint w, input int p);
+  int i;
+  i = $urandom_range(DATA_W - 1);
+  write_word(p, 1, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+  read_one(p, w);
+  write_word(p, 1, w, rand_data());
+  quiesce();
+  flip_word_bit(w, i);
+endtask
+
+// Rounds of random traffic with the patrol and automatic repair on, each with fresh stuck words
+// in the low rows, which the patrol reads again each time the traffic restarts it at word 0 and
+// which the ports' bursts leave alone. Every spare of one bank is first taken by commands, so the
+// stuck words of that bank are refused and keep their errors, and their patrol write-backs meet
+// their port's partial writes at the engine. Hard faults come on every lane: port reads of the
+// stuck words, the engine's reads of their partial writes and of the write-backs, and patrol
+// reads. Each round also primes one word for a partial write, whose engine read is a hard fault,
+// and one for the patrol, whose first read of it is another. The model places the patrol's reads
+// and write-backs, so it predicts every result, mark, count and interrupt, and the test fails
+// where it gave one of them up. Interrupts are enabled for every STATUS bit but SCRUB_LATE,
+// whose cycle the model does not place.
+task automatic t_patrol_random();
+  int          n;
+  int          rounds;
+  int          rpct;
+  int          ppct;
+  int          period;
+  longint      base;
+  longint      region;
+  longint      sw     [4];
+  int          cmds;
+  int          lanes  [8];
+  string       got;
+  longint      irq0;
+  longint      high0;
+  if (!$value$plusargs("N=%d", n)) n = 100;
+  if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 4;
+  if (!$value$plusargs("BP=%d", rpct)) rpct = 70;
+  if (!$value$plusargs("PARTIAL=%d", ppct)) ppct = 25;
+  if (!$value$plusargs("PERIOD=%d", period)) period = 2;
+  // the words of round k sit in rows 2k and 2k + 1, below the ports' regions
+  if (rounds > 4) rounds = 4;
+  start_all();
+  base = ((8 * BANKS * STRB_W + 4095) / 4096) * 4096;
+  region = ((CUBE_BYTES - base) / PORTS / 4096) * 4096;
+  set_backpressure(85, rpct, rpct);
+  set_rand_knobs(15, ppct, 5);
+  apb_wr(REG_IRQ_SPACING, 32'd16);
+  apb_wr(REG_IRQ_ENABLE, 32'h1df);
+  repair_auto(1);
+  scrub_start(period, 4);
+  cmds = 0;
+  irq0 = u_model.irq_checked;
+  high0 = u_model.irq_checked_high;
+  for (int k = 0; k < rounds; k++) begin
+    int                bx;
+    longint            wp;
+    longint            we;
+    int                p;
+    logic [STRB_W-1:0] s;
+    // the patrol's reads and write-backs end before the words are primed
+    scrub_stop();
+    quiesce();
+    bx = (5 * k + 2) % BANKS;
+    for (int i = 0; i < SPARE_ROWS; i++) repair_cmd_word(u_model.word_at(bx, ROWS - 1 - i));
+    repair_wait_idle();
+    for (int q = 0; q < 4; q++) sw[q] = 0;
+    for (int q = 0; q < PORTS; q++) begin
+      sw[q] = (q % 2 == 0) ? u_model.word_at(bx, 2 * k + q / 2) :
+                             u_model.word_at((bx + 1 + q / 2) % BANKS, 2 * k);
+      write_word(q, 1, sw[q], rand_data());
+      quiesce();
+      stick_data_bit(sw[q], $urandom_range(DATA_W - 1));
+    end
+    p  = k % PORTS;
+    we = u_model.word_at((bx + 1) % BANKS, 2 * k + 1);
+    wp = u_model.word_at((bx + 2) % BANKS, 2 * k + 1);
+    rr_prime(we, p);
+    rr_prime(wp, (p + 1) % PORTS);
+    s = '0;
+    while (s == '0 || s == '1) for (int i = 0; i < STRB_W; i++) s[i] = $urandom_range(1);
+    write_partial(p, 2, we, rand_data(), s);
+    apb_wr(REG_PATROL_CTRL, 32'h1);
+    rr_traffic(n, region, sw, BANKS * (k + 1), cmds, base, 16 * BANKS + 200, 20);
+    apb_wr(REG_STATUS, 32'h1ff);
+  end
+  scrub_stop();
+  quiesce();
+  u_model.patrol_settle(0);
+  repair_wait_idle();
+  repair_regs();
+  check_log();
+  unstick_all();
+
+  // the model kept every prediction, and every lane made a hard fault
+  n_checks++;
+  if (u_model.sr_given_up != 0)
+    `SK_ERR(("repair_patrol: the model gave up the repair state: %s", u_model.sr_why));
+  if (u_model.el_unsure) `SK_ERR(("repair_patrol: the model gave up the hard-fault list: %s", u_model.el_why));
+  if (u_model.uncertain)
+    `SK_ERR(("repair_patrol: the model gave up the counters and captures: %s", u_model.uncertain_why));
+  if (u_model.sr_reads_skipped != 0)
+    `SK_ERR(("repair_patrol: %0d repair register reads not checked", u_model.sr_reads_skipped));
+  foreach (u_model.sr_hf_log[i]) lanes[u_model.sr_hf_log[i].lane]++;
+  got = "";
+  for (int l = 0; l < PORTS + 2; l++) got = {got, $sformatf(" %0d", lanes[l])};
+  $display("repair_patrol: hard faults by lane (ports, engine, scrubber):%s", got);
+  for (int l = 0; l < PORTS + 2; l++)
+    if (lanes[l] == 0) `SK_ERR(("repair_patrol: no hard fault on lane %0d", l));
+  $display("repair_patrol: irq checked in %0d cycles, high in %0d of them",
+           u_model.irq_checked - irq0, u_model.irq_checked_high - high0);
+  if (u_model.irq_checked_high == high0) `SK_ERR(("repair_patrol: irq was never checked high"));
+  summary = $sformatf("%0d rounds of %0d random bursts a port with the patrol and automatic repair on, %0d repair commands, hard faults by lane%s",
+                      rounds, n, cmds, got);
+endtask
+
 task automatic t_dispatch_repair(input string name, inout bit found);
   case (name)
     "repair_stuck_auto": t_stuck_auto();
@@ -642,6 +773,7 @@ task automatic t_dispatch_repair(input string name, inout bit found);
     "repair_random", "repair_random_full", "repair_random_w128", "repair_random_t3",
         "repair_random_b4", "repair_random_b32", "repair_random_p1":
     t_random();
+    "repair_patrol", "repair_patrol_b4", "repair_patrol_b32": t_patrol_random();
     default: return;
   endcase
   found = 1;

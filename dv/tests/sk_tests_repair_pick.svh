@@ -1766,6 +1766,48 @@ task automatic t_pick_spare_merge();
   summary = "two reads of one word that a spare served, after an upset moved the entry onto its row: the second hard fault, with the served-by-spare mark, merged with the held request of the first, whose check then found no spare";
 endtask
 
+// The model's picks from cycle c: a command and then a lane in turn, the lanes from port 1 up
+// and port 0 last, with the folds of the commands and of the lanes' words. The model must have
+// kept the repair state throughout.
+function automatic void pk_picks_expect(input longint c, input logic [31:0] cmds[$],
+                                        input logic [31:0] folds[$]);
+  string got;
+  string exp;
+  bit    ok;
+  int    n;
+  n_checks++;
+  if (u_model.sr_given_up != 0) begin
+    `SK_ERR(("%s: the model gave up the repair state: %s", pk_what, u_model.sr_why));
+    return;
+  end
+  ok = 1;
+  n = 0;
+  got = "";
+  exp = "";
+  foreach (cmds[i]) begin
+    exp = {exp, $sformatf(" %0d:command:0x%0h", c + 2 * i, cmds[i])};
+    exp = {exp, $sformatf(" %0d:lane %0d:0x%0h", c + 2 * i + 1, (i + 1) % PK_LANES, folds[i])};
+  end
+  foreach (u_model.sr_pick_log[k]) begin
+    longint      t;
+    int          l;
+    logic [31:0] f;
+    int          i;
+    t = u_model.sr_pick_log[k].t;
+    if (t < c || t >= c + 2 * cmds.size()) continue;
+    l = u_model.sr_pick_log[k].lane;
+    f = u_model.sr_pick_log[k].fold;
+    got = {got, (l == PK_LANES) ? $sformatf(" %0d:command:0x%0h", t, f) : $sformatf(" %0d:lane %0d:0x%0h", t, l, f)};
+    i = int'(t - c) / 2;
+    if ((t - c) % 2 == 0) begin
+      if (l != PK_LANES || f != cmds[i]) ok = 0;
+    end else if (l != (i + 1) % PK_LANES || f != folds[i]) ok = 0;
+    n++;
+  end
+  if (!ok || n != 2 * cmds.size())
+    `SK_ERR(("%s: the model picked%s, expected%s", pk_what, got, exp));
+endfunction
+
 // the last n commands in access cycles c, c + 2 and on
 task automatic pk_cmd_expect(input longint c, input int n);
   for (int i = 0; i < n; i++) begin
@@ -1785,9 +1827,10 @@ endtask
 // word 0, so every lane makes a hard fault. Commands outside the build every two cycles from
 // a + 15 take every second pick, so the lanes are picked from port 1 to the scrubber in a + 17 to
 // a + 25 and port 0 in a + 27, its request held since a + 16. The repairs retire in pick order,
-// and every word's hard-fault list entry is marked repaired. The model gives up the repair state
-// once the patrol runs with automatic repair on, so the order is taken from REPAIR_ADDR read back
-// to back.
+// and every word's hard-fault list entry is marked repaired. The patrol runs with automatic
+// repair on, so the model places its read and predicts every pick, check and result. The model's
+// picks are compared with the order above, and REPAIR_ADDR read back to back shows the
+// retirements.
 task automatic t_pick_bound();
   longint      w0;
   int          b0;
@@ -1873,6 +1916,7 @@ task automatic t_pick_bound();
   want.push_back(fold_of_word(w0));
   want.push_back(fold_of_word(ws[0]));
   pk_order_expect(seq, want);
+  pk_picks_expect(a + PK_HARD_LAG + 1, fill, want);
   reg_expect(REG_REPAIR_DROPPED, '1, 0, pk_what);
   foreach (ws[i]) spares_expect(u_model.bank_of(ws[i]), 1, pk_what);
   spares_expect(b0, 1, pk_what);
