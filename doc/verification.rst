@@ -12,10 +12,12 @@ the crossbar with its windows and the RMW engine also have benches of their own.
 Reference model
 ---------------
 
-The model watches the AXI ports and the APB bus. A monitor bound into the injection unit and the
-crossbar (``dv/model/sk_model_mon.sv``) also gives it, cycle by cycle, the accesses accepted at
-the banks (bank, requester, row, and for the RMW engine whether it writes), the port reads in the
-bank output registers and the RMW engine's take of a stored fault. The specification leaves the
+The model watches the AXI ports and the APB bus. A monitor bound into the injection unit, the
+crossbar and the RMW engine (``dv/model/sk_model_mon.sv``) also gives it, cycle by cycle, the
+accesses accepted at the banks (bank, requester, row, and for the RMW engine and the scrubber
+whether it writes, with the repair and exit-pass marks of the tag), the port reads in the bank
+output registers and every word that the RMW intake takes, with its source (a port's partial
+write, a patrol write-back, a stored fault or a repair). The specification leaves the
 order and cycle of these accesses free, so the model uses them only to place its own predictions.
 Every observed port access must match a beat or a full write word that the model holds for that
 port, and the taken stored fault must carry the model's word and mask. The netlist runs leave the
@@ -47,9 +49,11 @@ accepted at a bank can still bring an earlier one. The reads and writes of a par
 a stored fault, are timed by the RMW engine's accesses of the word while nothing else may use the
 engine on it. An exit scrub pass works on a bank that serves nothing else, so its decode of a row
 is taken 13 cycles after the scrubber's first access of the row and its write-back, if any, in the
-cycle of the second. Other items (patrol write-backs, partial writes of several ports in flight on
-one word, a stored fault meeting a partial write) are known only to lie between their port
-handshake and the cycle the model learns of them. An event at an address where such an item
+cycle of the second. A placed patrol's reads and write-backs have their cycles as well (see
+Patrol placed at its accesses). Other items (the patrol's write-backs where it is not placed,
+partial writes of several ports in flight on one word, a stored fault meeting a partial write)
+are known only to lie between their port handshake and the cycle the model learns of them. An
+event at an address where such an item
 may have met another in either order ends the model's hard-fault prediction for the rest of the
 test, and the error log's bound checker then checks the hard-fault registers alone. A hard fault
 decoded in cycle D is counted in D + 3 and entered in the list in D + 4, the microarchitecture's
@@ -61,9 +65,38 @@ events given up, and says so when none was checked.
 The event of a partial write's engine read is counted, and sets its ``STATUS`` bit, in its decode
 cycle when the model has placed that read as above, so an interrupt that the event raises before
 the B is checked. Where the read is not placed, the model learns the event at the B, and the
-interrupt pin is not checked while such a write that may meet an error is in flight. Every test
-prints how many engine reads were placed and how many events with an error possible were taken at
-the B.
+interrupt pin is not checked while such a write that may meet an error is in flight. A port
+read's event is learned at its R beat, so while a port read decoded three or more cycles earlier
+has not returned its beat, and ``IRQ_ENABLE`` holds ``CE_THRESH``, ``UE``, ``HARD_FAULT`` or
+``OVERFLOW``, the pin is not checked either. Every test prints how many engine reads were placed
+and how many events with an error possible were taken at the B.
+
+Patrol placed at its accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the monitor is present and ``REPAIR_CTRL.AUTO`` is 1 when the patrol is turned on, or the
+run has ``+PATROL_PLACED``, the model follows the patrol access by access until the test settles
+it and its reads and write-backs have ended. Every engine access of a word belongs to the intake
+take of that word before it, since the lock keeps a word with one entry at a time, so the
+write-back's accesses are told from a partial write's, a stored fault's and a repair's by the
+take's source. A patrol read takes the word's states at its bank accept, those that hold exactly
+the writes accepted at the bank before it (a full write by its bank accept, a partial write by
+the engine's write or its B). At the scrub lane's input, where the decoder comparison's flag is
+known, a read that is not flagged books its event for its decode cycle, 13 cycles after the
+accept, and a corrected, uncorrectable or address-error read calls for one write-back. The intake
+must take exactly the write-backs called for. The write-back's read takes the states at its own
+bank accept and decides the write: none for a clean or poison word, the corrected word, or
+poison over the raw data. A first flagged read is repeated and a second ends the write-back with
+no write. The write enters the word's states in its cycle, sets the rewritten flag, and leaves
+the states before it to the port reads accepted before it, as an install does. The patrol's
+events thus reach the counters, the captures, the repeat list and the repair requests in their
+cycles, and the write-backs need no image states. Register reads of the counters, captures and
+``STATUS`` are checked except within six cycles of a placed event's decode, and ``SCRUB_LATE``
+is not predicted. A patrol read or write-back read whose states differ in their event or write
+ends the predictions of the counters, the list and, with ``AUTO`` on, the repairs, as a read
+that matches several states does. Every test with a placed patrol prints its patrol reads, the
+write-backs taken (and those taken with a partial write of the word in flight), written, the
+events placed, the flagged reads and the reads of several possible states.
 
 Spare-row repair
 ~~~~~~~~~~~~~~~~
@@ -105,9 +138,9 @@ in that cycle, and any other is dropped and counted from the next cycle. These a
 the specification, so the order of a command and an automatic request for one address, and of two
 requests for the last spare of a bank, is predicted exactly. An exit pass's decodes are placed as
 above, so ``repair_pick_lanes`` also puts the scrubber's lane, by the exit-pass read of a primed
-word, in one cycle with the hard faults of every port and the engine and a command. A patrol read's
-decode is not placed (see the limits of the model below), so no test puts a patrol hard fault in a
-given cycle.
+word, in one cycle with the hard faults of every port and the engine and a command. A placed
+patrol read's decode is placed too, and ``repair_pick_bound`` puts the scrubber's lane in its
+window by a patrol read.
 
 A read carries the served-by-spare mark when its word had a valid remap entry in the cycle of its
 bank accept. The model takes the entry's history from the installs, which serve reads from the
@@ -115,7 +148,9 @@ cycle after the install write, and from the testbench's upsets of entries, whose
 two cycles either way. A request for an installed address is refused with code 5 when it is a
 command or carries the mark, and otherwise merges without a result and marks the list entry as
 code 5 does. A read accepted before an upset that changes its word's entry is checked against the states before
-the upset, as a read before an install is. For each bank the model also keeps the cycles in which a
+the upset, as a read before an install is. The model keeps the states before every such change of
+a word (an install, an upset, a placed write-back) while a read accepted before it is out, so a
+read meets the states before the first change after its bank accept. For each bank the model also keeps the cycles in which a
 request of the bank is work, from the cycle in which it is held through the cycle of its check or,
 if accepted, of its retirement. The retention tests compare them with QACTIVE and the deny test in
 every cycle.
@@ -131,10 +166,10 @@ no repair step is outstanding, and an entry made within a cycle of a result may 
 The model gives up the repair state for the rest of a test, or
 until a reset, where an automatic
 request may have come from a hard fault that it cannot place: an event whose repeat-address check
-it gave up, a hard fault of an event at an unknown cycle (a patrol read, or an exit-pass read
-without the monitor), the patrol
-running while ``AUTO`` is 1 and the injection unit is locked, or ``AUTO`` or the lock changing
-within two cycles of a hard fault. It also gives up at a hard fault of a read within two cycles of
+it gave up, a hard fault of an event at an unknown cycle (a read of a patrol that is not placed,
+or an exit-pass read without the monitor), a patrol that is not placed running while ``AUTO`` is
+1 and the injection unit is locked (``AUTO`` set after the patrol was turned on), or ``AUTO`` or
+the lock changing within two cycles of a hard fault. It also gives up at a hard fault of a read within two cycles of
 an upset of its word's remap entry. It counts each such case. Every test prints the requests
 picked and checked, the hard faults merged and dropped at their holders (and how many merged in
 their request's pick cycle), the repairs installed, the repair register reads checked and not
@@ -180,9 +215,39 @@ The tests of the request holders place accesses in given cycles from latencies t
 on the idle block after reset. ``watch_word`` makes the model keep every bank access of a word with
 its requester, direction and repair mark, beside the access cycle of every command and every hard
 fault with its lane, cycle and mark, so that a test can confirm that its accesses met their cycles,
-and a run whose accesses miss them fails. ``repair_work`` gives the repair work of a bank in a cycle
+and a run whose accesses miss them fails. The model also keeps every pick with its cycle, lane
+and fold address (``sr_pick_log``). ``repair_work`` gives the repair work of a bank in a cycle
 once the model has stepped past it. ``write_run`` of the APB master writes registers back to back,
 two cycles apart.
+
+``repair_patrol`` (small build, and ``repair_patrol_b4`` and ``repair_patrol_b32``) runs four
+rounds of random traffic of every port with the patrol and automatic repair on, so the patrol is
+placed. Each round first takes every spare of one bank by commands and plants a stuck data bit in
+one word of each port in the round's two low rows: the words of the even ports in the full bank,
+whose requests are refused with code 7 so that their errors stay, and those of the odd ports in
+other banks. Each port reads every stuck word and writes its own whole or in part, a fifth of its
+bursts being partial writes of it, among random bursts in its own region above the low rows, and
+commands come at random times. The traffic restarts the patrol at word 0 every 16 x ``BANKS`` +
+200 cycles, so the patrol reads the low rows again and again and its write-backs meet the ports'
+partial writes at the engine. Each round also primes a word for a partial write and one for the
+patrol, whose next reads are hard faults of the engine's and the scrubber's lanes.
+``IRQ_ENABLE`` holds every bit but ``SCRUB_LATE``, with ``IRQ_SPACING`` 16, and ``STATUS`` is
+cleared after each round. The test fails if the model gave up the repair state, the hard-fault
+list or the counters and captures, left a repair register read unchecked, saw no hard fault on a
+lane, or never checked ``irq`` high.
+
+In the simulator of record (seeds 315, 316 and 317) the small, four-bank and 32-bank runs placed
+2,297, 1,834 and 2,649 patrol reads and took 40, 44 and 32 write-backs, of which 10, 24 and 3 met
+a partial write of the word in flight. The model checked 230, 201 and 175 requests and 179, 169
+and 121 hard faults, every lane having some in each run, and gave up nothing. The Verilator runs
+of the same seeds make other traffic and passed too, with 33, 72 and 29 write-backs, of which 12,
+22 and 9 met a partial write. With ``+PATROL_PLACED`` added to every run, 144 tests of the patrol,
+exit-pass, poison, random, decoder comparison, repair, intake and coverage lists passed in the
+simulator of record, flagged patrol reads and write-back reads among them (4,164 in
+``dec_permanent``). A read of several possible states ended the prediction of the counters in
+``scrub_wb_race`` and its sweep builds (partial writes of two ports on one word),
+``inj_race_patrol`` (a stored fault) and ``repair_race_ports``, as it does without the placed
+patrol. Those runs are not part of the suite, and were not made in Verilator.
 
 Decoder copy faults
 ~~~~~~~~~~~~~~~~~~~
@@ -238,8 +303,9 @@ Simulators
 
 The simulator of record runs every top-level test. Verilator runs the same testbench, because it
 measures line and branch coverage. ``make test-top-verilator`` runs in Verilator every test of the
-full and small builds (``TB_VL_WHOLE``) and the random, repair random and decoder random tests of
-each sweep build, 187 tests from seven builds, and ``make coverage`` runs the same list with coverage on. CI sets
+full and small builds (``TB_VL_WHOLE``) and the random, repair random, patrol repair and decoder
+random tests of each sweep build, 199 tests from seven builds, and ``make coverage`` runs the same
+list with coverage on. CI sets
 ``TB_VL_BUILDS`` empty, so it runs no Verilator top-level test. A Verilator build holds one
 configuration and one test group, as ``dv/tb/area.mk`` describes, and is compiled at ``-O1``
 (``TB_VL_OPT``), since the compiler takes several times longer at its usual ``-Os``.
@@ -705,6 +771,9 @@ fourth also fail ``make formal-rmw``.
 ``repair_pick_bound`` makes a hard fault on every lane in one window, the scrubber's from the
 patrol's first read, while a command is written every two cycles. The request of the lane picked
 last is then held for 12 cycles, the bound of 2 x ``LANES``, and the repairs retire in pick order.
+The patrol is placed, so the model predicts every pick, check and result, and the test compares
+the model's twelve picks, a command and a lane in turn from port 1 to the scrubber and port 0
+last, with that order, beside the order in which ``REPAIR_ADDR`` changes.
 
 Patrol slot
 ~~~~~~~~~~~
@@ -896,13 +965,12 @@ way throughout. An event of more than ``ECC_T + 1`` errors, whose outcome the co
 stops the prediction as well (``errlog_counters``, ``inj_on_error``). Every test prints how many
 events the model checked against the repeat list and how many it gave up.
 
-The monitor gives the bank cycle of every patrol read, but the model places no patrol event in its
-cycle. It takes the patrol's events in visiting order once the test has turned the patrol off, and
-it does not follow a patrol write-back through the engine, whose re-read and write share the
-engine's accesses of the word with partial writes. Placing them would need the patrol's words
-modeled access by access, with the engine's accesses of each word assigned to a write-back or a
-partial write. The model therefore gives up the repair state while the patrol runs with ``AUTO``
-at 1, and the scrubber's lane reaches the one-cycle pick cases only through an exit pass.
+A patrol that is turned on while ``AUTO`` is 0, without ``+PATROL_PLACED``, is not placed. The
+model then takes its events in visiting order once the test has turned the patrol off, keeps the
+write-back image of every state beside it, and does not check the counters and captures until
+then. The suite places the patrol in ``repair_patrol``, its sweep builds and
+``repair_pick_bound``. The other tests that turn it on keep the settled form, and a run of them
+with ``+PATROL_PLACED`` is given under Testbench. Neither form places the ``SCRUB_LATE`` bit.
 
 APB transfer at the end of reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
