@@ -138,6 +138,10 @@ removes the entry. Grants of other banks in that cycle are dropped, and a bank w
 dropped is not requested in that cycle. Its oldest entry asks again from the next cycle. A window
 can therefore use one bank every cycle.
 
+The age order of the window is one bit per pair of entries (``win_older_q``). The accept among the
+entries holding a grant, the head bank and the RMW offer each take the oldest member of their set
+with ``sk_oldest``, the module that also orders the RMW engine and the pending repairs.
+
 An entry whose bits were computed in cycle c, before the table held its word, may be accepted in
 c + 1 or c + 2 after an allocation in c. Such an access is performed before the RMW entry's own
 read. The entry's first request is in c + 1 at the latest, as is the RMW engine's, and the bank

@@ -12,6 +12,7 @@ sk_reset_sync.v
 sk_clock_gate.v
 sk_sram_1p.v
 sk_rf_1r1w.v
+sk_oldest.v
 sk_axi_addr.v
 sk_axi_banks.v
 sk_axi_rd.v
@@ -26,7 +27,6 @@ sk_scrub.v
 sk_rob_skid.v
 sk_rob.v
 sk_inject.v
-sk_oldest.v
 sk_rmw.v
 sk_repair.v
 sk_errlog_dec.v

@@ -136,7 +136,7 @@ module sk_xbar_win #(
 
   // accept and handoff
   reg     [       WIN_N-1:0] held;
-  reg     [       WIN_N-1:0] acc_oh;
+  wire    [       WIN_N-1:0] acc_oh;
   wire    [       WIN_N-1:0] rmw_oh;
   reg     [       WIN_N-1:0] keep;
 
@@ -149,7 +149,7 @@ module sk_xbar_win #(
   reg     [ WIN_N*WIN_N-1:0] cur_blk;
   reg     [       WIN_N-1:0] cur_block;
   reg     [       WIN_N-1:0] cur_block2;
-  reg     [       WIN_N-1:0] roh_d;
+  wire    [       WIN_N-1:0] roh_d;
   reg     [      WORD_W-1:0] rword_d;
   reg     [      BANK_W-1:0] rbank_d;
   reg     [       WIN_N-1:0] cur_run;
@@ -159,7 +159,7 @@ module sk_xbar_win #(
   reg     [       WIN_N-1:0] pelig_d;
   reg     [       BANKS-1:0] ebank_d;
   reg     [       BANKS-1:0] sbank_d;
-  reg     [       WIN_N-1:0] head_oh;
+  wire    [       WIN_N-1:0] head_oh;
   reg     [      BANK_W-1:0] head_bank;
   reg     [       BANKS-1:0] head_d;
   reg     [       HAZ_N-1:0] wait_d;
@@ -179,22 +179,6 @@ module sk_xbar_win #(
   reg                        acc_we;
   reg     [       TAG_W-1:0] rmw_tag;
   reg     [       BANKS-1:0] pend;
-
-  // oldest entry of a set
-  function [WIN_N-1:0] sk_win_oldest;
-    input [WIN_N-1:0] vec;
-    input [WIN_N*WIN_N-1:0] older;
-    integer a;
-    integer b;
-    begin
-      for (a = 0; a < WIN_N; a = a + 1) begin
-        sk_win_oldest[a] = vec[a];
-        for (b = 0; b < WIN_N; b = b + 1) begin
-          if (b != a && vec[b] && older[b*WIN_N+a]) sk_win_oldest[a] = 1'b0;
-        end
-      end
-    end
-  endfunction
 
   // push into the lowest free entry
   always @* begin
@@ -221,12 +205,17 @@ module sk_xbar_win #(
     for (i = 0; i < WIN_N; i = i + 1) begin
       held[i] = win_first_q[i] & |(win_gnt & win_boh_q[i*BANKS+:BANKS]);
     end
-    for (i = 0; i < WIN_N; i = i + 1) begin
-      acc_oh[i] = held[i];
-      for (j = 0; j < WIN_N; j = j + 1) begin
-        if (j != i && held[j] && win_older_q[j*WIN_N+i]) acc_oh[i] = 1'b0;
-      end
-    end
+  end
+
+  sk_oldest #(
+      .WIDTH(WIN_N)
+  ) u_acc_oldest (
+      .age_set   (held),
+      .age_older (win_older_q),
+      .age_oldest(acc_oh)
+  );
+
+  always @* begin
     acc_boh = {BANKS{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
       if (acc_oh[i]) acc_boh = acc_boh | win_boh_q[i*BANKS+:BANKS];
@@ -310,7 +299,17 @@ module sk_xbar_win #(
       end
     end
     pelig_d = keep & win_part_q & ~cur_block;
-    roh_d   = sk_win_oldest(pelig_d, win_older_q);
+  end
+
+  sk_oldest #(
+      .WIDTH(WIN_N)
+  ) u_rmw_oldest (
+      .age_set   (pelig_d),
+      .age_older (win_older_q),
+      .age_oldest(roh_d)
+  );
+
+  always @* begin
     rword_d = {WORD_W{1'b0}};
     rbank_d = {BANK_W{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
@@ -340,21 +339,30 @@ module sk_xbar_win #(
       if (sec_d[i]) sbank_d = sbank_d | win_boh_q[i*BANKS+:BANKS];
     end
 
-    // head bank: the bank of the oldest eligible entry. It is taken from the bank numbers, not
-    // the one-hot banks, to keep load off the one-hot flops that start the accept path.
-    head_oh   = sk_win_oldest(elig_d, win_older_q);
+    wait_d = {HAZ_N{1'b0}};
+    for (i = 0; i < WIN_N; i = i + 1) begin
+      if (keep[i] && !win_part_q[i] && !cur_block[i] && cur_run[i])
+        wait_d = wait_d | cur_lmatch[i*HAZ_N+:HAZ_N];
+    end
+  end
+
+  // head bank: the bank of the oldest eligible entry. It is taken from the bank numbers, not the
+  // one-hot banks, to keep load off the one-hot flops that start the accept path.
+  sk_oldest #(
+      .WIDTH(WIN_N)
+  ) u_head_oldest (
+      .age_set   (elig_d),
+      .age_older (win_older_q),
+      .age_oldest(head_oh)
+  );
+
+  always @* begin
     head_bank = {BANK_W{1'b0}};
     for (i = 0; i < WIN_N; i = i + 1) begin
       if (head_oh[i]) head_bank = head_bank | win_bank_q[i*BANK_W+:BANK_W];
     end
     head_d = {BANKS{1'b0}};
     head_d[head_bank] = |head_oh;
-
-    wait_d = {HAZ_N{1'b0}};
-    for (i = 0; i < WIN_N; i = i + 1) begin
-      if (keep[i] && !win_part_q[i] && !cur_block[i] && cur_run[i])
-        wait_d = wait_d | cur_lmatch[i*HAZ_N+:HAZ_N];
-    end
   end
 
   // control registers

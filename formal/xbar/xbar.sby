@@ -16,8 +16,8 @@ timeout 1200
 smtbmc yices
 
 [script]
-win: read_slang -D FV_HELPERS -I include --top sk_xbar_win_fv sk_xbar_win.v sk_xbar_win_fv.sv
-win8: read_slang -I include --top sk_xbar_win_fv sk_xbar_win.v sk_xbar_win_fv.sv
+win: read_slang -D FV_HELPERS -I include --top sk_xbar_win_fv sk_oldest.v sk_xbar_win.v sk_xbar_win_fv.sv
+win8: read_slang -I include --top sk_xbar_win_fv sk_oldest.v sk_xbar_win.v sk_xbar_win_fv.sv
 xbar: read_slang -D FV_HELPERS -I include --top sk_xbar_fv sk_xbar_wrr.v sk_xbar.v sk_xbar_fv.sv
 win: prep -top sk_xbar_win_fv
 win8: prep -top sk_xbar_win_fv
@@ -30,6 +30,7 @@ win: include/sk_params.vh @RTL@/include/sk_params_win4.vh
 ~win: include/sk_params.vh @RTL@/include/sk_params.vh
 include/sk_hash.vh @RTL@/include/sk_hash.vh
 include/sk_bch_stages.vh @RTL@/include/sk_bch_stages.vh
+@RTL@/sk_oldest.v
 @RTL@/sk_xbar_win.v
 @RTL@/sk_xbar_wrr.v
 @RTL@/sk_xbar.v
