@@ -889,6 +889,8 @@ can be reused from the next cycle. The engine is exempt from the window-order ru
 request a cycle, the oldest write first, then the oldest read, by allocation age. The age order
 is one bit per pair of entries (``ent_older_q``), and ``sk_oldest`` takes from a set the member that
 no other member of the set precedes. The intake's earliest mark below is picked by the same module.
+The intake's round-robin pick and its choice of a free slot both take the lowest set bit of a
+vector, with one module, ``sk_lowest``, at the source and the entry widths.
 
 When a lock is released, the requesters whose ``win_lock_wait`` bit for that entry is set, and the
 scrubber if it waits on the word, are recorded for the word, and the intake may not allocate that

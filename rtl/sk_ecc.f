@@ -12,6 +12,7 @@ sk_reset_sync.v
 sk_clock_gate.v
 sk_sram_1p.v
 sk_rf_1r1w.v
+sk_lowest.v
 sk_oldest.v
 sk_axi_addr.v
 sk_axi_banks.v

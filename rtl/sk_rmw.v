@@ -232,11 +232,14 @@ module sk_rmw #(
   reg     [   NSRC*NSRC-1:0] src_older_q;
   wire    [        NSRC-1:0] src_first_ok;
   wire    [        NSRC-1:0] src_first_pick;
+  wire    [        NSRC-1:0] src_rr_ok;
+  wire    [        NSRC-1:0] src_rr_pick;
+  wire    [        NSRC-1:0] src_low_pick;
   reg     [        NSRC-1:0] src_keep;
   reg     [        NSRC-1:0] src_mark;
   reg     [   NSRC*NSRC-1:0] src_older_d;
   reg     [       PORTS-1:0] port_ack_q;
-  reg     [       HAZ_N-1:0] alloc_oh;
+  wire    [       HAZ_N-1:0] alloc_oh;
   reg     [       HAZ_W-1:0] alloc_idx;
   wire                       alloc_fire;
   reg     [      WORD_W-1:0] alloc_word;
@@ -368,33 +371,6 @@ module sk_rmw #(
   reg     [  HAZ_N*ST_W-1:0] st_kept;
   reg     [       BANKS-1:0] busy;
 
-  // lowest set bit
-  function [NSRC-1:0] sk_first_src;
-    input [NSRC-1:0] vec;
-    reg seen;
-    integer b;
-    begin
-      seen = 1'b0;
-      for (b = 0; b < NSRC; b = b + 1) begin
-        sk_first_src[b] = vec[b] & ~seen;
-        seen = seen | vec[b];
-      end
-    end
-  endfunction
-
-  function [HAZ_N-1:0] sk_first_ent;
-    input [HAZ_N-1:0] vec;
-    reg seen;
-    integer b;
-    begin
-      seen = 1'b0;
-      for (b = 0; b < HAZ_N; b = b + 1) begin
-        sk_first_ent[b] = vec[b] & ~seen;
-        seen = seen | vec[b];
-      end
-    end
-  endfunction
-
   function [HAZ_W-1:0] sk_index;
     input [HAZ_N-1:0] vec;
     integer b;
@@ -477,10 +453,26 @@ module sk_rmw #(
       .age_oldest(src_first_pick)
   );
 
+  assign src_rr_ok = src_ok & src_rr_q;
+
+  sk_lowest #(
+      .WIDTH(NSRC)
+  ) u_src_rr_lowest (
+      .lowest_set (src_rr_ok),
+      .lowest_pick(src_rr_pick)
+  );
+
+  sk_lowest #(
+      .WIDTH(NSRC)
+  ) u_src_lowest (
+      .lowest_set (src_ok),
+      .lowest_pick(src_low_pick)
+  );
+
   always @* begin
     if (|src_first_ok) src_pick = src_first_pick;
-    else if (|(src_ok & src_rr_q)) src_pick = sk_first_src(src_ok & src_rr_q);
-    else src_pick = sk_first_src(src_ok);
+    else if (|src_rr_ok) src_pick = src_rr_pick;
+    else src_pick = src_low_pick;
     src_above[0] = 1'b0;
     for (s = 1; s < NSRC; s = s + 1) begin
       src_above[s] = src_above[s-1] | src_pick[s-1];
@@ -502,8 +494,14 @@ module sk_rmw #(
     end
   end
 
+  sk_lowest #(
+      .WIDTH(HAZ_N)
+  ) u_alloc_lowest (
+      .lowest_set (ent_free),
+      .lowest_pick(alloc_oh)
+  );
+
   always @* begin
-    alloc_oh  = sk_first_ent(ent_free);
     alloc_idx = sk_index(alloc_oh);
   end
 

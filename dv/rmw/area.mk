@@ -3,11 +3,13 @@
 
 RMW_OUT   := $(BUILD)/rmw
 RMW_RTL    = +incdir+$(RTL)/include $(addprefix $(RTL)/,sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v \
-             sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_rf_1r1w.v sk_oldest.v sk_rmw.v)
+             sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_rf_1r1w.v sk_lowest.v sk_oldest.v \
+             sk_rmw.v)
 RMW_FILES  = $(RMW_RTL) -f dv/rmw/tb.f
 RMW_SRC   := $(wildcard dv/rmw/*.sv dv/rmw/*.svh dv/rmw/tb.f dv/model/sk_gf.svh) \
              dv/checkers/sk_rmw_chk.sv $(wildcard $(RTL)/sk_rmw*.v $(RTL)/sk_bch*.v \
-             $(RTL)/sk_rf_1r1w.v $(RTL)/sk_oldest.v $(RTL)/include/*.vh)
+             $(RTL)/sk_rf_1r1w.v $(RTL)/sk_lowest.v $(RTL)/sk_oldest.v \
+             $(RTL)/include/*.vh)
 
 # bench builds: few rows, so that the word set is small and words collide
 RMW_ARGS_default := -GBANKS=16 -GROWS=64 -GPORTS=4

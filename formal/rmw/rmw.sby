@@ -16,9 +16,9 @@ resp: smtbmc yices
 cover: smtbmc yices
 
 [script]
-lock: read_verilog -defer -formal -sv -I include sk_oldest.v sk_rmw.v sk_bch_enc.v sk_rf_1r1w.v sk_rmw_fv.sv
-resp: read_verilog -defer -formal -sv -D FV_RESP -D FV_HELP -I include sk_oldest.v sk_rmw.v sk_bch_enc.v sk_rf_1r1w.v sk_rmw_fv.sv
-cover: read_verilog -defer -formal -sv -D FV_RESP -I include sk_oldest.v sk_rmw.v sk_bch_enc.v sk_rf_1r1w.v sk_rmw_fv.sv
+lock: read_verilog -defer -formal -sv -I include sk_lowest.v sk_oldest.v sk_rmw.v sk_bch_enc.v sk_rf_1r1w.v sk_rmw_fv.sv
+resp: read_verilog -defer -formal -sv -D FV_RESP -D FV_HELP -I include sk_lowest.v sk_oldest.v sk_rmw.v sk_bch_enc.v sk_rf_1r1w.v sk_rmw_fv.sv
+cover: read_verilog -defer -formal -sv -D FV_RESP -I include sk_lowest.v sk_oldest.v sk_rmw.v sk_bch_enc.v sk_rf_1r1w.v sk_rmw_fv.sv
 hierarchy -top sk_rmw_fv -chparam DATA_W 16 -chparam GF_M 5 -chparam ECC_T 2 -chparam BANKS 2 -chparam ROWS 8 -chparam PORTS 1
 proc
 flatten
@@ -39,6 +39,7 @@ include/sk_hash.vh ${FV_RTL}/include/sk_hash.vh
 include/sk_bch.vh ${FV_RTL}/include/sk_bch.vh
 include/sk_bch_stages.vh ${FV_RTL}/include/sk_bch_stages.vh
 include/sk_bch_tables.vh ${FV_RTL}/include/sk_bch_tables.vh
+${FV_RTL}/sk_lowest.v
 ${FV_RTL}/sk_oldest.v
 ${FV_RTL}/sk_rmw.v
 ${FV_RTL}/sk_bch_enc.v

@@ -29,10 +29,10 @@ single: abc bmc3
 deep: abc bmc3
 
 [script]
-bmc: read_slang -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_oldest.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
-cover: read_slang -D FV_ONE_EACH -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_oldest.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
-single: read_slang -D FV_ONE_EACH -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_oldest.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
-deep: read_slang -D FV_AFTER_FILL -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_oldest.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
+bmc: read_slang -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_lowest.v sk_oldest.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
+cover: read_slang -D FV_ONE_EACH -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_lowest.v sk_oldest.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
+single: read_slang -D FV_ONE_EACH -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_lowest.v sk_oldest.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
+deep: read_slang -D FV_AFTER_FILL -I include --top sk_ecc_fv sk_bch_syn.v sk_bch_loc.v sk_bch_chien.v sk_bch_satsum.v sk_bch_enc.v sk_bch_dec.v sk_dec_cmp.v sk_fifo.v sk_sync3.v sk_reset_sync.v sk_sram_1p.v sk_rf_1r1w.v sk_lowest.v sk_oldest.v sk_axi_addr.v sk_axi_banks.v sk_axi_rd.v sk_axi_wr.v sk_axi_port.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v sk_bank.v sk_pwr.v sk_scrub.v sk_rob_skid.v sk_rob.v sk_inject.v sk_rmw.v sk_repair.v sk_errlog_dec.v sk_errlog.v sk_regs_shadow.v sk_regs.v sk_ecc_top.v fakeram7_2048x39.sv fakeregfile_64x64.sv sk_clock_gate.sv sk_ecc_fv.sv
 prep -top sk_ecc_fv
 async2sync
 flatten
@@ -63,6 +63,8 @@ include/sk_spare.vh @RTL@/include/sk_spare.vh
 @RTL@/sk_reset_sync.v
 @RTL@/sk_sram_1p.v
 @RTL@/sk_rf_1r1w.v
+@RTL@/sk_lowest.v
+@RTL@/sk_oldest.v
 @RTL@/sk_axi_addr.v
 @RTL@/sk_axi_banks.v
 @RTL@/sk_axi_rd.v
@@ -77,7 +79,6 @@ include/sk_spare.vh @RTL@/include/sk_spare.vh
 @RTL@/sk_rob_skid.v
 @RTL@/sk_rob.v
 @RTL@/sk_inject.v
-@RTL@/sk_oldest.v
 @RTL@/sk_rmw.v
 @RTL@/sk_repair.v
 @RTL@/sk_errlog_dec.v
