@@ -1354,9 +1354,11 @@ slots.
 The record holds per bank and spare a used bit, an installed bit and the row, which is written
 when the spare is installed. A code 9 retirement clears the used bit and installs nothing. The row of a reserved spare is held in its pending entry or in the
 repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
-with an age matrix, and an accept writes its lowest free slot as the youngest entry. A registered
-pick offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW
-intake source ``in_rep``. The offer register also takes the request accepted in the current cycle
+with an age matrix, and an accept writes its lowest free slot as the youngest entry. The pending
+count of ``REPAIR_STATUS`` is the number of valid entries, counted from their valid bits, so no
+second copy of the count is kept. A registered pick (``sk_oldest`` over the age matrix) offers the
+oldest pending entry whose bank runs, while no repair is in flight, as the RMW intake source
+``in_rep``. The offer register also takes the request accepted in the current cycle
 when no older entry can be offered, so a repair can be handed off in the first cycle it is
 pending. The offer can change from one cycle to the next, so a stopped bank never holds back the
 others, and ``rp_valid`` is low while the offered bank does not run. The word address sent with it

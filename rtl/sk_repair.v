@@ -138,6 +138,7 @@ module sk_repair #(
   reg [PEND_N*SPARE_W-1:0] pend_spare_q;
   reg [PEND_N-1:0] pend_trigger_q;
   reg [PEND_N*PEND_N-1:0] pend_older_q;
+  reg [CNT_W-1:0] pend_n;
 
   // registered offer to the rmw intake
   reg offer_valid_q;
@@ -236,7 +237,7 @@ module sk_repair #(
 
   // pick of the oldest pending repair whose bank runs
   reg [PEND_N-1:0] offer_candidate;
-  reg [PEND_N-1:0] offer_oh;
+  wire [PEND_N-1:0] offer_oh;
   reg [PEND_W-1:0] offer_idx;
   reg [BANK_W-1:0] offer_bank;
   reg [ROW_W-1:0] offer_row;
@@ -258,7 +259,6 @@ module sk_repair #(
   reg rs_trigger_q;
   reg [FOLD_W-1:0] rs_fold_q;
   reg rs_busy_q;
-  reg [CNT_W-1:0] pend_n_q;
   reg [DROPN_W-1:0] drop_n_q;
   reg [DROP_W-1:0] rs_dropped_q;
   reg [BANKS*USED_W-1:0] rs_spares_used_q;
@@ -532,6 +532,14 @@ module sk_repair #(
     end
   end
 
+  // pending count for REPAIR_STATUS, whose only load is the registered read multiplexer
+  always @* begin
+    pend_n = {CNT_W{1'b0}};
+    for (e = 0; e < PEND_N; e = e + 1) begin
+      pend_n = pend_n + {{(CNT_W - 1) {1'b0}}, pend_valid_q[e]};
+    end
+  end
+
   always @(posedge clk) begin
     for (e = 0; e < PEND_N; e = e + 1) begin
       if (ck_accept && ck_slot[e]) begin
@@ -549,12 +557,17 @@ module sk_repair #(
     for (e = 0; e < PEND_N; e = e + 1) begin
       offer_candidate[e] = pend_valid_q[e] & bank_run[pend_bank_q[e*BANK_W+:BANK_W]];
     end
-    for (e = 0; e < PEND_N; e = e + 1) begin
-      offer_oh[e] = offer_candidate[e];
-      for (f = 0; f < PEND_N; f = f + 1) begin
-        if (f != e && offer_candidate[f] && pend_older_q[f*PEND_N+e]) offer_oh[e] = 1'b0;
-      end
-    end
+  end
+
+  sk_oldest #(
+      .WIDTH(PEND_N)
+  ) u_offer_oldest (
+      .age_set   (offer_candidate),
+      .age_older (pend_older_q),
+      .age_oldest(offer_oh)
+  );
+
+  always @* begin
     offer_idx   = {PEND_W{1'b0}};
     offer_bank  = {BANK_W{1'b0}};
     offer_row   = {ROW_W{1'b0}};
@@ -670,7 +683,6 @@ module sk_repair #(
       rs_trigger_q     <= TRIG_AUTO;
       rs_fold_q        <= {FOLD_W{1'b0}};
       rs_busy_q        <= 1'b0;
-      pend_n_q         <= {CNT_W{1'b0}};
       drop_n_q         <= {DROPN_W{1'b0}};
       rs_dropped_q     <= {DROP_W{1'b0}};
       rs_spares_used_q <= {BANKS * USED_W{1'b0}};
@@ -687,7 +699,6 @@ module sk_repair #(
         rs_fold_q    <= res_fold;
       end
       rs_busy_q <= busy_d;
-      pend_n_q  <= pend_n_q + {{(CNT_W - 1) {1'b0}}, ck_accept} - {{(CNT_W - 1) {1'b0}}, take};
       // a clear keeps the drops it meets
       drop_n_q  <= drop_n;
       if (rs_dropped_clr) rs_dropped_q <= {{(DROP_W - DROPN_W) {1'b0}}, drop_n_q};
@@ -717,7 +728,7 @@ module sk_repair #(
   assign rs_trigger                         = rs_trigger_q;
   assign rs_fold                            = rs_fold_q;
   assign rs_busy                            = rs_busy_q;
-  assign rs_pend_n                          = pend_n_q;
+  assign rs_pend_n                          = pend_n;
   assign rs_inflight                        = inflight_valid_q;
   assign rs_dropped                         = rs_dropped_q;
   assign rs_spares_used                     = rs_spares_used_q;

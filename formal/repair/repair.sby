@@ -16,9 +16,9 @@ wide: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
-wide: read_slang -G BANKS=4 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
-cover: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
+prove: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_oldest.v sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
+wide: read_slang -G BANKS=4 -I include --top sk_repair_fv sk_oldest.v sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
+cover: read_slang -G BANKS=2 -I include --top sk_repair_fv sk_oldest.v sk_repair.v sk_repair_shadow.sv sk_repair_fv.sv
 prep -top sk_repair_fv
 async2sync
 flatten
@@ -35,6 +35,7 @@ wide: include/sk_params.vh ${FV_INC}/pend4/sk_params.vh
 include/sk_hash.vh ${FV_RTL}/include/sk_hash.vh
 include/sk_spare.vh ${FV_RTL}/include/sk_spare.vh
 include/sk_bch_stages.vh ${FV_RTL}/include/sk_bch_stages.vh
+${FV_RTL}/sk_oldest.v
 ${FV_RTL}/sk_repair.v
 ${FV_DV}/sk_repair_shadow.sv
 sk_repair_fv.sv
