@@ -27,9 +27,13 @@ module sk_ecc_tag_chk #(
   localparam int REP_LO = TAG_FLIP;
   localparam int REP_N = TAG_SPARE + TAG_SPARE_W - TAG_FLIP;
 
-  // Only the bank sets the flip mark and only the lane the read-return mark. The repair fields
-  // belong to the rmw engine, so every other requester drives them zero.
+  // Only the bank sets the flip and spare-served marks and only the lane the read-return mark.
+  // The repair fields belong to the rmw engine, so every other requester drives them zero.
   for (genvar gr = 0; gr < NREQ; gr++) begin : g_req
+    a_remap_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xb_acc_valid[gr] |-> !xb_acc_tag[gr*TAG_W+TAG_REMAP]);
+
     if (gr == REQ_RMW) begin : g_rmw
       a_rmw_tag :
       assert property (@(posedge clk) disable iff (!rst_n)
