@@ -822,6 +822,60 @@ the reorder buffer and hazard table proofs run at reduced sizes. The proofs read
 in which every function is automatic, because the formal front end keeps the variables of a static
 function called in a clocked block as shared registers.
 
+Shared picks
+~~~~~~~~~~~~
+
+The age picks of the window, the RMW engine and the repair unit's offer are one module,
+``sk_oldest``, and the lowest-set-bit picks of the RMW intake are one module, ``sk_lowest``. When
+the window, the engine's intake and the repair offer moved to these modules, eqy proved each unit
+equal to its version of commit ``e8f2c51``. Both sides were read with the Verilog front end, and
+registers were matched by name. Every partition was proved by SAT induction at depth 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Partitions
+   * - ``sk_xbar_win``
+     - 16-bit words, 4 banks, one port, 4 entries
+     - 347
+   * - ``sk_xbar_win``
+     - default build, 8 entries
+     - 1,216
+   * - ``sk_rmw``
+     - 16-bit words, 2 banks, one port (4 sources), 4 entries
+     - 1,437
+   * - ``sk_rmw``
+     - 16-bit words, 4 banks, four ports (7 sources), 16 entries
+     - 3,334
+   * - ``sk_repair``
+     - 16-bit words, 2 banks, 2 spares, one port, pending set of 3
+     - 347
+   * - ``sk_repair``
+     - the same with a pending set of 8
+     - 412
+
+The pending count of ``REPAIR_STATUS`` was a counter beside the pending set's valid bits and is
+now counted from those bits. eqy matches registers one to one, so it cannot relate the removed
+counter to the new count, and the ``sk_repair`` jobs drop that output from both sides. A
+SymbiYosys proof of the old unit covers it instead: from reset, with every input free, the counter
+equals the number of valid pending entries in every cycle (unbounded, PDR, at a pending set of 3
+and of 8). Since the valid bits are proved equal above, the new count equals the old one. These
+jobs were run once on the change and are not make targets. The repair proof also checks the count
+against its shadow (``a_pend_n``).
+
+On commit ``0633965`` the proofs that read the changed units passed (``formal-repair`` with its
+unbounded task in 698 s and its bounded task in 283 s, ``formal-xbar-win``, ``formal-xbar-win8``,
+``formal-xbar``, ``formal-rmw`` and ``formal-top``), as did the crossbar and RMW benches in both
+simulators (17 and 28 runs each) and 72 top-level tests in the simulator of record: every repair,
+RMW, intake, random and decoder random test and the weighted-share test. Four of them (``random``,
+``rmw_random``, ``repair_random`` and ``repair_pick_bound``) also passed in Verilator.
+
+With the SystemVerilog front end, eqy cannot partition a unit whose function is called more than
+once, because that front end reports multiple drivers on the function's argument. The Verilog
+front end, which the jobs above and the mutant equivalence targets use, has no such report.
+
 Whole-design proofs
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1009,8 +1063,19 @@ now repeat in their files, so that the script cannot follow them. They left the 
 118 to 120 in the scrubber and 121 in the reorder buffer were drawn in their place, against the
 same targets, and all four were killed.
 
-The equivalence flow could not partition the RMW engine, because of a multiple-driver report on a
-function variable, so a survivor there would be argued and not proved equivalent.
+When the window's age function gave way to ``sk_oldest``, the line of row 36 left the design. The
+row left the table, and row 122 was drawn in ``sk_oldest.v`` against the same crossbar target.
+Rows 123 and 124 were drawn in ``sk_lowest.v`` against the RMW bench. Row 125 was written by hand
+in the table's format, because no operator of the list sets a single tag bit. It ORs the
+spare-served mark into a port read's tag, which the tag checker's assertion that every requester
+drives that mark low catches. In a run of their own with two jobs, all four were killed, row 125
+by that assertion in ``random``. The rows of ``sk_xbar_win.v``, ``sk_rmw.v`` and ``sk_repair.v``
+whose lines moved (6, 11 to 14, 33, 49, 61, 62, 98, 107 to 111) were run again. The waived rows 6
+and 12 survived as before, and the rest were killed, the repair rows by the repair proof.
+
+The equivalence flow with the SystemVerilog front end could not partition the RMW engine, because
+of a multiple-driver report on a function argument. With the Verilog front end eqy partitions and
+proves the engine (see Shared picks).
 
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
