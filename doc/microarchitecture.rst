@@ -138,6 +138,10 @@ removes the entry. Grants of other banks in that cycle are dropped, and a bank w
 dropped is not requested in that cycle. Its oldest entry asks again from the next cycle. A window
 can therefore use one bank every cycle.
 
+The age order of the window is one bit per pair of entries (``win_older_q``). The accept among the
+entries holding a grant, the head bank and the RMW offer each take the oldest member of their set
+with ``sk_oldest``, the module that also orders the RMW engine and the pending repairs.
+
 An entry whose bits were computed in cycle c, before the table held its word, may be accepted in
 c + 1 or c + 2 after an allocation in c. Such an access is performed before the RMW entry's own
 read. The entry's first request is in c + 1 at the latest, as is the RMW engine's, and the bank
@@ -968,6 +972,8 @@ can be reused from the next cycle. The engine is exempt from the window-order ru
 request a cycle, the oldest write first, then the oldest read, by allocation age. The age order
 is one bit per pair of entries (``ent_older_q``), and ``sk_oldest`` takes from a set the member that
 no other member of the set precedes. The intake's earliest mark below is picked by the same module.
+The intake's round-robin pick and its choice of a free slot both take the lowest set bit of a
+vector, with one module, ``sk_lowest``, at the source and the entry widths.
 
 When a lock is released, the requesters whose ``win_lock_wait`` bit for that entry is set, and the
 scrubber if it waits on the word, are recorded for the word, and the intake may not allocate that
@@ -1436,9 +1442,11 @@ slots.
 The record holds per bank and spare a used bit, an installed bit and the row, which is written
 when the spare is installed. A code 9 retirement clears the used bit and installs nothing. The row of a reserved spare is held in its pending entry or in the
 repair in flight. The pending set holds ``REPAIR_PEND_N`` entries (bank, spare, row and trigger)
-with an age matrix, and an accept writes its lowest free slot as the youngest entry. A registered
-pick offers the oldest pending entry whose bank runs, while no repair is in flight, as the RMW
-intake source ``in_rep``. The offer register also takes the request accepted in the current cycle
+with an age matrix, and an accept writes its lowest free slot as the youngest entry. The pending
+count of ``REPAIR_STATUS`` is the number of valid entries, counted from their valid bits, so no
+second copy of the count is kept. A registered pick (``sk_oldest`` over the age matrix) offers the
+oldest pending entry whose bank runs, while no repair is in flight, as the RMW intake source
+``in_rep``. The offer register also takes the request accepted in the current cycle
 when no older entry can be offered, so a repair can be handed off in the first cycle it is
 pending. The offer can change from one cycle to the next, so a stopped bank never holds back the
 others, and ``rp_valid`` is low while the offered bank does not run. The word address sent with it
