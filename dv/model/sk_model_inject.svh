@@ -284,6 +284,9 @@ longint irq_cond_chg;
 bit irq_cond_q;
 longint irq_rises;
 int irq_spacing_checked;
+// cycles in which the pin was checked, and those with the pin high
+longint irq_checked;
+longint irq_checked_high;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -307,6 +310,7 @@ end
 
 always @(posedge clk) begin
   if (!rst_n || !tb.armed || uncertain || (el_unsure && r_irq_enable[2]) ||
+      ((r_irq_enable & 9'h017) != 0 && el_irq_late()) ||
       (r_irq_enable[7:6] != 0 && sr_irq_unsure()) || rmw_irq_unsure() ||
       (r_irq_enable[8] && df_irq_unsure())) begin
     irq_q <= irq;
@@ -315,6 +319,8 @@ always @(posedge clk) begin
   end else begin
     bit cond;
     cond = el_irq_cond();
+    irq_checked++;
+    if (irq === 1'b1) irq_checked_high++;
     if (cond != irq_cond_q) irq_cond_chg = cycle;
     irq_cond_q = cond;
     // the counter loads the spacing of the cycle after the fall
@@ -804,6 +810,7 @@ class sk_model_inject_core;
     int     out_l    [32];
     int     out_kind [32];
     rmw_early_step();
+    pp_step();  // patrol hook: placed events of this cycle, and reads whose lane input was missed
     el_release();
     sr_step();  // repair hook: the repair unit's steps that no event can still precede
     if (!inj_mon || mon_cyc != cycle) return;
@@ -979,11 +986,14 @@ class sk_model_inject_core;
       el_exact = -1;
     end
 
-    // repair hook: a repair's copy read and install write are the repair unit's own
+    // repair hook: a repair's copy read and install write are the repair unit's own; patrol
+    // hook: so are a placed patrol's write-back accesses
     if (mon_rmw_cyc == c)
       for (int i = 0; i < mon_rmw_n; i++)
       if (mon_rmw_rep[i]) sr_access(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i], mon_rmw_spare[i]);
-      else inj_rmw_seen(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]);
+      else if (!pp_engine(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]))
+        inj_rmw_seen(word_at(mon_rmw_bank[i], mon_rmw_row[i]), c, mon_rmw_we[i]);
+    pp_bank_cycle(c);
 
     if (mon_take_v) inj_take(c);
   endfunction
@@ -1001,7 +1011,7 @@ class sk_model_inject_core;
     if (we) df_engine_write(w);  // decoder hook
     for (int k = 0; k < inj_sf_el.size(); k++) begin
       if (inj_sf_el[k].word != w) continue;
-      if (rmw_inflight.exists(w) || scrub_live) inj_sf_el_lose(k);
+      if (rmw_inflight.exists(w) || (scrub_live && !pp_placed())) inj_sf_el_lose(k);
       else if (!we && inj_sf_el[k].rd < 0) inj_sf_el[k].rd = c;
       else if (we && inj_sf_el[k].rd >= 0 && inj_sf_el[k].wr < 0) begin
         inj_sf_el[k].wr = c;
@@ -1011,13 +1021,13 @@ class sk_model_inject_core;
     end
     for (int k = 0; k < inj_sfs.size(); k++) begin
       if (inj_sfs[k].word != w || !inj_sfs[k].taken) continue;
-      if (rmw_inflight.exists(w) || scrub_live) inj_sfs[k].rmw_bad = 1;
+      if (rmw_inflight.exists(w) || (scrub_live && !pp_placed())) inj_sfs[k].rmw_bad = 1;
       else if (!we && inj_sfs[k].rd < 0) inj_sfs[k].rd = c;
       else if (we && inj_sfs[k].rd >= 0 && inj_sfs[k].wr < 0) inj_sfs[k].wr = c;
       else inj_sfs[k].rmw_bad = 1;
     end
     if (!rmw_inflight.exists(w)) return;
-    if (scrub_live || inj_sf_at(w) || rmw_bad.exists(w)) begin
+    if ((scrub_live && !pp_placed()) || inj_sf_at(w) || rmw_bad.exists(w)) begin
       rmw_bad[w] = 1;
       rmw_obs.delete(w);
       return;
@@ -1383,7 +1393,8 @@ class sk_model_inject_core;
     foreach (ep_pend[w])
     if (!ep_pend[w].read && ep_pend[w].rd >= 0 && 2 * (ep_pend[w].rd + EL_EVENT_LAG) + 1 < h)
       h = 2 * (ep_pend[w].rd + EL_EVENT_LAG) + 1;
-    return h;
+    // patrol hook: placed reads waiting for their lane input, and their events for their decode
+    return pp_horizon(h);
   endfunction
 
   function automatic void el_release();
@@ -1396,6 +1407,12 @@ class sk_model_inject_core;
       if (it.is_event) el_event_take(it);
       else el_written_take(it);
     end
+  endfunction
+
+  // An event decoded three or more cycles ago that the model has not taken yet, such as a port
+  // read's whose beat is held back, may already have set CE_THRESH, UE, HARD_FAULT or OVERFLOW.
+  function automatic bit el_irq_late();
+    return el_horizon() <= 2 * (longint'(cycle) - 3) + 1;
   endfunction
 
   // a register write that acts on the captures or the list: earlier items held back
@@ -2040,6 +2057,10 @@ endfunction
 
 function automatic bit el_held();
   return inj_core.el_held();
+endfunction
+
+function automatic bit el_irq_late();
+  return inj_core.el_irq_late();
 endfunction
 
 function automatic logic [4:0] el_alarms_known();
