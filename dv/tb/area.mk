@@ -14,19 +14,14 @@ TB_FILES    = $(TB_RTL) -f dv/tb/tb.f $(TB_TABLES) $(TB_DEFS)
 TB_TESTS   := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$1}')
 TB_BUILDS  := $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF {print $$2}' | sort -u)
 
-                   $$1 == "repair_random_" $$2 || $$1 == "repair_patrol_" $$2 || \
-                   $$1 == "random_dec_" $$2 || $$1 == "random_chirp_" $$2) {print $$1}')
+# Verilator runs every test of the builds in TB_VL_WHOLE and the random, repair random, patrol
+# repair, decoder random and chirp random tests of each other build
 TB_VL_BUILDS ?= $(TB_BUILDS)
 TB_VL_WHOLE  ?= full small
 TB_VL_TESTS   = $(shell sed -e 's/\#.*//' $(TB_LIST) | awk 'NF && index(" $(TB_VL_BUILDS) ", " " $$2 " ") && \
                   (index(" $(TB_VL_WHOLE) ", " " $$2 " ") || $$1 == "random_" $$2 || \
-<<<<<<< HEAD
-                   $$1 == "repair_random_" $$2 || $$1 == "random_dec_" $$2 || \
-                   $$1 == "random_chirp_" $$2) {print $$1}')
-=======
                    $$1 == "repair_random_" $$2 || $$1 == "repair_patrol_" $$2 || \
-                   $$1 == "random_dec_" $$2) {print $$1}')
->>>>>>> chirpmodel
+                   $$1 == "random_dec_" $$2 || $$1 == "random_chirp_" $$2) {print $$1}')
 
 # Test groups. A test file dv/tests/sk_tests_NAME.svh holds its tests in the class sk_tests_NAME
 # (which extends sk_tb_steps) and maps test names to them in its task t_dispatch_NAME. A Verilator
