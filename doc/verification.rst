@@ -901,10 +901,11 @@ The runs below were made in the simulator of record on commit ``b75bee7``.
 At ``SCRUB_PERIOD`` 16 the patrol takes one bank access in 16 cycles against the ports' eight
 channels, so moving its reads into the gaps leaves the ramps' throughput as it was and lowers the
 gaps' by less than one hundredth. The figure in Verilator (``make test-chirp-cube-long``) was not
-run. ``random_chirp`` fails at every build on the model's count of ``SCRUB_FORCED``, which takes in
-the exit passes' reads (see ``dv/known_issues.list``). In all seven runs no other check failed, and
-the design's ``SCRUB_FORCED`` equalled the count of the chirp covergroup's checker by the
-specification's rule.
+run. On commit ``b75bee7`` ``random_chirp`` failed at every build on the model's count of
+``SCRUB_FORCED``, which took in the exit passes' reads, while the design's count equalled that of
+the chirp covergroup's checker by the specification's rule. With the model counting patrol reads
+only, ``random_chirp`` at all seven builds, ``chirp_cube_small``, ``nl_chirp`` and
+``make test-netlist-rtl-nl_chirp`` passed in the simulator of record on commit ``9f6c402``.
 
 Arbitration and waits
 ~~~~~~~~~~~~~~~~~~~~~
