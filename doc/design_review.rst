@@ -800,3 +800,92 @@ default build with 256 rows unless a build is named.
        compared as all configuration is.
      - top tests ``chirp_window_phases`` (writes in every phase take effect in the next cycle) and
        ``chirp_cfg_mismatch`` (a forced mismatch of the two copies raises ``alarm_cfg``)
+
+The specification of the chirp-aligned patrol, with its window rules, lag limit, registers and
+races, was then given with the requirements to one further reviewer who had no part in it and had
+only the requirements and the specification. Its findings are numbered from 1 again, as chirp
+cases 1 to 11. Each was fixed in the specification before the design was merged, and its test is
+named below. The reviewer's open questions were answered in the specification text (the exact
+cycle a ``WINDOW`` write closes the window, the cycle ``CHIRP_COUNT`` first counts an input high
+at reset, withdrawal and lock waits of a patrol read under alignment, which reads ``SCRUB_FORCED``
+counts, and that any high level seen in the synchronized input is a ramp).
+
+.. list-table:: Findings on the chirp specification
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The window was a register set from the previous cycle's level, so it was still open in the
+       first cycle of a ramp. With ``GUARD`` 0 and ``SCRUB_PERIOD`` 16 a read chosen in the last
+       cycles before the ramp was accepted several cycles into it, and none of those reads was
+       counted.
+     - serious
+     - The window is its register and a low level in the same cycle, so it closes in the ramp's
+       first cycle. The reads that can still be accepted early in a ramp, and the lead the SoC can
+       give, are stated. A presented read is still never withdrawn by the window.
+     - ``make formal-chirp``; top tests ``chirp_count``, ``chirp_short_pulse`` and
+       ``chirp_window_phases`` (window bit read in every phase against the model)
+   * - 2
+     - The race row "rise in the cycle the window would open" disagreed with the register rule.
+     - minor
+     - True with the gated window; the row says the register is set for one cycle with the level
+       high.
+     - ``make formal-chirp``; ``chirp_guard_rise``
+   * - 3
+     - The setting that defers a whole ramp assumed the window closes at the ramp, but with
+       ``WINDOW`` set it closes earlier: at ``SCRUB_PERIOD`` 64, ``GUARD`` 200, ``WINDOW`` 500, a
+       gap of 2,000 and a ramp of 4,800 cycles the rule gave 81 and about 15 forced reads a ramp.
+     - serious
+     - The rule counts the cycles the window is closed, R + gap - ``WINDOW`` in that case (101).
+     - top test ``chirp_cube_small`` (lag limit from the rule, reads accepted during ramps
+       counted)
+   * - 4
+     - With alignment on, the last visit of most passes waits for a window, so ``SCRUB_LATE`` and
+       ``irq`` fired on about 92 % of passes that kept the stated bound.
+     - serious
+     - With alignment on, a pass is late at ``SCRUB_PERIOD x (BANKS x ROWS + K)``.
+     - top tests ``chirp_stuck_high``, ``chirp_lag_default`` and ``chirp_lag_tenth``
+       (``SCRUB_LATE`` clear after passes past the unaligned late point); mutant row 128
+   * - 5
+     - "Provided the patrol kept pace in the window" had no stated condition, and at
+       ``SCRUB_PERIOD`` 16 with a 500-cycle window the patrol becomes urgent for good.
+     - minor
+     - The condition and what follows when it fails are stated.
+     - specification text only
+   * - 6
+     - Clearing ``ALIGN`` while the guaranteed slot is up was given two readings.
+     - minor
+     - The slot raised at K is held until the credits are zero.
+     - ``chirp_patrol_toggle``
+   * - 7
+     - ``SCRUB_BACKLOG`` resets to 4, so setting ``ALIGN`` alone gives K = 4.
+     - minor
+     - Stated: software writes ``SCRUB_BACKLOG`` first.
+     - ``chirp_lag_default``
+   * - 8
+     - ``BANKS x ROWS / 32`` is 0 for a cube under 32 words, which makes every cycle a forced one.
+     - minor
+     - K is at least 1.
+     - ``make lint`` of every build (the parameter), specification text
+   * - 9
+     - The pass bound left out lock waits and a lag limit at the credit count's cap.
+     - minor
+     - Both are named in the bound's conditions.
+     - specification text only
+   * - 10
+     - The text called every read presented outside the window urgent, and its exception of
+       ``SCRUB_FORCED`` disagreed with its own example.
+     - minor
+     - Reworded: the exception is a read chosen with the window open and requested since.
+     - ``random_chirp`` at every build (``SCRUB_FORCED`` against the model)
+   * - 11
+     - The two documents gave different lists of when a presented patrol read is withdrawn.
+     - minor
+     - One list in the interface: an exit-pass access, a locked word, the patrol turned off and a
+       stopped bank.
+     - ``chirp_retain_gap`` and ``chirp_retain_ramp``
