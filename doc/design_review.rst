@@ -842,8 +842,8 @@ counts, and that any high level seen in the synchronized input is a ramp).
        gap of 2,000 and a ramp of 4,800 cycles the rule gave 81 and about 15 forced reads a ramp.
      - serious
      - The rule counts the cycles the window is closed, R + gap - ``WINDOW`` in that case (101).
-     - top test ``chirp_cube_small`` (lag limit from the rule, reads accepted during ramps
-       counted)
+     - top test ``chirp_cube_small`` (lag limit from the rule with ``WINDOW`` 0, reads accepted
+       during ramps counted); the case with ``WINDOW`` set is specification text only
    * - 4
      - With alignment on, the last visit of most passes waits for a window, so ``SCRUB_LATE`` and
        ``irq`` fired on about 92 % of passes that kept the stated bound.
