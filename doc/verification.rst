@@ -905,7 +905,8 @@ run. On commit ``b75bee7`` ``random_chirp`` failed at every build on the model's
 ``SCRUB_FORCED``, which took in the exit passes' reads, while the design's count equalled that of
 the chirp covergroup's checker by the specification's rule. With the model counting patrol reads
 only, ``random_chirp`` at all seven builds, ``chirp_cube_small``, ``nl_chirp`` and
-``make test-netlist-rtl-nl_chirp`` passed in the simulator of record on commit ``9f6c402``.
+``make test-netlist-rtl-nl_chirp`` passed in the simulator of record on commit ``9f6c402``, and the
+same tests passed in Verilator, where ``chirp_cube_small`` took 91 s.
 
 Arbitration and waits
 ~~~~~~~~~~~~~~~~~~~~~
