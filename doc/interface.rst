@@ -1241,7 +1241,9 @@ stored fault fires at its matching access, before the engine takes it. The regio
 reads back as written) at reset value 1 and at every write of ``INJ_SEED``, and kept from one draw
 to the next. A draw runs from the cycle after the arming write or the firing, one candidate a
 cycle. A write of ``INJ_SEED`` during a draw loads s and takes no candidate in that cycle. Locking
-the unit does not stop a draw. Each cycle of a draw steps it
+the unit does not stop a draw. A draw takes its region and count from ``INJ_CTRL`` when it starts
+(from the value written, for an arming write), and a write of ``INJ_CTRL`` during the draw changes
+neither. Each cycle of a draw steps it
 as s = {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]} and then takes the candidate c = s[K-1:0], where K
 is the smallest number with 2^K at least the region's size (K = 0 and c = 0 for the parity bit).
 A candidate below the region's size whose position was not yet drawn (its mask bit still clear)
