@@ -1122,6 +1122,10 @@ with the kind of write, which picks among them in the booking cycle. ``INJ_FIRED
 one of two precomputed saturated sums, because the engine's take of a stored fault arrives late
 from the intake's pick.
 
+The draw keeps its region in a register of its own, loaded when the draw starts (in the booking
+cycle for a bank input firing, from ``INJ_CTRL`` as it stands then), so that a write of
+``INJ_CTRL`` during the draw does not move the remaining candidates to another region.
+
 The address fault's enable is not formed from these copies, because in the booking cycle it drives
 the address pins of every macro of its bank. The match cycle picks the lowest matching bank, gates
 it with the address kind's gate, the strap and the firing compare, and registers one enable bit per

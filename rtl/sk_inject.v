@@ -203,6 +203,7 @@ module sk_inject #(
   reg [LFSR_W-1:0] ij_lfsr_s_q;
   reg ij_drawing_q;
   reg [DRAW_W-1:0] ij_left_q;
+  reg [REGION_W-1:0] ij_draw_region_q;
   reg ij_pend_q;
   reg [LANES-1:0] ij_ln_en_q;
   // The lane enable would drive every flipped bit of its lane. It is kept in one copy for each
@@ -281,6 +282,7 @@ module sk_inject #(
   reg [LFSR_W-1:0] ij_lfsr_s_d;
   reg ij_drawing_d;
   reg [DRAW_W-1:0] ij_left_d;
+  reg [REGION_W-1:0] ij_draw_region_d;
   reg ij_pend_d;
   reg [RG_DATA_W-1:0] ij_fired_d;
   reg ij_last_valid_d;
@@ -519,7 +521,10 @@ module sk_inject #(
     ij_lfsr_step = {
       ij_lfsr_s_q[LFSR_W-2:0], ij_lfsr_s_q[15] ^ ij_lfsr_s_q[13] ^ ij_lfsr_s_q[12] ^ ij_lfsr_s_q[10]
     };
-    ij_region_eff = (ij_region_q > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_q;
+    // A draw keeps the region it started with, so a later INJ_CTRL write cannot split its
+    // positions over two regions. A late draw starts in this cycle with the field as it stands.
+    ij_region_eff = ij_lt_draw_q ? ij_region_q : ij_draw_region_q;
+    if (ij_region_eff > REGION_FOLD) ij_region_eff = {REGION_W{1'b0}};
     ij_draw_fold = 1'b0;
     ij_base = {POS_W{1'b0}};
     case (ij_region_eff)
@@ -659,6 +664,7 @@ module sk_inject #(
       ij_lfsr_s_d = (ij_seed_d == {LFSR_W{1'b0}}) ? {{(LFSR_W - 1) {1'b0}}, 1'b1} : ij_seed_d;
     ij_drawing_d = ij_drawing_eff;
     ij_left_d = ij_left_eff;
+    ij_draw_region_d = ij_region_eff;
     if (ij_draw_take) begin
       ij_left_d = ij_left_eff - 1'b1;
       if (ij_left_eff == {{(DRAW_W - 1) {1'b0}}, 1'b1}) ij_drawing_d = 1'b0;
@@ -667,8 +673,8 @@ module sk_inject #(
       ij_mask_view_d = {MASK_VIEW_W{1'b0}};
       ij_fold_flip_d = {FOLD_W{1'b0}};
       ij_drawing_d = 1'b1;
-      ij_left_d =
-          ij_draw_count(ij_bits_d, (ij_region_d > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_d);
+      ij_draw_region_d = (ij_region_d > REGION_FOLD) ? {REGION_W{1'b0}} : ij_region_d;
+      ij_left_d = ij_draw_count(ij_bits_d, ij_draw_region_d);
     end
 
     // Faults applied and the last one. A late address fault can meet a read-return fault, and the
@@ -826,6 +832,12 @@ module sk_inject #(
       ij_lt_draw_q    <= ij_lt_draw_d;
       ij_ad_en_q      <= ij_ad_en_d;
     end
+  end
+
+  // region of the running draw
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ij_draw_region_q <= {REGION_W{1'b0}};
+    else ij_draw_region_q <= ij_draw_region_d;
   end
 
   // fault payload, no reset. The stored mask is copied in every cycle whose stored access
