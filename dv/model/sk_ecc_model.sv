@@ -545,6 +545,9 @@ module sk_ecc_model #(
       st_t ns;
       wr_t x;
       logic [4:0] om;
+      logic [M_STORED_W-1:0] e;
+      logic [M_STORED_W-1:0] fix;
+      logic [DATA_W-1:0] good;
       ns = s;
       x  = wrs[id];
       // a full write that an address fault sent to another row leaves this word as it was
@@ -570,15 +573,22 @@ module sk_ecc_model #(
         wrs[id] = x;
       end else begin
         om = classify(s, w);
+        good = s.val;
+        // Past ECC_T + 1 errors the engine's decode is still one outcome, which the exact decoder
+        // gives, so the word is poisoned or merged over the corrected data, never both.
+        if (om == OM_ANY) begin
+          e = err_of(s);
+          om = 5'(1 << dec_exact(e, s.fsrc ^ fold_of(w), fix));
+          good = s.val ^ e[DATA_W-1:0] ^ fix[DATA_W-1:0];
+        end
         if (is_bad(om)) begin
           ns.val = merge(s.val ^ s.flips[DATA_W-1:0], x.data, x.mask);
           ns.poison = 1'b1;
           x.saw_bad = 1'b1;
         end else begin
-          ns.val = merge(s.val, x.data, x.mask);
+          ns.val = merge(good, x.data, x.mask);
           ns.poison = 1'b0;
           x.saw_ok = 1'b1;
-          if (om == OM_ANY) x.saw_bad = 1'b1;
         end
         if (om != 5'b00001) x.ev_dirty = 1'b1;
         if (!x.ev_set) begin
