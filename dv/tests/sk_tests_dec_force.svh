@@ -934,7 +934,7 @@ task automatic t_dispatch_dec_force(input string name, inout bit found);
     "dec_sources": t_dec_sources();
     "dec_selftest": t_dec_selftest();
     "random_dec", "random_dec_full", "random_dec_w128", "random_dec_t3", "random_dec_b4",
-        "random_dec_b32", "random_dec_p1":
+        "random_dec_b32", "random_dec_p1", "random_dec_long", "random_dec_long2":
     t_random_dec();
     default: return;
   endcase
