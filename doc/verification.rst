@@ -1401,6 +1401,20 @@ The layout uses ``syn/pnr/config.mk`` and ``syn/pnr/sk_ecc.sdc`` with the stock 
 ``syn/pnr/pnr_report.py`` prints the corner figures, counts the nets of the final layout with two
 or more connections and no wiring, and fails on a missing report or a missed target.
 
+The layout of the chirp window, on commit ``27e90f3`` with a placement density of 0.40, gives a
+setup slack of +4.5 ps at WC and +624.8 ps at BC and a hold slack of +35.2 ps at WC and +12.2 ps at
+BC. It has no DRC or antenna violation, and none of its 636,641 nets is unwired. Cells and macros
+take 101,360 um2 at 45 % utilization, and the power is 186 mW at WC and 262 mW at BC. The routed
+netlist is proved equal to the synthesized one. Its synthesis gave +153.9 ps for the default build
+and +95.6 ps for the reduced one, and the netlist tests passed 8 of 8 with ``nl_chirp`` among
+them. Two layouts of commit ``abd7eb3``, the same design without the injection unit's fix of the
+draw's region, came first. At the density of 0.45 the first failed setup at WC by 38.8 ps at
+10 endpoints, all on the AXI input queues as before, and at 0.40 the second failed by 5.4 ps at
+3 endpoints on the write and read inputs of ports 0 to 2. Both met hold, DRC, antenna and routing.
+The density of ``syn/pnr/config.mk`` is now 0.40, and the layout of ``27e90f3`` was made with it
+by ``make pnr-layout PLACE_DENSITY=0.40`` and ``make pnr-report`` in 306 s on four cores. The
+setup margin at WC is thin, and the AXI input queues set it in every layout since the repair unit.
+
 The layout of the duplicated decoder, on commit ``885fe0f`` with a placement density of 0.45,
 gives a setup slack of +20.4 ps at WC and +770.1 ps at BC and a hold slack of +45.6 ps at WC and
 +12.6 ps at BC. It has no DRC or antenna violation, and none of its 638,487 nets is unwired.

@@ -25,7 +25,7 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
 # Dense rows leave the hold buffers on the port inputs no room beside their logic, which costs
 # setup on the AXI input queues (-42.7 ps at WC at 0.60, and -25.8 ps at 0.50 once the decoders
-# were doubled). With the chirp window 0.45 gave -38.8 ps and 0.40 -5.4 ps, the closest yet.
+# were doubled). With the chirp window 0.45 gave -38.8 ps and 0.40 met the clock.
 export PLACE_DENSITY    ?= 0.40
 export MACRO_PLACE_HALO  = 2 2
 
