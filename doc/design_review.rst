@@ -725,8 +725,9 @@ The plan for aligning the patrol to the chirp timing input was reviewed by one r
 part in it and had the requirements and the whole plan. The reviewer worked normal operation,
 limits and mode changes, and recomputed the budgets across the block, and found no timing fault in
 the 16-bit counts and compares, the 32-bit rise count or the single synchronizer. The findings
-continue the numbering of the plan's review as cases 29 to 34. The top tests named below run the
-default build with 256 rows unless a build is named.
+continue the numbering of the plan's review as chirp cases 29 to 34, apart from repair cases 29
+and 30 above. The top tests named below run the default build with 256 rows unless a build is
+named.
 
 .. list-table:: Findings on the chirp-aligned patrol
    :header-rows: 1
