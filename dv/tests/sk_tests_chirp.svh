@@ -34,6 +34,7 @@ task automatic t_dispatch_chirp(input string name, inout bit found);
     "chirp_window_short": t_chirp_bound(3);
     "chirp_lag_default": t_chirp_bound(4);
     "chirp_lag_tenth": t_chirp_bound(5);
+    "chirp_guard_saturate": t_chirp_guard_saturate();
     default: found = 0;
   endcase
 endtask
@@ -229,6 +230,34 @@ task automatic t_chirp_count();
   if (windows_seen == 0) `SK_ERR(("chirp_count: no read saw the window open"));
   check_log();
   report($sformatf("%0d rises counted", u_chirp.rises_driven - rises0));
+endtask
+
+// the largest guard: the window opens 65,536 cycles after alignment is enabled with the input low,
+// and stays open once the guard count has saturated
+task automatic t_chirp_guard_saturate();
+  longint t0;
+  bit     win;
+  start_all();
+  u_chirp.set_level(1'b0);
+  apb_wr(CH_REG_ALIGN, align_word(16'hffff, 0));
+  apb_wr(REG_PATROL_CTRL, CH_ALIGN);
+  t0 = cycle;
+  repeat (65000) @(posedge clk);
+  pos_read(win);
+  n_checks++;
+  if (win) `SK_ERR(("chirp_guard_saturate: window open %0d cycles after enabling", cycle - t0));
+  wait_window(1'b1, 1000, "chirp_guard_saturate");
+  repeat (3000) @(posedge clk);
+  pos_read(win);
+  n_checks++;
+  if (!win) `SK_ERR(("chirp_guard_saturate: window closed with the guard count saturated"));
+  level_at_edge(1'b1);
+  repeat (8) @(posedge clk);
+  pos_read(win);
+  n_checks++;
+  if (win) `SK_ERR(("chirp_guard_saturate: window open in a ramp"));
+  check_log();
+  report($sformatf("window opened after a guard of 65,535 cycles, %0d window reads", windows_seen));
 endtask
 
 // ramps that start in the guard or on the cycle the window opens leave the gap without a window

@@ -544,7 +544,7 @@ task automatic t_dispatch_chirp_load(input string name, inout bit found);
   case (name)
     "chirp_cube", "chirp_cube_small": t_chirp_cube();
     "random_chirp", "random_chirp_full", "random_chirp_w128", "random_chirp_t3", "random_chirp_b4",
-        "random_chirp_b32", "random_chirp_p1":
+        "random_chirp_b32", "random_chirp_p1", "random_chirp_s74":
     t_random_chirp();
     default: return;
   endcase
