@@ -1262,6 +1262,21 @@ coverage run added to the data of the whole run the check passes with 1,722 of t
 hit. The run took 56 minutes beside the simulator suite and the layout, at a load average of up
 to 44.
 
+The whole run was repeated with the chirp window on commit ``f757c85``. Every run passed. It
+reached 3,025 of the 3,026 lines and 1,105 of the 1,107 branches of ``rtl/``, and the check failed
+on two points without an answer: the saturated arm of the chirp window's guard count, which needs
+65,535 cycles of a low input with alignment on, and the bin of a forced read below the lag limit
+after a window closed on ``WINDOW``. The test ``chirp_guard_saturate`` (commit ``e6772ee``) holds
+the input low for 68,000 cycles with ``GUARD`` at 65,535, and with its Verilator coverage run and
+one of ``random_chirp_s74`` added to the data the run reaches 1,106 of the 1,107 branches (99.9 %)
+and 1,761 of the 1,860 bins. The bin is still neither hit nor answered, so the check fails. A read
+is forced only when it was chosen with the credits at least the lag limit, and the credits cannot
+fall before its accept, so the bin needs a read of a word whose lock the patrol waited on while
+the window was open, or a lag limit raised between a read's choice and its accept. No listed test
+makes either, and ``random_chirp`` at seeds 74, 75, 76, 13 and 21 did not. ``sk_chirp`` and
+``sk_scrub`` have every line and branch reached, and the lowest file is still ``sk_errlog_dec``
+(98.9 % and 96.1 %). The run took 45 minutes beside the CI run.
+
 Decoder comparison runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
