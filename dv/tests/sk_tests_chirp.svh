@@ -35,6 +35,7 @@ task automatic t_dispatch_chirp(input string name, inout bit found);
     "chirp_lag_default": t_chirp_bound(4);
     "chirp_lag_tenth": t_chirp_bound(5);
     "chirp_guard_saturate": t_chirp_guard_saturate();
+    "chirp_lock_wait": t_chirp_lock_wait();
     default: found = 0;
   endcase
 endtask
@@ -258,6 +259,38 @@ task automatic t_chirp_guard_saturate();
   if (win) `SK_ERR(("chirp_guard_saturate: window open in a ramp"));
   check_log();
   report($sformatf("window opened after a guard of 65,535 cycles, %0d window reads", windows_seen));
+endtask
+
+// a patrol read that waits on a lock while the window is open is made after the window has closed on
+// WINDOW, with its credits below the lag limit, and counts as forced
+task automatic t_chirp_lock_wait();
+  logic [31:0] pos;
+  logic [31:0] v;
+  longint      w;
+  longint      t0;
+  start_all();
+  u_chirp.set_level(1'b0);
+  apb_wr(CH_REG_ALIGN, align_word(0, 0));
+  apb_wr(REG_SCRUB_BACKLOG, 1000);
+  apb_wr(REG_SCRUB_PERIOD, 64);
+  apb_wr(REG_PATROL_CTRL, CH_ALIGN | 32'h1);
+  repeat (300) @(posedge clk);
+  apb_rd(REG_PATROL_POS, pos);
+  w = longint'(pos[WORD_W-1:0]);
+  for (int i = 0; i < 12; i++) write_partial(0, i, w, rand_data(), STRB_W'(1) << (i % STRB_W));
+  t0 = cycle;
+  wait (tb.u_dut.u_scrub.sc_lock_wait != '0 || cycle - t0 > 2000);
+  n_checks++;
+  if (tb.u_dut.u_scrub.sc_lock_wait == '0)
+    `SK_ERR(("chirp_lock_wait: the patrol never waited on the lock of word 0x%0h", w));
+  apb_wr(CH_REG_ALIGN, align_word(0, 1));
+  quiesce();
+  repeat (200) @(posedge clk);
+  forced_read(v);
+  n_checks++;
+  if (v == 0) `SK_ERR(("chirp_lock_wait: SCRUB_FORCED 0 after the waited-on read"));
+  check_log();
+  report($sformatf("word 0x%0h waited on, SCRUB_FORCED %0d", w, v));
 endtask
 
 // ramps that start in the guard or on the cycle the window opens leave the gap without a window
