@@ -1269,11 +1269,13 @@ on two points without an answer: the saturated arm of the chirp window's guard c
 after a window closed on ``WINDOW``. The test ``chirp_guard_saturate`` (commit ``e6772ee``) holds
 the input low for 68,000 cycles with ``GUARD`` at 65,535, and with its Verilator coverage run and
 one of ``random_chirp_s74`` added to the data the run reaches 1,106 of the 1,107 branches (99.9 %)
-and 1,761 of the 1,860 bins. The bin is still neither hit nor answered, so the check fails. A read
-is forced only when it was chosen with the credits at least the lag limit, and the credits cannot
-fall before its accept, so the bin needs a read of a word whose lock the patrol waited on while
-the window was open, or a lag limit raised between a read's choice and its accept. No listed test
-makes either, and ``random_chirp`` at seeds 74, 75, 76, 13 and 21 did not. ``sk_chirp`` and
+and 1,761 of the 1,860 bins. The bin was still not hit, since a read is forced only when it was
+chosen with the credits at least the lag limit and the credits cannot fall before its accept, and
+``random_chirp`` at seeds 74, 75, 76, 13 and 21 did not reach the other ways in. The test
+``chirp_lock_wait`` (commit ``c281fba``) makes one: partial writes lock the patrol's next word while
+the window is open, the patrol waits on the lock, ``WINDOW`` is then written to 1, which closes the
+window, and the waited-on read is made below the lag limit and counted in ``SCRUB_FORCED``. With
+its run added too the check passes with 1,762 of the 1,860 bins hit. ``sk_chirp`` and
 ``sk_scrub`` have every line and branch reached, and the lowest file is still ``sk_errlog_dec``
 (98.9 % and 96.1 %). The run took 45 minutes beside the CI run.
 
