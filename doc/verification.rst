@@ -1079,7 +1079,8 @@ Shared picks
 ~~~~~~~~~~~~
 
 The age picks of the window, the RMW engine and the repair unit's offer are one module,
-``sk_oldest``, and the lowest-set-bit picks of the RMW intake are one module, ``sk_lowest``. When
+``sk_oldest``, and the lowest-set-bit picks of the RMW intake and of the bank arbiter are one
+module, ``sk_lowest``. When
 the window, the engine's intake and the repair offer moved to these modules, eqy proved each unit
 equal to its version of commit ``e8f2c51``. Both sides were read with the Verilog front end, and
 registers were matched by name. Every partition was proved by SAT induction at depth 5.
@@ -1346,6 +1347,11 @@ drives that mark low catches. In a run of their own with two jobs, all four were
 by that assertion in ``random``. The rows of ``sk_xbar_win.v``, ``sk_rmw.v`` and ``sk_repair.v``
 whose lines moved (6, 11 to 14, 33, 49, 61, 62, 98, 107 to 111) were run again. The waived rows 6
 and 12 survived as before, and the rest were killed, the repair rows by the repair proof.
+
+When the bank arbiter's own lowest-set-bit function gave way to ``sk_lowest``, the line of row 54
+left the design. The row left the table, and row 133 was drawn in ``sk_xbar_wrr.v`` against the
+same crossbar target. It was killed, and so were rows 129 to 131 and the arbiter's moved rows 37
+and 51 to 53 in a run of their own; ``make formal-xbar`` and the crossbar bench (17 of 17) passed.
 
 The equivalence flow with the SystemVerilog front end could not partition the RMW engine, because
 of a multiple-driver report on a function argument. With the Verilog front end eqy partitions and

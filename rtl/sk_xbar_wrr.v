@@ -61,20 +61,23 @@ module sk_xbar_wrr #(
   wire    [NREQ-1:0] pool_hi;
   wire               override;
   reg     [NREQ-1:0] gnt_d;
+  wire    [NREQ-1:0] first_hi;
+  wire    [NREQ-1:0] first_all;
 
-  // lowest set bit
-  function [NREQ-1:0] sk_first;
-    input [NREQ-1:0] vec;
-    reg seen;
-    integer k;
-    begin
-      seen = 1'b0;
-      for (k = 0; k < NREQ; k = k + 1) begin
-        sk_first[k] = vec[k] & ~seen;
-        seen = seen | vec[k];
-      end
-    end
-  endfunction
+  // lowest set bit of each pool
+  sk_lowest #(
+      .WIDTH(NREQ)
+  ) u_first_hi (
+      .lowest_set (pool_hi),
+      .lowest_pick(first_hi)
+  );
+
+  sk_lowest #(
+      .WIDTH(NREQ)
+  ) u_first_all (
+      .lowest_set (pool),
+      .lowest_pick(first_all)
+  );
 
   // weight of the granted requester, 0 counting as 1
   always @* begin
@@ -114,8 +117,8 @@ module sk_xbar_wrr #(
     if (override) begin
       gnt_d = {NREQ{1'b0}};
       gnt_d[REQ_SCRUB] = 1'b1;
-    end else if (|pool_hi) gnt_d = sk_first(pool_hi);
-    else gnt_d = sk_first(pool);
+    end else if (|pool_hi) gnt_d = first_hi;
+    else gnt_d = first_all;
   end
 
   // commit when the grant is accepted; a declined grant leaves the pointer on its requester

@@ -3,10 +3,10 @@
 
 XB_OUT   := $(BUILD)/xbar
 XB_FILES  = +incdir+$(RTL)/include \
-            $(addprefix $(RTL)/,sk_oldest.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v) -f dv/xbar/tb.f
+            $(addprefix $(RTL)/,sk_lowest.v sk_oldest.v sk_xbar_win.v sk_xbar_wrr.v sk_xbar.v) -f dv/xbar/tb.f
 XB_SRC   := $(wildcard dv/xbar/*.sv dv/xbar/*.svh dv/xbar/tb.f) dv/checkers/sk_xbar_chk.sv \
             dv/checkers/sk_xbar_win_chk.sv $(wildcard $(RTL)/sk_xbar*.v \
-            $(RTL)/sk_oldest.v $(RTL)/include/*.vh)
+            $(RTL)/sk_lowest.v $(RTL)/sk_oldest.v $(RTL)/include/*.vh)
 
 # bench builds: rows are shrunk so that words collide
 XB_ARGS_default := -GBANKS=16 -GROWS=256 -GPORTS=4
