@@ -25,7 +25,7 @@ cd "$out"
 gatesyn -e \
   "read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {$libs}" \
   "read_rtl -top sk_xbar_syn_top -include $root/rtl/include $params \
-     $root/rtl/sk_oldest.v $root/rtl/sk_xbar_win.v $root/rtl/sk_xbar_wrr.v $root/rtl/sk_xbar.v \
+     $root/rtl/sk_lowest.v $root/rtl/sk_oldest.v $root/rtl/sk_xbar_win.v $root/rtl/sk_xbar_wrr.v $root/rtl/sk_xbar.v \
      $root/syn/sk_xbar_syn_top.v" \
   "set_design_rules -same_polarity" \
   "set_layout_estimate -figures {wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3}" \
