@@ -1040,7 +1040,8 @@ Unit proofs
        12 cycles the deepest
    * - ``formal-chirp``
      - Full 16-bit ``GUARD`` and ``WINDOW`` with the level, ``ALIGN`` and both fields free in every
-       cycle. Counts kept from the ports (guard, open cycles, spent, rises) decide every output. The
+       cycle. Counts kept from the ports (guard, open cycles, spent, rises), in the module
+       ``sk_chirp_shadow`` that the proof and the bound checker share, decide every output. The
        window is closed in a cycle of L high and after a cycle with alignment off or L high, stays
        closed while the guard count is below ``GUARD`` and once ``WINDOW`` is spent, and opens in
        the cycle after the guard is met otherwise. ``CHIRP_COUNT`` equals the rises of L. The bound

@@ -32,8 +32,6 @@ module sk_chirp_chk #(
   input logic ch_window;
   input logic [CH_COUNT_W-1:0] ch_count;
 
-  localparam logic [CH_CFG_W-1:0] SAT = '1;
-
   // the counts of the window rules, kept from the ports
   logic chk_prev_q;
   logic [CH_COUNT_W-1:0] chk_rises_q;
@@ -43,33 +41,30 @@ module sk_chirp_chk #(
   logic chk_gap;
   logic chk_spend;
 
-  always_comb begin
-    chk_gap = cfg_chirp_align && !ch_level;
-    chk_spend = cfg_chirp_window != '0 &&
-        {1'b0, chk_open_q} + {{CH_CFG_W{1'b0}}, ch_window} >= {1'b0, cfg_chirp_window};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_prev_q  <= 1'b0;
-      chk_rises_q <= '0;
-      chk_low_q   <= '0;
-      chk_open_q  <= '0;
-      chk_spent_q <= 1'b0;
-    end else begin
-      chk_prev_q <= ch_level;
-      if (ch_level && !chk_prev_q) chk_rises_q <= chk_rises_q + 1'b1;
-      if (!chk_gap) begin
-        chk_low_q   <= '0;
-        chk_open_q  <= '0;
-        chk_spent_q <= 1'b0;
-      end else begin
-        if (chk_low_q != SAT) chk_low_q <= chk_low_q + 1'b1;
-        if (ch_window && chk_open_q != SAT) chk_open_q <= chk_open_q + 1'b1;
-        if (chk_spend) chk_spent_q <= 1'b1;
-      end
-    end
-  end
+  sk_chirp_shadow #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_shadow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ch_level        (ch_level),
+      .cfg_chirp_align (cfg_chirp_align),
+      .cfg_chirp_window(cfg_chirp_window),
+      .ch_window       (ch_window),
+      .sh_prev_q       (chk_prev_q),
+      .sh_rises_q      (chk_rises_q),
+      .sh_low_q        (chk_low_q),
+      .sh_open_q       (chk_open_q),
+      .sh_spent_q      (chk_spent_q),
+      .sh_gap          (chk_gap),
+      .sh_spend        (chk_spend)
+  );
 
   // closed in a ramp cycle and after it, and after a cycle with alignment off
   a_ramp :

@@ -26,8 +26,6 @@ module sk_chirp_fv #(
   input logic [CH_CFG_W-1:0] cfg_chirp_guard;
   input logic [CH_CFG_W-1:0] cfg_chirp_window;
 
-  localparam logic [CH_CFG_W-1:0] SAT = '1;
-
   logic ch_window;
   logic [CH_COUNT_W-1:0] ch_count;
 
@@ -71,33 +69,30 @@ module sk_chirp_fv #(
   logic fv_gap;
   logic fv_spend;
 
-  always_comb begin
-    fv_gap = cfg_chirp_align && !ch_level;
-    fv_spend = cfg_chirp_window != '0 &&
-        {1'b0, fv_open_q} + {{CH_CFG_W{1'b0}}, ch_window} >= {1'b0, cfg_chirp_window};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fv_prev_q  <= 1'b0;
-      fv_rises_q <= '0;
-      fv_low_q   <= '0;
-      fv_open_q  <= '0;
-      fv_spent_q <= 1'b0;
-    end else begin
-      fv_prev_q <= ch_level;
-      if (ch_level && !fv_prev_q) fv_rises_q <= fv_rises_q + 1'b1;
-      if (!fv_gap) begin
-        fv_low_q   <= '0;
-        fv_open_q  <= '0;
-        fv_spent_q <= 1'b0;
-      end else begin
-        if (fv_low_q != SAT) fv_low_q <= fv_low_q + 1'b1;
-        if (ch_window && fv_open_q != SAT) fv_open_q <= fv_open_q + 1'b1;
-        if (fv_spend) fv_spent_q <= 1'b1;
-      end
-    end
-  end
+  sk_chirp_shadow #(
+      .DATA_W(DATA_W),
+      .ECC_T (ECC_T),
+      .GF_M  (GF_M),
+      .BANKS (BANKS),
+      .ROWS  (ROWS),
+      .PORTS (PORTS),
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_shadow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ch_level        (ch_level),
+      .cfg_chirp_align (cfg_chirp_align),
+      .cfg_chirp_window(cfg_chirp_window),
+      .ch_window       (ch_window),
+      .sh_prev_q       (fv_prev_q),
+      .sh_rises_q      (fv_rises_q),
+      .sh_low_q        (fv_low_q),
+      .sh_open_q       (fv_open_q),
+      .sh_spent_q      (fv_spent_q),
+      .sh_gap          (fv_gap),
+      .sh_spend        (fv_spend)
+  );
 
   // what the last cycle asked of the window
   logic fv_up_q;

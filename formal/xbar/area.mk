@@ -21,7 +21,8 @@ $(FV_OUT)/rtl/.done: $(wildcard $(RTL)/*.v $(RTL)/include/*.vh) formal/xbar/area
 # one proof task: $(1) task file, $(2) task, $(3) target. Only a PASS passes; a failed assertion
 # prints FAIL, and an undecided, timed-out or broken run prints ERROR.
 fv_prove = mkdir -p $(FV_OUT); start=$$(date +%s); \
-  sed -e 's\#@RTL@\#$(abspath $(FV_RTL))\#g' -e 's\#@FV@\#$(CURDIR)/$(dir $(1))\#g' $(1) \
+  sed -e 's\#@RTL@\#$(abspath $(FV_RTL))\#g' -e 's\#@FV@\#$(CURDIR)/$(dir $(1))\#g' \
+    -e 's\#@DV@\#$(CURDIR)/dv/checkers\#g' $(1) \
     > $(FV_OUT)/$(3).sby; \
   sby -f -d $(FV_OUT)/$(3) $(FV_OUT)/$(3).sby $(2) > $(FV_OUT)/$(3).log 2>&1; \
   secs=$$(( $$(date +%s) - start )); \
