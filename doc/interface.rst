@@ -247,8 +247,9 @@ Decoder outcomes
        disagrees with the degree's parity) is at most ``ECC_T``
      - corrected data
    * - address error
-     - the locator has as many roots as its degree within ``ECC_T`` and a root lies in a fold
-       position
+     - the error locator has as many roots among the code positions as its degree, at least one
+       of them in a fold position, and the degree plus one more error on the parity bit (when the
+       parity syndrome disagrees with the degree's parity) is at most ``ECC_T``
      - unspecified
    * - poison
      - the syndrome equals the poison syndrome exactly
@@ -266,9 +267,10 @@ Poison
 ~~~~~~
 
 A word whose data is known bad is stored as poison: a valid codeword XOR the fixed pattern P. P has
-weight ``ECC_T + 2``, namely ``ECC_T + 1`` check bits and the parity bit. It was chosen by a search
-with galois so that no error of weight up to ``ECC_T`` has its syndrome, P plus any single upset
-decodes as uncorrectable, and P plus any physically adjacent double upset decodes as uncorrectable.
+weight ``ECC_T + 2``. In every build P is check bits c[0] to c[``ECC_T``] and the parity bit. It
+was chosen by a search with galois so that no error of weight up to ``ECC_T`` has its syndrome, P
+plus any single upset decodes as uncorrectable, and P plus any physically adjacent double upset
+decodes as uncorrectable.
 A poison word stays poison until a full-word write replaces it. P and the column order below are
 generated into ``rtl/include/sk_bch_tables.vh`` by ``dv/gen``, and ``make vectors`` repeats the
 search check at every build.
@@ -560,7 +562,8 @@ Reset
 ``rst_n`` is an active-low asynchronous reset, released to the logic through a three-flop
 synchronizer, so the block leaves reset on the third rising clock edge after ``rst_n`` rises. The
 block has one clock domain, so a reset resets the whole block and every outstanding transaction is
-lost. While the block is in reset, every AXI ready and valid, PREADY and PSLVERR are low. The first
+lost. While the block is in reset, every AXI ready and valid, PREADY, PSLVERR and every bank's
+QACCEPTn, QDENY and QACTIVE are low, whatever QREQn is. The first
 AXI transfer after reset is accepted as soon as a ready is high and is served once its bank has
 been filled.
 
@@ -602,7 +605,9 @@ After reset the register file holds its reset values, the error log is empty, th
 interrupt are low, and each bank is stopped with QACCEPTn low. A bank starts when its synchronized
 QREQn is seen high. It then raises QACCEPTn, fills every row with the encoded zero word for that
 row (one row a cycle, ``ROWS`` cycles) and starts serving requests. Requests for a bank wait until
-its fill ends. A read of a word never written since reset returns zero data with OKAY.
+its fill ends. A read of a word never written since reset returns zero data with OKAY. A power
+controller that keeps QREQn high through a block reset sees its bank in the exit state (QREQn
+high, QACCEPTn low) until the fill raises QACCEPTn.
 
 Q-channels
 ----------
@@ -972,7 +977,8 @@ fold-address positions and the syndrome are compared, all in full. Error positio
 positions show in the data. A result from a copy with no access behind it is dropped. The
 comparison takes one registered stage, so a lane hands on an access at the fast point two cycles
 after its input and at the slow exit ``LANE_LAT = DEC_LAT + 1 = 9`` cycles after it. The unloaded
-read latency is 11 cycles for a clean word and 18 for a corrected one.
+read latency is 11 cycles for a clean word and 18 for a corrected one, counted from the cycle of
+the AR handshake to the first cycle with RVALID high.
 
 A flagged access is handed on with the primary's result where the primary finished it, and with
 the word as read otherwise, and it is never an event of its bank (see Error log, alarms and
@@ -1087,25 +1093,31 @@ XOR the mask.
 
    * - Outcome
      - Counter
+     - ``STATUS`` bit
      - Alarm
    * - corrected
      - ``CE_COUNT`` of the bank, saturating at 0xFFFF
+     - ``CE_THRESH`` (see Registers)
      - ``alarm_ce`` when the bank's count reaches ``CE_THRESH`` (a threshold of 0 never fires)
    * - uncorrectable
      - ``UE_COUNT``, saturating
+     - ``UE``
      - ``alarm_ue``
    * - address error
      - ``ADDR_COUNT``, saturating
+     - ``UE``
      - ``alarm_ue``
    * - poison
      - ``POISON_COUNT``, saturating
+     - none
      - none
 
 Every event is counted, also when every lane reports in the same cycle. The first capture takes the
 first event found while it is empty. The last capture takes every event. Events of one cycle are
 ordered by decoder lane, whatever their source bit 3, so the first capture takes the lowest lane and
 the last capture the highest.
-The overflow bit is set by every event that finds the first capture full.
+``STATUS.OVERFLOW`` is set by every event that finds the first capture full, whatever its
+outcome.
 
 The alarms are levels. Each is set by its event, ``alarm_dec`` by a decoder-fault event (see
 Decoder comparison), and ``alarm_cfg`` by a configuration mismatch or a remap entry's parity error
@@ -1571,15 +1583,17 @@ after reset completes in its first access cycle with PREADY high. An access stil
 block leaves reset completes in the second cycle after reset (see Reset). An access to an unmapped offset, a write to a configuration register
 while ``CFG_LOCK`` is set, and a write with PPROT[0] low (unprivileged) to a configuration or
 control register are refused with PSLVERR and change nothing. Writes to read-only registers are
-ignored without error. PSTRB selects the bytes written. Reserved fields read zero.
+ignored without error. A read of a WO register returns zero. PSTRB selects the bytes written.
+Reserved fields read zero.
 
 PADDR[1:0] is ignored. PRDATA returns the register's value in the setup cycle of the read, or in
 the first cycle after reset for a read still open when the block leaves reset. A
 counter is cleared by any write with a PSTRB bit set. A write to ``STATUS`` or ``CAPTURE_CLEAR``
 acts only when PSTRB[0] is set, and a capture clear zeroes every field of that capture. The
 unprivileged-write rule covers every writable register: the configuration registers, ``CTRL``,
-``STATUS``, the counters (``DEC_COUNT`` and ``SCRUB_FORCED`` among them), ``CAPTURE_CLEAR`` and ``REPAIR_CMD``. Weight fields of requesters at or above
-``NREQ`` and ``EXIT_MODE`` bits at or above ``BANKS`` are reserved and read zero, so at
+``STATUS``, the counters (``DEC_COUNT`` and ``SCRUB_FORCED`` among them), ``HARD_CLEAR``,
+``CAPTURE_CLEAR`` and ``REPAIR_CMD``. Weight fields of requesters at or above ``NREQ`` and
+``EXIT_MODE`` bits at or above ``BANKS`` are reserved and read zero, so at
 ``PORTS = 1`` the reset value of ``WRR_WEIGHT0`` is 0x00001111.
 
 When an event and a register write meet in one cycle, a status bit set by the event wins over its
@@ -1836,7 +1850,8 @@ Every configuration register is held in two copies that are compared every cycle
      - CE_COUNT[b]
      - RW
      - 0
-     - [15:0] correctable events of bank b, a write clears
+     - [15:0] correctable events of bank b, a write clears; banks at or above ``BANKS`` are
+       unmapped
    * - 0x180 + 4k
      - HARD_ADDR[k], k = 0 to 7
      - RO
