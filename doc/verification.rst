@@ -1478,9 +1478,11 @@ cores, the netlist tests 286 s with two at a time, and the routed check 20 s.
 
 The clock-tree stage of the layout inserts about 45,000 hold buffers for the port inputs and warns
 that it could not repair every hold check within its 20 ps margin. The final layout meets hold at
-both corners. The fast-corner library leaves the A to Y arcs of the XOR2 and XNOR2 cells untimed,
-with a warning at every layout stage. The worst fast-corner hold path runs through the decoder,
-which is built of those cells, so that hold figure may miss some paths.
+both corners. The warning at every layout stage about the XOR2, XNOR2 and HAxp5 cells means that
+the fast library gives each of them an extra arc with no condition from A and from B to Y (SN on
+HAxp5), which the timer drops because the slow library it links against has no such arc, and the
+cells' conditional arcs, whose tables that arc repeats, are in both libraries and are timed at both
+corners.
 
 Every layout before commit ``0731ff3`` left the AXI and APB inputs untimed. The layout constraints
 selected those ports with a filter that the timer of the router does not know, which it reported
