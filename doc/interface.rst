@@ -1599,8 +1599,8 @@ unprivileged-write rule covers every writable register: the configuration regist
 When an event and a register write meet in one cycle, a status bit set by the event wins over its
 write-one-to-clear, a counter clear takes effect before that cycle's events are added, and an event
 wins over a capture clear. ``STATUS.CE_THRESH`` is set by every correctable event that leaves its
-bank's count at or above ``CE_THRESH``. When the first capture is empty and several events arrive in
-one cycle, the lowest lane is captured and ``OVERFLOW`` is set.
+bank's count at or above a nonzero ``CE_THRESH``. When the first capture is empty and several
+events arrive in one cycle, the lowest lane is captured and ``OVERFLOW`` is set.
 
 The arbiter weights of ``WRR_WEIGHT0`` and ``WRR_WEIGHT1`` belong to the requesters of the banks:
 port p's read stream is requester p, its write stream requester ``PORTS + p``, the
